@@ -1,0 +1,59 @@
+# Emplectite-EGR build and test entry points.
+SHELL     := /bin/bash
+BUILD     ?= build
+VERILATOR ?= verilator
+JOBS      ?= $(shell nproc)
+SEED      ?= 1
+RTL_F     := rtl/emp_top.f
+RTL_SRC   := $(shell grep -v '^+' $(RTL_F)) $(wildcard rtl/include/*.vh)
+
+SIMFLAGS  := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
+             -Wno-TIMESCALEMOD -Irtl/include --x-assign unique --x-initial unique \
+             -CFLAGS -O1 -CFLAGS -std=c++17
+RUNFLAGS  := +verilator+rand+reset+2 +verilator+seed+$(SEED)
+
+UNIT_TESTS := $(sort $(notdir $(wildcard dv/unit/*)))
+-include dv/tb/tests.mk
+PY_TESTS   := $(sort $(basename $(notdir $(wildcard dv/py/test_*.py))))
+ALL_TESTS  := $(UNIT_TESTS:%=unit-%) $(TOP_TESTS:%=top-%) $(PY_TESTS:%=py-%)
+
+.PHONY: all lint test elab model mutants clean
+all: lint test elab
+
+# Lint: Verilator -Wall and slang on the shipped build
+lint:
+	$(VERILATOR) --lint-only -Wall -Irtl/include -f $(RTL_F) rtl/lint_waivers.vlt --top-module emp_top
+	slang -q --top emp_top -f $(RTL_F) --error-limit 20
+	@echo "lint clean"
+
+# Yosys elaboration: no latch, loop, undriven or multiply driven net
+elab:
+	mkdir -p $(BUILD)/elab
+	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
+	@echo "elab clean"
+
+test:
+	BUILD=$(BUILD) bash dv/run_tests.sh $(ALL_TESTS)
+
+# Unit tests: dv/unit/NAME/files.f with top module tb_NAME
+$(BUILD)/unit/%/Vtb: dv/unit/%/files.f $(RTL_SRC) $(wildcard dv/unit/%/*) $(wildcard dv/checkers/*.sv)
+	$(VERILATOR) $(SIMFLAGS) -f dv/unit/$*/files.f --top-module tb_$* -Mdir $(BUILD)/unit/$* -o Vtb >$(BUILD)/unit-$*.build.log 2>&1 || (tail -n 40 $(BUILD)/unit-$*.build.log; exit 1)
+
+run-unit-%:
+	@mkdir -p $(BUILD)/unit
+	$(MAKE) --no-print-directory $(BUILD)/unit/$*/Vtb
+	cd $(BUILD)/unit/$* && ./Vtb $(RUNFLAGS) $$(cat $(CURDIR)/dv/unit/$*/run.args 2>/dev/null)
+
+# Python checks: dv/py/test_NAME.py
+run-py-%:
+	python3 dv/py/$*.py
+
+# Murphi models of the cache line protocol (outside CI)
+model:
+	bash dv/murphi/run.sh
+
+mutants:
+	bash dv/mutants/run.sh
+
+clean:
+	rm -rf $(BUILD)

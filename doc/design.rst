@@ -1,0 +1,307 @@
+Emplectite-EGR design
+=====================
+
+The block is a pipeline of ten units on one clock. Read requests flow from
+the descriptor fetcher and the index streams through the scheduler to the read
+queue. Returned rows land in the reorder buffer, which releases them per domain
+in issue order through the dequantizer into the reduction lanes. Finished bags
+go to the writer, which also writes completion records.
+
+.. code-block:: text
+
+           APB
+            |
+        emp_regs ---- config ----+-----------+------------+
+            |  ^                 |           |            |
+            |  | completions  emp_dfetch   emp_sched     emp_idx
+        emp_abort               |  ^  jobs   ^   ^  rows    |
+                                |  +---------|---|---------+
+                                +--descriptor reads  array reads
+                                             |
+                                  ctl grants | row grants
+                                       v     v
+                                  emp_rdq <- emp_rob (line allocation)
+                                     |  AR/R    |
+                                 AXI read   emp_rob (release) -> emp_deq -> emp_red -> emp_wr -> AXI write
+
+Every inter-unit bus is named for the unit that drives it (``sched_row_*`` is
+driven by emp_sched). Widths, counts, encodings and the row meta layout are in
+``rtl/include/emp_defs.vh``. All handshakes are valid/ready: a transfer happens
+in a cycle where both are high, valid never depends on ready, and the payload
+holds while valid waits.
+
+Row stream
+----------
+
+Everything a job contributes to the reduction travels in one ordered stream
+per domain, the *row stream*. emp_idx produces it per queue, emp_sched merges
+a domain's queues at bag boundaries, and emp_rob keeps each domain's items in
+issue order. Each item carries a row meta word (``RM_*`` fields):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Kind
+     - Meaning
+   * - ROW
+     - A table row to read. ``nlines`` lines from the line holding the row
+       start, ``skip`` is the start's 4-byte word inside the first line.
+   * - ZERO
+     - An out-of-bounds index under the zero policy. One marker line, no read.
+       Its elements are +0.
+   * - EMPTY
+     - A bag with no indices. One marker line. Gives a vector of +0.
+   * - FAULT
+     - A job fault at this position: ``code`` and ``detail``, ``bag`` is the
+       faulting bag. One marker line.
+   * - END
+     - The job's last item. One marker line. Every job ends with exactly one.
+
+Other fields: ``jslot`` and ``domain`` of the job; ``bag`` and ``len`` (bag
+length); ``part`` (position mod 4), ``first`` (position below 4) and ``last``
+(last row of the bag, also set on EMPTY); the ``weight`` (1.0 unless weighted
+sum); ``dim``, ``fmt`` and ``mode`` of the job.
+
+Job faults ride the stream. emp_idx stops issuing a job's rows when it finds a
+fault and emits FAULT then END. emp_rob turns a row with an error response into
+a FAULT as it reaches the head. When a FAULT leaves emp_rob the job slot is
+marked cancelled there, later items of the job are dropped (their lines are
+freed) until its END, and emp_rob tells emp_idx to stop the job. emp_red drops
+the partial bag of a FAULT and passes the FAULT and the END on to emp_wr. So
+faults are taken in position order whatever order memory answers in, bags
+before the fault are written, and no other job is touched.
+
+A malformed descriptor becomes a job with a non-zero ``dfetch_job_code``;
+emp_idx emits FAULT and END for it with no reads. An abort makes emp_idx emit
+FAULT(ABORTED) and END for every job of the queue that has not yet emitted its
+END. Both therefore complete in ring order through the ordinary path.
+
+Job slots
+---------
+
+A job slot is ``{queue, seq}`` with a 2-bit sequence, 64 in all. emp_dfetch
+assigns a queue's slots in order 0, 1, 2, 3, 0 and frees one when emp_wr
+reports the job's completion (``wr_cpl_valid``), which also happens in order.
+The job broadcast (``dfetch_job_*`` with ``idx_job_ready``) is captured by
+emp_idx and emp_wr in the same cycle.
+
+Interfaces
+----------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 14 60
+
+   * - Bus
+     - From, to
+     - Meaning
+   * - ``regs_*``
+     - regs, all
+     - Configuration, flat per queue (``q``), domain (``d``), window
+       (``2d + w``) and slot (``4d + s``). Static while the owner is active.
+   * - ``regs_q_abort``
+     - regs, abort
+     - One-cycle pulse per queue on an accepted ABORT write.
+   * - ``abort_q_stop``
+     - abort, dfetch idx
+     - Level per queue from the abort until the queue is idle. emp_dfetch takes
+       no new job and drops prefetched descriptors; emp_idx cuts every job of
+       the queue that has not emitted END.
+   * - ``abort_q_done``
+     - abort, regs
+     - Pulse when an aborting queue is idle.
+   * - ``dfetch_q_head``, ``dfetch_q_busy``
+     - dfetch, regs abort
+     - HEAD register value and BUSY bit per queue. BUSY covers started jobs
+       and descriptor reads in flight.
+   * - ``dfetch_rd_*``
+     - dfetch, sched
+     - One-beat descriptor read into descriptor slot ``dslot = {queue, n}``.
+   * - ``rdq_desc_*``, ``rdq_r_data``, ``rdq_r_err``
+     - rdq, dfetch
+     - The descriptor beat and its error flag.
+   * - ``dfetch_job_*``
+     - dfetch, idx wr
+     - A job. ``code`` non-zero marks a malformed descriptor (``detail`` is
+       its address). Slot fields are copied from the slot registers.
+   * - ``idx_rd_*``
+     - idx, sched
+     - Array read of ``beats`` (1 to 4) lines into staging lines ``sline``
+       onwards, inside the queue's 16 lines.
+   * - ``rdq_stage_*``
+     - rdq, idx
+     - One beat into one staging line, with its error flag.
+   * - ``idx_row_*``, ``sched_row_pop``
+     - idx, sched
+     - Head of each queue's row stream (registered). ``split`` is the line
+       count of the first burst (equal to ``nlines`` when the row does not
+       cross 4 KB). A pop takes the head in the selection cycle.
+   * - ``sched_ctl_*``
+     - sched, rdq
+     - Granted control read: domain, address, beats, destination type and
+       first destination line.
+   * - ``sched_row_*``
+     - sched, rob
+     - Granted row stream item with meta, address and split.
+   * - ``rob_burst_*``, ``rdq_burst_tag``
+     - rob, rdq
+     - One AXI burst of a row. rdq returns the tag it assigns in the same
+       cycle as the handshake.
+   * - ``rdq_rob_*``
+     - rdq, rob
+     - One R beat for a row tag; ``last`` is RLAST.
+   * - ``rdq_tag_free_*``, ``rob_line_free_*``
+     - rdq rob, sched
+     - One tag or one line returned per cycle, with its domain.
+   * - ``rob_stop_*``
+     - rob, idx
+     - Stop issuing the job slot (a FAULT left the reorder buffer).
+   * - ``rob_line_*``
+     - rob, deq
+     - Released lines. ``first`` and ``last`` mark a row's lines, ``sb`` the
+       one or two lines holding an INT8 row's scale and bias, sent ahead of
+       the row. Markers are one line with ``first`` and ``last``.
+   * - ``deq_chunk_*``
+     - deq, red
+     - 32 FP32 element values of chunk ``index`` of a row (weight applied),
+       ``last`` on the row's last chunk. Markers pass as one item.
+   * - ``red_out_*``
+     - red, wr
+     - Eight finished elements ``group`` of a bag, ``last`` on the bag's last
+       group. FAULT and END pass as one item each, in order behind the
+       domain's bags.
+   * - ``wr_cpl_*``
+     - wr, regs dfetch
+     - A completion record got its response: job slot, code, cookie, detail.
+
+Data layout
+-----------
+
+Byte ``k`` of a 64-byte line travels on data bits ``8k+7:8k`` on AXI and on
+every internal line bus. On ``deq_chunk_data`` lane ``i`` (bits
+``32i+31:32i``) holds element ``32 * index + i`` of the row. On
+``red_out_data`` lane ``i`` holds element ``8 * group + i`` of the bag. Lanes
+past the dimension carry zero and are ignored.
+
+Arithmetic cores
+----------------
+
+The cores are fixed-latency pipelines without back-pressure. ``out_valid`` is
+``in_valid`` delayed by the latency, and every NaN they produce is
+0x7FC00000. All round to nearest even and keep subnormals.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Module
+     - Ports
+     - Latency
+   * - ``emp_fp32_add``
+     - ``clk``, ``rst_n``, ``in_valid``, ``a[31:0]``, ``b[31:0]``,
+       ``out_valid``, ``sum[31:0]``
+     - 4
+   * - ``emp_fp32_mul``
+     - ``clk``, ``rst_n``, ``in_valid``, ``a[31:0]``, ``b[31:0]``,
+       ``out_valid``, ``prod[31:0]``
+     - 3
+   * - ``emp_fp32_recip``
+     - ``clk``, ``rst_n``, ``in_valid``, ``len[23:0]``, ``out_valid``,
+       ``recip[31:0]``, the correctly rounded ``1 / len`` (len of 1 or more)
+     - parameter ``LATENCY``, at most 28
+
+Resource accounting
+-------------------
+
+emp_sched charges a grant at selection: a control read takes one tag; a ROW
+takes ``nlines`` lines and one tag, or two tags when ``split < nlines``; every
+marker takes one line and no tag. emp_rdq returns a tag with
+``rdq_tag_free_*`` when the burst's last beat has been routed, and emp_rob
+returns a line with ``rob_line_free_*`` when it leaves (released or dropped).
+The counters are exact, so emp_rdq and emp_rob never find their free lists
+empty for a granted request.
+
+Row addresses. A ROW's ``sched_row_addr`` is the byte address of the row
+start. Its first burst starts at that address rounded down to 64 bytes and
+has ``split`` beats; the second, if any, follows with ``nlines - split``
+beats. ``skip`` is address bits 5:2.
+
+Units
+-----
+
+emp_regs
+   APB slave and the register map of the interface specification, with all
+   refusal rules, the interrupt logic and the 16-entry error log.
+
+emp_abort
+   Per-queue abort sequencing: holds ``abort_q_stop`` until the queue is no
+   longer busy, then pulses ``abort_q_done``.
+
+emp_dfetch
+   Two descriptor slots per queue (a 32-entry RAM written from R), ring
+   pointers, descriptor validation, job slot assignment and the job broadcast.
+
+emp_sched
+   One grant per cycle. Control reads and row stream items; DWRR in bytes
+   between domains with the turn-holding claim on the shared pool; round robin
+   between a domain's queues at bag boundaries; tag and line quotas with
+   registered counters updated in the selection cycle.
+
+emp_idx
+   Per-queue offset, index and weight streams into 16 staging lines per queue;
+   bag splitting, bounds checks, fault detection in position order, row
+   address multiply and the per-queue row stream FIFOs.
+
+emp_rdq
+   256 tags over 64 IDs, per-ID tag lists, AR issue and R routing by tag.
+
+emp_rob
+   512 lines in a one-read, one-write RAM, free list, per-domain lists in
+   issue order, line allocation for granted items, per-row arrival counts,
+   release round robin between ready domains, one line per cycle.
+
+emp_deq
+   Realignment, widening, INT8 dequantization and the weight multiply.
+
+emp_red
+   32 FP32 lanes, the four-bank accumulator, the finish buffer and the
+   finisher.
+
+emp_wr
+   Output rounding, beat packing per job, AW/W/B, per-job write counts and
+   the completion records in ring order per queue.
+
+RAMs
+----
+
+.. list-table::
+   :header-rows: 1
+
+   * - RAM
+     - Words x bits
+     - Ports
+     - Unit
+   * - Reorder data
+     - 512 x 512
+     - 1R1W
+     - emp_rob
+   * - Reorder meta
+     - 512 x meta
+     - 1R1W
+     - emp_rob
+   * - Staging
+     - 256 x 512
+     - 1R1W
+     - emp_idx
+   * - Descriptor slots
+     - 32 x 512
+     - 1R1W
+     - emp_dfetch
+   * - Accumulator
+     - 4 banks of 128 x 1,024
+     - 1R1W
+     - emp_red
+   * - Finish buffer
+     - 16 KB
+     - 1R1W
+     - emp_red

@@ -1,0 +1,801 @@
+Emplectite-EGR interface specification
+======================================
+
+Emplectite-EGR gathers embedding rows from memory and pools each bag of rows
+into one vector. Software writes 64-byte job descriptors into per-queue rings in
+memory and moves a queue's tail pointer over APB. The block fetches each
+descriptor, reads the job's offset, index and weight arrays and the rows they
+name over its AXI4 master port, pools the rows in a fixed summation order and
+writes one vector per bag back over the same port. When every output write of
+a job has its response, the block writes a 16-byte completion record into the
+queue's completion ring, counts it and raises the queue's interrupt.
+
+This document is everything seen at the ports and registers. It is written so
+that a reference model and a testbench can be built from it alone.
+
+Ports
+-----
+
+All ports are synchronous to ``clk``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 8 8 66
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk``
+     - in
+     - 1
+     - Clock for the whole block, APB and AXI included.
+   * - ``rst_n``
+     - in
+     - 1
+     - Active-low reset, asserted asynchronously, released through a
+       two-stage synchronizer.
+   * - ``apb_psel``, ``apb_penable``, ``apb_pwrite``
+     - in
+     - 1
+     - APB4 control.
+   * - ``apb_paddr``
+     - in
+     - 16
+     - Byte address. Bits 1:0 must be zero.
+   * - ``apb_pwdata``
+     - in
+     - 32
+     - Write data.
+   * - ``apb_pstrb``
+     - in
+     - 4
+     - Byte strobes for writes. Ignored on reads.
+   * - ``apb_pprot``
+     - in
+     - 3
+     - Bit 0 set marks a privileged access. Bits 2:1 are ignored.
+   * - ``apb_prdata``
+     - out
+     - 32
+     - Read data.
+   * - ``apb_pready``
+     - out
+     - 1
+     - High in the access phase once the block is out of reset.
+   * - ``apb_pslverr``
+     - out
+     - 1
+     - Refused access, valid with ``apb_pready``.
+   * - ``axi_ar*``
+     - out
+     - \
+     - Read address: ``arid`` (6), ``araddr`` (48), ``arlen`` (8), ``arsize``
+       (3), ``arburst`` (2), ``arlock``, ``arcache`` (4), ``arprot`` (3),
+       ``arvalid``; ``arready`` is an input.
+   * - ``axi_r*``
+     - in
+     - \
+     - Read data: ``rid`` (6), ``rdata`` (512), ``rresp`` (2), ``rlast``,
+       ``rvalid``; ``rready`` is an output.
+   * - ``axi_aw*``
+     - out
+     - \
+     - Write address, same fields as the read address channel.
+   * - ``axi_w*``
+     - out
+     - \
+     - Write data: ``wdata`` (512), ``wstrb`` (64), ``wlast``, ``wvalid``;
+       ``wready`` is an input.
+   * - ``axi_b*``
+     - in
+     - \
+     - Write response: ``bid`` (6), ``bresp`` (2), ``bvalid``; ``bready`` is an
+       output.
+   * - ``irq``
+     - out
+     - 16
+     - One level interrupt per queue.
+
+AXI transfers
+~~~~~~~~~~~~~
+
+Byte ``k`` of a 64-byte line travels on data bits ``8k+7:8k``, and every
+multi-byte value is little-endian. Every burst is INCR with 64-byte beats (``arsize``/``awsize`` = 6), starts on
+a 64-byte boundary and never crosses a 4 KB boundary. ``arlock`` and
+``awlock`` are 0, ``arcache`` and ``awcache`` are 0011 and ``arprot`` and
+``awprot`` are 000.
+
+Read IDs are ``{domain, sub}``: the top three bits are the issuing protection
+domain and the low three are chosen by the block. Reads of one domain
+therefore never share an ID with another domain's reads, and a slow domain
+cannot hold up another domain's responses. Write IDs are ``{2'b00, queue}``,
+so all writes of a queue, its completion records included, share one ID and
+their responses return in issue order.
+
+``rready`` and ``bready`` are held high outside reset, because the landing
+space of every read is reserved before it is issued. Memory may reorder
+responses between IDs and must keep order within an ID, as AXI4 requires.
+An error response (SLVERR or DECERR) on any beat is handled as described in
+`Errors`_, and the remaining beats of the burst are still accepted.
+
+Read bursts are one beat for a descriptor, one to four beats for a piece of an
+offset, index or weight array, and as many beats as the 64-byte lines a row
+touches for a row (one to 33), split in two where the row crosses a 4 KB
+boundary. Write bursts carry pooled vectors (up to 16 beats) and completion
+records (one beat, 16 strobed bytes).
+
+Clock and reset
+---------------
+
+There is a single clock domain. ``rst_n`` clears every control register of
+the block at once. While ``rst_n`` is low, and for the two cycles after it
+rises while the synchronizer releases, the block is in reset:
+
+* ``apb_pready``, ``axi_arvalid``, ``axi_awvalid``, ``axi_wvalid``,
+  ``axi_rready``, ``axi_bready`` and every ``irq`` bit are low;
+* an APB access presented in this time is held with wait states (PREADY low)
+  and completes normally once reset ends, so an access in the first cycle
+  after ``rst_n`` rises is safe;
+* no AXI handshake is accepted or offered.
+
+Reset in the middle of traffic drops everything in flight. AXI transactions
+outstanding at reset are forgotten, so the memory interconnect must be reset
+together with the block. After reset every register holds its reset value,
+every queue is disabled and idle, the error log is empty and all counters are
+zero. The contents of memory written before the reset are left as they were.
+
+Protection domains, queues and jobs
+-----------------------------------
+
+The block has 16 queues and 8 protection domains. Each queue is assigned to
+one domain. Each domain owns four table slots, two address windows, a DWRR
+weight and quotas of read tags and reorder lines.
+
+A table slot describes an embedding table: base address, row count, row
+stride, dimension and format. A window is a byte range ``[base, base + size)``
+that a domain's rings, arrays and outputs must lie in. A slot's extent is
+``[base, base + (rows - 1) * stride + row_bytes)`` rounded up to 64 bytes.
+Every AXI burst the block issues lies wholly within one slot extent or one
+window of the issuing queue's domain. Nothing outside them is ever read or
+written.
+
+Each queue can have four jobs started and not yet completed (its four job
+slots) and prefetches up to two more descriptors. Jobs of one queue run in
+ring order and their completion records are written in ring order. Jobs of
+different queues are independent.
+
+Table formats
+~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Format
+     - Row bytes
+     - Element value
+   * - 0
+     - FP32
+     - ``4 * dim``
+     - as stored
+   * - 1
+     - FP16
+     - ``2 * dim``
+     - widened exactly to binary32
+   * - 2
+     - BF16
+     - ``2 * dim``
+     - widened exactly to binary32
+   * - 3
+     - INT8
+     - ``dim + 8``
+     - ``RN(RN(q * scale) + bias)``
+
+An INT8 row holds ``dim`` signed bytes followed by an FP32 scale and an FP32
+bias, little-endian. All multi-byte values in memory are little-endian. The
+dimension is 8 to 512 in steps of 8. Rows are addressed at
+``base + index * stride``. The base must be 64-byte aligned and the stride a
+multiple of 4, so every row starts on a 4-byte boundary and may start anywhere
+inside a 64-byte line. The stride may be smaller than the row, in which case
+rows overlap.
+
+Widening keeps subnormals, infinities and signed zeros, and turns every NaN
+into the canonical quiet NaN 0x7FC00000.
+
+Register map
+------------
+
+Registers are 32 bits wide at 4-byte aligned addresses. Unlisted addresses and
+addresses with bits 1:0 set read as zero and return PSLVERR on any access.
+Bytes whose PSTRB bit is clear keep their old value, and every rule below is
+checked against the merged value. A refused write returns PSLVERR and changes
+nothing.
+
+Privilege
+~~~~~~~~~
+
+Writes to configuration registers require PPROT[0] set. Without it they are
+refused. The doorbell (TAIL), interrupt registers (IRQ_STATUS, IRQ_ENABLE)
+and the error log controls accept unprivileged writes. Reads are never refused
+for privilege.
+
+Freezing
+~~~~~~~~
+
+A queue is *active* while its ENABLE bit is set or its BUSY bit is set. A
+domain is active while any queue assigned to it is active. These writes are
+refused:
+
+* domain registers other than WEIGHT (tag and line quotas, way mask, windows
+  and table slots) while the domain is active;
+* a queue's RING, CPL and CFG registers while the queue is active.
+
+Because of this, a descriptor checked against a window or a slot stays valid
+for the life of its job.
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 18 8 10 54
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x0000
+     - ID
+     - RO
+     - 0x454D0100
+     - Block identifier and version.
+   * - 0x0008
+     - IRQ_PENDING
+     - RO
+     - 0
+     - [15:0] current value of ``irq``.
+   * - 0x0020
+     - LOG_STATUS
+     - RO
+     - 0
+     - [4:0] COUNT, entries in the log (0 to 16). [31:16] OVERFLOW,
+       entries dropped because the log was full, saturating at 0xFFFF.
+   * - 0x0024
+     - LOG_INFO
+     - RO
+     - 0
+     - Oldest entry: [7:0] CODE, [11:8] QUEUE. Zero when the log is empty.
+   * - 0x0028
+     - LOG_COOKIE_LO
+     - RO
+     - 0
+     - Oldest entry's job cookie, bits 31:0.
+   * - 0x002C
+     - LOG_COOKIE_HI
+     - RO
+     - 0
+     - Cookie bits 63:32.
+   * - 0x0030
+     - LOG_DETAIL_LO
+     - RO
+     - 0
+     - Oldest entry's detail, bits 31:0.
+   * - 0x0034
+     - LOG_DETAIL_HI
+     - RO
+     - 0
+     - Detail bits 63:32.
+   * - 0x0038
+     - LOG_CTRL
+     - WO
+     - \-
+     - [0] POP removes the oldest entry (no effect when empty). [1] CLEAR
+       sets OVERFLOW to zero. Reads return zero.
+
+Domain registers
+~~~~~~~~~~~~~~~~
+
+Domain ``d`` (0 to 7) starts at ``0x1000 + d * 0x100``. All are privileged
+read-write registers.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 16 10 60
+
+   * - Offset
+     - Name
+     - Reset
+     - Fields and refusal rules
+   * - 0x00
+     - WEIGHT
+     - 1
+     - [7:0] DWRR weight, 1 to 255. Zero is refused. Not frozen.
+   * - 0x04
+     - TAG_RSV
+     - 0
+     - [8:0] read tags reserved for the domain.
+   * - 0x08
+     - TAG_MAX
+     - 256
+     - [8:0] most read tags the domain may hold.
+   * - 0x0C
+     - LINE_RSV
+     - 0
+     - [9:0] reorder lines reserved for the domain.
+   * - 0x10
+     - LINE_MAX
+     - 512
+     - [9:0] most reorder lines the domain may hold.
+   * - 0x14
+     - WAY_MASK
+     - 0xF
+     - [3:0] cache ways the domain may install into.
+   * - 0x20 + w * 0x10
+     - WIN_BASE_LO
+     - 0
+     - Window ``w`` (0, 1) base bits 31:0. Bits 5:0 must be zero.
+   * - 0x24 + w * 0x10
+     - WIN_BASE_HI
+     - 0
+     - [15:0] base bits 47:32.
+   * - 0x28 + w * 0x10
+     - WIN_SIZE_LO
+     - 0
+     - Window size in bytes, bits 31:0. Bits 5:0 must be zero. A size of
+       zero disables the window.
+   * - 0x2C + w * 0x10
+     - WIN_SIZE_HI
+     - 0
+     - [15:0] size bits 47:32.
+   * - 0x40 + s * 0x20
+     - SLOT_BASE_LO
+     - 0
+     - Slot ``s`` (0 to 3) table base bits 31:0. Bits 5:0 must be zero.
+   * - 0x44 + s * 0x20
+     - SLOT_BASE_HI
+     - 0
+     - [15:0] base bits 47:32.
+   * - 0x48 + s * 0x20
+     - SLOT_ROWS
+     - 0
+     - Row count, 32 bits.
+   * - 0x4C + s * 0x20
+     - SLOT_STRIDE
+     - 0
+     - [19:0] row stride in bytes, a multiple of 4.
+   * - 0x50 + s * 0x20
+     - SLOT_CFG
+     - 0
+     - [9:0] DIM, [17:16] FORMAT, [24] CACHEABLE, [31] VALID.
+
+Quota rules. Let ``T = 256`` tags and ``L = 512`` lines. A write is refused
+if it would leave TAG_MAX outside 33 to 256, LINE_MAX outside 33 to 512,
+TAG_RSV above TAG_MAX, LINE_RSV above LINE_MAX, the sum of TAG_RSV over all
+domains above ``T`` or the sum of LINE_RSV above ``L``. Set the maximum before
+raising the reservation.
+
+Other refusals. Bits that must be zero in a base or size, a window whose end
+``base + size`` exceeds 2\ :sup:`48`, a stride that is not a multiple of 4, and
+a SLOT_CFG write with VALID set whose DIM is not a multiple of 8 in 8 to 512
+or whose slot has a row count of zero or a stride of zero are refused. Reserved
+bits are ignored on write and read as zero.
+
+Queue registers
+~~~~~~~~~~~~~~~
+
+Queue ``q`` (0 to 15) starts at ``0x2000 + q * 0x40``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 14 10 8 60
+
+   * - Offset
+     - Name
+     - Access
+     - Reset
+     - Fields and rules
+   * - 0x00
+     - RING_LO
+     - RW, priv
+     - 0
+     - Descriptor ring base bits 31:0. Bits 5:0 must be zero.
+   * - 0x04
+     - RING_HI
+     - RW, priv
+     - 0
+     - [15:0] ring base bits 47:32.
+   * - 0x08
+     - CPL_LO
+     - RW, priv
+     - 0
+     - Completion ring base bits 31:0. Bits 5:0 must be zero.
+   * - 0x0C
+     - CPL_HI
+     - RW, priv
+     - 0
+     - [15:0] completion ring base bits 47:32.
+   * - 0x10
+     - CFG
+     - RW, priv
+     - 0
+     - [3:0] LOG2_SIZE, ring entries ``2**LOG2_SIZE``, 1 to 12 (zero reads
+       back but the queue cannot be enabled with it). [10:8] DOMAIN.
+       [16] OOB_FAULT: an index at or above the row count faults the job
+       when set and reads as a zero row when clear.
+   * - 0x14
+     - CTRL
+     - RW, priv
+     - 0
+     - [0] ENABLE. [1] ABORT, write 1 to abort, reads zero.
+   * - 0x18
+     - STATUS
+     - RO
+     - 0
+     - [0] BUSY, the queue has a started job or a descriptor read in flight.
+       [1] ABORTING.
+   * - 0x1C
+     - HEAD
+     - RO
+     - 0
+     - Ring index of the next descriptor to become a job.
+   * - 0x20
+     - TAIL
+     - RW
+     - 0
+     - Doorbell. Ring index one past the last posted descriptor. A value at or
+       above the ring size is refused.
+   * - 0x24
+     - CPL_COUNT
+     - RO
+     - 0
+     - Completion records written, modulo 2\ :sup:`32`.
+   * - 0x28
+     - IRQ_STATUS
+     - W1C
+     - 0
+     - [0] CPL, a completion record was written. [1] ERR, a completion with a
+       non-zero code was written. [2] ABORT_DONE.
+   * - 0x2C
+     - IRQ_ENABLE
+     - RW
+     - 0
+     - [2:0] enables for the IRQ_STATUS bits.
+
+``irq[q]`` is the OR of ``IRQ_STATUS & IRQ_ENABLE`` for queue ``q``. When an
+event sets a status bit in the same cycle software clears it, the bit stays
+set.
+
+Enabling. Writing ENABLE from 0 to 1 is refused unless LOG2_SIZE is 1 to 12,
+the queue is not BUSY, and both the descriptor ring
+``[RING, RING + 64 * 2**LOG2_SIZE)`` and the completion ring
+``[CPL, CPL + 16 * 2**LOG2_SIZE)`` lie wholly inside windows of the queue's
+domain. An accepted enable sets HEAD and TAIL to zero and the completion
+phase to 1. Software then posts descriptors and writes TAIL.
+
+The ring is empty when HEAD equals TAIL, so it holds at most
+``2**LOG2_SIZE - 1`` posted descriptors. HEAD counts descriptors that have
+become jobs. Every descriptor before HEAD gets exactly one completion record,
+in ring order. Completion slot ``i`` pairs with descriptor slot ``i`` at
+``CPL + 16 * i``.
+
+Disabling. Writing ENABLE to 0 stops the queue taking new jobs. Prefetched
+descriptors are dropped (they are not before HEAD), and started jobs run to
+completion. BUSY clears when the last of them has completed.
+
+Abort. Writing ABORT while the queue is active clears ENABLE and sets
+ABORTING. No new descriptor becomes a job and prefetched descriptors are
+dropped. Every started job ends: a job whose reads have all been issued
+completes normally, any other ends with an ABORTED completion. Reads in flight
+are drained and discarded. When the queue has nothing left in flight (no job,
+no descriptor read, no outstanding write), ABORTING and BUSY clear and
+ABORT_DONE is set. Writing ABORT to an inactive queue has no effect.
+
+Descriptor
+----------
+
+A descriptor is 64 bytes at ``RING + 64 * i``, little-endian.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 16 74
+
+   * - Bytes
+     - Field
+     - Description
+   * - 0-3
+     - CTRL
+     - [1:0] SLOT, the table slot of the queue's domain. [5:4] MODE: 0 sum,
+       1 weighted sum, 2 mean, 3 max. [8] IDX64: indices are int64 (else
+       int32). [9] OFF64: offsets are int64 (else int32). [12] OUT_BF16: output
+       elements are BF16 (else FP32). Every other bit must be zero.
+   * - 4-7
+     - NUM_BAGS
+     - Number of bags, 1 to 2\ :sup:`24` - 1.
+   * - 8-11
+     - NUM_INDICES
+     - Number of entries of the index array, 0 to 2\ :sup:`24` - 1.
+   * - 12-15
+     - reserved
+     - Must be zero.
+   * - 16-23
+     - INDEX_ADDR
+     - Index array address. Bits 63:48 must be zero.
+   * - 24-31
+     - OFFSET_ADDR
+     - Offsets array address, ``NUM_BAGS + 1`` entries.
+   * - 32-39
+     - WEIGHT_ADDR
+     - FP32 weight array, one per index. Used and checked only in weighted
+       sum.
+   * - 40-47
+     - OUT_ADDR
+     - Output address. Bag ``b`` is written at
+       ``OUT_ADDR + b * dim * out_bytes``.
+   * - 48-55
+     - COOKIE
+     - Returned unchanged in the completion record and the error log.
+   * - 56-63
+     - reserved
+     - Must be zero.
+
+Bag ``b`` is made of ``indices[offsets[b] .. offsets[b+1])``. Offsets and
+indices of int32 width are sign-extended, and a negative value counts as
+larger than any legal value. Offsets need not start at zero.
+
+Validation
+~~~~~~~~~~
+
+A descriptor is checked before any of its arrays is read. The first failing
+check, in the order below, gives the code of an error completion. The job then
+reads nothing, writes only its completion record and the queue moves on.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Code
+     - Check
+   * - BAD_SLOT
+     - SLOT names a slot whose VALID bit is clear.
+   * - BAD_FIELD
+     - A reserved bit is set, or bits 63:48 of INDEX_ADDR, OFFSET_ADDR,
+       OUT_ADDR or (weighted sum only) WEIGHT_ADDR are set.
+   * - BAD_COUNT
+     - NUM_BAGS is zero or above 2\ :sup:`24` - 1, or NUM_INDICES is above
+       2\ :sup:`24` - 1.
+   * - BAD_ALIGN
+     - INDEX_ADDR is not a multiple of the index size, OFFSET_ADDR of the
+       offset size, WEIGHT_ADDR (weighted sum) of 4, or OUT_ADDR of 16.
+   * - BAD_RANGE
+     - One of these byte ranges does not lie wholly inside one window of the
+       domain: indices ``NUM_INDICES * isize`` (skipped when zero), offsets
+       ``(NUM_BAGS + 1) * osize``, weights ``NUM_INDICES * 4`` (weighted sum,
+       skipped when zero), output ``NUM_BAGS * dim * out_bytes``.
+
+The detail of a descriptor error is the descriptor's own address. A
+descriptor whose read returns an error response ends with DESC_READ, cookie
+zero and the descriptor address as detail.
+
+Completion record
+-----------------
+
+A record is 16 bytes at ``CPL + 16 * i`` for descriptor slot ``i``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 10 14 76
+
+   * - Bytes
+     - Field
+     - Description
+   * - 0-7
+     - COOKIE
+     - The descriptor's cookie (zero for DESC_READ).
+   * - 8-11
+     - STATUS
+     - [7:0] CODE. [31] PHASE. Other bits zero.
+   * - 12-15
+     - BAG
+     - NUM_BAGS when the job succeeded. For a job fault, the bag at which the
+       fault was taken: bags below it were written with correct values and no
+       byte of bags at or above it was written. Zero for descriptor errors.
+
+PHASE is 1 on the first pass through the ring after the queue is enabled and
+flips each time the ring index wraps to zero, so software polling a ring that
+it zeroed sees a new record when PHASE differs from the previous pass.
+
+The record is written only after every output write of its job has an OKAY
+(or error) response. Records of one queue are written in ring order, and their
+responses, CPL_COUNT, IRQ_STATUS and the error log follow the same order.
+Between queues the order is free.
+
+Codes
+-----
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 18 20 54
+
+   * - Code
+     - Name
+     - Detail
+     - Meaning
+   * - 0x00
+     - OK
+     - \-
+     - All bags written.
+   * - 0x01
+     - DESC_READ
+     - descriptor address
+     - The descriptor read returned SLVERR or DECERR.
+   * - 0x02
+     - BAD_SLOT
+     - descriptor address
+     - See `Validation`_.
+   * - 0x03
+     - BAD_FIELD
+     - descriptor address
+     - See `Validation`_.
+   * - 0x04
+     - BAD_ALIGN
+     - descriptor address
+     - See `Validation`_.
+   * - 0x05
+     - BAD_RANGE
+     - descriptor address
+     - See `Validation`_.
+   * - 0x06
+     - BAD_COUNT
+     - descriptor address
+     - See `Validation`_.
+   * - 0x10
+     - INDEX_OOB
+     - index value
+     - An index at or above the row count under the fault policy.
+   * - 0x11
+     - BAD_OFFSETS
+     - bag number
+     - ``offsets[b] > offsets[b+1]`` or ``offsets[b+1] > NUM_INDICES``.
+   * - 0x12
+     - ARRAY_READ
+     - line address
+     - A beat of an offset, index or weight array returned an error.
+   * - 0x13
+     - ROW_READ
+     - row address
+     - A beat of a row returned an error.
+   * - 0x14
+     - WRITE_ERR
+     - burst address
+     - An output write returned an error.
+   * - 0x20
+     - ABORTED
+     - 0
+     - The queue was aborted before the job issued all its reads.
+
+The error log holds 16 entries. Each completion with a non-zero code adds one
+entry of code, queue, cookie and detail, in completion order. When the log is
+full the entry is dropped and OVERFLOW counts it. If the write of a completion
+record itself returns an error, the completion still counts and a WRITE_ERR
+entry with the record's address is logged.
+
+Errors
+------
+
+Job faults are taken in position order. Every fault belongs to a position
+``(b, p)``, position ``p`` of bag ``b``, and the job takes the fault with the
+smallest position. Bags before it are completed and written; the faulting bag
+and every later bag are not written, and the completion carries the fault's
+code, detail and bag. The position of each fault:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Fault
+     - Position
+   * - BAD_OFFSETS, ARRAY_READ on offsets
+     - ``(b, 0)`` where ``b`` is the first bag whose bounds
+       ``offsets[b]``, ``offsets[b+1]`` fail or come from an errored beat.
+   * - ARRAY_READ on indices
+     - the position that consumes the index.
+   * - INDEX_OOB
+     - the position of the index.
+   * - ARRAY_READ on weights
+     - the position that consumes the weight.
+   * - ROW_READ
+     - the position of the row.
+
+At one position the order of the table decides. Array entries that no bag
+consumes are never checked. An index under the zero policy that is out of
+bounds reads nothing and so cannot take ROW_READ.
+
+A write error does not stop the job. Its remaining bags are written, the
+completion carries WRITE_ERR with the address of the first burst answered with
+an error and BAG equal to NUM_BAGS, and the bytes of the failed bursts are
+unspecified.
+
+No error in one queue changes another queue's outputs, completions or their
+order.
+
+Numerics
+--------
+
+Each bag is reduced into four partials. The row at position ``i`` of a bag
+goes to partial ``i mod 4``. Each partial starts at +0 and adds its rows in
+position order in binary32 with round to nearest even (RN). The result is
+``(p0 + p1) + (p2 + p3)``, with +0 for a partial that got no rows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Mode
+     - Element value
+   * - Sum
+     - ``(p0 + p1) + (p2 + p3)`` of the element values.
+   * - Weighted sum
+     - As sum, with each element value replaced by ``RN(w * x)`` for the
+       index's weight ``w``.
+   * - Mean
+     - ``RN(sum * RN(1 / len))`` where ``len`` is the bag's row count.
+   * - Max
+     - The maximum of the element values, with -0 ranked below +0.
+
+A row read as a zero row (out-of-bounds index under the zero policy) has
+element values +0 in every format and mode, weighted as any other row.
+Subnormal inputs and results are kept everywhere. Every NaN that an operation
+produces is 0x7FC00000, and max returns 0x7FC00000 when any of its inputs is
+NaN. An empty bag yields +0 in every mode.
+
+The output element is the FP32 result as it is, or that result rounded to BF16
+with round to nearest even (NaN gives 0x7FC0).
+
+Example: a bag of rows ``r0..r5`` gives ``p0 = (+0 + r0) + r4``,
+``p1 = (+0 + r1) + r5``, ``p2 = +0 + r2``, ``p3 = +0 + r3`` and the result
+``(p0 + p1) + (p2 + p3)``. A bag of four -0 rows gives +0.
+
+Where requests meet
+-------------------
+
+.. list-table::
+   :header-rows: 1
+   :widths: 36 64
+
+   * - Case
+     - Outcome
+   * - Jobs of two queues reading the same rows or arrays
+     - Independent reads. Both see memory as it is.
+   * - Output ranges of two jobs overlap
+     - Each byte of the overlap ends with one of the two values. Which is
+       free.
+   * - A job's output overlaps its own arrays, rows, descriptor or rings
+     - The values read are unspecified.
+   * - Completion records of one queue
+     - Ring order, and CPL_COUNT, IRQ_STATUS and the log in the same order.
+   * - Completions and log entries of different queues
+     - Order is free.
+   * - Output writes of one job
+     - Order is free. All have responses before the completion is written.
+   * - Two faults in one job
+     - The earlier position wins, see `Errors`_.
+   * - Abort while a job completes
+     - A job that has issued all its reads completes normally. Which jobs did
+       so is free.
+   * - APB write to a status bit in the cycle an event sets it
+     - The event wins.
+   * - Log POP in the cycle a new entry arrives
+     - Both take effect.
+   * - Doorbell write while the queue is disabled
+     - Accepted, and overwritten with zero by the next enable.
+
+Performance
+-----------
+
+Each queue keeps up to four jobs started. A domain holds the reduction turn
+for one bag at a time, and its rows are released in issue order. The finisher
+combines partials at eight elements per cycle, so bags shorter than four rows
+are limited by the finisher rather than by the lanes: a BF16 bag of one row at
+dimension 128 takes 16 cycles to finish against 4 in the lanes.

@@ -1,0 +1,20 @@
++incdir+rtl/include
+rtl/common/emp_fifo.v
+rtl/common/emp_rr_arb.v
+rtl/common/emp_rst_sync.v
+rtl/common/emp_ram_1rw.v
+rtl/common/emp_ram_1r1w.v
+rtl/common/emp_fp32_add.v
+rtl/common/emp_fp32_mul.v
+rtl/common/emp_fp32_recip.v
+rtl/units/emp_regs.v
+rtl/units/emp_abort.v
+rtl/units/emp_dfetch.v
+rtl/units/emp_sched.v
+rtl/units/emp_idx.v
+rtl/units/emp_rdq.v
+rtl/units/emp_rob.v
+rtl/units/emp_deq.v
+rtl/units/emp_red.v
+rtl/units/emp_wr.v
+rtl/top/emp_top.v
