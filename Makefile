@@ -5,7 +5,7 @@ VERILATOR ?= verilator
 JOBS      ?= $(shell nproc)
 SEED      ?= 1
 RTL_F     := rtl/emp_top.f
-RTL_SRC   := $(shell grep -v '^+' $(RTL_F)) $(wildcard rtl/include/*.vh)
+RTL_SRC   := $(wildcard $(shell grep -v "^+" $(RTL_F)) rtl/include/*.vh)
 
 SIMFLAGS  := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
              -Wno-TIMESCALEMOD -Irtl/include --x-assign unique --x-initial unique \
@@ -36,7 +36,8 @@ test:
 	BUILD=$(BUILD) bash dv/run_tests.sh $(ALL_TESTS)
 
 # Unit tests: dv/unit/NAME/files.f with top module tb_NAME
-$(BUILD)/unit/%/Vtb: dv/unit/%/files.f $(RTL_SRC) $(wildcard dv/unit/%/*) $(wildcard dv/checkers/*.sv)
+.SECONDEXPANSION:
+$(BUILD)/unit/%/Vtb: dv/unit/%/files.f $(RTL_SRC) $$(wildcard dv/unit/$$*/*) $(wildcard dv/checkers/*.sv)
 	$(VERILATOR) $(SIMFLAGS) -f dv/unit/$*/files.f --top-module tb_$* -Mdir $(BUILD)/unit/$* -o Vtb >$(BUILD)/unit-$*.build.log 2>&1 || (tail -n 40 $(BUILD)/unit-$*.build.log; exit 1)
 
 run-unit-%:

@@ -1,0 +1,3 @@
++incdir+rtl/include
+rtl/common/emp_fifo.v
+dv/unit/smoke/tb_smoke.sv
