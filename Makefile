@@ -17,8 +17,11 @@ UNIT_TESTS := $(sort $(notdir $(wildcard dv/unit/*)))
 PY_TESTS   := $(sort $(basename $(notdir $(wildcard dv/py/test_*.py))))
 ALL_TESTS  := $(UNIT_TESTS:%=unit-%) $(TOP_TESTS:%=top-%) $(PY_TESTS:%=py-%)
 
-.PHONY: all lint test elab model mutants clean
+.PHONY: all ci lint test elab model mutants clean
 all: lint test elab
+
+# What CI runs
+ci: lint elab test mutants
 
 # Lint: Verilator -Wall and slang on the shipped build
 lint:
@@ -51,7 +54,7 @@ run-py-%:
 
 # Murphi models of the cache line protocol (outside CI)
 model:
-	bash dv/murphi/run.sh
+	BUILD=$(abspath $(BUILD)) bash dv/murphi/run.sh
 
 mutants:
 	bash dv/mutants/run.sh

@@ -305,3 +305,90 @@ RAMs
      - 16 KB
      - 1R1W
      - emp_red
+
+Cache line protocol
+-------------------
+
+The cache is not built yet, but its line protocol has been model-checked in
+Murphi (``make model``, outside CI) so that the RTL starts from rules that are
+known to hold. Lookups, MSHR merges, fills, installs, invalidation and aborts
+all meet on one line, and these are the rules the models settled:
+
+* A fill and its tag belong to the MSHR and are charged to the allocating
+  domain. A merged waiter keeps its own reserved tag until the fill resolves.
+* An abort never removes a waiter and never drops a fill. Rows that a job
+  issued before its abort marker still get their data, and the reorder buffer
+  drops them at its head. So every reserved reorder line is written exactly
+  once, and no other domain's waiter can lose its fill.
+* A fill with an error response goes as an error only to the waiters of the
+  allocating job. Every other waiter re-issues its line as an uncached read on
+  the tag it kept, and sees what it would have seen alone. An errored fill is
+  never installed.
+* A slot rewrite marks every MSHR whose line lies in the slot's extent. A
+  marked MSHR delivers its fill but never installs it and takes no new waiter.
+  While the invalidation is pending, a lookup in the extent goes uncached.
+* The lookup pipeline reads the tag RAM in stage 0 and decides in stage 1. It
+  has exactly three bypasses. The install of the previous cycle overrides the
+  tags read in stage 0, because the one-read, one-write tag RAM returns the old
+  tag in the cycle it is written. A merge into an MSHR whose fill arrives in
+  the same cycle joins that fill. A lookup in an extent with an invalidation
+  pending goes uncached.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Model
+     - What it checks
+   * - Message model
+     - Two domains, two line addresses, one cache entry, two MSHRs of two
+       waiters, memory that can answer a domain's reads with errors, aborts
+       and one slot rewrite. Checks that every outstanding request holds its
+       tag and sits in exactly one place, that it gets exactly one response,
+       that no stale or foreign error is delivered, that no stale line stays
+       valid once the invalidation is done, and that every request completes.
+   * - Pipeline model
+     - The same agents cycle by cycle, with one set of two ways, way masks
+       (domain 0 may use way 0 only), the tag RAM's read-before-write and the
+       three bypasses. Checks that a line sits in at most one way, that data of
+       the right line and version is delivered, that a merged waiter is never
+       lost and that every request completes.
+
+``make model`` runs each model as written, where it must find no error, and
+then once with each rule above switched off, where it must find the
+counterexample below. Each counterexample is a directed test for the cache.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 72
+
+   * - Rule switched off
+     - Counterexample
+   * - Marked MSHR takes no waiter
+     - A request issued after the rewrite merges into a fill that read the old
+       data and gets stale data.
+   * - Errors go to the allocator only
+     - Domain 1 merges into domain 0's fill, domain 0's read fails, and domain
+       1 sees an error it would not have seen alone.
+   * - Fill survives the allocator's abort
+     - Domain 0 aborts while domain 1 waits in its MSHR. The fill is dropped
+       and domain 1's request never completes.
+   * - Abort never removes a waiter
+     - Domain 1's waiter is removed by its abort, its reorder line is never
+       written and the domain's list stops at it.
+   * - Hit under fill bypass
+     - A lookup reads the tag RAM in the cycle a fill installs line 0 over
+       line 1 in the same way. Stage 1 sees the way valid with the old tag and
+       returns line 0's data for a line 1 request.
+   * - Merge during install bypass
+     - A lookup merges into an MSHR in the cycle its fill arrives. The fill
+       frees the entry and the waiter is lost.
+   * - Invalidation pending bypass
+     - After the rewrite, a lookup hits the old line before the sweep clears
+       it and gets stale data.
+
+The models leave out what does not change these rules: 256 sets and LRU order
+(one set), eight waiters (two), more than one job per domain, the replay
+buffer's timing and its round robin (the message model delivers a fill to all
+waiters at once), and errors in the pipeline model, which the message model
+covers.

@@ -1,0 +1,139 @@
+Design review
+=============
+
+The plan was reviewed before design work by reviewers who had only the
+requirements and the plan. A second reading of the plan later found six more
+cases. Every finding below came with a concrete failing case, and each row says
+how the design answers it and which test or run covers it. A test marked
+*planned* does not exist yet.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - DR-1
+     - A job of one queue faults while its domain's context holds another
+       job's bag. Resetting the context loses the other bag's rows.
+     - high
+     - A context is never reset. A FAULT abandons only the faulting job's bag,
+       and the next bag's first rows overwrite the partials without reading
+       them.
+     - ``unit-red`` (FAULT in mid-bag, then the next bag)
+   * - DR-2
+     - A bag of four -0 rows gives -0 when first rows are written raw, and a
+       bag of one after a bag of 32 sees stale partials.
+     - high
+     - First rows of each partial go through the adder with +0 in the sum
+       modes. Four written bits per context, cleared at the bag's first row.
+       The finisher uses +0 for unwritten partials, and max ignores them.
+     - ``unit-red``; ``top-negzero`` (planned)
+   * - DR-3
+     - With small reservations, a domain with 33-line rows never fits while
+       its neighbour with 4-line rows takes every freed batch.
+     - high
+     - The domain holding the DWRR turn keeps it while the pool is short and
+       claims freed lines and tags until its request fits. Others draw only on
+       their own reservations. Maximums are at least 33.
+     - ``unit-sched`` (4-line against 33-line rows, 3:1 weights)
+   * - DR-4
+     - A two-stage selection on stale counts grants 8 lines against a pool of
+       4.
+     - high
+     - Pool and headroom are registered counters updated in the selection
+       cycle, so the next selection sees them.
+     - ``unit-sched`` (over-grant scoreboard)
+   * - DR-5
+     - Merged cache misses: an error on another domain's fill, an abort of
+       the allocating job, a merge into a fill marked by invalidation.
+     - high
+     - The fill and its tag belong to the MSHR. Merged waiters keep their
+       tags and re-issue uncached on an error that is not theirs. A marked
+       MSHR accepts no merges.
+     - Cache not built. Cases planned for the Murphi message model and the
+       cache unit test.
+   * - DR-6
+     - Software moves a window while a queue runs a job in it, so later
+       reads and writes leave the domain.
+     - high
+     - Slots, windows, quotas, ring bases and sizes and a queue's domain are
+       frozen while the queue or domain is active. Writes are refused with
+       PSLVERR.
+     - ``unit-regs`` (freeze rules)
+   * - DR-7
+     - R data, cache hits and fill replays all need the one ROB write port in
+       the same cycle.
+     - medium
+     - R has fixed priority. Hits and replays queue behind it and back-pressure
+       the lookup pipeline.
+     - Cache not built. Planned for the cache unit test.
+   * - DR-8
+     - Installs and the invalidation sweep take the one-port tag RAMs and stall
+       lookups.
+     - medium
+     - Tags in one-read, one-write RAMs with valid bits in flops. The sweep
+       uses idle lookup cycles.
+     - Cache not built.
+   * - DR-9
+     - With two job slots per queue, a queue of short jobs keeps the bus only
+       20% busy.
+     - medium
+     - Four job slots per queue. The utilization measurement uses jobs of 64
+       bags.
+     - ``unit-dfetch`` (four slots); ``top-util``
+   * - DR-10
+     - Bags of one BF16 row at dimension 128 are limited by the finisher.
+     - low
+     - Kept at eight elements per cycle. The limit is stated in the interface
+       specification, section "Performance".
+     - Documented limit, no test.
+   * - DR-11
+     - An abort ends one job while the queue has four started, and a
+       descriptor read in flight lands after the queue restarts.
+     - high
+     - Every job of the queue that has not issued all its reads ends with an
+       ABORTED completion, prefetched descriptors are dropped after their reads
+       land, and ABORT_DONE waits until the queue has nothing in flight.
+     - ``unit-dfetch``, ``unit-idx``, ``unit-abort``; ``top-abort`` (planned)
+   * - DR-12
+     - An INT8 row's scale and bias fall in two lines (stride 76, dimension 64,
+       index 5), so the first elements are dequantized with half the pair.
+     - high
+     - The reorder buffer sends the one or two lines holding scale and bias
+       ahead of the row.
+     - ``unit-rob`` (directed case), ``unit-deq``
+   * - DR-13
+     - Aborting a job removes its cache waiter, and the ROB line reserved for
+       it never arrives, hanging the domain.
+     - high
+     - Aborts ride the row stream as markers, so a row issued before the abort
+       is still delivered and then dropped at the head. The cache never removes
+       a waiter.
+     - Cache not built. Planned for the Murphi message model.
+   * - DR-14
+     - A fault cancels a job at once, so which earlier bags are written, and
+       which of two faults is reported, depend on memory latency.
+     - high
+     - Faults travel through the reorder buffer in position order. The first
+       one released is taken, earlier bags are written and later items of the
+       job are dropped.
+     - ``unit-rob``, ``unit-idx``; ``top-fault`` (planned)
+   * - DR-15
+     - A malformed descriptor completes while the job before it still runs,
+       and a count of one no longer means that slot 0 is done.
+     - high
+     - A malformed descriptor is a job like any other. Completion records of a
+       queue are issued in ring order and share the queue's AWID.
+     - ``unit-wr`` (later job finishes first); ``top-malformed`` (planned)
+   * - DR-16
+     - A selection margin of one largest request makes a domain with the
+       smallest legal maximum (33 lines) look full whenever its neighbour has
+       a request in the second stage, so it starves.
+     - high
+     - The margin is removed. Selection compares against the registered
+       counters, which already include the previous selection.
+     - ``unit-sched`` (maximum 33 against a saturating neighbour)
