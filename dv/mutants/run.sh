@@ -1,0 +1,63 @@
+#!/usr/bin/env bash
+# Applies each mutant in table.tsv to a copy of the tree and runs its test.
+# A mutant is killed when its test fails, the cycle watchdog included. A
+# mutant that does not build, or whose line no longer matches, is an error.
+# Survivors listed in waivers.tsv with a reason are reported, not failed.
+set -u
+cd "$(dirname "$0")/../.."
+root=$(pwd)
+out=${BUILD:-build}/mutants
+mkdir -p "$out"
+table=dv/mutants/table.tsv
+[ -f "$table" ] || { echo "no mutant table"; exit 1; }
+jobs=${MUTANT_JOBS:-$(nproc)}
+
+run_one() {
+  local id=$1 file=$2 line=$3 test=$4 old=$5 new=$6
+  local dir="$out/$id"
+  rm -rf "$dir"; mkdir -p "$dir"
+  cp -r rtl dv Makefile "$dir"/
+  local current
+  current=$(sed -n "${line}p" "$dir/$file")
+  if [ "$current" != "$old" ]; then
+    echo "$id GONE"; return
+  fi
+  python3 - "$dir/$file" "$line" "$new" <<'PY'
+import sys
+path, line, new = sys.argv[1], int(sys.argv[2]), sys.argv[3]
+text = open(path).read().split('\n')
+text[line - 1] = new
+open(path, 'w').write('\n'.join(text))
+PY
+  if ! (cd "$dir" && make -s "build/unit/${test#unit-}/Vtb" JOBS=1 >build.log 2>&1); then
+    echo "$id NOBUILD"; return
+  fi
+  if (cd "$dir" && timeout 600 make -s "run-$test" JOBS=1 >run.log 2>&1) && grep -q '^TEST PASSED' "$dir/run.log"; then
+    echo "$id SURVIVED"
+  else
+    echo "$id KILLED"
+  fi
+}
+export -f run_one
+export out
+
+tail -n +2 "$table" | while IFS=$'\t' read -r id file line class test old new; do
+  printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$test" "$old" "$new"
+done | xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _ | sort >"$out/results.txt"
+
+killed=0; bad=0
+while read -r id verdict; do
+  case $verdict in
+    KILLED) killed=$((killed + 1)); echo "KILLED   $id" ;;
+    SURVIVED)
+      if grep -q "^$id"$'\t' dv/mutants/waivers.tsv 2>/dev/null; then
+        echo "WAIVED   $id ($(grep "^$id"$'\t' dv/mutants/waivers.tsv | cut -f2))"
+      else
+        echo "SURVIVED $id"; bad=$((bad + 1))
+      fi ;;
+    *) echo "ERROR    $id $verdict"; bad=$((bad + 1)) ;;
+  esac
+done <"$out/results.txt"
+total=$(wc -l <"$out/results.txt")
+echo "mutants: $total run, $killed killed, $bad not killed or broken"
+[ "$total" -gt 0 ] && [ "$bad" -eq 0 ]
