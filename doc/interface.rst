@@ -207,7 +207,8 @@ Register map
 ------------
 
 Registers are 32 bits wide at 4-byte aligned addresses. Unlisted addresses and
-addresses with bits 1:0 set read as zero and return PSLVERR on any access.
+addresses with bits 1:0 set read as zero and return PSLVERR on any access. A
+write to a read-only register is refused.
 Bytes whose PSTRB bit is clear keep their old value, and every rule below is
 checked against the merged value. A refused write returns PSLVERR and changes
 nothing.
@@ -379,7 +380,9 @@ raising the reservation.
 Other refusals. Bits that must be zero in a base or size, a window whose end
 ``base + size`` exceeds 2\ :sup:`48`, a stride that is not a multiple of 4, and
 a SLOT_CFG write with VALID set whose DIM is not a multiple of 8 in 8 to 512
-or whose slot has a row count of zero or a stride of zero are refused. Reserved
+or whose slot has a row count of zero or a stride of zero are refused. The
+rows and stride checks are made only on that SLOT_CFG write, so software sets
+VALID last. Reserved
 bits are ignored on write and read as zero.
 
 Queue registers
@@ -420,8 +423,8 @@ Queue ``q`` (0 to 15) starts at ``0x2000 + q * 0x40``.
      - CFG
      - RW, priv
      - 0
-     - [3:0] LOG2_SIZE, ring entries ``2**LOG2_SIZE``, 1 to 12 (zero reads
-       back but the queue cannot be enabled with it). [10:8] DOMAIN.
+     - [3:0] LOG2_SIZE, ring entries ``2**LOG2_SIZE``, 1 to 12. Other values
+       are stored, but the queue cannot be enabled with them. [10:8] DOMAIN.
        [16] OOB_FAULT: an index at or above the row count faults the job
        when set and reads as a zero row when clear.
    * - 0x14
@@ -471,8 +474,11 @@ Enabling. Writing ENABLE from 0 to 1 is refused unless LOG2_SIZE is 1 to 12,
 the queue is not BUSY, and both the descriptor ring
 ``[RING, RING + 64 * 2**LOG2_SIZE)`` and the completion ring
 ``[CPL, CPL + 16 * 2**LOG2_SIZE)`` lie wholly inside windows of the queue's
-domain. An accepted enable sets HEAD and TAIL to zero and the completion
-phase to 1. Software then posts descriptors and writes TAIL.
+domain, each ring inside a single window. An accepted enable sets HEAD and
+TAIL to zero and the completion phase to 1, and leaves CPL_COUNT and
+IRQ_STATUS as they were. Software then posts descriptors and writes TAIL.
+A CTRL write with both ENABLE and ABORT set aborts an active queue, and on an
+inactive queue is taken as an enable.
 
 The ring is empty when HEAD equals TAIL, so it holds at most
 ``2**LOG2_SIZE - 1`` posted descriptors. HEAD counts descriptors that have
@@ -653,7 +659,8 @@ Codes
    * - 0x10
      - INDEX_OOB
      - index value
-     - An index at or above the row count under the fault policy.
+     - An index at or above the row count under the fault policy. The detail
+       is the index sign-extended to 64 bits.
    * - 0x11
      - BAD_OFFSETS
      - bag number
@@ -678,8 +685,9 @@ Codes
 The error log holds 16 entries. Each completion with a non-zero code adds one
 entry of code, queue, cookie and detail, in completion order. When the log is
 full the entry is dropped and OVERFLOW counts it. If the write of a completion
-record itself returns an error, the completion still counts and a WRITE_ERR
-entry with the record's address is logged.
+record itself returns an error, the completion still counts, IRQ_STATUS.ERR is
+set and the job's single log entry carries WRITE_ERR, the job's cookie and the
+record's address in place of the job's own code and detail.
 
 Errors
 ------
@@ -696,9 +704,12 @@ code, detail and bag. The position of each fault:
 
    * - Fault
      - Position
-   * - BAD_OFFSETS, ARRAY_READ on offsets
-     - ``(b, 0)`` where ``b`` is the first bag whose bounds
-       ``offsets[b]``, ``offsets[b+1]`` fail or come from an errored beat.
+   * - ARRAY_READ on offsets
+     - ``(b, 0)`` where ``b`` is the first bag whose bound ``offsets[b]`` or
+       ``offsets[b+1]`` comes from an errored beat. The detail is the line of
+       ``offsets[b]`` if that one errored, else the line of ``offsets[b+1]``.
+   * - BAD_OFFSETS
+     - ``(b, 0)`` where ``b`` is the first bag whose bounds fail.
    * - ARRAY_READ on indices
      - the position that consumes the index.
    * - INDEX_OOB
@@ -713,9 +724,10 @@ consumes are never checked. An index under the zero policy that is out of
 bounds reads nothing and so cannot take ROW_READ.
 
 A write error does not stop the job. Its remaining bags are written, the
-completion carries WRITE_ERR with the address of the first burst answered with
-an error and BAG equal to NUM_BAGS, and the bytes of the failed bursts are
-unspecified.
+completion carries WRITE_ERR and BAG equal to NUM_BAGS, and the bytes of the
+failed bursts are unspecified. The detail is the address of one of the job's
+bursts that was answered with an error. Which one, when several were, is free.
+A job that has both a fault and a write error reports the fault.
 
 No error in one queue changes another queue's outputs, completions or their
 order.

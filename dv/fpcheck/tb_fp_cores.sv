@@ -1,0 +1,296 @@
+// Vector harness for the FP32 adder, multiplier and reciprocal cores
+module tb_fp_cores;
+
+  parameter int RECIP_LATENCY = 28;
+
+  localparam int ADD_LATENCY = 4;
+  localparam int MUL_LATENCY = 3;
+  localparam int MAX_LATENCY = 32;
+  localparam int WATCHDOG_CYCLES = 2_000_000;
+  localparam int RESET_CYCLES = 3;
+  localparam int IDLE_PERCENT = 10;
+
+  logic clk;
+  logic rst_n;
+
+  initial clk = 1'b0;
+  always #1 clk = ~clk;
+
+  // Vectors
+  logic [31:0] add_a_vec[$];
+  logic [31:0] add_b_vec[$];
+  logic [31:0] add_want_vec[$];
+  logic [31:0] mul_a_vec[$];
+  logic [31:0] mul_b_vec[$];
+  logic [31:0] mul_want_vec[$];
+  logic [23:0] recip_len_vec[$];
+  logic [31:0] recip_want_vec[$];
+
+  // Adder
+  logic        add_in_valid;
+  logic [31:0] add_a;
+  logic [31:0] add_b;
+  wire         add_out_valid;
+  wire  [31:0] add_sum;
+
+  emp_fp32_add u_add (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (add_in_valid),
+      .a        (add_a),
+      .b        (add_b),
+      .out_valid(add_out_valid),
+      .sum      (add_sum)
+  );
+
+  // Multiplier
+  logic        mul_in_valid;
+  logic [31:0] mul_a;
+  logic [31:0] mul_b;
+  wire         mul_out_valid;
+  wire  [31:0] mul_prod;
+
+  emp_fp32_mul u_mul (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (mul_in_valid),
+      .a        (mul_a),
+      .b        (mul_b),
+      .out_valid(mul_out_valid),
+      .prod     (mul_prod)
+  );
+
+  // Reciprocal
+  logic        recip_in_valid;
+  logic [23:0] recip_len;
+  wire         recip_out_valid;
+  wire  [31:0] recip_value;
+
+  emp_fp32_recip #(
+      .LATENCY(RECIP_LATENCY)
+  ) u_recip (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (recip_in_valid),
+      .len      (recip_len),
+      .out_valid(recip_out_valid),
+      .recip    (recip_value)
+  );
+
+  // Scoreboard state
+  int add_next;
+  int mul_next;
+  int recip_next;
+  int add_pending[$];
+  int mul_pending[$];
+  int recip_pending[$];
+  logic [MAX_LATENCY-1:0] add_history;
+  logic [MAX_LATENCY-1:0] mul_history;
+  logic [MAX_LATENCY-1:0] recip_history;
+  int add_checked;
+  int mul_checked;
+  int recip_checked;
+  int cycle;
+  int reset_at[2];
+  int reset_count;
+
+  task automatic load_vectors(input string dir);
+    int fd;
+    logic [31:0] x;
+    logic [31:0] y;
+    logic [31:0] z;
+
+    fd = $fopen({dir, "/fp_add.hex"}, "r");
+    if (fd == 0) $fatal(1, "cannot open %s/fp_add.hex", dir);
+    while ($fscanf(fd, "%h %h %h", x, y, z) == 3) begin
+      add_a_vec.push_back(x);
+      add_b_vec.push_back(y);
+      add_want_vec.push_back(z);
+    end
+    $fclose(fd);
+
+    fd = $fopen({dir, "/fp_mul.hex"}, "r");
+    if (fd == 0) $fatal(1, "cannot open %s/fp_mul.hex", dir);
+    while ($fscanf(fd, "%h %h %h", x, y, z) == 3) begin
+      mul_a_vec.push_back(x);
+      mul_b_vec.push_back(y);
+      mul_want_vec.push_back(z);
+    end
+    $fclose(fd);
+
+    fd = $fopen({dir, "/fp_recip.hex"}, "r");
+    if (fd == 0) $fatal(1, "cannot open %s/fp_recip.hex", dir);
+    while ($fscanf(fd, "%h %h", x, z) == 2) begin
+      recip_len_vec.push_back(x[23:0]);
+      recip_want_vec.push_back(z);
+    end
+    $fclose(fd);
+
+    if (add_a_vec.size() == 0 || mul_a_vec.size() == 0 || recip_len_vec.size() == 0)
+      $fatal(1, "empty vector file");
+  endtask
+
+  function automatic bit issue_now();
+    return ($urandom_range(99) >= IDLE_PERCENT);
+  endfunction
+
+  initial begin
+    string dir;
+
+    if (!$value$plusargs("vectors=%s", dir)) $fatal(1, "missing +vectors=DIR");
+    void'($urandom(1));
+    load_vectors(dir);
+    if (RECIP_LATENCY > MAX_LATENCY || ADD_LATENCY > MAX_LATENCY || MUL_LATENCY > MAX_LATENCY)
+      $fatal(1, "latency above the harness limit");
+
+    add_next      = 0;
+    mul_next      = 0;
+    recip_next    = 0;
+    add_checked   = 0;
+    mul_checked   = 0;
+    recip_checked = 0;
+    add_history   = '0;
+    mul_history   = '0;
+    recip_history = '0;
+    cycle         = 0;
+    reset_count   = 0;
+    reset_at[0]   = add_a_vec.size() / 3;
+    reset_at[1]   = (2 * add_a_vec.size()) / 3;
+
+    add_in_valid   = 1'b0;
+    mul_in_valid   = 1'b0;
+    recip_in_valid = 1'b0;
+    add_a          = '0;
+    add_b          = '0;
+    mul_a          = '0;
+    mul_b          = '0;
+    recip_len      = '0;
+    rst_n          = 1'b1;
+
+    // Drop reset between edges, so it is a real asynchronous assertion
+    @(negedge clk);
+    rst_n = 1'b0;
+    forever begin
+      @(posedge clk);
+      step();
+    end
+  end
+
+  // Checks on the outputs of the cycle that just ended, then the next inputs
+  task automatic step();
+    cycle++;
+    if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: %0d cycles", cycle);
+
+    if (!rst_n) begin
+      if (add_out_valid || mul_out_valid || recip_out_valid)
+        $fatal(1, "out_valid high in reset (add %b mul %b recip %b)", add_out_valid, mul_out_valid,
+               recip_out_valid);
+
+      // Rewind so the vectors lost in flight are issued again
+      if (add_pending.size() != 0) add_next = add_pending[0];
+      if (mul_pending.size() != 0) mul_next = mul_pending[0];
+      if (recip_pending.size() != 0) recip_next = recip_pending[0];
+      add_pending.delete();
+      mul_pending.delete();
+      recip_pending.delete();
+      add_history   = '0;
+      mul_history   = '0;
+      recip_history = '0;
+    end else begin
+      // Adder
+      if (add_out_valid !== add_history[ADD_LATENCY-1])
+        $fatal(1, "adder out_valid %b, expected %b at cycle %0d", add_out_valid,
+               add_history[ADD_LATENCY-1], cycle);
+      if (add_out_valid) begin
+        int i;
+        i = add_pending.pop_front();
+        if (add_sum !== add_want_vec[i])
+          $fatal(1, "adder %08h + %08h gave %08h, expected %08h", add_a_vec[i], add_b_vec[i], add_sum,
+                 add_want_vec[i]);
+        add_checked++;
+      end
+      add_history = {add_history[MAX_LATENCY-2:0], add_in_valid};
+      if (add_in_valid) add_pending.push_back(add_next - 1);
+
+      // Multiplier
+      if (mul_out_valid !== mul_history[MUL_LATENCY-1])
+        $fatal(1, "multiplier out_valid %b, expected %b at cycle %0d", mul_out_valid,
+               mul_history[MUL_LATENCY-1], cycle);
+      if (mul_out_valid) begin
+        int i;
+        i = mul_pending.pop_front();
+        if (mul_prod !== mul_want_vec[i])
+          $fatal(1, "multiplier %08h * %08h gave %08h, expected %08h", mul_a_vec[i], mul_b_vec[i],
+                 mul_prod, mul_want_vec[i]);
+        mul_checked++;
+      end
+      mul_history = {mul_history[MAX_LATENCY-2:0], mul_in_valid};
+      if (mul_in_valid) mul_pending.push_back(mul_next - 1);
+
+      // Reciprocal
+      if (recip_out_valid !== recip_history[RECIP_LATENCY-1])
+        $fatal(1, "reciprocal out_valid %b, expected %b at cycle %0d", recip_out_valid,
+               recip_history[RECIP_LATENCY-1], cycle);
+      if (recip_out_valid) begin
+        int i;
+        i = recip_pending.pop_front();
+        if (recip_value !== recip_want_vec[i])
+          $fatal(1, "reciprocal of %0d gave %08h, expected %08h", recip_len_vec[i], recip_value,
+                 recip_want_vec[i]);
+        recip_checked++;
+      end
+      recip_history = {recip_history[MAX_LATENCY-2:0], recip_in_valid};
+      if (recip_in_valid) recip_pending.push_back(recip_next - 1);
+    end
+
+    // Reset twice in mid-stream
+    if (reset_count < 2 && rst_n && add_next >= reset_at[reset_count] && add_pending.size() > 1) begin
+      rst_n <= 1'b0;
+      reset_count++;
+      add_in_valid <= 1'b0;
+      mul_in_valid <= 1'b0;
+      recip_in_valid <= 1'b0;
+    end else if (!rst_n) begin
+      if ($urandom_range(RESET_CYCLES) == 0) rst_n <= 1'b1;
+      add_in_valid <= 1'b0;
+      mul_in_valid <= 1'b0;
+      recip_in_valid <= 1'b0;
+    end else begin
+      // Next inputs, with idle cycles and junk operands between
+      add_a <= $urandom();
+      add_b <= $urandom();
+      mul_a <= $urandom();
+      mul_b <= $urandom();
+      recip_len <= 24'($urandom());
+      add_in_valid <= 1'b0;
+      mul_in_valid <= 1'b0;
+      recip_in_valid <= 1'b0;
+      if (add_next < add_a_vec.size() && issue_now()) begin
+        add_a <= add_a_vec[add_next];
+        add_b <= add_b_vec[add_next];
+        add_in_valid <= 1'b1;
+        add_next++;
+      end
+      if (mul_next < mul_a_vec.size() && issue_now()) begin
+        mul_a <= mul_a_vec[mul_next];
+        mul_b <= mul_b_vec[mul_next];
+        mul_in_valid <= 1'b1;
+        mul_next++;
+      end
+      if (recip_next < recip_len_vec.size() && issue_now()) begin
+        recip_len <= recip_len_vec[recip_next];
+        recip_in_valid <= 1'b1;
+        recip_next++;
+      end
+    end
+
+    if (rst_n && add_checked == add_a_vec.size() && mul_checked == mul_a_vec.size() &&
+        recip_checked == recip_len_vec.size()) begin
+      $display("checked %0d additions, %0d multiplications, %0d reciprocals, %0d resets", add_checked,
+               mul_checked, recip_checked, reset_count);
+      $display("TEST PASSED");
+      $finish;
+    end
+  endtask
+
+endmodule

@@ -1,0 +1,236 @@
+#!/usr/bin/env python3
+"""Checks the FP32 adder, multiplier and reciprocal cores against SoftFloat."""
+
+import os
+import random
+import re
+import subprocess
+import sys
+
+import softfloatpy as sf
+
+ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
+BUILD = os.path.join(ROOT, os.environ.get("BUILD", "build"), "v1")
+CORES = ["emp_fp32_add", "emp_fp32_mul", "emp_fp32_recip"]
+HARNESS = os.path.join(ROOT, "dv", "fpcheck", "tb_fp_cores.sv")
+QNAN = 0x7FC00000
+MAX_LEN = (1 << 24) - 1
+RANDOM_PAIRS = 40000
+RANDOM_LENGTHS = 20000
+
+CORNERS = [
+    0x00000000, 0x80000000,                          # zeros
+    0x00000001, 0x80000001, 0x007FFFFF, 0x807FFFFF,  # subnormals
+    0x00400000, 0x00000002, 0x00000003,
+    0x00800000, 0x80800000, 0x00800001,              # smallest normals
+    0x7F7FFFFF, 0xFF7FFFFF, 0x7F7FFFFE,              # largest normals
+    0x7F800000, 0xFF800000,                          # infinities
+    0x7FC00000, 0xFFC00000, 0x7F800001, 0xFFBFFFFF,  # NaNs, quiet and signalling
+    0x3F800000, 0xBF800000, 0x3F800001, 0x3FFFFFFF,
+    0x40000000, 0x3F000000, 0x33800000, 0x34000000, 0x4B800000, 0x5F000000, 0x1F800000,
+]
+
+
+def fail(message):
+    print("FAIL: " + message)
+    sys.exit(1)
+
+
+def to_f32(bits):
+    return sf.Float32.from_bytes(bits.to_bytes(4, "big"))
+
+
+def to_bits(value):
+    bits = int.from_bytes(value.to_bytes(), "big")
+    return QNAN if (bits & 0x7F800000) == 0x7F800000 and (bits & 0x7FFFFF) else bits
+
+
+def add_ref(a, b):
+    return to_bits(sf.f32_add(to_f32(a), to_f32(b)))
+
+
+def mul_ref(a, b):
+    return to_bits(sf.f32_mul(to_f32(a), to_f32(b)))
+
+
+def recip_ref(length):
+    one = to_f32(0x3F800000)
+    return to_bits(sf.f32_div(one, sf.ui32_to_f32(sf.UInt32.from_int(length))))
+
+
+def pack(sign, exponent, mantissa):
+    return (sign << 31) | (exponent << 23) | (mantissa & 0x7FFFFF)
+
+
+def add_operands(rng):
+    pairs = [(a, b) for a in CORNERS for b in CORNERS]
+    for _ in range(RANDOM_PAIRS):
+        kind = rng.randrange(8)
+        a = rng.getrandbits(32)
+        if kind == 0:
+            b = rng.getrandbits(32)
+        elif kind in (1, 2):
+            # Close exponents, alignment and sticky bits
+            exponent = rng.randrange(1, 254)
+            other = min(max(exponent - rng.randrange(0, 30), 0), 254)
+            a = pack(rng.getrandbits(1), exponent, rng.getrandbits(23))
+            b = pack(rng.getrandbits(1), other, rng.getrandbits(23))
+        elif kind == 3:
+            # Ties: b is exactly half an ulp of a, or an odd multiple of it
+            exponent = rng.randrange(25, 254)
+            a = pack(rng.getrandbits(1), exponent, rng.getrandbits(23))
+            b = pack(a >> 31 if rng.random() < 0.5 else 1 - (a >> 31), exponent - 24, rng.choice([0, 0, 0x400000]))
+        elif kind == 4:
+            # Cancellation within a few ulps
+            exponent = rng.randrange(0, 255)
+            mantissa = rng.getrandbits(23)
+            a = pack(rng.getrandbits(1), exponent, mantissa)
+            delta = rng.randrange(-8, 9)
+            b = ((a ^ 0x80000000) + delta) & 0xFFFFFFFF
+            if (b & 0x7F800000) == 0x7F800000:
+                b = a ^ 0x80000000
+        elif kind == 5:
+            # Subnormal operands and results
+            a = pack(rng.getrandbits(1), rng.randrange(0, 3), rng.getrandbits(23))
+            b = pack(rng.getrandbits(1), rng.randrange(0, 3), rng.getrandbits(23))
+        elif kind == 6:
+            # Overflow
+            a = pack(rng.getrandbits(1), rng.randrange(252, 255), rng.getrandbits(23))
+            b = pack(a >> 31, rng.randrange(250, 255), rng.getrandbits(23))
+        else:
+            b = rng.choice(CORNERS)
+            if rng.random() < 0.5:
+                a, b = b, a
+        pairs.append((a, b))
+    return pairs
+
+
+def mul_operands(rng):
+    pairs = [(a, b) for a in CORNERS for b in CORNERS]
+    for _ in range(RANDOM_PAIRS):
+        kind = rng.randrange(7)
+        a = rng.getrandbits(32)
+        b = rng.getrandbits(32)
+        if kind in (1, 2):
+            # Exponents near the overflow and underflow edges
+            ea = rng.randrange(0, 255)
+            target = rng.choice([254, 253, 255, 127, 1, 0, -1, -10, -22, -23, -24, -25, -30])
+            eb = min(max(target + 127 - ea, 0), 254)
+            a = pack(rng.getrandbits(1), ea, rng.getrandbits(23))
+            b = pack(rng.getrandbits(1), eb, rng.getrandbits(23))
+        elif kind == 3:
+            # Short mantissas give exact ties often
+            a = pack(rng.getrandbits(1), rng.randrange(100, 155), rng.getrandbits(12) << 11)
+            b = pack(rng.getrandbits(1), rng.randrange(100, 155), rng.getrandbits(13) << 10)
+        elif kind == 4:
+            # Ties and near-ties in the subnormal range
+            a = pack(rng.getrandbits(1), rng.randrange(1, 20), rng.getrandbits(8) << 15)
+            b = pack(rng.getrandbits(1), rng.randrange(90, 110), rng.getrandbits(8) << 15)
+        elif kind == 5:
+            # Subnormal times large
+            a = pack(rng.getrandbits(1), 0, rng.getrandbits(23))
+            b = pack(rng.getrandbits(1), rng.randrange(127, 254), rng.getrandbits(23))
+        elif kind == 6:
+            b = rng.choice(CORNERS)
+            if rng.random() < 0.5:
+                a, b = b, a
+        pairs.append((a, b))
+    return pairs
+
+
+def recip_lengths(rng):
+    lengths = list(range(1, 4097))
+    lengths += [1 << k for k in range(13, 24)]
+    lengths += [(1 << k) + d for k in range(13, 24) for d in (-1, 1)]
+    lengths += [MAX_LEN, MAX_LEN - 1, 3 << 22, 5 << 20, 0xAAAAAA, 0x555555]
+    lengths += [rng.randrange(1, MAX_LEN + 1) for _ in range(RANDOM_LENGTHS)]
+    return [n for n in lengths if 1 <= n <= MAX_LEN]
+
+
+def write_vectors():
+    rng = random.Random(20240611)
+    sf.set_rounding_mode(sf.RoundingMode.NEAR_EVEN)
+    counts = {}
+    with open(os.path.join(BUILD, "fp_add.hex"), "w") as handle:
+        pairs = add_operands(rng)
+        for a, b in pairs:
+            handle.write("%08x %08x %08x\n" % (a, b, add_ref(a, b)))
+        counts["add"] = len(pairs)
+    with open(os.path.join(BUILD, "fp_mul.hex"), "w") as handle:
+        pairs = mul_operands(rng)
+        for a, b in pairs:
+            handle.write("%08x %08x %08x\n" % (a, b, mul_ref(a, b)))
+        counts["mul"] = len(pairs)
+    with open(os.path.join(BUILD, "fp_recip.hex"), "w") as handle:
+        lengths = recip_lengths(rng)
+        for n in lengths:
+            handle.write("%06x %08x\n" % (n, recip_ref(n)))
+        counts["recip"] = len(lengths)
+    return counts
+
+
+def self_check():
+    """A few values worked by hand, so a broken SoftFloat binding cannot pass."""
+    known = [
+        (add_ref(0x3F800000, 0x33800000), 0x3F800000),   # 1 + 2^-24 ties to even
+        (add_ref(0x3F800001, 0x33800000), 0x3F800002),   # odd neighbour rounds up
+        (add_ref(0x80000000, 0x80000000), 0x80000000),
+        (add_ref(0x80000000, 0x00000000), 0x00000000),
+        (add_ref(0x3F800000, 0xBF800000), 0x00000000),
+        (add_ref(0x7F800000, 0xFF800000), QNAN),
+        (add_ref(0x7F7FFFFF, 0x7F7FFFFF), 0x7F800000),
+        (add_ref(0x00800000, 0x80000001), 0x007FFFFF),
+        (mul_ref(0x00000000, 0x7F800000), QNAN),
+        (mul_ref(0x80000000, 0x3F800000), 0x80000000),
+        (mul_ref(0x00800000, 0x3F000000), 0x00400000),
+        (mul_ref(0x40400000, 0x3EAAAAAB), 0x3F800000),
+        (recip_ref(1), 0x3F800000),
+        (recip_ref(3), 0x3EAAAAAB),
+        (recip_ref(MAX_LEN), 0x33800001),
+    ]
+    for got, want in known:
+        if got != want:
+            fail("reference self-check gave %08x, expected %08x" % (got, want))
+
+
+def recip_latency():
+    path = os.path.join(ROOT, "rtl", "common", "emp_fp32_recip.v")
+    with open(path) as handle:
+        match = re.search(r"parameter\s+(?:integer\s+|int\s+)?LATENCY\s*=\s*(\d+)", handle.read())
+    if not match:
+        fail("no LATENCY parameter default found in emp_fp32_recip")
+    return int(match.group(1))
+
+
+def main():
+    missing = [c for c in CORES if not os.path.exists(os.path.join(ROOT, "rtl", "common", c + ".v"))]
+    if missing:
+        fail("FP cores not found in rtl/common: " + ", ".join(missing))
+    os.makedirs(BUILD, exist_ok=True)
+    self_check()
+    counts = write_vectors()
+    latency = recip_latency()
+    print("vectors: %d additions, %d multiplications, %d reciprocals; reciprocal latency %d" %
+          (counts["add"], counts["mul"], counts["recip"], latency))
+
+    mdir = os.path.join(BUILD, "fpcheck")
+    build = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
+             "-Irtl/include", "-y", "rtl/common", "--x-assign", "unique", "--x-initial", "unique",
+             "-j", str(os.cpu_count() or 1), "-CFLAGS", "-O1", "-GRECIP_LATENCY=%d" % latency,
+             "--top-module", "tb_fp_cores", "-Mdir", mdir, "-o", "Vtb", HARNESS] + \
+            [os.path.join("rtl", "common", c + ".v") for c in CORES]
+    result = subprocess.run(build, cwd=ROOT, capture_output=True, text=True)
+    if result.returncode != 0:
+        print("\n".join((result.stdout + result.stderr).splitlines()[-40:]))
+        fail("harness build failed")
+
+    run = [os.path.join(mdir, "Vtb"), "+verilator+rand+reset+2", "+verilator+seed+1", "+vectors=" + BUILD]
+    result = subprocess.run(run, cwd=ROOT, capture_output=True, text=True)
+    output = result.stdout + result.stderr
+    print("\n".join(line for line in output.splitlines() if line.strip() and not line.startswith("- ")))
+    if result.returncode != 0 or not re.search(r"^TEST PASSED$", result.stdout, re.M):
+        fail("harness reported a mismatch")
+
+
+if __name__ == "__main__":
+    main()
