@@ -1,0 +1,145 @@
+// Bound checker for the AXI read queue.
+module emp_rdq_chk #(
+    parameter int NUM_TAGS = 256,
+    parameter int NUM_IDS  = 64
+) (
+    input logic                clk,
+    input logic                rst_n,
+    input logic                sched_ctl_valid,
+    input logic                rdq_ctl_ready,
+    input logic [2:0]          sched_ctl_domain,
+    input logic [47:0]         sched_ctl_addr,
+    input logic [2:0]          sched_ctl_beats,
+    input logic [0:0]          sched_ctl_dest,
+    input logic [7:0]          sched_ctl_dest_id,
+    input logic                rob_burst_valid,
+    input logic                rdq_burst_ready,
+    input logic [2:0]          rob_burst_domain,
+    input logic [47:0]         rob_burst_addr,
+    input logic [5:0]          rob_burst_beats,
+    input logic [7:0]          rdq_burst_tag,
+    input logic [5:0]          axi_arid,
+    input logic [47:0]         axi_araddr,
+    input logic [7:0]          axi_arlen,
+    input logic [2:0]          axi_arsize,
+    input logic [1:0]          axi_arburst,
+    input logic                axi_arlock,
+    input logic [3:0]          axi_arcache,
+    input logic [2:0]          axi_arprot,
+    input logic                axi_arvalid,
+    input logic                axi_arready,
+    input logic [5:0]          axi_rid,
+    input logic                axi_rlast,
+    input logic                axi_rvalid,
+    input logic                axi_rready,
+    input logic                rdq_desc_valid,
+    input logic                rdq_stage_valid,
+    input logic                rdq_rob_valid,
+    input logic                rdq_rob_last,
+    input logic                rdq_tag_free_valid,
+    input logic [2:0]          rdq_tag_free_domain,
+    input logic                take,
+    input logic [7:0]          next_tag,
+    input logic [7:0]          free_tag,
+    input logic [NUM_IDS-1:0]  id_busy
+);
+
+  logic [NUM_TAGS-1:0] in_use;
+
+  // Shadow of the tags handed out
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      in_use <= '0;
+    end else begin
+      if (rdq_tag_free_valid) in_use[free_tag] <= 1'b0;
+      if (take) in_use[next_tag] <= 1'b1;
+    end
+  end
+
+  // Reset behaviour
+  a_reset_quiet: assert property (@(posedge clk) !rst_n |-> (!axi_arvalid && !axi_rready));
+  a_rready_high: assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> axi_rready);
+
+  // Input handshakes hold while waiting
+  a_ctl_hold: assert property (@(posedge clk) disable iff (!rst_n)
+      (sched_ctl_valid && !rdq_ctl_ready) |=> (sched_ctl_valid &&
+      $stable({sched_ctl_domain, sched_ctl_addr, sched_ctl_beats, sched_ctl_dest, sched_ctl_dest_id})));
+  a_burst_hold: assert property (@(posedge clk) disable iff (!rst_n)
+      (rob_burst_valid && !rdq_burst_ready) |=> (rob_burst_valid &&
+      $stable({rob_burst_domain, rob_burst_addr, rob_burst_beats})));
+  a_one_take: assert property (@(posedge clk) disable iff (!rst_n) !(rdq_ctl_ready && rdq_burst_ready));
+  a_ready_valid: assert property (@(posedge clk) disable iff (!rst_n)
+      (!rdq_ctl_ready || sched_ctl_valid) && (!rdq_burst_ready || rob_burst_valid));
+
+  // Tags
+  a_tag_unused: assert property (@(posedge clk) disable iff (!rst_n) take |-> !in_use[next_tag]);
+  a_free_in_use: assert property (@(posedge clk) disable iff (!rst_n)
+      rdq_tag_free_valid |-> in_use[free_tag]);
+
+  // AR channel
+  a_ar_hold: assert property (@(posedge clk) disable iff (!rst_n)
+      (axi_arvalid && !axi_arready) |=> (axi_arvalid && $stable({axi_arid, axi_araddr, axi_arlen})));
+  a_ar_fixed: assert property (@(posedge clk) disable iff (!rst_n)
+      axi_arvalid |-> (axi_arsize == 3'd6 && axi_arburst == 2'b01 && !axi_arlock &&
+                       axi_arcache == 4'b0011 && axi_arprot == 3'b000));
+  a_ar_align: assert property (@(posedge clk) disable iff (!rst_n)
+      axi_arvalid |-> (axi_araddr[5:0] == 6'd0 && axi_arlen <= 8'd32));
+  a_ar_4kb: assert property (@(posedge clk) disable iff (!rst_n)
+      axi_arvalid |-> ({3'b000, axi_araddr[11:6]} + {1'b0, axi_arlen}) <= 9'd63);
+
+  // R channel and routing
+  a_r_known_id: assert property (@(posedge clk) disable iff (!rst_n)
+      (axi_rvalid && axi_rready) |-> id_busy[axi_rid]);
+  a_route_onehot: assert property (@(posedge clk) disable iff (!rst_n)
+      $onehot0({rdq_desc_valid, rdq_stage_valid, rdq_rob_valid}));
+  a_free_routed: assert property (@(posedge clk) disable iff (!rst_n)
+      rdq_tag_free_valid |-> (rdq_desc_valid || rdq_stage_valid || (rdq_rob_valid && rdq_rob_last)));
+  a_free_domain: assert property (@(posedge clk) disable iff (!rst_n)
+      (axi_rvalid && axi_rready && axi_rlast) |=> (rdq_tag_free_valid && rdq_tag_free_domain == $past(axi_rid[5:3])));
+
+endmodule
+
+bind emp_rdq emp_rdq_chk #(
+    .NUM_TAGS(NUM_TAGS),
+    .NUM_IDS (NUM_IDS)
+) u_rdq_chk (
+    .clk                (clk),
+    .rst_n              (rst_n),
+    .sched_ctl_valid    (sched_ctl_valid),
+    .rdq_ctl_ready      (rdq_ctl_ready),
+    .sched_ctl_domain   (sched_ctl_domain),
+    .sched_ctl_addr     (sched_ctl_addr),
+    .sched_ctl_beats    (sched_ctl_beats),
+    .sched_ctl_dest     (sched_ctl_dest),
+    .sched_ctl_dest_id  (sched_ctl_dest_id),
+    .rob_burst_valid    (rob_burst_valid),
+    .rdq_burst_ready    (rdq_burst_ready),
+    .rob_burst_domain   (rob_burst_domain),
+    .rob_burst_addr     (rob_burst_addr),
+    .rob_burst_beats    (rob_burst_beats),
+    .rdq_burst_tag      (rdq_burst_tag),
+    .axi_arid           (axi_arid),
+    .axi_araddr         (axi_araddr),
+    .axi_arlen          (axi_arlen),
+    .axi_arsize         (axi_arsize),
+    .axi_arburst        (axi_arburst),
+    .axi_arlock         (axi_arlock),
+    .axi_arcache        (axi_arcache),
+    .axi_arprot         (axi_arprot),
+    .axi_arvalid        (axi_arvalid),
+    .axi_arready        (axi_arready),
+    .axi_rid            (axi_rid),
+    .axi_rlast          (axi_rlast),
+    .axi_rvalid         (axi_rvalid),
+    .axi_rready         (axi_rready),
+    .rdq_desc_valid     (rdq_desc_valid),
+    .rdq_stage_valid    (rdq_stage_valid),
+    .rdq_rob_valid      (rdq_rob_valid),
+    .rdq_rob_last       (rdq_rob_last),
+    .rdq_tag_free_valid (rdq_tag_free_valid),
+    .rdq_tag_free_domain(rdq_tag_free_domain),
+    .take               (take),
+    .next_tag           (next_tag),
+    .free_tag           (free_tag),
+    .id_busy            (id_busy)
+);

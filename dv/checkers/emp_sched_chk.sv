@@ -1,0 +1,154 @@
+// Bound checkers for the read scheduler and its quota counters.
+module emp_sched_chk #(
+    parameter int RM_W = 192
+) (
+    input logic             clk,
+    input logic             rst_n,
+    input logic             dfetch_rd_valid,
+    input logic             sched_dfetch_rd_ready,
+    input logic             idx_rd_valid,
+    input logic             sched_idx_rd_ready,
+    input logic [15:0]      idx_row_valid,
+    input logic [15:0]      sched_row_pop,
+    input logic             sched_ctl_valid,
+    input logic             rdq_ctl_ready,
+    input logic [2:0]       sched_ctl_domain,
+    input logic [47:0]      sched_ctl_addr,
+    input logic [2:0]       sched_ctl_beats,
+    input logic [0:0]       sched_ctl_dest,
+    input logic [7:0]       sched_ctl_dest_id,
+    input logic             sched_row_valid,
+    input logic             rob_row_ready,
+    input logic [RM_W-1:0]  sched_row_meta,
+    input logic [47:0]      sched_row_addr,
+    input logic [5:0]       sched_row_split,
+    input logic             turn_valid,
+    input logic             turn_fit,
+    input logic             claim
+);
+
+  // One grant per cycle, only to a waiting request
+  a_one_grant: assert property (@(posedge clk) disable iff (!rst_n)
+      $onehot0({(sched_row_pop != 16'd0), sched_dfetch_rd_ready, sched_idx_rd_ready}));
+  a_pop_onehot: assert property (@(posedge clk) disable iff (!rst_n) $onehot0(sched_row_pop));
+  a_pop_valid: assert property (@(posedge clk) disable iff (!rst_n) (sched_row_pop & ~idx_row_valid) == 16'd0);
+  a_dfetch_valid: assert property (@(posedge clk) disable iff (!rst_n) sched_dfetch_rd_ready |-> dfetch_rd_valid);
+  a_idx_valid: assert property (@(posedge clk) disable iff (!rst_n) sched_idx_rd_ready |-> idx_rd_valid);
+
+  // Outputs hold under backpressure
+  a_ctl_hold: assert property (@(posedge clk) disable iff (!rst_n)
+      (sched_ctl_valid && !rdq_ctl_ready) |=> (sched_ctl_valid &&
+      $stable({sched_ctl_domain, sched_ctl_addr, sched_ctl_beats, sched_ctl_dest, sched_ctl_dest_id})));
+  a_row_hold: assert property (@(posedge clk) disable iff (!rst_n)
+      (sched_row_valid && !rob_row_ready) |=> (sched_row_valid &&
+      $stable({sched_row_meta, sched_row_addr, sched_row_split})));
+
+  // A claim belongs to a turn holder that cannot send yet
+  a_claim_turn: assert property (@(posedge clk) disable iff (!rst_n) claim |-> (turn_valid && !turn_fit));
+
+  a_no_x: assert property (@(posedge clk) disable iff (!rst_n)
+      !$isunknown({sched_row_pop, sched_dfetch_rd_ready, sched_idx_rd_ready, sched_ctl_valid, sched_row_valid}));
+
+endmodule
+
+module emp_sched_acct_chk #(
+    parameter int CNT_W = 10,
+    parameter int TOTAL = 512,
+    parameter int ND    = 8
+) (
+    input logic                    clk,
+    input logic                    rst_n,
+    input logic [ND*CNT_W-1:0]     cfg_rsv,
+    input logic [ND*CNT_W-1:0]     cfg_max,
+    input logic                    free_valid,
+    input logic [2:0]              free_domain,
+    input logic [ND-1:0]           grant_row,
+    input logic [ND-1:0]           grant_ctl,
+    input logic [CNT_W-1:0]        used [ND],
+    input logic [CNT_W-1:0]        left [ND],
+    input logic [CNT_W-1:0]        free_count,
+    input logic signed [CNT_W+1:0] pool
+);
+
+  int used_sum;
+  int left_sum;
+  int claim_sum;
+  int rsv_sum;
+  bit over_max;
+
+  always_comb begin
+    used_sum  = 0;
+    left_sum  = 0;
+    claim_sum = 0;
+    rsv_sum   = 0;
+    over_max  = 1'b0;
+    for (int d = 0; d < ND; d++) begin
+      used_sum  += int'(used[d]);
+      left_sum  += int'(left[d]);
+      rsv_sum   += int'(cfg_rsv[d*CNT_W+:CNT_W]);
+      claim_sum += (used[d] > cfg_rsv[d*CNT_W+:CNT_W]) ? int'(used[d]) : int'(cfg_rsv[d*CNT_W+:CNT_W]);
+      if (used[d] > cfg_max[d*CNT_W+:CNT_W]) over_max = 1'b1;
+    end
+  end
+
+  // Exact counts
+  a_one_grant: assert property (@(posedge clk) disable iff (!rst_n) $onehot0({grant_row, grant_ctl}));
+  a_no_underflow: assert property (@(posedge clk) disable iff (!rst_n) free_valid |-> (used[free_domain] != 0));
+  a_total: assert property (@(posedge clk) disable iff (!rst_n) used_sum + int'(free_count) == TOTAL);
+  a_pool: assert property (@(posedge clk) disable iff (!rst_n)
+      $past(rst_n) |-> (int'(pool) == int'(free_count) - left_sum));
+
+  // Maxima and reservations hold while the configuration is legal and static
+  a_max: assert property (@(posedge clk) disable iff (!rst_n)
+      ($stable(cfg_max) && $stable(cfg_rsv)) |-> !over_max);
+  a_reserved: assert property (@(posedge clk) disable iff (!rst_n)
+      ($stable(cfg_rsv) && rsv_sum <= TOTAL && claim_sum > $past(claim_sum)) |-> (claim_sum <= TOTAL));
+
+endmodule
+
+bind emp_sched emp_sched_chk #(
+    .RM_W(RM_W)
+) u_sched_chk (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .dfetch_rd_valid      (dfetch_rd_valid),
+    .sched_dfetch_rd_ready(sched_dfetch_rd_ready),
+    .idx_rd_valid         (idx_rd_valid),
+    .sched_idx_rd_ready   (sched_idx_rd_ready),
+    .idx_row_valid        (idx_row_valid),
+    .sched_row_pop        (sched_row_pop),
+    .sched_ctl_valid      (sched_ctl_valid),
+    .rdq_ctl_ready        (rdq_ctl_ready),
+    .sched_ctl_domain     (sched_ctl_domain),
+    .sched_ctl_addr       (sched_ctl_addr),
+    .sched_ctl_beats      (sched_ctl_beats),
+    .sched_ctl_dest       (sched_ctl_dest),
+    .sched_ctl_dest_id    (sched_ctl_dest_id),
+    .sched_row_valid      (sched_row_valid),
+    .rob_row_ready        (rob_row_ready),
+    .sched_row_meta       (sched_row_meta),
+    .sched_row_addr       (sched_row_addr),
+    .sched_row_split      (sched_row_split),
+    .turn_valid           (turn_valid),
+    .turn_fit             (turn_fit),
+    .claim                (claim)
+);
+
+bind emp_sched_acct emp_sched_acct_chk #(
+    .CNT_W(CNT_W),
+    .TOTAL(TOTAL),
+    .ND   (NUM_DOMAINS)
+) u_acct_chk (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .cfg_rsv    (cfg_rsv),
+    .cfg_max    (cfg_max),
+    .free_valid (free_valid),
+    .free_domain(free_domain),
+    .grant_row  (grant_row),
+    .grant_ctl  (grant_ctl),
+    .used       (used),
+    .left       (left),
+    .free_count (free_count),
+    .pool       (pool)
+);

@@ -1,0 +1,7 @@
++incdir+rtl/include
+rtl/common/emp_rr_arb.v
+rtl/units/emp_sched_acct.v
+rtl/units/emp_sched.v
+dv/checkers/emp_common_chk.sv
+dv/checkers/emp_sched_chk.sv
+dv/unit/sched/tb_sched.sv

@@ -1,0 +1,783 @@
+// Read scheduler between models of the index heads, the read queue and the
+// reorder buffer, with tags and lines returned after random latencies.
+module tb_sched;
+
+`include "emp_defs.vh"
+
+  localparam int WATCHDOG = 1200000;
+  localparam int RING = 65536;
+
+  logic                              clk;
+  logic                              rst_n;
+  logic [NUM_QUEUES*DOMAIN_W-1:0]    regs_q_domain;
+  logic [NUM_DOMAINS*WEIGHT_W-1:0]   regs_d_weight;
+  logic [NUM_DOMAINS*TAG_CNT_W-1:0]  regs_d_tag_rsv;
+  logic [NUM_DOMAINS*TAG_CNT_W-1:0]  regs_d_tag_max;
+  logic [NUM_DOMAINS*LINE_CNT_W-1:0] regs_d_line_rsv;
+  logic [NUM_DOMAINS*LINE_CNT_W-1:0] regs_d_line_max;
+  logic                              dfetch_rd_valid;
+  logic                              sched_dfetch_rd_ready;
+  logic [QUEUE_W-1:0]                dfetch_rd_queue;
+  logic [DOMAIN_W-1:0]               dfetch_rd_domain;
+  logic [ADDR_W-1:0]                 dfetch_rd_addr;
+  logic [DSLOT_W-1:0]                dfetch_rd_dslot;
+  logic                              idx_rd_valid;
+  logic                              sched_idx_rd_ready;
+  logic [QUEUE_W-1:0]                idx_rd_queue;
+  logic [DOMAIN_W-1:0]               idx_rd_domain;
+  logic [ADDR_W-1:0]                 idx_rd_addr;
+  logic [CTL_BEATS_W-1:0]            idx_rd_beats;
+  logic [STAGE_ID_W-1:0]             idx_rd_sline;
+  logic [NUM_QUEUES-1:0]             idx_row_valid;
+  logic [NUM_QUEUES*RM_W-1:0]        idx_row_meta;
+  logic [NUM_QUEUES*ADDR_W-1:0]      idx_row_addr;
+  logic [NUM_QUEUES*ROW_LINES_W-1:0] idx_row_split;
+  logic [NUM_QUEUES-1:0]             sched_row_pop;
+  logic                              sched_ctl_valid;
+  logic                              rdq_ctl_ready;
+  logic [DOMAIN_W-1:0]               sched_ctl_domain;
+  logic [ADDR_W-1:0]                 sched_ctl_addr;
+  logic [CTL_BEATS_W-1:0]            sched_ctl_beats;
+  logic [DEST_W-1:0]                 sched_ctl_dest;
+  logic [STAGE_ID_W-1:0]             sched_ctl_dest_id;
+  logic                              sched_row_valid;
+  logic                              rob_row_ready;
+  logic [RM_W-1:0]                   sched_row_meta;
+  logic [ADDR_W-1:0]                 sched_row_addr;
+  logic [ROW_LINES_W-1:0]            sched_row_split;
+  logic                              rdq_tag_free_valid;
+  logic [DOMAIN_W-1:0]               rdq_tag_free_domain;
+  logic                              rob_line_free_valid;
+  logic [DOMAIN_W-1:0]               rob_line_free_domain;
+
+  emp_sched dut (
+      .clk                  (clk),
+      .rst_n                (rst_n),
+      .regs_q_domain        (regs_q_domain),
+      .regs_d_weight        (regs_d_weight),
+      .regs_d_tag_rsv       (regs_d_tag_rsv),
+      .regs_d_tag_max       (regs_d_tag_max),
+      .regs_d_line_rsv      (regs_d_line_rsv),
+      .regs_d_line_max      (regs_d_line_max),
+      .dfetch_rd_valid      (dfetch_rd_valid),
+      .sched_dfetch_rd_ready(sched_dfetch_rd_ready),
+      .dfetch_rd_queue      (dfetch_rd_queue),
+      .dfetch_rd_domain     (dfetch_rd_domain),
+      .dfetch_rd_addr       (dfetch_rd_addr),
+      .dfetch_rd_dslot      (dfetch_rd_dslot),
+      .idx_rd_valid         (idx_rd_valid),
+      .sched_idx_rd_ready   (sched_idx_rd_ready),
+      .idx_rd_queue         (idx_rd_queue),
+      .idx_rd_domain        (idx_rd_domain),
+      .idx_rd_addr          (idx_rd_addr),
+      .idx_rd_beats         (idx_rd_beats),
+      .idx_rd_sline         (idx_rd_sline),
+      .idx_row_valid        (idx_row_valid),
+      .idx_row_meta         (idx_row_meta),
+      .idx_row_addr         (idx_row_addr),
+      .idx_row_split        (idx_row_split),
+      .sched_row_pop        (sched_row_pop),
+      .sched_ctl_valid      (sched_ctl_valid),
+      .rdq_ctl_ready        (rdq_ctl_ready),
+      .sched_ctl_domain     (sched_ctl_domain),
+      .sched_ctl_addr       (sched_ctl_addr),
+      .sched_ctl_beats      (sched_ctl_beats),
+      .sched_ctl_dest       (sched_ctl_dest),
+      .sched_ctl_dest_id    (sched_ctl_dest_id),
+      .sched_row_valid      (sched_row_valid),
+      .rob_row_ready        (rob_row_ready),
+      .sched_row_meta       (sched_row_meta),
+      .sched_row_addr       (sched_row_addr),
+      .sched_row_split      (sched_row_split),
+      .rdq_tag_free_valid   (rdq_tag_free_valid),
+      .rdq_tag_free_domain  (rdq_tag_free_domain),
+      .rob_line_free_valid  (rob_line_free_valid),
+      .rob_line_free_domain (rob_line_free_domain)
+  );
+
+  // Row stream item
+  class Item;
+    bit [KIND_W-1:0]      kind;
+    bit [QUEUE_W-1:0]     queue;
+    bit [JSLOT_W-1:0]     jslot;
+    bit [DOMAIN_W-1:0]    domain;
+    bit [BAG_W-1:0]       bag;
+    bit [LEN_W-1:0]       len;
+    bit [1:0]             part;
+    bit                   first;
+    bit                   last;
+    bit [31:0]            weight;
+    bit [DIM_W-1:0]       dim;
+    bit [FMT_W-1:0]       fmt;
+    bit [MODE_W-1:0]      mode;
+    bit [ROW_LINES_W-1:0] nlines;
+    bit [ROW_LINES_W-1:0] split;
+    bit [CODE_W-1:0]      code;
+    bit [DETAIL_W-1:0]    detail;
+    bit [ADDR_W-1:0]      addr;
+
+    function bit [RM_W-1:0] meta();
+      bit [RM_W-1:0] m = '0;
+      m[RM_KIND_LSB+:KIND_W] = kind;
+      m[RM_JSLOT_LSB+:JSLOT_W] = jslot;
+      m[RM_DOMAIN_LSB+:DOMAIN_W] = domain;
+      m[RM_BAG_LSB+:BAG_W] = bag;
+      m[RM_LEN_LSB+:LEN_W] = len;
+      m[RM_PART_LSB+:2] = part;
+      m[RM_FIRST_BIT] = first;
+      m[RM_LAST_BIT] = last;
+      m[RM_WEIGHT_LSB+:FP_W] = weight;
+      m[RM_DIM_LSB+:DIM_W] = dim;
+      m[RM_FMT_LSB+:FMT_W] = fmt;
+      m[RM_MODE_LSB+:MODE_W] = mode;
+      m[RM_SKIP_LSB+:4] = addr[5:2];
+      m[RM_NLINES_LSB+:ROW_LINES_W] = nlines;
+      m[RM_CODE_LSB+:CODE_W] = code;
+      m[RM_DETAIL_LSB+:DETAIL_W] = detail;
+      return m;
+    endfunction
+
+    function int lines();
+      return (kind == KIND_ROW) ? int'(nlines) : 1;
+    endfunction
+
+    function int tags();
+      if (kind != KIND_ROW) return 0;
+      return (split < nlines) ? 2 : 1;
+    endfunction
+
+    function int bytes();
+      return (kind == KIND_ROW) ? int'(nlines) * LINE_BYTES : 0;
+    endfunction
+
+    function bit continues();
+      return (kind == KIND_ROW || kind == KIND_ZERO) && !last;
+    endfunction
+  endclass
+
+  // Control read as offered and as expected at the output
+  class Ctl;
+    bit                   is_idx;
+    bit [QUEUE_W-1:0]     queue;
+    bit [DOMAIN_W-1:0]    domain;
+    bit [ADDR_W-1:0]      addr;
+    int                   beats;
+    bit [STAGE_ID_W-1:0]  dest_id;
+    longint               since;
+  endclass
+
+  // Per-queue traffic profile
+  bit     q_on[NUM_QUEUES];
+  int     q_dom[NUM_QUEUES];
+  int     q_nl_min[NUM_QUEUES];
+  int     q_nl_max[NUM_QUEUES];
+  int     q_len_max[NUM_QUEUES];
+  int     q_marker_pct[NUM_QUEUES];
+  int     q_bubble_pct[NUM_QUEUES];
+  int     q_split_pct[NUM_QUEUES];
+  bit     drain;
+
+  // Per-domain configuration and return latency
+  int     d_weight[NUM_DOMAINS];
+  int     d_tag_rsv[NUM_DOMAINS];
+  int     d_tag_max[NUM_DOMAINS];
+  int     d_line_rsv[NUM_DOMAINS];
+  int     d_line_max[NUM_DOMAINS];
+  int     d_lat_min[NUM_DOMAINS];
+  int     d_lat_max[NUM_DOMAINS];
+
+  // Phase knobs
+  int     ctl_pct;
+  int     ctl_dom_mask;
+  int     ready_pct;
+  int     ctl_wait_max;
+
+  // Models
+  Item    pending[NUM_QUEUES][$];
+  int     job_seq[NUM_QUEUES];
+  int     bag_no[NUM_QUEUES];
+  bit     shown[NUM_QUEUES];
+  Item    row_expect[$];
+  Ctl     ctl_expect[$];
+  Ctl     dfetch_cur;
+  Ctl     idx_cur;
+  bit [DOMAIN_W-1:0] tag_ring[RING][$];
+  bit [DOMAIN_W-1:0] line_ring[RING][$];
+  bit [DOMAIN_W-1:0] tag_ready[$];
+  bit [DOMAIN_W-1:0] line_ready[$];
+
+  // Scoreboard
+  longint cycle;
+  int     tags_used[NUM_DOMAINS];
+  int     lines_used[NUM_DOMAINS];
+  int     open_queue[NUM_DOMAINS];
+  longint bytes[NUM_DOMAINS];
+  longint grants[NUM_DOMAINS];
+  longint last_grant[NUM_DOMAINS];
+  longint max_gap[NUM_DOMAINS];
+  bit     measure;
+  int     reset_left;
+  int     reset_req;
+  int     n_resets;
+  longint total_rows;
+  longint total_ctl;
+  longint total_markers;
+  longint n_claim;
+
+  function automatic int rand_range(int lo, int hi);
+    return lo + int'($urandom % (hi - lo + 1));
+  endfunction
+
+  // One job of a queue: bags of rows, with markers and an occasional fault
+  task automatic make_job(int q);
+    int bags = rand_range(1, 4);
+    bit [JSLOT_W-1:0] jslot = {4'(q), 2'(job_seq[q])};
+    job_seq[q]++;
+    for (int b = 0; b < bags; b++) begin
+      int len = (int'($urandom % 100) < q_marker_pct[q] / 2) ? 0 : rand_range(1, q_len_max[q]);
+      bit fault = int'($urandom % 100) < q_marker_pct[q] / 3;
+      int fault_at = rand_range(0, len);
+      bag_no[q]++;
+      if (len == 0) begin
+        Item it = new_item(q, jslot, KIND_EMPTY);
+        it.first = 1;
+        it.last = 1;
+        pending[q].push_back(it);
+      end
+      for (int p = 0; p < len; p++) begin
+        Item it;
+        if (fault && p == fault_at) begin
+          it = new_item(q, jslot, KIND_FAULT);
+          it.code = CODE_INDEX_OOB;
+          it.detail = {$urandom, $urandom};
+          pending[q].push_back(it);
+          break;
+        end
+        it = new_item(q, jslot, (int'($urandom % 100) < q_marker_pct[q]) ? KIND_ZERO : KIND_ROW);
+        it.len = LEN_W'(len);
+        it.part = 2'(p);
+        it.first = (p < PARTIALS);
+        it.last = (p == len - 1);
+        pending[q].push_back(it);
+      end
+      if (fault) break;
+    end
+    pending[q].push_back(new_item(q, jslot, KIND_END));
+  endtask
+
+  function automatic Item new_item(int q, bit [JSLOT_W-1:0] jslot, bit [KIND_W-1:0] kind);
+    Item it = new();
+    it.kind = kind;
+    it.queue = QUEUE_W'(q);
+    it.jslot = jslot;
+    it.domain = DOMAIN_W'(q_dom[q]);
+    it.bag = BAG_W'(bag_no[q]);
+    it.weight = $urandom;
+    it.dim = DIM_W'(rand_range(1, 64) * 8);
+    it.fmt = FMT_W'($urandom);
+    it.mode = MODE_W'($urandom);
+    it.addr = {$urandom, $urandom};
+    it.addr[1:0] = 0;
+    if (kind == KIND_ROW) begin
+      it.nlines = ROW_LINES_W'(rand_range(q_nl_min[q], q_nl_max[q]));
+      it.split = it.nlines;
+      if (it.nlines > 1 && int'($urandom % 100) < q_split_pct[q])
+        it.split = ROW_LINES_W'(rand_range(1, int'(it.nlines) - 1));
+    end else begin
+      it.nlines = 1;
+      it.split = 1;
+    end
+    return it;
+  endfunction
+
+  function automatic Ctl new_ctl(bit is_idx);
+    Ctl c = new();
+    int doms[$];
+    for (int d = 0; d < NUM_DOMAINS; d++) if (ctl_dom_mask[d]) doms.push_back(d);
+    c.is_idx = is_idx;
+    c.domain = DOMAIN_W'(doms[$urandom % doms.size()]);
+    c.queue = QUEUE_W'($urandom);
+    c.addr = {$urandom, $urandom};
+    c.beats = is_idx ? rand_range(1, MAX_CTL_BEATS) : 1;
+    c.dest_id = is_idx ? STAGE_ID_W'($urandom) : STAGE_ID_W'($urandom % NUM_DSLOTS);
+    c.since = cycle;
+    return c;
+  endfunction
+
+  // Clock
+  initial begin
+    clk = 1'b0;
+    forever #5 clk = ~clk;
+  end
+
+  task automatic clear_state();
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      pending[q].delete();
+      shown[q] = 0;
+    end
+    row_expect.delete();
+    ctl_expect.delete();
+    dfetch_cur = null;
+    idx_cur = null;
+    for (int i = 0; i < RING; i++) begin
+      tag_ring[i].delete();
+      line_ring[i].delete();
+    end
+    tag_ready.delete();
+    line_ready.delete();
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      tags_used[d] = 0;
+      lines_used[d] = 0;
+      open_queue[d] = -1;
+    end
+  endtask
+
+  // Over-grant scoreboard
+  task automatic check_use();
+    int tag_sum = 0;
+    int line_sum = 0;
+    int tag_claim = 0;
+    int line_claim = 0;
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      if (tags_used[d] > d_tag_max[d]) $fatal(1, "cycle %0d: domain %0d holds %0d tags, max %0d", cycle, d,
+                                              tags_used[d], d_tag_max[d]);
+      if (lines_used[d] > d_line_max[d]) $fatal(1, "cycle %0d: domain %0d holds %0d lines, max %0d", cycle, d,
+                                                lines_used[d], d_line_max[d]);
+      tag_sum += tags_used[d];
+      line_sum += lines_used[d];
+      tag_claim += (tags_used[d] > d_tag_rsv[d]) ? tags_used[d] : d_tag_rsv[d];
+      line_claim += (lines_used[d] > d_line_rsv[d]) ? lines_used[d] : d_line_rsv[d];
+    end
+    if (tag_sum > NUM_TAGS || line_sum > ROB_LINES)
+      $fatal(1, "cycle %0d: %0d tags and %0d lines in use", cycle, tag_sum, line_sum);
+    if (tag_claim > NUM_TAGS || line_claim > ROB_LINES)
+      $fatal(1, "cycle %0d: reservations overrun (tags %0d, lines %0d)", cycle, tag_claim, line_claim);
+  endtask
+
+  task automatic note_grant(int d, int nbytes);
+    if (measure) begin
+      bytes[d] += nbytes;
+      grants[d]++;
+      if (last_grant[d] >= 0 && cycle - last_grant[d] > max_gap[d]) max_gap[d] = cycle - last_grant[d];
+      last_grant[d] = cycle;
+    end
+  endtask
+
+  function automatic int ring_slot(int lat);
+    return int'((cycle + longint'(lat)) % RING);
+  endfunction
+
+  // Grants seen in the selection cycle
+  task automatic take_grants();
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (sched_row_pop[q]) begin
+        Item it;
+        int d;
+        if (!shown[q] || pending[q].size() == 0) $fatal(1, "cycle %0d: pop of queue %0d without a head", cycle, q);
+        it = pending[q].pop_front();
+        d = it.domain;
+        if (open_queue[d] >= 0 && open_queue[d] != q)
+          $fatal(1, "cycle %0d: queue %0d granted inside a bag of queue %0d (domain %0d)", cycle, q,
+                 open_queue[d], d);
+        if (it.continues()) open_queue[d] = q;
+        else if (open_queue[d] == q) open_queue[d] = -1;
+        tags_used[d] += it.tags();
+        lines_used[d] += it.lines();
+        row_expect.push_back(it);
+        note_grant(d, it.bytes());
+        if (it.kind == KIND_ROW) total_rows++;
+        else total_markers++;
+      end
+    end
+    if (sched_dfetch_rd_ready) begin
+      if (dfetch_cur == null) $fatal(1, "cycle %0d: descriptor read taken without a request", cycle);
+      tags_used[dfetch_cur.domain]++;
+      ctl_expect.push_back(dfetch_cur);
+      note_grant(dfetch_cur.domain, LINE_BYTES);
+      if (cycle - dfetch_cur.since > ctl_wait_max) ctl_wait_max = int'(cycle - dfetch_cur.since);
+      dfetch_cur = null;
+      total_ctl++;
+    end
+    if (sched_idx_rd_ready) begin
+      if (idx_cur == null) $fatal(1, "cycle %0d: array read taken without a request", cycle);
+      tags_used[idx_cur.domain]++;
+      ctl_expect.push_back(idx_cur);
+      note_grant(idx_cur.domain, idx_cur.beats * LINE_BYTES);
+      if (cycle - idx_cur.since > ctl_wait_max) ctl_wait_max = int'(cycle - idx_cur.since);
+      idx_cur = null;
+      total_ctl++;
+    end
+    check_use();
+    if (dut.claim) n_claim++;
+  endtask
+
+  // Outputs against the granted order, and the resource returns they cause
+  task automatic take_outputs();
+    if (sched_row_valid && rob_row_ready) begin
+      Item it;
+      int lat;
+      if (row_expect.size() == 0) $fatal(1, "cycle %0d: row output without a grant", cycle);
+      it = row_expect.pop_front();
+      if (sched_row_meta != it.meta() || sched_row_addr != it.addr || sched_row_split != it.split)
+        $fatal(1, "cycle %0d: row output differs from the granted head of queue %0d", cycle, it.queue);
+      lat = rand_range(d_lat_min[it.domain], d_lat_max[it.domain]);
+      for (int t = 0; t < it.tags(); t++) tag_ring[ring_slot(lat)].push_back(it.domain);
+      for (int l = 0; l < it.lines(); l++) line_ring[ring_slot(lat + rand_range(1, 20))].push_back(it.domain);
+    end
+    if (sched_ctl_valid && rdq_ctl_ready) begin
+      Ctl c;
+      if (ctl_expect.size() == 0) $fatal(1, "cycle %0d: control output without a grant", cycle);
+      c = ctl_expect.pop_front();
+      if (sched_ctl_domain != c.domain || sched_ctl_addr != c.addr || sched_ctl_beats != CTL_BEATS_W'(c.beats) ||
+          sched_ctl_dest != (c.is_idx ? DEST_STAGE : DEST_DESC) || sched_ctl_dest_id != c.dest_id)
+        $fatal(1, "cycle %0d: control output differs from the granted request", cycle);
+      tag_ring[ring_slot(rand_range(d_lat_min[c.domain], d_lat_max[c.domain]))].push_back(c.domain);
+    end
+  endtask
+
+  // Returns that the scheduler saw in the cycle just ended
+  task automatic apply_returns();
+    if (rdq_tag_free_valid) tags_used[rdq_tag_free_domain]--;
+    if (rob_line_free_valid) lines_used[rob_line_free_domain]--;
+    while (tag_ring[cycle % RING].size() != 0) tag_ready.push_back(tag_ring[cycle % RING].pop_front());
+    while (line_ring[cycle % RING].size() != 0) line_ready.push_back(line_ring[cycle % RING].pop_front());
+    rdq_tag_free_valid <= (tag_ready.size() != 0);
+    rob_line_free_valid <= (line_ready.size() != 0);
+    if (tag_ready.size() != 0) rdq_tag_free_domain <= tag_ready.pop_front();
+    else rdq_tag_free_domain <= DOMAIN_W'($urandom);
+    if (line_ready.size() != 0) rob_line_free_domain <= line_ready.pop_front();
+    else rob_line_free_domain <= DOMAIN_W'($urandom);
+  endtask
+
+  // Heads, control requests and output backpressure for the next cycle
+  task automatic drive_inputs();
+    bit [NUM_QUEUES-1:0] valid;
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      if (q_on[q] && !drain && pending[q].size() < 2) make_job(q);
+      shown[q] = (pending[q].size() != 0) && (int'($urandom % 100) >= q_bubble_pct[q]);
+      valid[q] = shown[q];
+      if (pending[q].size() != 0) begin
+        idx_row_meta[q*RM_W+:RM_W] <= pending[q][0].meta();
+        idx_row_addr[q*ADDR_W+:ADDR_W] <= pending[q][0].addr;
+        idx_row_split[q*ROW_LINES_W+:ROW_LINES_W] <= pending[q][0].split;
+      end else begin
+        idx_row_meta[q*RM_W+:RM_W] <= {6{$urandom}};
+      end
+    end
+    idx_row_valid <= valid;
+
+    if (dfetch_cur == null && !drain && ctl_dom_mask != 0 && int'($urandom % 100) < ctl_pct) dfetch_cur = new_ctl(0);
+    if (idx_cur == null && !drain && ctl_dom_mask != 0 && int'($urandom % 100) < ctl_pct) idx_cur = new_ctl(1);
+    dfetch_rd_valid <= (dfetch_cur != null);
+    if (dfetch_cur != null) begin
+      dfetch_rd_queue <= dfetch_cur.queue;
+      dfetch_rd_domain <= dfetch_cur.domain;
+      dfetch_rd_addr <= dfetch_cur.addr;
+      dfetch_rd_dslot <= dfetch_cur.dest_id[DSLOT_W-1:0];
+    end else begin
+      dfetch_rd_domain <= DOMAIN_W'($urandom);
+    end
+    idx_rd_valid <= (idx_cur != null);
+    if (idx_cur != null) begin
+      idx_rd_queue <= idx_cur.queue;
+      idx_rd_domain <= idx_cur.domain;
+      idx_rd_addr <= idx_cur.addr;
+      idx_rd_beats <= CTL_BEATS_W'(idx_cur.beats);
+      idx_rd_sline <= idx_cur.dest_id;
+    end else begin
+      idx_rd_domain <= DOMAIN_W'($urandom);
+    end
+    rdq_ctl_ready <= (int'($urandom % 100) < ready_pct);
+    rob_row_ready <= (int'($urandom % 100) < ready_pct);
+  endtask
+
+  task automatic drive_config();
+    for (int q = 0; q < NUM_QUEUES; q++) regs_q_domain[q*DOMAIN_W+:DOMAIN_W] <= DOMAIN_W'(q_dom[q]);
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      regs_d_weight[d*WEIGHT_W+:WEIGHT_W] <= WEIGHT_W'(d_weight[d]);
+      regs_d_tag_rsv[d*TAG_CNT_W+:TAG_CNT_W] <= TAG_CNT_W'(d_tag_rsv[d]);
+      regs_d_tag_max[d*TAG_CNT_W+:TAG_CNT_W] <= TAG_CNT_W'(d_tag_max[d]);
+      regs_d_line_rsv[d*LINE_CNT_W+:LINE_CNT_W] <= LINE_CNT_W'(d_line_rsv[d]);
+      regs_d_line_max[d*LINE_CNT_W+:LINE_CNT_W] <= LINE_CNT_W'(d_line_max[d]);
+    end
+  endtask
+
+  // Main loop
+  always @(posedge clk) begin
+    cycle++;
+    if (cycle > WATCHDOG) $fatal(1, "watchdog at cycle %0d", cycle);
+    if (reset_req > 0) begin
+      rst_n <= 1'b0;
+      reset_left = reset_req;
+      reset_req = 0;
+      clear_state();
+      n_resets++;
+      rdq_tag_free_valid <= 1'b0;
+      rob_line_free_valid <= 1'b0;
+      drive_config();
+      drive_inputs();
+    end else if (reset_left > 0) begin
+      if (sched_ctl_valid || sched_row_valid || sched_row_pop != 0 || sched_dfetch_rd_ready || sched_idx_rd_ready)
+        $fatal(1, "cycle %0d: activity in reset", cycle);
+      reset_left--;
+      if (reset_left == 0) rst_n <= 1'b1;
+      drive_config();
+      drive_inputs();
+    end else begin
+      take_grants();
+      take_outputs();
+      apply_returns();
+      drive_inputs();
+    end
+  end
+
+  task automatic apply_reset(int cycles);
+    reset_req = cycles;
+    wait (reset_req == 0 && reset_left == 0);
+  endtask
+
+  task automatic start_measure();
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      bytes[d] = 0;
+      grants[d] = 0;
+      last_grant[d] = -1;
+      max_gap[d] = 0;
+    end
+    ctl_wait_max = 0;
+    measure = 1;
+  endtask
+
+  // Gap since the last grant counts too, so a domain starved to the end fails
+  task automatic stop_measure();
+    measure = 0;
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      if (last_grant[d] >= 0 && cycle - last_grant[d] > max_gap[d]) max_gap[d] = cycle - last_grant[d];
+    end
+  endtask
+
+  task automatic default_config();
+    for (int q = 0; q < NUM_QUEUES; q++) begin
+      q_on[q] = 0;
+      q_dom[q] = q % NUM_DOMAINS;
+      q_nl_min[q] = 1;
+      q_nl_max[q] = 4;
+      q_len_max[q] = 8;
+      q_marker_pct[q] = 0;
+      q_bubble_pct[q] = 0;
+      q_split_pct[q] = 0;
+    end
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      d_weight[d] = 1;
+      d_tag_rsv[d] = 0;
+      d_tag_max[d] = NUM_TAGS;
+      d_line_rsv[d] = 0;
+      d_line_max[d] = ROB_LINES;
+      d_lat_min[d] = 150;
+      d_lat_max[d] = 250;
+    end
+    ctl_pct = 0;
+    ctl_dom_mask = 0;
+    ready_pct = 90;
+    drain = 0;
+  endtask
+
+  task automatic set_queue(int q, int d, int nl_min, int nl_max, int len_max);
+    q_on[q] = 1;
+    q_dom[q] = d;
+    q_nl_min[q] = nl_min;
+    q_nl_max[q] = nl_max;
+    q_len_max[q] = len_max;
+  endtask
+
+  // Stop new jobs and wait for every item and request to be granted
+  task automatic drain_all(int limit);
+    int waited = 0;
+    bit busy = 1;
+    drain = 1;
+    while (busy) begin
+      @(posedge clk);
+      waited++;
+      if (waited > limit) $fatal(1, "drain stuck after %0d cycles", limit);
+      busy = (dfetch_cur != null) || (idx_cur != null) || (row_expect.size() != 0) || (ctl_expect.size() != 0);
+      for (int q = 0; q < NUM_QUEUES; q++) if (pending[q].size() != 0) busy = 1;
+    end
+  endtask
+
+  function automatic real share(int d, int other);
+    return 100.0 * real'(bytes[d]) / real'(bytes[d] + bytes[other]);
+  endfunction
+
+  initial begin
+    real a_share;
+    void'($urandom(32'h5c4e_d001));
+    rst_n = 1'b0;
+    cycle = 0;
+    reset_left = 0;
+    reset_req = 0;
+    measure = 0;
+    idx_row_valid = '0;
+    idx_row_meta = '0;
+    idx_row_addr = '0;
+    idx_row_split = '0;
+    dfetch_rd_valid = 0;
+    idx_rd_valid = 0;
+    rdq_ctl_ready = 0;
+    rob_row_ready = 0;
+    rdq_tag_free_valid = 0;
+    rob_line_free_valid = 0;
+    default_config();
+    clear_state();
+    apply_reset(3);
+
+    // Two saturating domains weighted 3:1, small reservations, full maxima
+    default_config();
+    d_weight[0] = 3;
+    d_weight[1] = 1;
+    for (int d = 0; d < 2; d++) begin
+      d_tag_rsv[d] = 8;
+      d_line_rsv[d] = 16;
+    end
+    set_queue(0, 0, 2, 8, 32);
+    set_queue(1, 0, 2, 8, 32);
+    set_queue(2, 1, 2, 8, 32);
+    set_queue(3, 1, 2, 8, 32);
+    for (int q = 0; q < 4; q++) q_split_pct[q] = 10;
+    ctl_pct = 2;
+    ctl_dom_mask = 8'b0000_0011;
+    apply_reset(3);
+    repeat (5000) @(posedge clk);
+    start_measure();
+    repeat (200000) @(posedge clk);
+    stop_measure();
+    a_share = share(0, 1);
+    $display("fairness 3:1: domain 0 %0.2f%%, domain 1 %0.2f%% of %0d bytes", a_share, 100.0 - a_share,
+             bytes[0] + bytes[1]);
+    if (a_share < 72.0 || a_share > 78.0) $fatal(1, "weighted share %0.2f%% outside 75 +- 3", a_share);
+    if (bytes[0] + bytes[1] < 64 * 150000) $fatal(1, "saturating pair moved only %0d bytes", bytes[0] + bytes[1]);
+
+    // 33-line rows against 4-line rows, small reservations
+    default_config();
+    d_tag_rsv[2] = 4;
+    d_line_rsv[2] = 8;
+    d_tag_rsv[3] = 4;
+    d_line_rsv[3] = 8;
+    set_queue(4, 2, 33, 33, 16);
+    set_queue(5, 2, 33, 33, 16);
+    set_queue(6, 3, 4, 4, 16);
+    set_queue(7, 3, 4, 4, 16);
+    apply_reset(2);
+    repeat (2000) @(posedge clk);
+    start_measure();
+    repeat (50000) @(posedge clk);
+    stop_measure();
+    a_share = share(2, 3);
+    $display("33-line against 4-line rows: %0.2f%% / %0.2f%%, gaps %0d / %0d cycles", a_share, 100.0 - a_share,
+             max_gap[2], max_gap[3]);
+    if (a_share < 40.0 || a_share > 60.0 || max_gap[2] > 2000 || max_gap[3] > 2000)
+      $fatal(1, "equal weights with unequal rows are not shared");
+
+    // Domain capped at 33 lines with no reservation against one-line rows
+    default_config();
+    d_line_max[4] = MAX_ROW_LINES;
+    d_tag_max[4] = MAX_ROW_LINES;
+    set_queue(8, 4, 33, 33, 8);
+    set_queue(9, 5, 1, 1, 32);
+    set_queue(10, 5, 1, 1, 32);
+    apply_reset(2);
+    repeat (2000) @(posedge clk);
+    start_measure();
+    repeat (50000) @(posedge clk);
+    stop_measure();
+    $display("33-line cap against one-line rows: %0d / %0d grants, gaps %0d / %0d cycles", grants[4], grants[5],
+             max_gap[4], max_gap[5]);
+    if (grants[4] < 50 || max_gap[4] > 3000 || max_gap[5] > 1000) $fatal(1, "capped domain starved");
+
+    // A domain at its maximum blocks nobody
+    default_config();
+    d_line_max[6] = 40;
+    d_tag_max[6] = 40;
+    d_lat_min[6] = 20000;
+    d_lat_max[6] = 30000;
+    set_queue(11, 6, 1, 4, 8);
+    set_queue(12, 7, 1, 4, 8);
+    set_queue(13, 0, 1, 4, 8);
+    ctl_pct = 5;
+    ctl_dom_mask = 8'b1000_0001;
+    apply_reset(2);
+    repeat (3000) @(posedge clk);
+    start_measure();
+    repeat (20000) @(posedge clk);
+    stop_measure();
+    $display("domain at maximum: grants %0d / %0d / %0d, gaps %0d / %0d, control wait %0d", grants[6], grants[7],
+             grants[0], max_gap[7], max_gap[0], ctl_wait_max);
+    if (lines_used[6] < 37 || max_gap[7] > 200 || max_gap[0] > 200 || ctl_wait_max > 200)
+      $fatal(1, "a domain at its maximum held up the others");
+
+    // Control reads against a row stream that could take every grant
+    default_config();
+    d_weight[0] = 255;
+    d_lat_min[0] = 1;
+    d_lat_max[0] = 3;
+    set_queue(0, 0, 1, 1, 32);
+    set_queue(1, 0, 1, 1, 32);
+    ready_pct = 100;
+    ctl_pct = 10;
+    ctl_dom_mask = 8'b0000_0011;
+    apply_reset(2);
+    repeat (500) @(posedge clk);
+    start_measure();
+    repeat (10000) @(posedge clk);
+    stop_measure();
+    $display("control against a free-running row stream: %0d grants, control wait %0d", grants[0] + grants[1],
+             ctl_wait_max);
+    if (ctl_wait_max > 8 || grants[0] < 5000) $fatal(1, "control reads and rows do not share the grant");
+
+    // Random configurations with markers, faults, bubbles, splits and control
+    // reads, reset in mid-traffic, then a full drain
+    for (int round = 0; round < 4; round++) begin
+      int tag_left = NUM_TAGS;
+      int line_left = ROB_LINES;
+      default_config();
+      for (int d = 0; d < NUM_DOMAINS; d++) begin
+        d_weight[d] = rand_range(1, 255);
+        d_tag_max[d] = rand_range(MAX_ROW_LINES, NUM_TAGS);
+        d_line_max[d] = rand_range(MAX_ROW_LINES, ROB_LINES);
+        d_tag_rsv[d] = rand_range(0, (tag_left < d_tag_max[d] ? tag_left : d_tag_max[d]) / 3);
+        d_line_rsv[d] = rand_range(0, (line_left < d_line_max[d] ? line_left : d_line_max[d]) / 3);
+        tag_left -= d_tag_rsv[d];
+        line_left -= d_line_rsv[d];
+        d_lat_min[d] = rand_range(1, 100);
+        d_lat_max[d] = d_lat_min[d] + rand_range(0, 400);
+      end
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        set_queue(q, rand_range(0, NUM_DOMAINS - 1), 1, rand_range(1, MAX_ROW_LINES), rand_range(1, 12));
+        q_nl_min[q] = rand_range(1, q_nl_max[q]);
+        q_marker_pct[q] = rand_range(0, 30);
+        q_bubble_pct[q] = rand_range(0, 30);
+        q_split_pct[q] = rand_range(0, 30);
+      end
+      ctl_pct = rand_range(5, 40);
+      ctl_dom_mask = 8'hFF;
+      ready_pct = rand_range(30, 100);
+      apply_reset(rand_range(1, 4));
+      start_measure();
+      repeat (15000) @(posedge clk);
+      if (round % 2 == 0) begin
+        apply_reset(2);
+        repeat (5000) @(posedge clk);
+      end
+      drain_all(60000);
+      stop_measure();
+      $display("random round %0d: rows %0d, markers %0d, control %0d, claims %0d, control wait %0d", round,
+               total_rows, total_markers, total_ctl, n_claim, ctl_wait_max);
+      if (ctl_wait_max > 5000) $fatal(1, "control reads starved for %0d cycles", ctl_wait_max);
+    end
+
+    if (total_markers < 1000 || total_ctl < 1000 || n_claim < 100 || n_resets < 8)
+      $fatal(1, "coverage short: markers %0d control %0d claims %0d resets %0d", total_markers, total_ctl, n_claim,
+             n_resets);
+    $display("TEST PASSED");
+    $finish;
+  end
+
+endmodule

@@ -1,0 +1,317 @@
+// AXI read queue. Control grants and row bursts each take a tag from a free
+// bitmap and leave on AR with ARID {domain, sub}, where the sub is a per-domain
+// rotating count (rows in subs 0 to 3, control reads in subs 4 to 7, so short
+// control reads never queue behind long rows). Each ID keeps a linked list of
+// its tags in issue order, and an R beat belongs to the head tag of its ID.
+// Beats are routed to their destination one cycle after they are accepted.
+module emp_rdq (
+    clk,
+    rst_n,
+    sched_ctl_valid,
+    rdq_ctl_ready,
+    sched_ctl_domain,
+    sched_ctl_addr,
+    sched_ctl_beats,
+    sched_ctl_dest,
+    sched_ctl_dest_id,
+    rob_burst_valid,
+    rdq_burst_ready,
+    rob_burst_domain,
+    rob_burst_addr,
+    rob_burst_beats,
+    rdq_burst_tag,
+    axi_arid,
+    axi_araddr,
+    axi_arlen,
+    axi_arsize,
+    axi_arburst,
+    axi_arlock,
+    axi_arcache,
+    axi_arprot,
+    axi_arvalid,
+    axi_arready,
+    axi_rid,
+    axi_rdata,
+    axi_rresp,
+    axi_rlast,
+    axi_rvalid,
+    axi_rready,
+    rdq_r_data,
+    rdq_r_err,
+    rdq_desc_valid,
+    rdq_desc_dslot,
+    rdq_stage_valid,
+    rdq_stage_line,
+    rdq_rob_valid,
+    rdq_rob_tag,
+    rdq_rob_last,
+    rdq_tag_free_valid,
+    rdq_tag_free_domain
+);
+
+`include "emp_defs.vh"
+
+    input  wire                     clk;
+    input  wire                     rst_n;
+
+    // Control read grants
+    input  wire                     sched_ctl_valid;
+    output wire                     rdq_ctl_ready;
+    input  wire [DOMAIN_W-1:0]      sched_ctl_domain;
+    input  wire [ADDR_W-1:0]        sched_ctl_addr;
+    input  wire [CTL_BEATS_W-1:0]   sched_ctl_beats;
+    input  wire [DEST_W-1:0]        sched_ctl_dest;
+    input  wire [STAGE_ID_W-1:0]    sched_ctl_dest_id;
+
+    // Row bursts
+    input  wire                     rob_burst_valid;
+    output wire                     rdq_burst_ready;
+    input  wire [DOMAIN_W-1:0]      rob_burst_domain;
+    input  wire [ADDR_W-1:0]        rob_burst_addr;
+    input  wire [BURST_BEATS_W-1:0] rob_burst_beats;
+    output wire [TAG_W-1:0]         rdq_burst_tag;
+
+    // AXI read address
+    output reg  [AXI_ID_W-1:0]      axi_arid;
+    output reg  [ADDR_W-1:0]        axi_araddr;
+    output reg  [AXI_LEN_W-1:0]     axi_arlen;
+    output wire [2:0]               axi_arsize;
+    output wire [1:0]               axi_arburst;
+    output wire                     axi_arlock;
+    output wire [3:0]               axi_arcache;
+    output wire [2:0]               axi_arprot;
+    output reg                      axi_arvalid;
+    input  wire                     axi_arready;
+
+    // AXI read data
+    input  wire [AXI_ID_W-1:0]      axi_rid;
+    input  wire [AXI_DATA_W-1:0]    axi_rdata;
+    input  wire [1:0]               axi_rresp;
+    input  wire                     axi_rlast;
+    input  wire                     axi_rvalid;
+    output reg                      axi_rready;
+
+    // Routed beats
+    output reg  [LINE_BITS-1:0]     rdq_r_data;
+    output reg                      rdq_r_err;
+    output reg                      rdq_desc_valid;
+    output reg  [DSLOT_W-1:0]       rdq_desc_dslot;
+    output reg                      rdq_stage_valid;
+    output reg  [STAGE_ID_W-1:0]    rdq_stage_line;
+    output reg                      rdq_rob_valid;
+    output reg  [TAG_W-1:0]         rdq_rob_tag;
+    output reg                      rdq_rob_last;
+    output reg                      rdq_tag_free_valid;
+    output reg  [DOMAIN_W-1:0]      rdq_tag_free_domain;
+
+    localparam NUM_IDS    = NUM_DOMAINS << AXI_SUB_W;
+    localparam ROT_W      = AXI_SUB_W - 1;
+    localparam CLASS_W    = 2;
+    localparam BEAT_CNT_W = BURST_BEATS_W;
+
+    // Destination classes kept per tag
+    localparam [CLASS_W-1:0] CLASS_DESC  = 2'd0;
+    localparam [CLASS_W-1:0] CLASS_STAGE = 2'd1;
+    localparam [CLASS_W-1:0] CLASS_ROB   = 2'd2;
+
+    assign axi_arsize  = AXI_SIZE_64B;
+    assign axi_arburst = AXI_BURST_INCR;
+    assign axi_arlock  = 1'b0;
+    assign axi_arcache = AXI_CACHE_DEFAULT;
+    assign axi_arprot  = AXI_PROT_DEFAULT;
+
+    // Tag prefetch from the free bitmap
+    reg  [NUM_TAGS-1:0] tag_free;
+    reg                 next_valid;
+    reg  [TAG_W-1:0]    next_tag;
+    wire [NUM_TAGS-1:0] lowest_free = tag_free & (~tag_free + 1'b1);
+    reg  [TAG_W-1:0]    lowest_index;
+    reg  [TAG_W-1:0]    free_tag;
+    integer             i;
+
+    always @(*) begin
+        lowest_index = {TAG_W{1'b0}};
+        for (i = 0; i < NUM_TAGS; i = i + 1) begin
+            if (lowest_free[i]) begin
+                lowest_index = lowest_index | i[TAG_W-1:0];
+            end
+        end
+    end
+
+    // Request choice, alternating when both wait
+    reg  ctl_turn;
+    wire ar_free    = !axi_arvalid || axi_arready;
+    wire can_take   = ar_free && next_valid;
+    wire take_ctl   = can_take && sched_ctl_valid && (ctl_turn || !rob_burst_valid);
+    wire take_burst = can_take && rob_burst_valid && !take_ctl;
+    wire take       = take_ctl || take_burst;
+
+    assign rdq_ctl_ready   = take_ctl;
+    assign rdq_burst_ready = take_burst;
+    assign rdq_burst_tag   = next_tag;
+
+    wire [DOMAIN_W-1:0]  take_domain = take_ctl ? sched_ctl_domain : rob_burst_domain;
+    wire [ADDR_W-1:0]    take_addr = take_ctl ? sched_ctl_addr : rob_burst_addr;
+    wire [AXI_LEN_W-1:0] take_len = take_ctl ?
+                                    {{(AXI_LEN_W-CTL_BEATS_W){1'b0}}, sched_ctl_beats} - 1'b1 :
+                                    {{(AXI_LEN_W-BURST_BEATS_W){1'b0}}, rob_burst_beats} - 1'b1;
+    wire [CLASS_W-1:0]   take_class = !take_ctl ? CLASS_ROB :
+                                      (sched_ctl_dest == DEST_DESC) ? CLASS_DESC : CLASS_STAGE;
+
+    // Bursts start on a line, whatever the row offset
+    wire unused_offset = |take_addr[LINE_OFS_W-1:0];
+
+    // Sub-ID rotation per domain
+    reg  [ROT_W-1:0]     row_rot [0:NUM_DOMAINS-1];
+    reg  [ROT_W-1:0]     ctl_rot [0:NUM_DOMAINS-1];
+    wire [AXI_SUB_W-1:0] take_sub = take_ctl ? {1'b1, ctl_rot[take_domain]} :
+                                    {1'b0, row_rot[take_domain]};
+    wire [AXI_ID_W-1:0]  take_id = {take_domain, take_sub};
+
+    // The bitmap takes a tag back only once its free is reported, so the
+    // tag cannot be handed out again before the last beat has been routed.
+    integer j;
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            tag_free   <= {NUM_TAGS{1'b1}};
+            next_valid <= 1'b0;
+            next_tag   <= {TAG_W{1'b0}};
+            ctl_turn   <= 1'b0;
+            for (j = 0; j < NUM_DOMAINS; j = j + 1) begin
+                row_rot[j] <= {ROT_W{1'b0}};
+                ctl_rot[j] <= {ROT_W{1'b0}};
+            end
+        end else begin
+            if (!next_valid || take) begin
+                next_valid <= |tag_free;
+                next_tag   <= lowest_index;
+                if (|tag_free) begin
+                    tag_free[lowest_index] <= 1'b0;
+                end
+            end
+            if (rdq_tag_free_valid) begin
+                tag_free[free_tag] <= 1'b1;
+            end
+            if (take_ctl) begin
+                ctl_turn             <= 1'b0;
+                ctl_rot[take_domain] <= ctl_rot[take_domain] + 1'b1;
+            end else if (take_burst) begin
+                ctl_turn             <= 1'b1;
+                row_rot[take_domain] <= row_rot[take_domain] + 1'b1;
+            end
+        end
+    end
+
+    // AR register
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            axi_arvalid <= 1'b0;
+        end else if (take) begin
+            axi_arvalid <= 1'b1;
+        end else if (axi_arready) begin
+            axi_arvalid <= 1'b0;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (take) begin
+            axi_arid   <= take_id;
+            axi_araddr <= {take_addr[ADDR_W-1:LINE_OFS_W], {LINE_OFS_W{1'b0}}};
+            axi_arlen  <= take_len;
+        end
+    end
+
+    // Per-ID tag lists and beat counts
+    reg  [CLASS_W-1:0]    tag_class [0:NUM_TAGS-1];
+    reg  [STAGE_ID_W-1:0] tag_dest  [0:NUM_TAGS-1];
+    reg  [TAG_W-1:0]      tag_next  [0:NUM_TAGS-1];
+    reg  [NUM_IDS-1:0]    id_busy;
+    reg  [TAG_W-1:0]      id_head   [0:NUM_IDS-1];
+    reg  [TAG_W-1:0]      id_tail   [0:NUM_IDS-1];
+    reg  [BEAT_CNT_W-1:0] id_beat   [0:NUM_IDS-1];
+
+    wire                  beat = axi_rvalid && axi_rready;
+    wire                  pop = beat && axi_rlast;
+    wire [TAG_W-1:0]      beat_tag = id_head[axi_rid];
+    wire                  beat_single = (id_head[axi_rid] == id_tail[axi_rid]);
+    wire                  take_single = (id_head[take_id] == id_tail[take_id]);
+    wire                  take_fresh = !id_busy[take_id] ||
+                                       (pop && (axi_rid == take_id) && take_single);
+
+    always @(posedge clk) begin
+        if (take) begin
+            tag_class[next_tag] <= take_class;
+            tag_dest[next_tag]  <= sched_ctl_dest_id;
+            if (!take_fresh) begin
+                tag_next[id_tail[take_id]] <= next_tag;
+            end
+        end
+    end
+
+    // The push comes after the pop so it wins when both hit one ID
+    integer k;
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            id_busy <= {NUM_IDS{1'b0}};
+            for (k = 0; k < NUM_IDS; k = k + 1) begin
+                id_head[k] <= {TAG_W{1'b0}};
+                id_tail[k] <= {TAG_W{1'b0}};
+                id_beat[k] <= {BEAT_CNT_W{1'b0}};
+            end
+        end else begin
+            if (beat) begin
+                id_beat[axi_rid] <= axi_rlast ? {BEAT_CNT_W{1'b0}} : id_beat[axi_rid] + 1'b1;
+            end
+            if (pop) begin
+                if (beat_single) begin
+                    id_busy[axi_rid] <= 1'b0;
+                end else begin
+                    id_head[axi_rid] <= tag_next[beat_tag];
+                end
+            end
+            if (take) begin
+                id_busy[take_id] <= 1'b1;
+                id_tail[take_id] <= next_tag;
+                if (take_fresh) begin
+                    id_head[take_id] <= next_tag;
+                end
+            end
+        end
+    end
+
+    // R routing
+    wire [CLASS_W-1:0]    beat_class = tag_class[beat_tag];
+    wire [STAGE_ID_W-1:0] beat_dest = tag_dest[beat_tag];
+    wire [STAGE_ID_W-1:0] beat_line = beat_dest +
+                                      {{(STAGE_ID_W-BEAT_CNT_W){1'b0}}, id_beat[axi_rid]};
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            axi_rready         <= 1'b0;
+            rdq_desc_valid     <= 1'b0;
+            rdq_stage_valid    <= 1'b0;
+            rdq_rob_valid      <= 1'b0;
+            rdq_tag_free_valid <= 1'b0;
+        end else begin
+            axi_rready         <= 1'b1;
+            rdq_desc_valid     <= beat && (beat_class == CLASS_DESC);
+            rdq_stage_valid    <= beat && (beat_class == CLASS_STAGE);
+            rdq_rob_valid      <= beat && (beat_class == CLASS_ROB);
+            rdq_tag_free_valid <= pop;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (beat) begin
+            rdq_r_data          <= axi_rdata;
+            rdq_r_err           <= (axi_rresp == AXI_RESP_SLVERR) || (axi_rresp == AXI_RESP_DECERR);
+            rdq_desc_dslot      <= beat_dest[DSLOT_W-1:0];
+            rdq_stage_line      <= beat_line;
+            rdq_rob_tag         <= beat_tag;
+            rdq_rob_last        <= axi_rlast;
+            rdq_tag_free_domain <= axi_rid[AXI_ID_W-1:AXI_SUB_W];
+            free_tag            <= beat_tag;
+        end
+    end
+
+endmodule

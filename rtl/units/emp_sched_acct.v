@@ -1,0 +1,185 @@
+// Quota counters of one read resource (tags or reorder lines) for every domain.
+// The exact in-use count of each domain is kept, and the headroom to the
+// maximum, the unused reservation and the shared pool are recomputed from it
+// every cycle, so the selection in the next cycle already sees this cycle's
+// grant and return. The pool may go negative when a reservation is raised
+// while other domains hold the lines, and it then blocks pool draws until the
+// lines come back.
+module emp_sched_acct (
+    clk,
+    rst_n,
+    cfg_rsv,
+    cfg_max,
+    free_valid,
+    free_domain,
+    row_need,
+    grant_row,
+    grant_ctl,
+    row_in_max,
+    row_fit_all,
+    row_fit_rsv,
+    ctl_fit_all,
+    ctl_fit_rsv
+);
+
+`include "emp_defs.vh"
+
+    parameter CNT_W    = LINE_CNT_W;
+    parameter TOTAL    = ROB_LINES;
+    parameter CTL_NEED = 0;
+
+    localparam NEED_W = ROW_LINES_W;
+    localparam SUM_W  = CNT_W + 2;
+
+    input  wire                              clk;
+    input  wire                              rst_n;
+    input  wire [NUM_DOMAINS*CNT_W-1:0]      cfg_rsv;
+    input  wire [NUM_DOMAINS*CNT_W-1:0]      cfg_max;
+    input  wire                              free_valid;
+    input  wire [DOMAIN_W-1:0]               free_domain;
+    input  wire [NUM_DOMAINS*NEED_W-1:0]     row_need;
+    input  wire [NUM_DOMAINS-1:0]            grant_row;
+    input  wire [NUM_DOMAINS-1:0]            grant_ctl;
+    output wire [NUM_DOMAINS-1:0]            row_in_max;
+    output wire [NUM_DOMAINS-1:0]            row_fit_all;
+    output wire [NUM_DOMAINS-1:0]            row_fit_rsv;
+    output wire [NUM_DOMAINS-1:0]            ctl_fit_all;
+    output wire [NUM_DOMAINS-1:0]            ctl_fit_rsv;
+
+    localparam [SUM_W-1:0] TOTAL_COUNT = TOTAL;
+    localparam [SUM_W-1:0] CTL_COUNT   = CTL_NEED;
+
+    // Registered counts
+    reg        [CNT_W-1:0]           used      [0:NUM_DOMAINS-1];
+    reg signed [SUM_W-1:0]           room      [0:NUM_DOMAINS-1];
+    reg        [CNT_W-1:0]           left      [0:NUM_DOMAINS-1];
+    reg        [CNT_W-1:0]           free_count;
+    reg signed [SUM_W-1:0]           pool;
+
+    // Next-state candidates per domain
+    reg        [CNT_W-1:0]           used_base [0:NUM_DOMAINS-1];
+    reg        [CNT_W-1:0]           used_next [0:NUM_DOMAINS-1];
+    reg signed [SUM_W-1:0]           room_next [0:NUM_DOMAINS-1];
+    reg        [CNT_W-1:0]           left_next [0:NUM_DOMAINS-1];
+    reg        [SUM_W-1:0]           left_base [0:NUM_DOMAINS-1];
+    reg        [SUM_W-1:0]           cost      [0:NUM_DOMAINS-1];
+    reg        [SUM_W-1:0]           left_base_sum;
+    reg        [SUM_W-1:0]           grant_amount;
+    reg        [SUM_W-1:0]           grant_cost;
+    reg        [CNT_W-1:0]           free_next;
+    reg signed [SUM_W-1:0]           pool_next;
+
+    reg signed [SUM_W-1:0]           rsv_s;
+    reg signed [SUM_W-1:0]           max_s;
+    reg signed [SUM_W-1:0]           base_s;
+    reg signed [SUM_W-1:0]           need_s;
+    reg signed [SUM_W-1:0]           ctl_s;
+    reg signed [SUM_W-1:0]           left_row_s;
+    reg signed [SUM_W-1:0]           left_ctl_s;
+    reg signed [SUM_W-1:0]           left_ng_s;
+    reg        [SUM_W-1:0]           left_row;
+    reg        [SUM_W-1:0]           left_ctl;
+    reg        [NUM_DOMAINS-1:0]     returned;
+
+    integer d;
+
+    // Next counts, with the grant applied last because it arrives late
+    always @(*) begin
+        left_base_sum = {SUM_W{1'b0}};
+        grant_amount  = {SUM_W{1'b0}};
+        grant_cost    = {SUM_W{1'b0}};
+        ctl_s         = $signed(CTL_COUNT);
+        for (d = 0; d < NUM_DOMAINS; d = d + 1) begin
+            returned[d]  = free_valid && (free_domain == d[DOMAIN_W-1:0]);
+            used_base[d] = used[d] - {{(CNT_W-1){1'b0}}, returned[d]};
+            rsv_s        = $signed({2'b00, cfg_rsv[d*CNT_W+:CNT_W]});
+            max_s        = $signed({2'b00, cfg_max[d*CNT_W+:CNT_W]});
+            base_s       = $signed({2'b00, used_base[d]});
+            need_s       = $signed({{(SUM_W-NEED_W){1'b0}}, row_need[d*NEED_W+:NEED_W]});
+
+            left_ng_s    = rsv_s - base_s;
+            left_row_s   = left_ng_s - need_s;
+            left_ctl_s   = left_ng_s - ctl_s;
+            left_base[d] = left_ng_s[SUM_W-1] ? {SUM_W{1'b0}} : left_ng_s;
+            left_row     = left_row_s[SUM_W-1] ? {SUM_W{1'b0}} : left_row_s;
+            left_ctl     = left_ctl_s[SUM_W-1] ? {SUM_W{1'b0}} : left_ctl_s;
+            left_base_sum = left_base_sum + left_base[d];
+
+            if (grant_row[d]) begin
+                used_next[d] = used_base[d] + need_s[CNT_W-1:0];
+                room_next[d] = max_s - base_s - need_s;
+                left_next[d] = left_row[CNT_W-1:0];
+                cost[d]      = need_s + left_row - left_base[d];
+            end else if (grant_ctl[d]) begin
+                used_next[d] = used_base[d] + CTL_COUNT[CNT_W-1:0];
+                room_next[d] = max_s - base_s - ctl_s;
+                left_next[d] = left_ctl[CNT_W-1:0];
+                cost[d]      = CTL_COUNT + left_ctl - left_base[d];
+            end else begin
+                used_next[d] = used_base[d];
+                room_next[d] = max_s - base_s;
+                left_next[d] = left_base[d][CNT_W-1:0];
+                cost[d]      = {SUM_W{1'b0}};
+            end
+
+            if (grant_row[d]) begin
+                grant_amount = grant_amount | need_s;
+            end
+            if (grant_ctl[d]) begin
+                grant_amount = grant_amount | CTL_COUNT;
+            end
+            grant_cost = grant_cost | cost[d];
+        end
+
+        free_next = free_count + {{(CNT_W-1){1'b0}}, free_valid} - grant_amount[CNT_W-1:0];
+        pool_next = $signed({2'b00, free_count}) + $signed({{(SUM_W-1){1'b0}}, free_valid})
+                  - $signed(left_base_sum) - $signed(grant_cost);
+    end
+
+    // Counter registers
+    integer r;
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            for (r = 0; r < NUM_DOMAINS; r = r + 1) begin
+                used[r] <= {CNT_W{1'b0}};
+                room[r] <= {SUM_W{1'b0}};
+                left[r] <= {CNT_W{1'b0}};
+            end
+            free_count <= TOTAL_COUNT[CNT_W-1:0];
+            pool       <= {SUM_W{1'b0}};
+        end else begin
+            for (r = 0; r < NUM_DOMAINS; r = r + 1) begin
+                used[r] <= used_next[r];
+                room[r] <= room_next[r];
+                left[r] <= left_next[r];
+            end
+            free_count <= free_next;
+            pool       <= pool_next;
+        end
+    end
+
+    // Fit checks against the registered counts
+    genvar g;
+    generate
+        for (g = 0; g < NUM_DOMAINS; g = g + 1) begin : g_fit
+            wire        [NEED_W-1:0] need = row_need[g*NEED_W+:NEED_W];
+            wire signed [SUM_W-1:0]  need_w = $signed({{(SUM_W-NEED_W){1'b0}}, need});
+            wire signed [SUM_W-1:0]  left_w = $signed({2'b00, left[g]});
+            wire signed [SUM_W-1:0]  ctl_w = $signed(CTL_COUNT);
+            wire                     row_zero = (need == {NEED_W{1'b0}});
+            wire                     row_max_ok = row_zero || (need_w <= room[g]);
+            wire                     row_rsv_ok = row_zero || (need_w <= left_w);
+            wire                     row_pool_ok = (need_w - left_w) <= pool;
+            wire                     ctl_max_ok = (CTL_NEED == 0) || (ctl_w <= room[g]);
+            wire                     ctl_rsv_ok = (CTL_NEED == 0) || (ctl_w <= left_w);
+            wire                     ctl_pool_ok = (ctl_w - left_w) <= pool;
+
+            assign row_in_max[g]  = row_max_ok;
+            assign row_fit_rsv[g] = row_max_ok && row_rsv_ok;
+            assign row_fit_all[g] = row_max_ok && (row_rsv_ok || row_pool_ok);
+            assign ctl_fit_rsv[g] = ctl_max_ok && ctl_rsv_ok;
+            assign ctl_fit_all[g] = ctl_max_ok && (ctl_rsv_ok || ctl_pool_ok);
+        end
+    endgenerate
+
+endmodule
