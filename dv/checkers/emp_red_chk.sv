@@ -1,0 +1,88 @@
+// Handshake and bookkeeping assertions for emp_red.
+module emp_red_chk (
+    input logic                   clk,
+    input logic                   rst_n,
+    input logic                   deq_chunk_valid,
+    input logic                   red_chunk_ready,
+    input logic [1023:0]          deq_chunk_data,
+    input logic [191:0]           deq_chunk_meta,
+    input logic [3:0]             deq_chunk_index,
+    input logic                   deq_chunk_last,
+    input logic                   red_out_valid,
+    input logic                   wr_out_ready,
+    input logic [255:0]           red_out_data,
+    input logic [5:0]             red_out_group,
+    input logic                   red_out_last,
+    input logic [191:0]           red_out_meta,
+    input logic [3:0]             event_count,
+    input logic                   accept,
+    input logic                   need_claim,
+    input logic [1:0]             slot_free,
+    input logic                   event_pop
+);
+
+  // Input held while waiting (environment rule)
+  property p_in_hold;
+    @(posedge clk) disable iff (!rst_n)
+      deq_chunk_valid && !red_chunk_ready |=> deq_chunk_valid &&
+        $stable(deq_chunk_meta) && $stable(deq_chunk_index) && $stable(deq_chunk_last) && $stable(deq_chunk_data);
+  endproperty
+  a_in_hold: assume property (p_in_hold);
+
+  // Output held while waiting
+  property p_out_hold;
+    @(posedge clk) disable iff (!rst_n)
+      red_out_valid && !wr_out_ready |=> red_out_valid &&
+        $stable(red_out_data) && $stable(red_out_group) && $stable(red_out_last) && $stable(red_out_meta);
+  endproperty
+  a_out_hold: assert property (p_out_hold);
+
+  // Groups of a bag go out in order, and the stream restarts at zero
+  logic [5:0] next_group;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) next_group <= '0;
+    else if (red_out_valid && wr_out_ready) next_group <= red_out_last ? 6'd0 : red_out_group + 6'd1;
+  end
+
+  a_group_order: assert property (@(posedge clk) disable iff (!rst_n)
+      red_out_valid |-> red_out_group == next_group);
+
+  // Known control outputs
+  a_known: assert property (@(posedge clk) disable iff (!rst_n)
+      !$isunknown({red_out_valid, red_chunk_ready}));
+
+  // Event queue never overflows, a slot is claimed only when one is free
+  a_event_bound: assert property (@(posedge clk) disable iff (!rst_n) event_count <= 4'd8);
+  a_event_pop: assert property (@(posedge clk) disable iff (!rst_n) event_pop |-> event_count != 4'd0);
+  a_claim_free: assert property (@(posedge clk) disable iff (!rst_n)
+      accept && need_claim |-> slot_free != 2'b00);
+
+  // Nothing is accepted in reset
+  always @(posedge clk) begin
+    if (!rst_n && red_chunk_ready) $error("emp_red: ready in reset");
+  end
+
+endmodule
+
+bind emp_red emp_red_chk u_emp_red_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .deq_chunk_valid (deq_chunk_valid),
+    .red_chunk_ready (red_chunk_ready),
+    .deq_chunk_data  (deq_chunk_data),
+    .deq_chunk_meta  (deq_chunk_meta),
+    .deq_chunk_index (deq_chunk_index),
+    .deq_chunk_last  (deq_chunk_last),
+    .red_out_valid   (red_out_valid),
+    .wr_out_ready    (wr_out_ready),
+    .red_out_data    (red_out_data),
+    .red_out_group   (red_out_group),
+    .red_out_last    (red_out_last),
+    .red_out_meta    (red_out_meta),
+    .event_count     (event_count),
+    .accept          (accept),
+    .need_claim      (need_claim),
+    .slot_free       (slot_free),
+    .event_pop       (event_pop)
+);

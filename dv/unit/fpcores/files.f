@@ -1,0 +1,5 @@
++incdir+rtl/include
+rtl/common/emp_fp32_add.v
+rtl/common/emp_fp32_mul.v
+rtl/common/emp_fp32_recip.v
+dv/unit/fpcores/tb_fpcores.sv
