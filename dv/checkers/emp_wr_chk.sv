@@ -1,0 +1,286 @@
+// Bound checker of emp_wr: input and AXI handshakes, burst shape, W beats per
+// burst, responses per ID and the completion rules per job slot.
+module emp_wr_chk (
+    clk,
+    rst_n,
+    job_capture,
+    job_jslot,
+    red_out_valid,
+    wr_out_ready,
+    red_out_data,
+    red_out_group,
+    red_out_last,
+    red_out_meta,
+    axi_awid,
+    axi_awaddr,
+    axi_awlen,
+    axi_awsize,
+    axi_awburst,
+    axi_awlock,
+    axi_awcache,
+    axi_awprot,
+    axi_awvalid,
+    axi_awready,
+    axi_wdata,
+    axi_wstrb,
+    axi_wlast,
+    axi_wvalid,
+    axi_wready,
+    axi_bid,
+    axi_bvalid,
+    axi_bready,
+    burst_push,
+    burst_jslot,
+    burst_line,
+    burst_len,
+    end_push,
+    end_jslot,
+    rsp_valid,
+    rsp_jslot,
+    rsp_cpl,
+    cpl_valid,
+    cpl_ready,
+    cpl_jslot,
+    wr_cpl_valid,
+    wr_cpl_jslot
+);
+
+`include "emp_defs.vh"
+
+    input logic                          clk;
+    input logic                          rst_n;
+    input logic                          job_capture;
+    input logic [JSLOT_W-1:0]            job_jslot;
+    input logic                          red_out_valid;
+    input logic                          wr_out_ready;
+    input logic [FIN_W-1:0]              red_out_data;
+    input logic [FIN_GROUP_W-1:0]        red_out_group;
+    input logic                          red_out_last;
+    input logic [RM_W-1:0]               red_out_meta;
+    input logic [AXI_ID_W-1:0]           axi_awid;
+    input logic [ADDR_W-1:0]             axi_awaddr;
+    input logic [AXI_LEN_W-1:0]          axi_awlen;
+    input logic [2:0]                    axi_awsize;
+    input logic [1:0]                    axi_awburst;
+    input logic                          axi_awlock;
+    input logic [3:0]                    axi_awcache;
+    input logic [2:0]                    axi_awprot;
+    input logic                          axi_awvalid;
+    input logic                          axi_awready;
+    input logic [AXI_DATA_W-1:0]         axi_wdata;
+    input logic [AXI_STRB_W-1:0]         axi_wstrb;
+    input logic                          axi_wlast;
+    input logic                          axi_wvalid;
+    input logic                          axi_wready;
+    input logic [AXI_ID_W-1:0]           axi_bid;
+    input logic                          axi_bvalid;
+    input logic                          axi_bready;
+    input logic                          burst_push;
+    input logic [JSLOT_W-1:0]            burst_jslot;
+    input logic [ADDR_W-LINE_OFS_W-1:0]  burst_line;
+    input logic [3:0]                    burst_len;
+    input logic                          end_push;
+    input logic [JSLOT_W-1:0]            end_jslot;
+    input logic                          rsp_valid;
+    input logic [JSLOT_W-1:0]            rsp_jslot;
+    input logic                          rsp_cpl;
+    input logic                          cpl_valid;
+    input logic                          cpl_ready;
+    input logic [JSLOT_W-1:0]            cpl_jslot;
+    input logic                          wr_cpl_valid;
+    input logic [JSLOT_W-1:0]            wr_cpl_jslot;
+
+    localparam MAX_BURST_BEATS = 16;
+    localparam PAGE_LINE_W     = PAGE_OFS_W - LINE_OFS_W;
+
+    wire [KIND_W-1:0]  item_kind  = red_out_meta[RM_KIND_LSB+:KIND_W];
+    wire [JSLOT_W-1:0] item_jslot = red_out_meta[RM_JSLOT_LSB+:JSLOT_W];
+    wire [BAG_W-1:0]   item_bag   = red_out_meta[RM_BAG_LSB+:BAG_W];
+    wire               item_data  = (item_kind != KIND_FAULT) && (item_kind != KIND_END);
+
+    // Handshakes hold
+    a_red_hold: assert property (@(posedge clk) disable iff (!rst_n)
+        red_out_valid && !wr_out_ready |=> red_out_valid &&
+        $stable({red_out_data, red_out_group, red_out_last, red_out_meta}));
+
+    a_aw_hold: assert property (@(posedge clk) disable iff (!rst_n)
+        axi_awvalid && !axi_awready |=> axi_awvalid &&
+        $stable({axi_awid, axi_awaddr, axi_awlen}));
+
+    a_w_hold: assert property (@(posedge clk) disable iff (!rst_n)
+        axi_wvalid && !axi_wready |=> axi_wvalid &&
+        $stable({axi_wdata, axi_wstrb, axi_wlast}));
+
+    a_bready: assert property (@(posedge clk) disable iff (!rst_n)
+        $past(rst_n) |-> axi_bready);
+
+    // Burst shape
+    a_aw_fixed: assert property (@(posedge clk) disable iff (!rst_n)
+        axi_awvalid |-> axi_awsize == AXI_SIZE_64B && axi_awburst == AXI_BURST_INCR &&
+                        !axi_awlock && axi_awcache == AXI_CACHE_DEFAULT &&
+                        axi_awprot == AXI_PROT_DEFAULT && axi_awid[AXI_ID_W-1:QUEUE_W] == '0 &&
+                        axi_awaddr[LINE_OFS_W-1:0] == '0 && axi_awlen < MAX_BURST_BEATS);
+
+    a_aw_page: assert property (@(posedge clk) disable iff (!rst_n)
+        axi_awvalid |-> int'(axi_awaddr[PAGE_OFS_W-1:LINE_OFS_W]) + int'(axi_awlen) < (1 << PAGE_LINE_W));
+
+    a_burst_page: assert property (@(posedge clk) disable iff (!rst_n)
+        burst_push |-> int'(burst_line[PAGE_LINE_W-1:0]) + int'(burst_len) < (1 << PAGE_LINE_W));
+
+    a_w_strobe: assert property (@(posedge clk) disable iff (!rst_n)
+        axi_wvalid |-> axi_wstrb != '0);
+
+    // Bookkeeping in the testbench's own terms
+    int unsigned aw_lens[$];
+    int unsigned w_lens[$];
+    int unsigned w_beats;
+    int          id_open [0:NUM_QUEUES-1];
+    int          slot_open [0:NUM_JSLOTS-1];
+    bit          slot_live [0:NUM_JSLOTS-1];
+    bit          slot_ended [0:NUM_JSLOTS-1];
+    bit          slot_issued [0:NUM_JSLOTS-1];
+    int          queue_order [0:NUM_QUEUES-1][$];
+    bit          in_bag;
+    logic [JSLOT_W-1:0]     bag_jslot;
+    logic [BAG_W-1:0]       bag_number;
+    logic [FIN_GROUP_W-1:0] bag_group;
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            aw_lens.delete();
+            w_lens.delete();
+            w_beats = 0;
+            in_bag  = 1'b0;
+            for (int i = 0; i < NUM_QUEUES; i++) begin
+                id_open[i] = 0;
+                queue_order[i].delete();
+            end
+            for (int i = 0; i < NUM_JSLOTS; i++) begin
+                slot_open[i]   = 0;
+                slot_live[i]   = 1'b0;
+                slot_ended[i]  = 1'b0;
+                slot_issued[i] = 1'b0;
+            end
+        end else begin
+            // W beats per burst in AW order
+            if (axi_awvalid && axi_awready) begin
+                aw_lens.push_back(axi_awlen);
+                id_open[axi_awid[QUEUE_W-1:0]]++;
+            end
+            if (axi_wvalid && axi_wready) begin
+                if (axi_wlast) begin
+                    w_lens.push_back(w_beats);
+                    w_beats = 0;
+                end else begin
+                    w_beats++;
+                    assert (w_beats < MAX_BURST_BEATS) else $error("W burst longer than %0d beats", MAX_BURST_BEATS);
+                end
+            end
+            while (aw_lens.size() > 0 && w_lens.size() > 0) begin
+                assert (aw_lens[0] == w_lens[0])
+                    else $error("W burst of %0d beats against AWLEN %0d", w_lens[0] + 1, aw_lens[0]);
+                void'(aw_lens.pop_front());
+                void'(w_lens.pop_front());
+            end
+            if (axi_bvalid && axi_bready) begin
+                assert (id_open[axi_bid[QUEUE_W-1:0]] > 0) else $error("B on ID %0d with no write open", axi_bid);
+                id_open[axi_bid[QUEUE_W-1:0]]--;
+            end
+
+            // Groups of a bag arrive whole and in order
+            if (red_out_valid && wr_out_ready) begin
+                if (in_bag) begin
+                    assert (item_data && item_jslot == bag_jslot && item_bag == bag_number &&
+                            red_out_group == bag_group + 1'b1)
+                        else $error("bag of slot %0d broken by another item", bag_jslot);
+                end else if (item_data) begin
+                    assert (red_out_group == '0) else $error("bag starts at group %0d", red_out_group);
+                end
+                assert (slot_live[item_jslot] && !slot_ended[item_jslot])
+                    else $error("item for slot %0d that has no running job", item_jslot);
+                in_bag     = item_data && !red_out_last;
+                bag_jslot  = item_jslot;
+                bag_number = item_bag;
+                bag_group  = red_out_group;
+            end
+
+            // Job slots
+            if (burst_push) begin
+                slot_open[burst_jslot]++;
+            end
+            if (rsp_valid && !rsp_cpl) begin
+                assert (slot_open[rsp_jslot] > 0) else $error("response for slot %0d with nothing open", rsp_jslot);
+                slot_open[rsp_jslot]--;
+            end
+            if (end_push) begin
+                slot_ended[end_jslot] = 1'b1;
+            end
+            if (cpl_valid && cpl_ready) begin
+                assert (slot_live[cpl_jslot] && slot_ended[cpl_jslot] && !slot_issued[cpl_jslot] &&
+                        slot_open[cpl_jslot] == 0)
+                    else $error("record of slot %0d issued early", cpl_jslot);
+                assert (queue_order[cpl_jslot[JSLOT_W-1-:QUEUE_W]].size() > 0 && queue_order[cpl_jslot[JSLOT_W-1-:QUEUE_W]][0] == cpl_jslot)
+                    else $error("record of slot %0d out of ring order", cpl_jslot);
+                void'(queue_order[cpl_jslot[JSLOT_W-1-:QUEUE_W]].pop_front());
+                slot_issued[cpl_jslot] = 1'b1;
+            end
+            if (wr_cpl_valid) begin
+                assert (slot_issued[wr_cpl_jslot]) else $error("completion of slot %0d without a record", wr_cpl_jslot);
+                slot_live[wr_cpl_jslot]   = 1'b0;
+                slot_ended[wr_cpl_jslot]  = 1'b0;
+                slot_issued[wr_cpl_jslot] = 1'b0;
+            end
+            if (job_capture) begin
+                assert (!slot_live[job_jslot]) else $error("slot %0d captured while in use", job_jslot);
+                slot_live[job_jslot] = 1'b1;
+                queue_order[job_jslot[JSLOT_W-1-:QUEUE_W]].push_back(job_jslot);
+            end
+        end
+    end
+
+endmodule
+
+bind emp_wr emp_wr_chk u_emp_wr_chk (
+    .clk           (clk),
+    .rst_n         (rst_n),
+    .job_capture   (job_capture),
+    .job_jslot     (dfetch_job_jslot),
+    .red_out_valid (red_out_valid),
+    .wr_out_ready  (wr_out_ready),
+    .red_out_data  (red_out_data),
+    .red_out_group (red_out_group),
+    .red_out_last  (red_out_last),
+    .red_out_meta  (red_out_meta),
+    .axi_awid      (axi_awid),
+    .axi_awaddr    (axi_awaddr),
+    .axi_awlen     (axi_awlen),
+    .axi_awsize    (axi_awsize),
+    .axi_awburst   (axi_awburst),
+    .axi_awlock    (axi_awlock),
+    .axi_awcache   (axi_awcache),
+    .axi_awprot    (axi_awprot),
+    .axi_awvalid   (axi_awvalid),
+    .axi_awready   (axi_awready),
+    .axi_wdata     (axi_wdata),
+    .axi_wstrb     (axi_wstrb),
+    .axi_wlast     (axi_wlast),
+    .axi_wvalid    (axi_wvalid),
+    .axi_wready    (axi_wready),
+    .axi_bid       (axi_bid),
+    .axi_bvalid    (axi_bvalid),
+    .axi_bready    (axi_bready),
+    .burst_push    (burst_push),
+    .burst_jslot   (burst_jslot),
+    .burst_line    (burst_line),
+    .burst_len     (burst_len),
+    .end_push      (end_push),
+    .end_jslot     (end_jslot),
+    .rsp_valid     (rsp_valid),
+    .rsp_jslot     (rsp_jslot),
+    .rsp_cpl       (rsp_cpl),
+    .cpl_valid     (cpl_valid),
+    .cpl_ready     (cpl_ready),
+    .cpl_jslot     (cpl_jslot),
+    .wr_cpl_valid  (wr_cpl_valid),
+    .wr_cpl_jslot  (wr_cpl_jslot)
+);

@@ -1,0 +1,909 @@
+// Unit testbench of emp_wr with an AXI write slave and a reference memory image.
+module tb_wr;
+
+`include "emp_defs.vh"
+
+    localparam int WATCHDOG_CYCLES = 3_000_000;
+    localparam int STALL_CYCLES    = 50_000;
+    localparam longint unsigned CPL_REGION = 48'h7000_0000_0000;
+
+    logic clk;
+    logic rst_n;
+
+    initial begin
+        clk = 1'b0;
+        forever #5 clk = ~clk;
+    end
+
+    // DUT ports
+    logic                    dfetch_job_valid;
+    logic                    idx_job_ready;
+    logic [JSLOT_W-1:0]      dfetch_job_jslot;
+    logic [DIM_W-1:0]        dfetch_job_dim;
+    logic [COUNT_W-1:0]      dfetch_job_num_bags;
+    logic [ADDR_W-1:0]       dfetch_job_out_addr;
+    logic                    dfetch_job_out_bf16;
+    logic [COOKIE_W-1:0]     dfetch_job_cookie;
+    logic [ADDR_W-1:0]       dfetch_job_cpl_addr;
+    logic                    dfetch_job_phase;
+    logic                    red_out_valid;
+    logic                    wr_out_ready;
+    logic [FIN_W-1:0]        red_out_data;
+    logic [FIN_GROUP_W-1:0]  red_out_group;
+    logic                    red_out_last;
+    logic [RM_W-1:0]         red_out_meta;
+    logic [AXI_ID_W-1:0]     axi_awid;
+    logic [ADDR_W-1:0]       axi_awaddr;
+    logic [AXI_LEN_W-1:0]    axi_awlen;
+    logic [2:0]              axi_awsize;
+    logic [1:0]              axi_awburst;
+    logic                    axi_awlock;
+    logic [3:0]              axi_awcache;
+    logic [2:0]              axi_awprot;
+    logic                    axi_awvalid;
+    logic                    axi_awready;
+    logic [AXI_DATA_W-1:0]   axi_wdata;
+    logic [AXI_STRB_W-1:0]   axi_wstrb;
+    logic                    axi_wlast;
+    logic                    axi_wvalid;
+    logic                    axi_wready;
+    logic [AXI_ID_W-1:0]     axi_bid;
+    logic [1:0]              axi_bresp;
+    logic                    axi_bvalid;
+    logic                    axi_bready;
+    logic                    wr_cpl_valid;
+    logic [JSLOT_W-1:0]      wr_cpl_jslot;
+    logic [CODE_W-1:0]       wr_cpl_code;
+    logic [COOKIE_W-1:0]     wr_cpl_cookie;
+    logic [DETAIL_W-1:0]     wr_cpl_detail;
+
+    emp_wr dut (
+        .clk                 (clk),
+        .rst_n               (rst_n),
+        .dfetch_job_valid    (dfetch_job_valid),
+        .idx_job_ready       (idx_job_ready),
+        .dfetch_job_jslot    (dfetch_job_jslot),
+        .dfetch_job_dim      (dfetch_job_dim),
+        .dfetch_job_num_bags (dfetch_job_num_bags),
+        .dfetch_job_out_addr (dfetch_job_out_addr),
+        .dfetch_job_out_bf16 (dfetch_job_out_bf16),
+        .dfetch_job_cookie   (dfetch_job_cookie),
+        .dfetch_job_cpl_addr (dfetch_job_cpl_addr),
+        .dfetch_job_phase    (dfetch_job_phase),
+        .red_out_valid       (red_out_valid),
+        .wr_out_ready        (wr_out_ready),
+        .red_out_data        (red_out_data),
+        .red_out_group       (red_out_group),
+        .red_out_last        (red_out_last),
+        .red_out_meta        (red_out_meta),
+        .axi_awid            (axi_awid),
+        .axi_awaddr          (axi_awaddr),
+        .axi_awlen           (axi_awlen),
+        .axi_awsize          (axi_awsize),
+        .axi_awburst         (axi_awburst),
+        .axi_awlock          (axi_awlock),
+        .axi_awcache         (axi_awcache),
+        .axi_awprot          (axi_awprot),
+        .axi_awvalid         (axi_awvalid),
+        .axi_awready         (axi_awready),
+        .axi_wdata           (axi_wdata),
+        .axi_wstrb           (axi_wstrb),
+        .axi_wlast           (axi_wlast),
+        .axi_wvalid          (axi_wvalid),
+        .axi_wready          (axi_wready),
+        .axi_bid             (axi_bid),
+        .axi_bresp           (axi_bresp),
+        .axi_bvalid          (axi_bvalid),
+        .axi_bready          (axi_bready),
+        .wr_cpl_valid        (wr_cpl_valid),
+        .wr_cpl_jslot        (wr_cpl_jslot),
+        .wr_cpl_code         (wr_cpl_code),
+        .wr_cpl_cookie       (wr_cpl_cookie),
+        .wr_cpl_detail       (wr_cpl_detail)
+    );
+
+    // ------------------------------------------------------------------
+    // Jobs
+    typedef struct {
+        int               queue;
+        int               dim;
+        int               num_bags;
+        longint unsigned  out_addr;
+        bit               bf16;
+        longint unsigned  cookie;
+        longint unsigned  cpl_addr;
+        bit               phase;
+        int               fault_bag;      // -1 when the job has no FAULT
+        int               fault_code;
+        longint unsigned  fault_detail;
+        // progress
+        int               jslot;
+        bit               captured;
+        bit               done;
+        int               next_bag;
+        bit               fault_sent;
+        bit               end_sent;
+        bit               werr_seen;
+        longint unsigned  werr_addr;
+        bit               cpl_err;
+    } job_t;
+
+    job_t            jobs[$];
+    int              pending[$];          // job numbers not yet broadcast
+    int              slot_job [0:NUM_JSLOTS-1];
+    int              queue_used [0:NUM_QUEUES-1];
+    int              queue_seq [0:NUM_QUEUES-1];
+    int              queue_order [0:NUM_QUEUES-1][$];
+    int              jobs_done;
+    longint unsigned cycle;
+    longint unsigned last_progress;
+    int              present_job_number;
+    bit              trace;
+
+    // Knobs of the running phase
+    int  aw_ready_pct;
+    int  w_ready_pct;
+    int  b_delay_max;
+    int  red_valid_pct;
+    int  job_ready_pct;
+    bit  pick_newest;
+    bit  pick_alternate;
+    bit  first_cycle_job;
+
+    // Memory images and error regions
+    byte unsigned    mem [longint unsigned];
+    byte unsigned    exp_mem [longint unsigned];
+    bit              unspec [longint unsigned];
+    bit              edge_line [longint unsigned];
+    longint unsigned err_base[$];
+    longint unsigned err_size[$];
+    int              err_resp[$];
+
+    // ------------------------------------------------------------------
+    // Reference values
+
+    function automatic int unsigned mix32(int unsigned x);
+        x = x ^ (x >> 16);
+        x = x * 32'h7feb352d;
+        x = x ^ (x >> 15);
+        x = x * 32'h846ca68b;
+        x = x ^ (x >> 16);
+        return x;
+    endfunction
+
+    function automatic logic [31:0] element_value(int job, int bag, int element);
+        int unsigned h;
+        int unsigned r;
+        h = mix32(job * 32'h9E37 + bag * 32'h85EB + element * 32'hC2B3 + 32'h1234567);
+        r = mix32(h);
+        case (h[3:0])
+            4'd0: return 32'h0000_0000;
+            4'd1: return 32'h8000_0000;
+            4'd2: return {h[31], 8'hFF, 23'd0};
+            4'd3: return {h[31], 8'hFF, r[22:0] | 23'd1};
+            4'd4: return {h[31], 8'h00, r[22:0]};
+            4'd5: return {h[31], r[30:17], 1'b0, 16'h8000};
+            4'd6: return {h[31], r[30:17], 1'b1, 16'h8000};
+            4'd7: return {h[31], 31'h7F7F_FFFF};
+            4'd8: return {h[31], r[30:16], 16'h7FFF};
+            4'd9: return {h[31], r[30:16], 16'h8001};
+            default: return r;
+        endcase
+    endfunction
+
+    // BF16 by the usual add-and-truncate, a different route from the RTL
+    function automatic logic [15:0] expect_bf16(logic [31:0] x);
+        logic [32:0] biased;
+        if (x[30:23] == 8'hFF && x[22:0] != 0) return 16'h7FC0;
+        biased = {1'b0, x} + 33'h7FFF + {32'd0, x[16]};
+        return biased[31:16];
+    endfunction
+
+    function automatic logic [31:0] expect_fp32(logic [31:0] x);
+        if (x[30:23] == 8'hFF && x[22:0] != 0) return 32'h7FC0_0000;
+        return x;
+    endfunction
+
+    function automatic int out_bytes(int job);
+        return jobs[job].bf16 ? 2 : 4;
+    endfunction
+
+    function automatic int bags_written(int job);
+        return (jobs[job].fault_bag >= 0) ? jobs[job].fault_bag : jobs[job].num_bags;
+    endfunction
+
+    function automatic int error_resp_at(longint unsigned line_addr);
+        for (int i = 0; i < err_base.size(); i++) begin
+            if (line_addr + 64 > err_base[i] && line_addr < err_base[i] + err_size[i]) return err_resp[i];
+        end
+        return 0;
+    endfunction
+
+    // Output bytes of a job's bags before any fault
+    function automatic void expect_job_output(int job);
+        longint unsigned addr;
+        int bytes;
+        bytes = out_bytes(job);
+        for (int b = 0; b < bags_written(job); b++) begin
+            for (int e = 0; e < jobs[job].dim; e++) begin
+                logic [31:0] value;
+                addr = jobs[job].out_addr + longint'(b) * jobs[job].dim * bytes + e * bytes;
+                value = jobs[job].bf16 ? {16'd0, expect_bf16(element_value(job, b, e))} :
+                                         expect_fp32(element_value(job, b, e));
+                for (int k = 0; k < bytes; k++) begin
+                    if (exp_mem.exists(addr + k)) $fatal(1, "test setup: outputs overlap at %h", addr + k);
+                    exp_mem[addr + k] = value[8*k+:8];
+                end
+            end
+        end
+        if (bags_written(job) > 0) begin
+            edge_line[jobs[job].out_addr & ~64'h3F] = 1'b1;
+            edge_line[(jobs[job].out_addr + longint'(bags_written(job)) * jobs[job].dim * bytes - 1) & ~64'h3F] = 1'b1;
+        end
+    endfunction
+
+    function automatic bit job_has_write_error(int job);
+        longint unsigned first;
+        longint unsigned last;
+        if (bags_written(job) == 0) return 0;
+        first = jobs[job].out_addr & ~64'h3F;
+        last = jobs[job].out_addr + longint'(bags_written(job)) * jobs[job].dim * out_bytes(job) - 1;
+        for (longint unsigned line = first; line <= last; line += 64) begin
+            if (error_resp_at(line) != 0) return 1;
+        end
+        return 0;
+    endfunction
+
+    function automatic longint unsigned first_error_line(int job);
+        longint unsigned first;
+        first = jobs[job].out_addr & ~64'h3F;
+        for (longint unsigned line = first; ; line += 64) begin
+            if (error_resp_at(line) != 0) return line;
+        end
+    endfunction
+
+    function automatic int owner_of(longint unsigned addr, int queue);
+        for (int j = 0; j < jobs.size(); j++) begin
+            longint unsigned lo;
+            longint unsigned hi;
+            if (!jobs[j].captured || jobs[j].done || jobs[j].queue != queue) continue;
+            lo = jobs[j].out_addr & ~64'h3F;
+            hi = jobs[j].out_addr + longint'(jobs[j].num_bags) * jobs[j].dim * out_bytes(j);
+            if (addr >= lo && addr < hi) return j;
+        end
+        return -1;
+    endfunction
+
+    // ------------------------------------------------------------------
+    // Job setup
+
+    int              job_serial;
+    longint unsigned region_next;
+
+    function automatic int add_job(int queue, int dim, int num_bags, int offset16, bit bf16,
+                                   int fault_bag);
+        job_t j;
+        j.queue = queue;
+        j.dim = dim;
+        j.num_bags = num_bags;
+        j.out_addr = region_next + offset16 * 16;
+        region_next += 64'h1_0000;
+        j.bf16 = bf16;
+        j.cookie = {$urandom, $urandom};
+        j.cpl_addr = CPL_REGION + 16 * job_serial;
+        job_serial++;
+        j.phase = $urandom_range(0, 1);
+        j.fault_bag = fault_bag;
+        case ($urandom_range(0, 4))
+            0: j.fault_code = CODE_INDEX_OOB;
+            1: j.fault_code = CODE_BAD_OFFSETS;
+            2: j.fault_code = CODE_ROW_READ;
+            3: j.fault_code = CODE_ABORTED;
+            default: j.fault_code = CODE_BAD_SLOT;
+        endcase
+        j.fault_detail = {$urandom, $urandom};
+        j.jslot = -1;
+        j.captured = 0;
+        j.done = 0;
+        j.next_bag = 0;
+        j.fault_sent = 0;
+        j.end_sent = 0;
+        j.werr_seen = 0;
+        j.werr_addr = 0;
+        j.cpl_err = 0;
+        jobs.push_back(j);
+        expect_job_output(jobs.size() - 1);
+        pending.push_back(jobs.size() - 1);
+        return jobs.size() - 1;
+    endfunction
+
+    function automatic int random_dim();
+        case ($urandom_range(0, 5))
+            0: return 8;
+            1: return 8 * $urandom_range(1, 4);
+            2: return 128;
+            3: return 512;
+            default: return 8 * $urandom_range(1, 64);
+        endcase
+    endfunction
+
+    function automatic void add_error(longint unsigned base, longint unsigned size, int resp);
+        err_base.push_back(base);
+        err_size.push_back(size);
+        err_resp.push_back(resp);
+    endfunction
+
+    // ------------------------------------------------------------------
+    // Everything below runs in one clocked block, so the model has no races
+
+    typedef struct {
+        int unsigned     id;
+        longint unsigned addr;
+        int              len;
+    } aw_t;
+
+    typedef struct {
+        logic [AXI_DATA_W-1:0] data;
+        logic [AXI_STRB_W-1:0] strb;
+        logic                  last;
+    } w_t;
+
+    typedef struct {
+        int              resp;
+        longint unsigned due;
+    } b_t;
+
+    aw_t aw_queue[$];
+    w_t  w_queue[$];
+    b_t  b_queue [0:NUM_QUEUES-1][$];
+
+    // red_out driver state
+    int  red_job;
+    int  red_bag;
+    int  red_group;
+    int  red_kind;
+    int  alternate_last;
+
+    task automatic clear_model();
+        jobs.delete();
+        pending.delete();
+        for (int s = 0; s < NUM_JSLOTS; s++) slot_job[s] = -1;
+        for (int q = 0; q < NUM_QUEUES; q++) begin
+            queue_used[q] = 0;
+            queue_order[q].delete();
+            b_queue[q].delete();
+        end
+        jobs_done = 0;
+        aw_queue.delete();
+        w_queue.delete();
+        mem.delete();
+        exp_mem.delete();
+        unspec.delete();
+        edge_line.delete();
+        err_base.delete();
+        err_size.delete();
+        err_resp.delete();
+        red_job = -1;
+    endtask
+
+    task automatic present_job();
+        int idx;
+        int j;
+        idx = -1;
+        for (int p = 0; p < pending.size(); p++) begin
+            if (queue_used[jobs[pending[p]].queue] < JOBS_PER_QUEUE) begin
+                idx = p;
+                break;
+            end
+        end
+        if (idx < 0) return;
+        j = pending[idx];
+        pending.delete(idx);
+        queue_used[jobs[j].queue]++;
+        jobs[j].jslot = jobs[j].queue * JOBS_PER_QUEUE + queue_seq[jobs[j].queue];
+        queue_seq[jobs[j].queue] = (queue_seq[jobs[j].queue] + 1) % JOBS_PER_QUEUE;
+        dfetch_job_valid    <= 1'b1;
+        dfetch_job_jslot    <= jobs[j].jslot[JSLOT_W-1:0];
+        dfetch_job_dim      <= jobs[j].dim[DIM_W-1:0];
+        dfetch_job_num_bags <= jobs[j].num_bags[COUNT_W-1:0];
+        dfetch_job_out_addr <= jobs[j].out_addr[ADDR_W-1:0];
+        dfetch_job_out_bf16 <= jobs[j].bf16;
+        dfetch_job_cookie   <= jobs[j].cookie;
+        dfetch_job_cpl_addr <= jobs[j].cpl_addr[ADDR_W-1:0];
+        dfetch_job_phase    <= jobs[j].phase;
+        present_job_number  = j;
+    endtask
+
+    function automatic bit job_has_work(int j);
+        return jobs[j].captured && !jobs[j].end_sent;
+    endfunction
+
+    // Pick the job whose next bag, FAULT or END goes out
+    function automatic int pick_red_job();
+        int candidates[$];
+        for (int j = 0; j < jobs.size(); j++) begin
+            if (job_has_work(j)) candidates.push_back(j);
+        end
+        if (candidates.size() == 0) return -1;
+        if (pick_newest) return candidates[candidates.size() - 1];
+        if (pick_alternate) begin
+            foreach (candidates[c]) begin
+                if (candidates[c] > alternate_last) begin
+                    alternate_last = candidates[c];
+                    return candidates[c];
+                end
+            end
+            alternate_last = candidates[0];
+            return candidates[0];
+        end
+        return candidates[$urandom_range(0, candidates.size() - 1)];
+    endfunction
+
+    task automatic drive_red_item();
+        logic [RM_W-1:0] meta;
+        logic [FIN_W-1:0] data;
+        meta = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+        meta[RM_JSLOT_LSB+:JSLOT_W] = jobs[red_job].jslot[JSLOT_W-1:0];
+        meta[RM_KIND_LSB+:KIND_W] = red_kind[KIND_W-1:0];
+        meta[RM_DIM_LSB+:DIM_W] = jobs[red_job].dim[DIM_W-1:0];
+        for (int i = 0; i < FIN_ELEMS; i++) data[i*FP_W+:FP_W] = {$urandom};
+        red_out_last <= 1'b0;
+        red_out_group <= '0;
+        if (red_kind == KIND_ROW) begin
+            meta[RM_BAG_LSB+:BAG_W] = red_bag[BAG_W-1:0];
+            for (int i = 0; i < FIN_ELEMS; i++) begin
+                data[i*FP_W+:FP_W] = element_value(red_job, red_bag, red_group * FIN_ELEMS + i);
+            end
+            red_out_group <= red_group[FIN_GROUP_W-1:0];
+            red_out_last <= (red_group == jobs[red_job].dim / FIN_ELEMS - 1);
+        end else if (red_kind == KIND_FAULT) begin
+            meta[RM_BAG_LSB+:BAG_W] = jobs[red_job].fault_bag[BAG_W-1:0];
+            meta[RM_CODE_LSB+:CODE_W] = jobs[red_job].fault_code[CODE_W-1:0];
+            meta[RM_DETAIL_LSB+:DETAIL_W] = jobs[red_job].fault_detail;
+        end
+        red_out_valid <= 1'b1;
+        red_out_meta <= meta;
+        red_out_data <= data;
+    endtask
+
+    // Start the next unit of a job: a bag, its FAULT or its END
+    task automatic start_unit(int j);
+        red_job = j;
+        red_group = 0;
+        if (jobs[j].fault_bag >= 0 && jobs[j].next_bag == jobs[j].fault_bag && !jobs[j].fault_sent) begin
+            red_kind = KIND_FAULT;
+        end else if (!jobs[j].fault_sent && jobs[j].next_bag < jobs[j].num_bags) begin
+            red_kind = KIND_ROW;
+            red_bag = jobs[j].next_bag;
+        end else begin
+            red_kind = KIND_END;
+        end
+    endtask
+
+    // One red_out item was taken
+    task automatic red_item_taken();
+        if (red_kind == KIND_ROW) begin
+            if (red_group == jobs[red_job].dim / FIN_ELEMS - 1) begin
+                jobs[red_job].next_bag++;
+                red_job = -1;
+            end else begin
+                red_group++;
+            end
+        end else begin
+            if (red_kind == KIND_FAULT) jobs[red_job].fault_sent = 1;
+            else jobs[red_job].end_sent = 1;
+            red_job = -1;
+        end
+    endtask
+
+    // AXI slave: pair AW with its W beats, write memory, queue the response
+    task automatic slave_commit();
+        aw_t aw;
+        int resp;
+        int owner;
+        while (aw_queue.size() > 0 && w_queue.size() > aw_queue[0].len) begin
+            aw = aw_queue.pop_front();
+            resp = 0;
+            for (int i = 0; i <= aw.len; i++) begin
+                if (w_queue[i].last != (i == aw.len)) $fatal(1, "WLAST wrong on beat %0d of burst at %h", i, aw.addr);
+                if (error_resp_at(aw.addr + 64 * i) != 0) resp = error_resp_at(aw.addr + 64 * i);
+            end
+            for (int i = 0; i <= aw.len; i++) begin
+                w_t w;
+                longint unsigned line;
+                w = w_queue.pop_front();
+                line = aw.addr + 64 * i;
+                if (w.strb != '1 && !edge_line.exists(line) && line < CPL_REGION) begin
+                    $fatal(1, "partial beat inside a job's output at %h (strb %h)", line, w.strb);
+                end
+                for (int k = 0; k < 64; k++) begin
+                    if (!w.strb[k]) continue;
+                    if (resp != 0) begin
+                        unspec[line + k] = 1'b1;
+                    end else begin
+                        if (mem.exists(line + k)) $fatal(1, "byte %h written twice", line + k);
+                        mem[line + k] = w.data[8*k+:8];
+                    end
+                end
+            end
+            if (resp != 0) begin
+                if (aw.addr >= CPL_REGION) begin
+                    for (int j = 0; j < jobs.size(); j++) begin
+                        if (jobs[j].captured && !jobs[j].done && (jobs[j].cpl_addr & ~64'h3F) == aw.addr &&
+                            jobs[j].queue == aw.id) begin
+                            jobs[j].cpl_err = 1;
+                        end
+                    end
+                end else begin
+                    owner = owner_of(aw.addr + 63, aw.id);
+                    if (owner < 0) owner = owner_of(aw.addr, aw.id);
+                    if (owner < 0) $fatal(1, "errored burst at %h belongs to no job", aw.addr);
+                    if (!jobs[owner].werr_seen) begin
+                        jobs[owner].werr_seen = 1;
+                        jobs[owner].werr_addr = aw.addr;
+                    end
+                end
+            end
+            b_queue[aw.id].push_back('{resp: resp, due: cycle + $urandom_range(0, b_delay_max)});
+            if (trace) $display("%0d commit id %0d addr %h", cycle, aw.id, aw.addr);
+        end
+    endtask
+
+    function automatic void dump_state();
+        $display("pending %0d, done %0d of %0d, aw %0d, w %0d", pending.size(), jobs_done, jobs.size(),
+                 aw_queue.size(), w_queue.size());
+        for (int j = 0; j < jobs.size(); j++) begin
+            if (jobs[j].done) continue;
+            $display("job %0d queue %0d slot %0d captured %0d bag %0d of %0d fault %0d end %0d",
+                     j, jobs[j].queue, jobs[j].jslot, jobs[j].captured, jobs[j].next_bag,
+                     jobs[j].num_bags, jobs[j].fault_sent, jobs[j].end_sent);
+        end
+    endfunction
+
+    // Expected completion of a job
+    task automatic check_completion(int j);
+        logic [CODE_W-1:0]   code;
+        logic [DETAIL_W-1:0] detail;
+        int                  bag;
+        logic [127:0]        record;
+        bit                  werr_expected;
+
+        werr_expected = job_has_write_error(j);
+        if (werr_expected != jobs[j].werr_seen) $fatal(1, "job %0d write error seen %0d, expected %0d", j, jobs[j].werr_seen, werr_expected);
+        if (jobs[j].fault_bag >= 0) begin
+            code = jobs[j].fault_code[CODE_W-1:0];
+            detail = jobs[j].fault_detail;
+            bag = jobs[j].fault_bag;
+        end else if (werr_expected) begin
+            longint unsigned first;
+            first = first_error_line(j);
+            code = CODE_WRITE_ERR;
+            detail = jobs[j].werr_addr;
+            bag = jobs[j].num_bags;
+            if (!(jobs[j].werr_addr <= first && first < jobs[j].werr_addr + 16 * 64 && jobs[j].werr_addr[5:0] == 0 &&
+                  (jobs[j].werr_addr >> 12) == (first >> 12))) begin
+                $fatal(1, "job %0d WRITE_ERR burst %h does not cover first bad line %h", j, jobs[j].werr_addr, first);
+            end
+        end else begin
+            code = CODE_OK;
+            detail = 0;
+            bag = jobs[j].num_bags;
+        end
+
+        // Record image
+        record = {8'd0, bag[23:0], jobs[j].phase, 23'd0, code, jobs[j].cookie};
+        if (error_resp_at(jobs[j].cpl_addr & ~64'h3F) == 0) begin
+            for (int k = 0; k < 16; k++) exp_mem[jobs[j].cpl_addr + k] = record[8*k+:8];
+        end else begin
+            if (!jobs[j].cpl_err) $fatal(1, "job %0d record write error not seen", j);
+            code = CODE_WRITE_ERR;
+            detail = jobs[j].cpl_addr;
+        end
+
+        if (wr_cpl_code !== code || wr_cpl_detail !== detail || wr_cpl_cookie !== jobs[j].cookie) begin
+            $fatal(1, "job %0d completion: code %h detail %h cookie %h, expected %h %h %h", j,
+                   wr_cpl_code, wr_cpl_detail, wr_cpl_cookie, code, detail, jobs[j].cookie);
+        end
+    endtask
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            dfetch_job_valid <= 1'b0;
+            idx_job_ready    <= 1'b0;
+            red_out_valid    <= 1'b0;
+            axi_awready      <= 1'b0;
+            axi_wready       <= 1'b0;
+            axi_bvalid       <= 1'b0;
+            axi_bid          <= '0;
+            axi_bresp        <= '0;
+            aw_queue.delete();
+            w_queue.delete();
+            for (int q = 0; q < NUM_QUEUES; q++) b_queue[q].delete();
+            red_job = -1;
+            if (first_cycle_job && pending.size() > 0) begin
+                present_job();
+                idx_job_ready <= 1'b1;
+            end
+        end else begin
+            cycle++;
+
+            // Completions
+            if (wr_cpl_valid) begin
+                int j;
+                int q;
+                j = slot_job[wr_cpl_jslot];
+                if (j < 0) $fatal(1, "completion on idle slot %0d", wr_cpl_jslot);
+                q = jobs[j].queue;
+                if (queue_order[q].size() == 0 || queue_order[q][0] != j) $fatal(1, "completion of job %0d out of ring order", j);
+                void'(queue_order[q].pop_front());
+                check_completion(j);
+                jobs[j].done = 1;
+                slot_job[wr_cpl_jslot] = -1;
+                queue_used[q]--;
+                jobs_done++;
+                last_progress = cycle;
+            end
+
+            // Job broadcast
+            if (dfetch_job_valid && idx_job_ready) begin
+                int j;
+                j = present_job_number;
+                if (slot_job[jobs[j].jslot] >= 0) $fatal(1, "test setup: slot %0d reused early", jobs[j].jslot);
+                slot_job[jobs[j].jslot] = j;
+                jobs[j].captured = 1;
+                queue_order[jobs[j].queue].push_back(j);
+                dfetch_job_valid <= 1'b0;
+                last_progress = cycle;
+            end
+            idx_job_ready <= ($urandom_range(0, 99) < job_ready_pct);
+            if (!dfetch_job_valid || idx_job_ready) begin
+                if (pending.size() > 0 && $urandom_range(0, 3) != 0) present_job();
+            end
+
+            // red_out
+            if (red_out_valid && wr_out_ready) begin
+                red_item_taken();
+                red_out_valid <= 1'b0;
+                last_progress = cycle;
+            end
+            if (!red_out_valid || wr_out_ready) begin
+                if ($urandom_range(0, 99) < red_valid_pct) begin
+                    if (red_job < 0) begin
+                        int j;
+                        j = pick_red_job();
+                        if (j >= 0) start_unit(j);
+                    end
+                    if (red_job >= 0) drive_red_item();
+                end
+            end
+
+            // AW and W
+            if (axi_awvalid && axi_awready) begin
+                aw_queue.push_back('{id: axi_awid, addr: axi_awaddr, len: axi_awlen});
+                if (trace) $display("%0d AW id %0d addr %h len %0d", cycle, axi_awid, axi_awaddr, axi_awlen);
+            end
+            if (axi_wvalid && axi_wready) begin
+                w_queue.push_back('{data: axi_wdata, strb: axi_wstrb, last: axi_wlast});
+            end
+            axi_awready <= ($urandom_range(0, 99) < aw_ready_pct);
+            axi_wready  <= ($urandom_range(0, 99) < w_ready_pct);
+            slave_commit();
+
+            // B, random order between IDs
+            if (axi_bvalid && axi_bready) begin
+                if (trace) $display("%0d B id %0d resp %0d", cycle, axi_bid, axi_bresp);
+                axi_bvalid <= 1'b0;
+            end
+            if (!axi_bvalid || axi_bready) begin
+                int ready_ids[$];
+                ready_ids.delete();
+                for (int q = 0; q < NUM_QUEUES; q++) begin
+                    if (b_queue[q].size() > 0 && b_queue[q][0].due <= cycle) ready_ids.push_back(q);
+                end
+                if (ready_ids.size() > 0 && $urandom_range(0, 3) != 0) begin
+                    int q;
+                    b_t b;
+                    q = ready_ids[$urandom_range(0, ready_ids.size() - 1)];
+                    b = b_queue[q].pop_front();
+                    axi_bvalid <= 1'b1;
+                    if (trace) $display("%0d present B id %0d left %0d", cycle, q, b_queue[q].size());
+                    axi_bid    <= q[AXI_ID_W-1:0];
+                    axi_bresp  <= b.resp[1:0];
+                end
+            end
+
+            if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: %0d cycles", cycle);
+            if (cycle - last_progress > STALL_CYCLES) begin
+                dump_state();
+                $fatal(1, "watchdog: no progress for %0d cycles", STALL_CYCLES);
+            end
+        end
+    end
+
+    // Nothing is offered or accepted in reset
+    int reset_age;
+
+    always @(posedge clk) begin
+        reset_age <= rst_n ? 0 : reset_age + 1;
+    end
+
+    always @(negedge clk) begin
+        if (!rst_n && reset_age > 0) begin
+            if (wr_out_ready || axi_awvalid || axi_wvalid || axi_bready || wr_cpl_valid) begin
+                $fatal(1, "handshake signal high in reset");
+            end
+        end
+    end
+
+    // ------------------------------------------------------------------
+    // Phases
+
+    task automatic set_knobs(int aw, int w, int bdelay, int red, int job);
+        aw_ready_pct = aw;
+        w_ready_pct = w;
+        b_delay_max = bdelay;
+        red_valid_pct = red;
+        job_ready_pct = job;
+    endtask
+
+    task automatic wait_done(string name);
+        int total;
+        total = jobs.size();
+        while (jobs_done < total) @(posedge clk);
+        repeat (20) @(posedge clk);
+        check_memory(name);
+        $display("phase %s: %0d jobs, %0d cycles so far", name, total, cycle);
+    endtask
+
+    task automatic check_memory(string name);
+        foreach (exp_mem[addr]) begin
+            if (unspec.exists(addr)) continue;
+            if (!mem.exists(addr)) $fatal(1, "%s: byte %h never written", name, addr);
+            if (mem[addr] != exp_mem[addr]) $fatal(1, "%s: byte %h is %h, expected %h", name, addr, mem[addr], exp_mem[addr]);
+        end
+        foreach (mem[addr]) begin
+            if (!exp_mem.exists(addr)) $fatal(1, "%s: stray write to %h", name, addr);
+        end
+    endtask
+
+    task automatic do_reset(int cycles);
+        @(negedge clk);
+        rst_n = 1'b0;
+        repeat (cycles) @(negedge clk);
+        clear_model();
+    endtask
+
+    task automatic release_reset();
+        @(negedge clk);
+        rst_n = 1'b1;
+    endtask
+
+    task automatic random_jobs(int count, int error_pct, int fault_pct);
+        for (int n = 0; n < count; n++) begin
+            int dim;
+            int bags;
+            int fault_bag;
+            int j;
+            dim = random_dim();
+            bags = (dim >= 256) ? $urandom_range(1, 6) : $urandom_range(1, 12);
+            fault_bag = ($urandom_range(0, 99) < fault_pct) ? $urandom_range(0, bags - 1) : -1;
+            j = add_job($urandom_range(0, NUM_QUEUES - 1), dim, bags, $urandom_range(0, 255),
+                        $urandom_range(0, 1), fault_bag);
+            if ($urandom_range(0, 99) < error_pct) begin
+                if ($urandom_range(0, 3) == 0) begin
+                    add_error(jobs[j].cpl_addr & ~64'h3F, 64, $urandom_range(2, 3));
+                end else if (bags_written(j) > 0) begin
+                    longint unsigned span;
+                    span = longint'(bags_written(j)) * dim * out_bytes(j);
+                    add_error((jobs[j].out_addr + ({$urandom} % span)) & ~64'h3F, 64, $urandom_range(2, 3));
+                end
+            end
+        end
+    endtask
+
+    initial begin
+        int seed;
+        int j;
+        if (!$value$plusargs("seed=%d", seed)) seed = 1;
+        trace = $test$plusargs("trace");
+        void'($urandom(seed));
+        rst_n = 1'b0;
+        cycle = 0;
+        last_progress = 0;
+        job_serial = 0;
+        region_next = 48'h0100_0000;
+        pick_newest = 0;
+        pick_alternate = 0;
+        first_cycle_job = 0;
+        alternate_last = -1;
+        for (int q = 0; q < NUM_QUEUES; q++) queue_seq[q] = 0;
+        clear_model();
+        set_knobs(100, 100, 0, 100, 100);
+        repeat (4) @(negedge clk);
+        release_reset();
+
+        // Every 16-byte offset, both formats, a spread of dimensions
+        set_knobs(70, 70, 20, 80, 60);
+        for (int offset = 0; offset < 4; offset++) begin
+            for (int bf = 0; bf < 2; bf++) begin
+                void'(add_job(offset, 8, 1, offset, bf, -1));
+                void'(add_job(offset + 4, 8, 9, offset, bf, -1));
+                void'(add_job(offset + 8, 24, 5, offset, bf, -1));
+                void'(add_job(offset + 12, 128, 3, offset + 4, bf, -1));
+            end
+        end
+        wait_done("offsets");
+
+        // Long rows across 4 KB pages, one at a time
+        set_knobs(50, 50, 40, 100, 100);
+        void'(add_job(0, 512, 6, 253, 0, -1));
+        void'(add_job(1, 512, 5, 255, 1, -1));
+        void'(add_job(2, 504, 3, 1, 0, -1));
+        wait_done("pages");
+
+        // Two queues interleaved bag by bag
+        set_knobs(80, 80, 10, 100, 100);
+        pick_alternate = 1;
+        void'(add_job(3, 8, 12, 1, 1, -1));
+        void'(add_job(9, 24, 12, 2, 0, -1));
+        wait_done("interleave");
+        pick_alternate = 0;
+
+        // FAULT in mid-job, and a job with no vector at all
+        set_knobs(70, 70, 20, 70, 100);
+        void'(add_job(4, 8, 6, 1, 1, 3));
+        void'(add_job(5, 24, 4, 3, 0, 2));
+        void'(add_job(6, 64, 3, 0, 1, 0));
+        void'(add_job(7, 8, 1, 2, 0, 0));
+        wait_done("faults");
+
+        // Ring order: the second job of a queue is done long before the first
+        set_knobs(30, 30, 200, 100, 100);
+        pick_newest = 1;
+        void'(add_job(10, 512, 4, 0, 0, -1));
+        void'(add_job(10, 8, 1, 0, 1, 0));
+        void'(add_job(10, 16, 2, 1, 1, -1));
+        void'(add_job(11, 128, 2, 0, 0, -1));
+        void'(add_job(11, 8, 1, 0, 0, 0));
+        wait_done("ring order");
+        pick_newest = 0;
+
+        // Write errors: data, record, and a FAULT after a write error
+        set_knobs(70, 70, 30, 90, 100);
+        j = add_job(12, 128, 4, 1, 0, -1);
+        add_error(jobs[j].out_addr + 64 * 9, 64, 2);
+        j = add_job(13, 64, 8, 2, 1, -1);
+        add_error(jobs[j].out_addr + 64 * 3, 128, 3);
+        j = add_job(14, 32, 2, 0, 0, -1);
+        add_error(jobs[j].cpl_addr & ~64'h3F, 64, 2);
+        j = add_job(15, 64, 6, 0, 0, 4);
+        add_error(jobs[j].out_addr, 64, 2);
+        wait_done("write errors");
+
+        // Random traffic
+        set_knobs(60, 60, 80, 85, 70);
+        random_jobs(300, 10, 20);
+        wait_done("random");
+
+        // Heavy backpressure
+        set_knobs(15, 20, 300, 95, 50);
+        random_jobs(80, 5, 10);
+        wait_done("backpressure");
+
+        // Reset in the middle of traffic, then a job in the first cycle after
+        set_knobs(60, 60, 80, 85, 70);
+        random_jobs(120, 10, 20);
+        repeat (3000) @(posedge clk);
+        do_reset(5);
+        random_jobs(100, 10, 20);
+        first_cycle_job = 1;
+        release_reset();
+        @(posedge clk);
+        first_cycle_job = 0;
+        wait_done("after reset");
+
+        $display("TEST PASSED");
+        $finish;
+    end
+
+endmodule

@@ -1,0 +1,360 @@
+// AXI write side of the writer. Closed data bursts and completion records are
+// issued one per cycle into the AW queue, the W order queue and a per-queue
+// table of outstanding bursts, which B responses walk in order because every
+// write of a queue shares its AWID. W beats follow the W order queue, so W may
+// run ahead of AW but never out of AW order.
+module emp_wr_axi (
+    clk,
+    rst_n,
+    burst_push,
+    burst_space,
+    burst_jslot,
+    burst_line,
+    burst_len,
+    cpl_valid,
+    cpl_ready,
+    cpl_jslot,
+    cpl_addr,
+    cpl_data,
+    wbeat_valid,
+    wbeat_ready,
+    wbeat_data,
+    wbeat_mask,
+    axi_awid,
+    axi_awaddr,
+    axi_awlen,
+    axi_awsize,
+    axi_awburst,
+    axi_awlock,
+    axi_awcache,
+    axi_awprot,
+    axi_awvalid,
+    axi_awready,
+    axi_wdata,
+    axi_wstrb,
+    axi_wlast,
+    axi_wvalid,
+    axi_wready,
+    axi_bid,
+    axi_bresp,
+    axi_bvalid,
+    axi_bready,
+    rsp_valid,
+    rsp_jslot,
+    rsp_cpl,
+    rsp_err,
+    rsp_addr
+);
+
+`include "emp_defs.vh"
+
+    localparam QUARTERS       = LINE_BYTES / OUT_ALIGN_BYTES;
+    localparam QUARTER_BITS   = 8 * OUT_ALIGN_BYTES;
+    localparam QUARTER_W      = 2;
+    localparam OUT_ALIGN_W    = 4;
+    localparam QADDR_W        = ADDR_W - OUT_ALIGN_W;
+    localparam LINE_ADDR_W    = ADDR_W - LINE_OFS_W;
+    localparam BURST_LEN_W    = 4;
+    localparam TABLE_DEPTH    = 8;
+    localparam TABLE_PTR_W    = 3;
+    localparam TABLE_CNT_W    = 4;
+    localparam TABLE_ADDR_W   = QUEUE_W + TABLE_PTR_W;
+    localparam TABLE_W        = JSEQ_W + 1 + QADDR_W;
+    localparam DATAQ_W        = JSLOT_W + LINE_ADDR_W + BURST_LEN_W;
+    localparam DATAQ_DEPTH    = 4;
+    localparam DATAQ_CNT_W    = 3;
+    localparam AWQ_W          = QUEUE_W + LINE_ADDR_W + BURST_LEN_W;
+    localparam AWQ_DEPTH      = 4;
+    localparam AWQ_CNT_W      = 3;
+    localparam ORDERQ_W       = 1 + BURST_LEN_W;
+    localparam ORDERQ_DEPTH   = 8;
+    localparam ORDERQ_CNT_W   = 4;
+    localparam CPLQ_W         = QUARTER_W + QUARTER_BITS;
+    localparam CPLQ_DEPTH     = 4;
+    localparam CPLQ_CNT_W     = 3;
+
+    input  wire                     clk;
+    input  wire                     rst_n;
+
+    // Closed data bursts
+    input  wire                     burst_push;
+    output wire                     burst_space;
+    input  wire [JSLOT_W-1:0]       burst_jslot;
+    input  wire [LINE_ADDR_W-1:0]   burst_line;
+    input  wire [BURST_LEN_W-1:0]   burst_len;
+
+    // Completion records
+    input  wire                     cpl_valid;
+    output wire                     cpl_ready;
+    input  wire [JSLOT_W-1:0]       cpl_jslot;
+    input  wire [ADDR_W-1:0]        cpl_addr;
+    input  wire [QUARTER_BITS-1:0]  cpl_data;
+
+    // Data beats in burst order
+    input  wire                     wbeat_valid;
+    output wire                     wbeat_ready;
+    input  wire [LINE_BITS-1:0]     wbeat_data;
+    input  wire [QUARTERS-1:0]      wbeat_mask;
+
+    // AXI4 write channels
+    output wire [AXI_ID_W-1:0]      axi_awid;
+    output wire [ADDR_W-1:0]        axi_awaddr;
+    output wire [AXI_LEN_W-1:0]     axi_awlen;
+    output wire [2:0]               axi_awsize;
+    output wire [1:0]               axi_awburst;
+    output wire                     axi_awlock;
+    output wire [3:0]               axi_awcache;
+    output wire [2:0]               axi_awprot;
+    output wire                     axi_awvalid;
+    input  wire                     axi_awready;
+    output wire [AXI_DATA_W-1:0]    axi_wdata;
+    output wire [AXI_STRB_W-1:0]    axi_wstrb;
+    output wire                     axi_wlast;
+    output wire                     axi_wvalid;
+    input  wire                     axi_wready;
+    input  wire [AXI_ID_W-1:0]      axi_bid;
+    input  wire [1:0]               axi_bresp;
+    input  wire                     axi_bvalid;
+    output reg                      axi_bready;
+
+    // Write responses, one cycle after B
+    output reg                      rsp_valid;
+    output wire [JSLOT_W-1:0]       rsp_jslot;
+    output wire                     rsp_cpl;
+    output reg                      rsp_err;
+    output wire [ADDR_W-1:0]        rsp_addr;
+
+    integer                         queue;
+
+    // Records sit on 16-byte boundaries and every write ID has 2'b00 on top
+    wire unused_inputs = &{1'b0, cpl_addr[OUT_ALIGN_W-1:0], axi_bid[AXI_ID_W-1:QUEUE_W]};
+
+    // Data burst queue
+    wire                            dataq_valid;
+    wire                            dataq_ready;
+    wire [DATAQ_W-1:0]              dataq_out;
+    wire [DATAQ_CNT_W-1:0]          dataq_used;
+    wire                            unused_dataq_in_ready;
+
+    assign burst_space = (dataq_used != DATAQ_DEPTH[DATAQ_CNT_W-1:0]);
+
+    emp_fifo #(
+        .WIDTH (DATAQ_W),
+        .DEPTH (DATAQ_DEPTH),
+        .CNT_W (DATAQ_CNT_W)
+    ) u_dataq (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .in_valid  (burst_push),
+        .in_ready  (unused_dataq_in_ready),
+        .in_data   ({burst_jslot, burst_line, burst_len}),
+        .out_valid (dataq_valid),
+        .out_ready (dataq_ready),
+        .out_data  (dataq_out),
+        .count     (dataq_used)
+    );
+
+    wire [JSLOT_W-1:0]     data_jslot = dataq_out[DATAQ_W-1-:JSLOT_W];
+    wire [LINE_ADDR_W-1:0] data_line  = dataq_out[BURST_LEN_W+:LINE_ADDR_W];
+    wire [BURST_LEN_W-1:0] data_len   = dataq_out[BURST_LEN_W-1:0];
+    wire [QUEUE_W-1:0]     data_queue = data_jslot[JSLOT_W-1-:QUEUE_W];
+    wire [QUEUE_W-1:0]     cpl_queue  = cpl_jslot[JSLOT_W-1-:QUEUE_W];
+
+    // Outstanding burst table per queue
+    reg  [TABLE_PTR_W-1:0] table_wptr [0:NUM_QUEUES-1];
+    reg  [TABLE_PTR_W-1:0] table_rptr [0:NUM_QUEUES-1];
+    reg  [TABLE_CNT_W-1:0] table_used [0:NUM_QUEUES-1];
+
+    wire [AWQ_CNT_W-1:0]    awq_used;
+    wire [ORDERQ_CNT_W-1:0] orderq_used;
+    wire [CPLQ_CNT_W-1:0]   cplq_used;
+
+    // Issue, completion records first
+    wire issue_room = (awq_used != AWQ_DEPTH[AWQ_CNT_W-1:0]) &&
+                      (orderq_used != ORDERQ_DEPTH[ORDERQ_CNT_W-1:0]);
+    wire take_cpl   = cpl_valid && issue_room &&
+                      (cplq_used != CPLQ_DEPTH[CPLQ_CNT_W-1:0]) &&
+                      (table_used[cpl_queue] != TABLE_DEPTH[TABLE_CNT_W-1:0]);
+    wire take_data  = !take_cpl && dataq_valid && issue_room &&
+                      (table_used[data_queue] != TABLE_DEPTH[TABLE_CNT_W-1:0]);
+    wire issue      = take_cpl || take_data;
+
+    assign cpl_ready   = take_cpl;
+    assign dataq_ready = take_data;
+
+    wire [QUEUE_W-1:0]     issue_queue = take_cpl ? cpl_queue : data_queue;
+    wire [JSEQ_W-1:0]      issue_seq   = take_cpl ? cpl_jslot[JSEQ_W-1:0] : data_jslot[JSEQ_W-1:0];
+    wire [LINE_ADDR_W-1:0] issue_line  = take_cpl ? cpl_addr[ADDR_W-1:LINE_OFS_W] : data_line;
+    wire [BURST_LEN_W-1:0] issue_len   = take_cpl ? {BURST_LEN_W{1'b0}} : data_len;
+    wire [QADDR_W-1:0]     issue_qaddr = take_cpl ? cpl_addr[ADDR_W-1:OUT_ALIGN_W] :
+                                                    {data_line, {QUARTER_W{1'b0}}};
+
+    // AW queue
+    wire               awq_valid;
+    wire [AWQ_W-1:0]   awq_out;
+    wire               unused_awq_in_ready;
+
+    emp_fifo #(
+        .WIDTH (AWQ_W),
+        .DEPTH (AWQ_DEPTH),
+        .CNT_W (AWQ_CNT_W)
+    ) u_awq (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .in_valid  (issue),
+        .in_ready  (unused_awq_in_ready),
+        .in_data   ({issue_queue, issue_line, issue_len}),
+        .out_valid (awq_valid),
+        .out_ready (axi_awready),
+        .out_data  (awq_out),
+        .count     (awq_used)
+    );
+
+    assign axi_awvalid = awq_valid;
+    assign axi_awid    = {{(AXI_ID_W - QUEUE_W) {1'b0}}, awq_out[AWQ_W-1-:QUEUE_W]};
+    assign axi_awaddr  = {awq_out[BURST_LEN_W+:LINE_ADDR_W], {LINE_OFS_W{1'b0}}};
+    assign axi_awlen   = {{(AXI_LEN_W - BURST_LEN_W) {1'b0}}, awq_out[BURST_LEN_W-1:0]};
+    assign axi_awsize  = AXI_SIZE_64B;
+    assign axi_awburst = AXI_BURST_INCR;
+    assign axi_awlock  = 1'b0;
+    assign axi_awcache = AXI_CACHE_DEFAULT;
+    assign axi_awprot  = AXI_PROT_DEFAULT;
+
+    // W order and completion record beats
+    wire                orderq_valid;
+    wire                orderq_ready;
+    wire [ORDERQ_W-1:0] orderq_out;
+    wire                unused_orderq_in_ready;
+
+    emp_fifo #(
+        .WIDTH (ORDERQ_W),
+        .DEPTH (ORDERQ_DEPTH),
+        .CNT_W (ORDERQ_CNT_W)
+    ) u_orderq (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .in_valid  (issue),
+        .in_ready  (unused_orderq_in_ready),
+        .in_data   ({take_cpl, issue_len}),
+        .out_valid (orderq_valid),
+        .out_ready (orderq_ready),
+        .out_data  (orderq_out),
+        .count     (orderq_used)
+    );
+
+    wire              cplq_valid;
+    wire              cplq_ready;
+    wire [CPLQ_W-1:0] cplq_out;
+    wire              unused_cplq_in_ready;
+
+    emp_fifo #(
+        .WIDTH (CPLQ_W),
+        .DEPTH (CPLQ_DEPTH),
+        .CNT_W (CPLQ_CNT_W)
+    ) u_cplq (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .in_valid  (take_cpl),
+        .in_ready  (unused_cplq_in_ready),
+        .in_data   ({cpl_addr[LINE_OFS_W-1:OUT_ALIGN_W], cpl_data}),
+        .out_valid (cplq_valid),
+        .out_ready (cplq_ready),
+        .out_data  (cplq_out),
+        .count     (cplq_used)
+    );
+
+    // W channel
+    reg  [BURST_LEN_W-1:0] wbeat_count;
+
+    wire                   order_cpl   = orderq_out[ORDERQ_W-1];
+    wire [BURST_LEN_W-1:0] order_len   = orderq_out[BURST_LEN_W-1:0];
+    wire [QUARTER_W-1:0]   cpl_quarter = cplq_out[CPLQ_W-1-:QUARTER_W];
+    wire [QUARTERS-1:0]    w_quarters  = order_cpl ? ({{(QUARTERS - 1) {1'b0}}, 1'b1} << cpl_quarter) :
+                                                     wbeat_mask;
+
+    assign axi_wvalid = orderq_valid && (order_cpl ? cplq_valid : wbeat_valid);
+    assign axi_wdata  = order_cpl ? {QUARTERS{cplq_out[QUARTER_BITS-1:0]}} : wbeat_data;
+    assign axi_wlast  = order_cpl || (wbeat_count == order_len);
+
+    genvar strobe_quarter;
+    generate
+        for (strobe_quarter = 0; strobe_quarter < QUARTERS; strobe_quarter = strobe_quarter + 1) begin : g_strobe
+            assign axi_wstrb[strobe_quarter*OUT_ALIGN_BYTES+:OUT_ALIGN_BYTES] =
+                {OUT_ALIGN_BYTES{w_quarters[strobe_quarter]}};
+        end
+    endgenerate
+
+    wire w_fire = axi_wvalid && axi_wready;
+
+    assign wbeat_ready  = w_fire && !order_cpl;
+    assign cplq_ready   = w_fire && order_cpl;
+    assign orderq_ready = w_fire && axi_wlast;
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            wbeat_count <= {BURST_LEN_W{1'b0}};
+        end else if (w_fire) begin
+            wbeat_count <= axi_wlast ? {BURST_LEN_W{1'b0}} : wbeat_count + 1'b1;
+        end
+    end
+
+    // B channel
+    wire                    b_fire  = axi_bvalid && axi_bready;
+    wire [QUEUE_W-1:0]      b_queue = axi_bid[QUEUE_W-1:0];
+    wire [TABLE_W-1:0]      table_rdata;
+    reg  [QUEUE_W-1:0]      rsp_queue;
+
+    emp_ram_1r1w #(
+        .WIDTH  (TABLE_W),
+        .DEPTH  (NUM_QUEUES * TABLE_DEPTH),
+        .ADDR_W (TABLE_ADDR_W)
+    ) u_table (
+        .clk   (clk),
+        .re    (b_fire),
+        .raddr ({b_queue, table_rptr[b_queue]}),
+        .rdata (table_rdata),
+        .we    (issue),
+        .waddr ({issue_queue, table_wptr[issue_queue]}),
+        .wdata ({issue_seq, take_cpl, issue_qaddr})
+    );
+
+    assign rsp_jslot = {rsp_queue, table_rdata[TABLE_W-1-:JSEQ_W]};
+    assign rsp_cpl   = table_rdata[QADDR_W];
+    assign rsp_addr  = {table_rdata[QADDR_W-1:0], {OUT_ALIGN_W{1'b0}}};
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            axi_bready <= 1'b0;
+            rsp_valid  <= 1'b0;
+            rsp_err    <= 1'b0;
+            rsp_queue  <= {QUEUE_W{1'b0}};
+            for (queue = 0; queue < NUM_QUEUES; queue = queue + 1) begin
+                table_wptr[queue] <= {TABLE_PTR_W{1'b0}};
+                table_rptr[queue] <= {TABLE_PTR_W{1'b0}};
+                table_used[queue] <= {TABLE_CNT_W{1'b0}};
+            end
+        end else begin
+            axi_bready <= 1'b1;
+            rsp_valid  <= b_fire;
+            if (b_fire) begin
+                rsp_queue <= b_queue;
+                rsp_err   <= (axi_bresp == AXI_RESP_SLVERR) || (axi_bresp == AXI_RESP_DECERR);
+            end
+
+            if (issue) begin
+                table_wptr[issue_queue] <= table_wptr[issue_queue] + 1'b1;
+            end
+            if (b_fire) begin
+                table_rptr[b_queue] <= table_rptr[b_queue] + 1'b1;
+            end
+            for (queue = 0; queue < NUM_QUEUES; queue = queue + 1) begin
+                if (issue && (issue_queue == queue[QUEUE_W-1:0]) && !(b_fire && (b_queue == queue[QUEUE_W-1:0]))) begin
+                    table_used[queue] <= table_used[queue] + 1'b1;
+                end else if (b_fire && (b_queue == queue[QUEUE_W-1:0]) && !(issue && (issue_queue == queue[QUEUE_W-1:0]))) begin
+                    table_used[queue] <= table_used[queue] - 1'b1;
+                end
+            end
+        end
+    end
+
+endmodule
