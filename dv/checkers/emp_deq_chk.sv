@@ -1,0 +1,92 @@
+// Handshake and buffer checks for emp_deq.
+module emp_deq_chk (
+    clk,
+    rst_n,
+    rob_line_valid,
+    deq_line_ready,
+    deq_chunk_valid,
+    red_chunk_ready,
+    deq_chunk_data,
+    deq_chunk_meta,
+    deq_chunk_index,
+    deq_chunk_last,
+    buf_used,
+    buf_done,
+    alloc,
+    exit_valid
+);
+
+  `include "emp_defs.vh"
+
+  localparam int BUF_DEPTH = 16;
+  localparam int BUF_CNT_W = 5;
+
+  input logic clk;
+  input logic rst_n;
+  input logic rob_line_valid;
+  input logic deq_line_ready;
+  input logic deq_chunk_valid;
+  input logic red_chunk_ready;
+  input logic [CHUNK_W-1:0] deq_chunk_data;
+  input logic [RM_W-1:0] deq_chunk_meta;
+  input logic [CHUNK_ID_W-1:0] deq_chunk_index;
+  input logic deq_chunk_last;
+  input logic [BUF_CNT_W-1:0] buf_used;
+  input logic [BUF_CNT_W-1:0] buf_done;
+  input logic alloc;
+  input logic exit_valid;
+
+  logic [KIND_W-1:0] out_kind;
+  logic [DIM_W-1:0]  out_dim;
+  logic [BUF_CNT_W-1:0] in_flight;
+
+  assign out_kind = deq_chunk_meta[RM_KIND_LSB +: KIND_W];
+  assign out_dim  = deq_chunk_meta[RM_DIM_LSB +: DIM_W];
+
+  // Chunks hold while waiting
+  a_chunk_hold:   assert property (@(posedge clk) disable iff (!rst_n)
+                                   (deq_chunk_valid && !red_chunk_ready) |=>
+                                   (deq_chunk_valid && $stable({deq_chunk_data, deq_chunk_meta, deq_chunk_index,
+                                                                deq_chunk_last})));
+
+  // Markers are one item, rows end on their last chunk
+  a_marker:       assert property (@(posedge clk) disable iff (!rst_n)
+                                   (deq_chunk_valid && out_kind != KIND_ROW && out_kind != KIND_ZERO) |->
+                                   (deq_chunk_last && deq_chunk_index == 0 && deq_chunk_data == '0));
+  a_last_chunk:   assert property (@(posedge clk) disable iff (!rst_n)
+                                   (deq_chunk_valid && (out_kind == KIND_ROW || out_kind == KIND_ZERO)) |->
+                                   (deq_chunk_last == ((int'(deq_chunk_index) + 1) * LANES >= int'(out_dim))));
+
+  // The pipeline never overruns the buffer
+  a_buf_range:    assert property (@(posedge clk) disable iff (!rst_n) buf_done <= buf_used && buf_used <= BUF_DEPTH);
+  a_alloc_room:   assert property (@(posedge clk) disable iff (!rst_n) alloc |-> buf_used < BUF_DEPTH);
+
+  // Entries in the cores match allocations not yet out of them
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) in_flight <= '0;
+    else in_flight <= in_flight + alloc - exit_valid;
+  end
+
+  a_in_flight:    assert property (@(posedge clk) disable iff (!rst_n) in_flight == buf_used - buf_done);
+
+  a_no_x:         assert property (@(posedge clk) disable iff (!rst_n)
+                                   !$isunknown({deq_line_ready, deq_chunk_valid}));
+
+endmodule
+
+bind emp_deq emp_deq_chk u_deq_chk (
+    .clk             (clk),
+    .rst_n           (rst_n),
+    .rob_line_valid  (rob_line_valid),
+    .deq_line_ready  (deq_line_ready),
+    .deq_chunk_valid (deq_chunk_valid),
+    .red_chunk_ready (red_chunk_ready),
+    .deq_chunk_data  (deq_chunk_data),
+    .deq_chunk_meta  (deq_chunk_meta),
+    .deq_chunk_index (deq_chunk_index),
+    .deq_chunk_last  (deq_chunk_last),
+    .buf_used        (buf_used),
+    .buf_done        (buf_done),
+    .alloc           (alloc),
+    .exit_valid      (exit_valid)
+);

@@ -1,0 +1,6 @@
++incdir+rtl/include
+rtl/common/emp_fp32_mul.v
+rtl/common/emp_fp32_add.v
+rtl/units/emp_deq.v
+dv/checkers/emp_deq_chk.sv
+dv/unit/deq/tb_deq.sv
