@@ -24,12 +24,32 @@ module emp_sched_chk #(
     input logic [5:0]       sched_row_split,
     input logic             turn_valid,
     input logic             turn_fit,
-    input logic             claim
+    input logic             claim,
+    input logic             grant_ctl,
+    input logic             grant_desc,
+    input logic             grant_idx,
+    input logic [7:0]       desc_waiting,
+    input logic [7:0]       desc_pop,
+    input logic [7:0]       idx_waiting,
+    input logic [7:0]       idx_pop
 );
 
   // One grant per cycle, only to a waiting request
   a_one_grant: assert property (@(posedge clk) disable iff (!rst_n)
-      $onehot0({(sched_row_pop != 16'd0), sched_dfetch_rd_ready, sched_idx_rd_ready}));
+      $onehot0({(sched_row_pop != 16'd0), grant_desc, grant_idx}));
+  a_ctl_source: assert property (@(posedge clk) disable iff (!rst_n) grant_ctl == (grant_desc || grant_idx));
+  a_desc_pop: assert property (@(posedge clk) disable iff (!rst_n)
+      (grant_desc && desc_waiting != 8'd0) |-> ($onehot(desc_pop) && (desc_pop & ~desc_waiting) == 8'd0));
+  a_desc_pop_grant: assert property (@(posedge clk) disable iff (!rst_n) (desc_pop != 8'd0) |-> grant_desc);
+  a_idx_pop: assert property (@(posedge clk) disable iff (!rst_n)
+      (grant_idx && idx_waiting != 8'd0) |-> ($onehot(idx_pop) && (idx_pop & ~idx_waiting) == 8'd0));
+  a_idx_pop_grant: assert property (@(posedge clk) disable iff (!rst_n) (idx_pop != 8'd0) |-> grant_idx);
+
+  // With nothing held, only the request on offer can be granted
+  a_desc_live: assert property (@(posedge clk) disable iff (!rst_n)
+      (grant_desc && desc_waiting == 8'd0) |-> sched_dfetch_rd_ready);
+  a_idx_live: assert property (@(posedge clk) disable iff (!rst_n)
+      (grant_idx && idx_waiting == 8'd0) |-> sched_idx_rd_ready);
   a_pop_onehot: assert property (@(posedge clk) disable iff (!rst_n) $onehot0(sched_row_pop));
   a_pop_valid: assert property (@(posedge clk) disable iff (!rst_n) (sched_row_pop & ~idx_row_valid) == 16'd0);
   a_dfetch_valid: assert property (@(posedge clk) disable iff (!rst_n) sched_dfetch_rd_ready |-> dfetch_rd_valid);
@@ -47,7 +67,8 @@ module emp_sched_chk #(
   a_claim_turn: assert property (@(posedge clk) disable iff (!rst_n) claim |-> (turn_valid && !turn_fit));
 
   a_no_x: assert property (@(posedge clk) disable iff (!rst_n)
-      !$isunknown({sched_row_pop, sched_dfetch_rd_ready, sched_idx_rd_ready, sched_ctl_valid, sched_row_valid}));
+      !$isunknown({sched_row_pop, sched_dfetch_rd_ready, sched_idx_rd_ready, sched_ctl_valid, sched_row_valid,
+                   grant_ctl, desc_waiting, idx_waiting}));
 
 endmodule
 
@@ -131,7 +152,14 @@ bind emp_sched emp_sched_chk #(
     .sched_row_split      (sched_row_split),
     .turn_valid           (turn_valid),
     .turn_fit             (turn_fit),
-    .claim                (claim)
+    .claim                (claim),
+    .grant_ctl            (grant_ctl),
+    .grant_desc           (grant_desc),
+    .grant_idx            (grant_idx),
+    .desc_waiting         (desc_waiting),
+    .desc_pop             (desc_pop),
+    .idx_waiting          (idx_waiting),
+    .idx_pop              (idx_pop)
 );
 
 bind emp_sched_acct emp_sched_acct_chk #(

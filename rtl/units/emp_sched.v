@@ -112,6 +112,8 @@ module emp_sched (
     localparam BYTES_W  = ROW_LINES_W + LINE_OFS_W;
     localparam DEF_SW   = DEFICIT_W + 2;
     localparam QUANT_W  = WEIGHT_W + 12;
+    localparam LADDR_W  = ADDR_W - LINE_OFS_W;
+    localparam [1:0] CTL_STREAK_MAX = 2'd2;
     localparam [DEF_SW-1:0] DEF_FLOOR = {2'b11, {DEFICIT_W{1'b0}}};
     localparam [QUANT_W-1:0] QUANTUM = QUANTUM_BYTES;
     localparam [NEED_W-1:0] ONE_LINE = 1;
@@ -157,8 +159,7 @@ module emp_sched (
             assign queue_lines[q*NEED_W+:NEED_W] = is_row ? nlines : ONE_LINE;
             assign queue_tags[q*NEED_W+:NEED_W] = !is_row ? {NEED_W{1'b0}} :
                                                   (split < nlines) ? TWO_TAGS : ONE_TAG;
-            assign queue_bytes[q*BYTES_W+:BYTES_W] = is_row ? {nlines, {LINE_OFS_W{1'b0}}} :
-                                                     {BYTES_W{1'b0}};
+            assign queue_bytes[q*BYTES_W+:BYTES_W] = {queue_lines[q*NEED_W+:NEED_W], {LINE_OFS_W{1'b0}}};
             assign queue_cont[q] = in_bag && !meta[RM_LAST_BIT];
         end
     endgenerate
@@ -347,32 +348,178 @@ module emp_sched (
         .any     (spare_any)
     );
 
-    // Control reads. They take priority over rows every other grant, so
-    // neither class can starve the other. Each takes one tag of its domain and
-    // is charged 64 bytes a beat, and while a turn holder claims the pool they
-    // may only use their domain's own tag reservation.
-    reg                    ctl_first;
+    // Control reads wait in a small FIFO per source and domain, so a request of
+    // a domain that cannot be granted never stops another domain's request from
+    // being accepted. While a source has nothing held, its offer can also be
+    // granted in the cycle it arrives. Control reads take priority over rows
+    // for two grants after each row grant, so neither class starves the other
+    // and a burst of small control reads drains quickly. Each takes one tag of
+    // its domain and is charged 64 bytes a beat, and while a turn holder claims
+    // the pool they may only use their domain's own tag reservation.
+    reg                    accept_en;
+    reg  [1:0]             ctl_streak;
     reg                    idx_first;
     wire                   ctl_free = !sched_ctl_valid || rdq_ctl_ready;
     wire                   row_free = !sched_row_valid || rob_row_ready;
     wire [NUM_DOMAINS-1:0] ctl_fit = claim ? ctl_fit_rsv : ctl_fit_all;
-    wire                   dfetch_ok = ctl_free && dfetch_rd_valid && ctl_fit[dfetch_rd_domain];
-    wire                   idx_ok = ctl_free && idx_rd_valid && ctl_fit[idx_rd_domain];
-    wire                   ctl_cand = dfetch_ok || idx_ok;
-    wire                   ctl_is_idx = idx_ok && (!dfetch_ok || idx_first);
+
+    // Holding FIFOs
+    localparam HOLD_DEPTH = 4;
+    localparam HOLD_CNT_W = 3;
+    localparam DESC_HOLD_W = LADDR_W + DSLOT_W;
+    localparam IDX_HOLD_W = LADDR_W + CTL_BEATS_W + STAGE_ID_W;
+
+    wire [NUM_DOMAINS-1:0]             desc_room;
+    wire [NUM_DOMAINS-1:0]             desc_waiting;
+    wire [NUM_DOMAINS-1:0]             desc_pop;
+    wire [NUM_DOMAINS-1:0]             desc_in_ready;
+    wire [NUM_DOMAINS*DESC_HOLD_W-1:0] desc_head;
+    wire [NUM_DOMAINS-1:0]             idx_room;
+    wire [NUM_DOMAINS-1:0]             idx_waiting;
+    wire [NUM_DOMAINS-1:0]             idx_pop;
+    wire [NUM_DOMAINS-1:0]             idx_in_ready;
+    wire [NUM_DOMAINS*IDX_HOLD_W-1:0]  idx_head;
+    wire                               desc_take = dfetch_rd_valid && accept_en && desc_room[dfetch_rd_domain];
+    wire                               idx_take = idx_rd_valid && accept_en && idx_room[idx_rd_domain];
+    wire [DESC_HOLD_W-1:0]             desc_entry = {dfetch_rd_addr[ADDR_W-1:LINE_OFS_W], dfetch_rd_dslot};
+    wire [IDX_HOLD_W-1:0]              idx_entry = {idx_rd_addr[ADDR_W-1:LINE_OFS_W], idx_rd_beats, idx_rd_sline};
+    wire                               grant_desc;
+    wire                               grant_idx;
+    wire                               desc_live_grant;
+    wire                               idx_live_grant;
+
+    generate
+        for (gd = 0; gd < NUM_DOMAINS; gd = gd + 1) begin : g_hold
+            wire [HOLD_CNT_W-1:0] desc_count;
+            wire [HOLD_CNT_W-1:0] idx_count;
+
+            emp_fifo #(
+                .WIDTH(DESC_HOLD_W),
+                .DEPTH(HOLD_DEPTH),
+                .CNT_W(HOLD_CNT_W)
+            ) u_desc_hold (
+                .clk      (clk),
+                .rst_n    (rst_n),
+                .in_valid (desc_take && !desc_live_grant && (dfetch_rd_domain == gd)),
+                .in_ready (desc_in_ready[gd]),
+                .in_data  (desc_entry),
+                .out_valid(desc_waiting[gd]),
+                .out_ready(desc_pop[gd]),
+                .out_data (desc_head[gd*DESC_HOLD_W+:DESC_HOLD_W]),
+                .count    (desc_count)
+            );
+
+            emp_fifo #(
+                .WIDTH(IDX_HOLD_W),
+                .DEPTH(HOLD_DEPTH),
+                .CNT_W(HOLD_CNT_W)
+            ) u_idx_hold (
+                .clk      (clk),
+                .rst_n    (rst_n),
+                .in_valid (idx_take && !idx_live_grant && (idx_rd_domain == gd)),
+                .in_ready (idx_in_ready[gd]),
+                .in_data  (idx_entry),
+                .out_valid(idx_waiting[gd]),
+                .out_ready(idx_pop[gd]),
+                .out_data (idx_head[gd*IDX_HOLD_W+:IDX_HOLD_W]),
+                .count    (idx_count)
+            );
+
+            // Room comes from the count alone, which keeps the grant off the
+            // ready paths back to emp_dfetch and emp_idx
+            assign desc_room[gd] = (desc_count != HOLD_DEPTH);
+            assign idx_room[gd]  = (idx_count != HOLD_DEPTH);
+        end
+    endgenerate
+
+    // Domain choice per source, a held request first
+    wire [NUM_DOMAINS-1:0] desc_req = desc_waiting & ctl_fit;
+    wire [NUM_DOMAINS-1:0] idx_req = idx_waiting & ctl_fit;
+    wire [NUM_DOMAINS-1:0] desc_dom_pick;
+    wire [NUM_DOMAINS-1:0] idx_dom_pick;
+    wire                   desc_held_any;
+    wire                   idx_held_any;
+    wire                   desc_from_held = |desc_waiting;
+    wire                   idx_from_held = |idx_waiting;
+    wire [NUM_DOMAINS-1:0] desc_live_dom = {{(NUM_DOMAINS-1){1'b0}}, 1'b1} << dfetch_rd_domain;
+    wire [NUM_DOMAINS-1:0] idx_live_dom = {{(NUM_DOMAINS-1){1'b0}}, 1'b1} << idx_rd_domain;
+    wire                   desc_live = desc_take && !desc_from_held && ctl_fit[dfetch_rd_domain];
+    wire                   idx_live = idx_take && !idx_from_held && ctl_fit[idx_rd_domain];
+    wire                   desc_any = desc_held_any || desc_live;
+    wire                   idx_any = idx_held_any || idx_live;
+
+    emp_rr_arb #(
+        .N(NUM_DOMAINS)
+    ) u_desc_dom_arb (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .req     (desc_req),
+        .advance (grant_desc),
+        .grant   (desc_dom_pick),
+        .any     (desc_held_any)
+    );
+
+    emp_rr_arb #(
+        .N(NUM_DOMAINS)
+    ) u_idx_dom_arb (
+        .clk     (clk),
+        .rst_n   (rst_n),
+        .req     (idx_req),
+        .advance (grant_idx),
+        .grant   (idx_dom_pick),
+        .any     (idx_held_any)
+    );
+
+    // Source and class choice
+    wire                   ctl_first = (ctl_streak != CTL_STREAK_MAX);
+    wire                   ctl_cand = ctl_free && (desc_any || idx_any);
+    wire                   ctl_is_idx = idx_any && (!desc_any || idx_first);
     wire                   row_cand = row_free && (turn_fit || spare_any);
     wire                   grant_ctl = ctl_cand && (ctl_first || !row_cand);
 
-    assign grant_row = row_cand && !grant_ctl;
-    wire [DOMAIN_W-1:0]    ctl_domain = ctl_is_idx ? idx_rd_domain : dfetch_rd_domain;
-    wire [CTL_BEATS_W-1:0] ctl_beats = ctl_is_idx ? idx_rd_beats : {{(CTL_BEATS_W-1){1'b0}}, 1'b1};
+    assign grant_row       = row_cand && !grant_ctl;
+    assign grant_desc      = grant_ctl && !ctl_is_idx;
+    assign grant_idx       = grant_ctl && ctl_is_idx;
+    assign desc_live_grant = grant_desc && !desc_from_held;
+    assign idx_live_grant  = grant_idx && !idx_from_held;
+    assign desc_pop        = (grant_desc && desc_from_held) ? desc_dom_pick : {NUM_DOMAINS{1'b0}};
+    assign idx_pop         = (grant_idx && idx_from_held) ? idx_dom_pick : {NUM_DOMAINS{1'b0}};
+
+    // Granted control read
+    wire [NUM_DOMAINS-1:0] ctl_dom_pick = ctl_is_idx ? (idx_from_held ? idx_dom_pick : idx_live_dom) :
+                                          (desc_from_held ? desc_dom_pick : desc_live_dom);
+    reg  [DOMAIN_W-1:0]    ctl_domain;
+    reg  [DESC_HOLD_W-1:0] desc_held_entry;
+    reg  [IDX_HOLD_W-1:0]  idx_held_entry;
+    integer                s;
+
+    always @(*) begin
+        ctl_domain      = {DOMAIN_W{1'b0}};
+        desc_held_entry = {DESC_HOLD_W{1'b0}};
+        idx_held_entry  = {IDX_HOLD_W{1'b0}};
+        for (s = 0; s < NUM_DOMAINS; s = s + 1) begin
+            if (ctl_dom_pick[s]) begin
+                ctl_domain = ctl_domain | s[DOMAIN_W-1:0];
+            end
+            if (desc_dom_pick[s]) begin
+                desc_held_entry = desc_held_entry | desc_head[s*DESC_HOLD_W+:DESC_HOLD_W];
+            end
+            if (idx_dom_pick[s]) begin
+                idx_held_entry = idx_held_entry | idx_head[s*IDX_HOLD_W+:IDX_HOLD_W];
+            end
+        end
+    end
+
+    wire [DESC_HOLD_W-1:0] desc_grant = desc_from_held ? desc_held_entry : desc_entry;
+    wire [IDX_HOLD_W-1:0]  idx_grant = idx_from_held ? idx_held_entry : idx_entry;
+    wire [CTL_BEATS_W-1:0] idx_grant_beats = idx_grant[STAGE_ID_W+:CTL_BEATS_W];
+    wire [CTL_BEATS_W-1:0] ctl_beats = ctl_is_idx ? idx_grant_beats : {{(CTL_BEATS_W-1){1'b0}}, 1'b1};
 
     assign grant_row_dom = !grant_row ? {NUM_DOMAINS{1'b0}} : turn_fit ? turn_onehot : spare_pick;
-    assign grant_ctl_dom = grant_ctl ? ({{(NUM_DOMAINS-1){1'b0}}, 1'b1} << ctl_domain) :
-                           {NUM_DOMAINS{1'b0}};
+    assign grant_ctl_dom = grant_ctl ? ctl_dom_pick : {NUM_DOMAINS{1'b0}};
 
-    assign sched_dfetch_rd_ready = grant_ctl && !ctl_is_idx;
-    assign sched_idx_rd_ready    = grant_ctl && ctl_is_idx;
+    assign sched_dfetch_rd_ready = desc_take;
+    assign sched_idx_rd_ready    = idx_take;
 
     // Granted queue
     reg [NUM_QUEUES-1:0] pop;
@@ -397,9 +544,11 @@ module emp_sched (
         if (!rst_n) begin
             turn_valid  <= 1'b0;
             turn_domain <= {DOMAIN_W{1'b0}};
-            ctl_first   <= 1'b0;
+            ctl_streak  <= CTL_STREAK_MAX;
             idx_first   <= 1'b0;
+            accept_en   <= 1'b0;
         end else begin
+            accept_en <= 1'b1;
             if (turn_pass) begin
                 turn_valid <= |dom_ready;
                 if (|dom_ready) begin
@@ -407,10 +556,10 @@ module emp_sched (
                 end
             end
             if (grant_ctl) begin
-                ctl_first <= 1'b0;
-                idx_first <= !ctl_is_idx;
+                ctl_streak <= ctl_streak + {1'b0, ctl_first};
+                idx_first  <= !ctl_is_idx;
             end else if (grant_row) begin
-                ctl_first <= 1'b1;
+                ctl_streak <= 2'd0;
             end
         end
     end
@@ -501,13 +650,13 @@ module emp_sched (
             sched_ctl_domain <= ctl_domain;
             sched_ctl_beats  <= ctl_beats;
             if (ctl_is_idx) begin
-                sched_ctl_addr    <= idx_rd_addr;
+                sched_ctl_addr    <= {idx_grant[IDX_HOLD_W-1:CTL_BEATS_W+STAGE_ID_W], {LINE_OFS_W{1'b0}}};
                 sched_ctl_dest    <= DEST_STAGE;
-                sched_ctl_dest_id <= idx_rd_sline;
+                sched_ctl_dest_id <= idx_grant[STAGE_ID_W-1:0];
             end else begin
-                sched_ctl_addr    <= dfetch_rd_addr;
+                sched_ctl_addr    <= {desc_grant[DESC_HOLD_W-1:DSLOT_W], {LINE_OFS_W{1'b0}}};
                 sched_ctl_dest    <= DEST_DESC;
-                sched_ctl_dest_id <= {{(STAGE_ID_W-DSLOT_W){1'b0}}, dfetch_rd_dslot};
+                sched_ctl_dest_id <= {{(STAGE_ID_W-DSLOT_W){1'b0}}, desc_grant[DSLOT_W-1:0]};
             end
         end
         if (grant_row) begin
@@ -517,6 +666,9 @@ module emp_sched (
         end
     end
 
-    wire unused_queue = |{dfetch_rd_queue, idx_rd_queue, line_ctl_all, line_ctl_rsv};
+    // Control reads are line aligned, and the queue is part of the slot and line ids
+    wire unused_inputs = |{dfetch_rd_queue, idx_rd_queue, dfetch_rd_addr[LINE_OFS_W-1:0],
+                           idx_rd_addr[LINE_OFS_W-1:0], line_ctl_all, line_ctl_rsv, desc_in_ready,
+                           idx_in_ready};
 
 endmodule

@@ -146,8 +146,9 @@ module tb_sched;
       return (split < nlines) ? 2 : 1;
     endfunction
 
+    // Markers are charged their one reorder line
     function int bytes();
-      return (kind == KIND_ROW) ? int'(nlines) * LINE_BYTES : 0;
+      return lines() * LINE_BYTES;
     endfunction
 
     function bit continues();
@@ -164,6 +165,7 @@ module tb_sched;
     int                   beats;
     bit [STAGE_ID_W-1:0]  dest_id;
     longint               since;
+    longint               taken;
   endclass
 
   // Per-queue traffic profile
@@ -188,9 +190,13 @@ module tb_sched;
 
   // Phase knobs
   int     ctl_pct;
+  int     idx_beats_min;
   int     ctl_dom_mask;
   int     ready_pct;
   int     ctl_wait_max;
+  int     ctl_dom_wait[NUM_DOMAINS];
+  int     ctl_dom_limit;
+  bit     ctl_dom_wait_on[NUM_DOMAINS];
 
   // Models
   Item    pending[NUM_QUEUES][$];
@@ -201,6 +207,11 @@ module tb_sched;
   Ctl     ctl_expect[$];
   Ctl     dfetch_cur;
   Ctl     idx_cur;
+  Ctl     desc_held[NUM_DSLOTS];
+  Ctl     idx_held[NUM_DOMAINS][$];
+  bit     ctl_was_free;
+  longint blocked_cycles;
+  longint offer_wait_max;
   bit [DOMAIN_W-1:0] tag_ring[RING][$];
   bit [DOMAIN_W-1:0] line_ring[RING][$];
   bit [DOMAIN_W-1:0] tag_ready[$];
@@ -290,16 +301,32 @@ module tb_sched;
     return it;
   endfunction
 
+  // Control requests of one source that a domain has offered and not yet had
+  // granted, as emp_dfetch and emp_idx bound them
+  function automatic int ctl_waiting(bit is_idx, int d);
+    int n = 0;
+    if (is_idx) return idx_held[d].size();
+    for (int i = 0; i < NUM_DSLOTS; i++) if (desc_held[i] != null && desc_held[i].domain == d) n++;
+    return n;
+  endfunction
+
+  // A new request, or null when every masked domain is at its limit. A
+  // descriptor slot is offered again only after its read was granted.
   function automatic Ctl new_ctl(bit is_idx);
     Ctl c = new();
     int doms[$];
-    for (int d = 0; d < NUM_DOMAINS; d++) if (ctl_dom_mask[d]) doms.push_back(d);
+    int slots[$];
+    for (int d = 0; d < NUM_DOMAINS; d++)
+      if (ctl_dom_mask[d] && ctl_waiting(is_idx, d) < ctl_dom_limit) doms.push_back(d);
+    for (int i = 0; i < NUM_DSLOTS; i++) if (desc_held[i] == null) slots.push_back(i);
+    if (doms.size() == 0 || (!is_idx && slots.size() == 0)) return null;
     c.is_idx = is_idx;
     c.domain = DOMAIN_W'(doms[$urandom % doms.size()]);
     c.queue = QUEUE_W'($urandom);
     c.addr = {$urandom, $urandom};
-    c.beats = is_idx ? rand_range(1, MAX_CTL_BEATS) : 1;
-    c.dest_id = is_idx ? STAGE_ID_W'($urandom) : STAGE_ID_W'($urandom % NUM_DSLOTS);
+    c.addr[LINE_OFS_W-1:0] = 0;
+    c.beats = is_idx ? rand_range(idx_beats_min, MAX_CTL_BEATS) : 1;
+    c.dest_id = is_idx ? STAGE_ID_W'($urandom) : STAGE_ID_W'(slots[$urandom % slots.size()]);
     c.since = cycle;
     return c;
   endfunction
@@ -319,6 +346,9 @@ module tb_sched;
     ctl_expect.delete();
     dfetch_cur = null;
     idx_cur = null;
+    for (int i = 0; i < NUM_DSLOTS; i++) desc_held[i] = null;
+    for (int d = 0; d < NUM_DOMAINS; d++) idx_held[d].delete();
+    ctl_was_free = 0;
     for (int i = 0; i < RING; i++) begin
       tag_ring[i].delete();
       line_ring[i].delete();
@@ -389,26 +419,68 @@ module tb_sched;
         else total_markers++;
       end
     end
+    // Offers taken into holding
     if (sched_dfetch_rd_ready) begin
       if (dfetch_cur == null) $fatal(1, "cycle %0d: descriptor read taken without a request", cycle);
-      tags_used[dfetch_cur.domain]++;
-      ctl_expect.push_back(dfetch_cur);
-      note_grant(dfetch_cur.domain, LINE_BYTES);
-      if (cycle - dfetch_cur.since > ctl_wait_max) ctl_wait_max = int'(cycle - dfetch_cur.since);
+      if (desc_held[dfetch_cur.dest_id] != null)
+        $fatal(1, "cycle %0d: descriptor slot %0d taken twice", cycle, dfetch_cur.dest_id);
+      dfetch_cur.taken = cycle;
+      desc_held[dfetch_cur.dest_id] = dfetch_cur;
       dfetch_cur = null;
-      total_ctl++;
     end
     if (sched_idx_rd_ready) begin
       if (idx_cur == null) $fatal(1, "cycle %0d: array read taken without a request", cycle);
-      tags_used[idx_cur.domain]++;
-      ctl_expect.push_back(idx_cur);
-      note_grant(idx_cur.domain, idx_cur.beats * LINE_BYTES);
-      if (cycle - idx_cur.since > ctl_wait_max) ctl_wait_max = int'(cycle - idx_cur.since);
+      idx_held[idx_cur.domain].push_back(idx_cur);
       idx_cur = null;
-      total_ctl++;
     end
+
+    // Offers still waiting to be taken
+    if (measure && dfetch_cur != null && cycle - dfetch_cur.since > offer_wait_max)
+      offer_wait_max = cycle - dfetch_cur.since;
+    if (measure && idx_cur != null && cycle - idx_cur.since > offer_wait_max) offer_wait_max = cycle - idx_cur.since;
+
+    // A control grant loads the output register, so it shows one cycle later
+    if (ctl_was_free && sched_ctl_valid) take_ctl_grant();
+    ctl_was_free = !sched_ctl_valid || rdq_ctl_ready;
     check_use();
     if (dut.claim) n_claim++;
+
+    // Cycles in which a domain at its tag maximum has a control read waiting
+    for (int d = 0; d < NUM_DOMAINS; d++)
+      if (measure && !ctl_dom_wait_on[d] && tags_used[d] >= d_tag_max[d] &&
+          ctl_waiting(0, d) + ctl_waiting(1, d) != 0)
+        blocked_cycles++;
+  endtask
+
+  // The granted control read must be the oldest held one of its domain and source
+  task automatic take_ctl_grant();
+    Ctl c;
+    int wait_cycles;
+    if (sched_ctl_dest == DEST_DESC) begin
+      c = desc_held[sched_ctl_dest_id[DSLOT_W-1:0]];
+      if (c == null || sched_ctl_dest_id >= NUM_DSLOTS)
+        $fatal(1, "cycle %0d: descriptor grant for slot %0d, which holds no read", cycle, sched_ctl_dest_id);
+      for (int i = 0; i < NUM_DSLOTS; i++)
+        if (desc_held[i] != null && desc_held[i].domain == c.domain && desc_held[i].taken < c.taken)
+          $fatal(1, "cycle %0d: descriptor slot %0d granted ahead of older slot %0d", cycle, sched_ctl_dest_id, i);
+      desc_held[sched_ctl_dest_id[DSLOT_W-1:0]] = null;
+    end else begin
+      if (idx_held[sched_ctl_domain].size() == 0)
+        $fatal(1, "cycle %0d: array grant for domain %0d, which holds no read", cycle, sched_ctl_domain);
+      c = idx_held[sched_ctl_domain].pop_front();
+    end
+    if (sched_ctl_domain != c.domain || sched_ctl_addr != c.addr || sched_ctl_beats != CTL_BEATS_W'(c.beats) ||
+        sched_ctl_dest_id != c.dest_id)
+      $fatal(1, "cycle %0d: granted control read differs from the held request", cycle);
+    tags_used[c.domain]++;
+    ctl_expect.push_back(c);
+    note_grant(c.domain, c.beats * LINE_BYTES);
+    wait_cycles = int'(cycle - 1 - c.since);
+    if (ctl_dom_wait_on[c.domain]) begin
+      if (wait_cycles > ctl_wait_max) ctl_wait_max = wait_cycles;
+      if (wait_cycles > ctl_dom_wait[c.domain]) ctl_dom_wait[c.domain] = wait_cycles;
+    end
+    total_ctl++;
   endtask
 
   // Outputs against the granted order, and the resource returns they cause
@@ -468,6 +540,7 @@ module tb_sched;
 
     if (dfetch_cur == null && !drain && ctl_dom_mask != 0 && int'($urandom % 100) < ctl_pct) dfetch_cur = new_ctl(0);
     if (idx_cur == null && !drain && ctl_dom_mask != 0 && int'($urandom % 100) < ctl_pct) idx_cur = new_ctl(1);
+
     dfetch_rd_valid <= (dfetch_cur != null);
     if (dfetch_cur != null) begin
       dfetch_rd_queue <= dfetch_cur.queue;
@@ -544,6 +617,9 @@ module tb_sched;
       max_gap[d] = 0;
     end
     ctl_wait_max = 0;
+    for (int d = 0; d < NUM_DOMAINS; d++) ctl_dom_wait[d] = 0;
+    blocked_cycles = 0;
+    offer_wait_max = 0;
     measure = 1;
   endtask
 
@@ -577,6 +653,9 @@ module tb_sched;
     end
     ctl_pct = 0;
     ctl_dom_mask = 0;
+    ctl_dom_limit = NUM_DSLOTS;
+    idx_beats_min = 1;
+    for (int d = 0; d < NUM_DOMAINS; d++) ctl_dom_wait_on[d] = 1;
     ready_pct = 90;
     drain = 0;
   endtask
@@ -599,6 +678,8 @@ module tb_sched;
       waited++;
       if (waited > limit) $fatal(1, "drain stuck after %0d cycles", limit);
       busy = (dfetch_cur != null) || (idx_cur != null) || (row_expect.size() != 0) || (ctl_expect.size() != 0);
+      for (int i = 0; i < NUM_DSLOTS; i++) if (desc_held[i] != null) busy = 1;
+      for (int d = 0; d < NUM_DOMAINS; d++) if (idx_held[d].size() != 0) busy = 1;
       for (int q = 0; q < NUM_QUEUES; q++) if (pending[q].size() != 0) busy = 1;
     end
   endtask
@@ -712,6 +793,52 @@ module tb_sched;
              grants[0], max_gap[7], max_gap[0], ctl_wait_max);
     if (lines_used[6] < 37 || max_gap[7] > 200 || max_gap[0] > 200 || ctl_wait_max > 200)
       $fatal(1, "a domain at its maximum held up the others");
+
+    // Control reads of a domain at its tag maximum wait without holding up
+    // another domain's descriptor and array reads
+    default_config();
+    d_tag_max[6] = MAX_ROW_LINES;
+    d_lat_min[6] = 20000;
+    d_lat_max[6] = 30000;
+    set_queue(11, 6, 1, 4, 8);
+    set_queue(12, 7, 1, 4, 8);
+    set_queue(13, 0, 1, 4, 8);
+    ctl_pct = 10;
+    ctl_dom_mask = 8'b1100_0001;
+    ctl_dom_limit = 4;
+    idx_beats_min = MAX_CTL_BEATS;
+    ctl_dom_wait_on[6] = 0;
+    apply_reset(2);
+    repeat (3000) @(posedge clk);
+    start_measure();
+    repeat (20000) @(posedge clk);
+    stop_measure();
+    $display("control beside a domain at its tag maximum: blocked %0d cycles, offer wait %0d, control wait %0d / %0d",
+             blocked_cycles, offer_wait_max, ctl_dom_wait[7], ctl_dom_wait[0]);
+    if (offer_wait_max > 4) $fatal(1, "an offer waited %0d cycles behind a domain at its maximum", offer_wait_max);
+    if (tags_used[6] < MAX_ROW_LINES || blocked_cycles < 15000)
+      $fatal(1, "domain 6 was not held at its tag maximum with control reads waiting");
+    if (ctl_dom_wait[7] > 100 || ctl_dom_wait[0] > 100 || max_gap[7] > 200 || max_gap[0] > 200)
+      $fatal(1, "control reads of a domain at its maximum held up the others");
+
+    // A queue of markers only against rows, weighted 1:3, shares bytes by
+    // weight with each marker charged one line
+    default_config();
+    d_weight[2] = 1;
+    d_weight[3] = 3;
+    set_queue(4, 2, 1, 1, 16);
+    set_queue(5, 3, 4, 4, 16);
+    set_queue(6, 3, 4, 4, 16);
+    q_marker_pct[4] = 100;
+    apply_reset(2);
+    repeat (3000) @(posedge clk);
+    start_measure();
+    repeat (50000) @(posedge clk);
+    stop_measure();
+    a_share = share(2, 3);
+    $display("markers against rows 1:3: %0.2f%% / %0.2f%% of %0d bytes, gaps %0d / %0d cycles", a_share,
+             100.0 - a_share, bytes[2] + bytes[3], max_gap[2], max_gap[3]);
+    if (a_share < 22.0 || a_share > 28.0 || max_gap[3] > 2000) $fatal(1, "markers are not charged by weight");
 
     // Control reads against a row stream that could take every grant
     default_config();
