@@ -159,17 +159,21 @@ Interfaces
      - Stop issuing the job slot (a FAULT left the reorder buffer).
    * - ``rob_line_*``
      - rob, deq
-     - Released lines. ``first`` and ``last`` mark a row's lines, ``sb`` the
-       one or two lines holding an INT8 row's scale and bias, sent ahead of
-       the row. Markers are one line with ``first`` and ``last``.
+     - Released lines. ``first`` and ``last`` mark a row's lines. An INT8 row
+       is preceded by the one or two lines holding its scale and bias, sent
+       with ``sb`` set, ``first`` and ``last`` clear and the row's meta.
+       Markers are one line with ``first`` and ``last``.
    * - ``deq_chunk_*``
      - deq, red
      - 32 FP32 element values of chunk ``index`` of a row (weight applied),
-       ``last`` on the row's last chunk. Markers pass as one item.
+       ``last`` on the row's last chunk. Markers pass as one item with zero
+       data, index 0 and ``last``. A ZERO row is sent as its chunks of +0
+       (weighted), though emp_red also accepts it as one item.
    * - ``red_out_*``
      - red, wr
      - Eight finished elements ``group`` of a bag, ``last`` on the bag's last
-       group. FAULT and END pass as one item each, in order behind the
+       group, meta kind ROW (an empty bag included). FAULT and END pass as one
+       item each with group 0, ``last`` and zero data, in order behind the
        domain's bags.
    * - ``wr_cpl_*``
      - wr, regs dfetch
@@ -215,7 +219,17 @@ Resource accounting
 
 emp_sched charges a grant at selection: a control read takes one tag; a ROW
 takes ``nlines`` lines and one tag, or two tags when ``split < nlines``; every
-marker takes one line and no tag. emp_rdq returns a tag with
+marker takes one line and no tag. In DWRR a ROW is charged 64 bytes a line, a
+control read 64 bytes a beat and a marker 64 bytes, so a stream of markers
+cannot hold a domain's turn for free.
+
+Control reads. Each source (descriptor reads and array reads) offers one read
+at a time. emp_sched takes every offer into a four-entry holding FIFO of the
+offer's domain as soon as that FIFO has room, and picks among the domains'
+held reads round robin, so a read of a domain that sits at its tag maximum
+never stops another domain's reads. A source stalls only on the fifth waiting
+read of one blocked domain. Control reads get priority for two grants after
+each row grant, so neither class starves the other. emp_rdq returns a tag with
 ``rdq_tag_free_*`` when the burst's last beat has been routed, and emp_rob
 returns a line with ``rob_line_free_*`` when it leaves (released or dropped).
 The counters are exact, so emp_rdq and emp_rob never find their free lists
@@ -269,7 +283,9 @@ emp_red
 
 emp_wr
    Output rounding, beat packing per job, AW/W/B, per-job write counts and
-   the completion records in ring order per queue.
+   the completion records in ring order per queue. A burst closes at 16 beats,
+   at a 4 KB boundary and at the end of every bag. Each queue can have eight
+   bursts waiting for their responses.
 
 RAMs
 ----
@@ -305,6 +321,18 @@ RAMs
      - 16 KB
      - 1R1W
      - emp_red
+   * - Partial beats
+     - 64 x 512
+     - 1R1W
+     - emp_wr
+   * - Write beat queue
+     - 32 x 516
+     - 1R1W
+     - emp_wr
+   * - Job parameters, status, record results
+     - 64 x 137, 64 x 96, 64 x 184
+     - 1R1W
+     - emp_wr
 
 Cache line protocol
 -------------------
