@@ -1,0 +1,140 @@
+// Interface checks for emp_idx, bound into every instance.
+module emp_idx_chk (
+    clk,
+    rst_n,
+    dfetch_job_valid,
+    idx_job_ready,
+    idx_rd_valid,
+    sched_idx_rd_ready,
+    idx_rd_queue,
+    idx_rd_addr,
+    idx_rd_beats,
+    idx_rd_sline,
+    rdq_stage_valid,
+    rdq_stage_line,
+    idx_row_valid,
+    idx_row_meta,
+    idx_row_addr,
+    idx_row_split,
+    sched_row_pop,
+    pending_flat
+);
+
+`include "emp_defs.vh"
+
+    localparam USE_W = 5;
+
+    input logic                            clk;
+    input logic                            rst_n;
+    input logic                            dfetch_job_valid;
+    input logic                            idx_job_ready;
+    input logic                            idx_rd_valid;
+    input logic                            sched_idx_rd_ready;
+    input logic [QUEUE_W-1:0]              idx_rd_queue;
+    input logic [ADDR_W-1:0]               idx_rd_addr;
+    input logic [CTL_BEATS_W-1:0]          idx_rd_beats;
+    input logic [STAGE_ID_W-1:0]           idx_rd_sline;
+    input logic                            rdq_stage_valid;
+    input logic [STAGE_ID_W-1:0]           rdq_stage_line;
+    input logic [NUM_QUEUES-1:0]           idx_row_valid;
+    input logic [NUM_QUEUES*RM_W-1:0]      idx_row_meta;
+    input logic [NUM_QUEUES*ADDR_W-1:0]    idx_row_addr;
+    input logic [NUM_QUEUES*ROW_LINES_W-1:0] idx_row_split;
+    input logic [NUM_QUEUES-1:0]           sched_row_pop;
+    input logic [NUM_QUEUES*USE_W-1:0]     pending_flat;
+
+
+    // Array read offer
+    property p_rd_hold;
+        @(posedge clk) disable iff (!rst_n)
+        idx_rd_valid && !sched_idx_rd_ready |=> idx_rd_valid && $stable(idx_rd_addr) &&
+                                                $stable(idx_rd_beats) && $stable(idx_rd_sline) &&
+                                                $stable(idx_rd_queue);
+    endproperty
+    a_rd_hold: assert property (p_rd_hold);
+
+    property p_rd_shape;
+        @(posedge clk) disable iff (!rst_n)
+        idx_rd_valid |-> (idx_rd_beats >= 3'd1) && (idx_rd_beats <= 3'd4) &&
+                         (idx_rd_addr[5:0] == 6'd0) &&
+                         ({1'b0, idx_rd_addr[7:6]} + idx_rd_beats <= 3'd4) &&
+                         (idx_rd_sline[7:4] == idx_rd_queue) &&
+                         ({1'b0, idx_rd_sline[3:0]} + {2'b00, idx_rd_beats} <= 5'd16);
+    endproperty
+    a_rd_shape: assert property (p_rd_shape);
+
+    // No beat lands for a queue with nothing in flight
+    property p_land_expected;
+        @(posedge clk) disable iff (!rst_n)
+        rdq_stage_valid |-> (pending_flat[rdq_stage_line[7:4]*USE_W+:USE_W] != 5'd0);
+    endproperty
+    a_land_expected: assert property (p_land_expected);
+
+    // Job intake is closed in reset
+    property p_no_ready_in_reset;
+        @(posedge clk) !rst_n |-> !idx_job_ready;
+    endproperty
+    a_no_ready_in_reset: assert property (p_no_ready_in_reset);
+
+    // Row heads: pops only with a head, and a head holds until popped
+    genvar q;
+    generate
+        for (q = 0; q < NUM_QUEUES; q = q + 1) begin : g_q
+            property p_pop_valid;
+                @(posedge clk) disable iff (!rst_n)
+                sched_row_pop[q] |-> idx_row_valid[q];
+            endproperty
+            a_pop_valid: assert property (p_pop_valid);
+
+            property p_head_hold;
+                @(posedge clk) disable iff (!rst_n)
+                idx_row_valid[q] && !sched_row_pop[q] |=> idx_row_valid[q] &&
+                    $stable(idx_row_meta[q*RM_W+:192]) && $stable(idx_row_addr[q*ADDR_W+:48]) &&
+                    $stable(idx_row_split[q*ROW_LINES_W+:ROW_LINES_W]);
+            endproperty
+            a_head_hold: assert property (p_head_hold);
+
+            property p_row_shape;
+                @(posedge clk) disable iff (!rst_n)
+                idx_row_valid[q] && (idx_row_meta[q*RM_W+RM_KIND_LSB+:KIND_W] == KIND_ROW) |->
+                    (idx_row_meta[q*RM_W+RM_NLINES_LSB+:ROW_LINES_W] >= 6'd1) &&
+                    (idx_row_meta[q*RM_W+RM_NLINES_LSB+:ROW_LINES_W] <= MAX_ROW_LINES) &&
+                    (idx_row_split[q*ROW_LINES_W+:ROW_LINES_W] >= 6'd1) &&
+                    (idx_row_split[q*ROW_LINES_W+:ROW_LINES_W] <= idx_row_meta[q*RM_W+RM_NLINES_LSB+:ROW_LINES_W]) &&
+                    (idx_row_meta[q*RM_W+RM_SKIP_LSB+:4] == idx_row_addr[q*ADDR_W+2+:4]);
+            endproperty
+            a_row_shape: assert property (p_row_shape);
+
+            property p_kind_legal;
+                @(posedge clk) disable iff (!rst_n)
+                idx_row_valid[q] |-> (idx_row_meta[q*RM_W+RM_KIND_LSB+:KIND_W] <= KIND_END);
+            endproperty
+            a_kind_legal: assert property (p_kind_legal);
+        end
+    endgenerate
+
+endmodule
+
+bind emp_idx emp_idx_chk u_emp_idx_chk (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .dfetch_job_valid  (dfetch_job_valid),
+    .idx_job_ready     (idx_job_ready),
+    .idx_rd_valid      (idx_rd_valid),
+    .sched_idx_rd_ready(sched_idx_rd_ready),
+    .idx_rd_queue      (idx_rd_queue),
+    .idx_rd_addr       (idx_rd_addr),
+    .idx_rd_beats      (idx_rd_beats),
+    .idx_rd_sline      (idx_rd_sline),
+    .rdq_stage_valid   (rdq_stage_valid),
+    .rdq_stage_line    (rdq_stage_line),
+    .idx_row_valid     (idx_row_valid),
+    .idx_row_meta      (idx_row_meta),
+    .idx_row_addr      (idx_row_addr),
+    .idx_row_split     (idx_row_split),
+    .sched_row_pop     (sched_row_pop),
+    .pending_flat      ({u_fetch.pending[15], u_fetch.pending[14], u_fetch.pending[13], u_fetch.pending[12],
+                         u_fetch.pending[11], u_fetch.pending[10], u_fetch.pending[9], u_fetch.pending[8],
+                         u_fetch.pending[7], u_fetch.pending[6], u_fetch.pending[5], u_fetch.pending[4],
+                         u_fetch.pending[3], u_fetch.pending[2], u_fetch.pending[1], u_fetch.pending[0]})
+);

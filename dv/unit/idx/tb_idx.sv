@@ -1,0 +1,937 @@
+// Unit testbench for emp_idx: jobs in, array reads answered by a reordering
+// memory model, row streams checked against a model of the spec.
+`timescale 1ns / 1ps
+module tb_idx;
+
+`include "emp_defs.vh"
+
+    localparam int unsigned SEED = 32'h1d3a_5eed;
+    localparam longint WATCHDOG_CYCLES = 3_000_000;
+    localparam longint unsigned ADDR_MASK = (64'd1 << ADDR_W) - 1;
+    localparam int unsigned FP32_ONE = 32'h3F80_0000;
+
+    // Clock, reset, watchdog
+    logic clk = 1'b0;
+    logic rst_n = 1'b1;
+    longint cycle = 0;
+    always #5 clk = ~clk;
+    always @(posedge clk) begin
+        cycle <= cycle + 1;
+        if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: no finish after %0d cycles", cycle);
+    end
+
+    // DUT ports
+    logic                              dfetch_job_valid;
+    logic                              idx_job_ready;
+    logic [JSLOT_W-1:0]                dfetch_job_jslot;
+    logic [DOMAIN_W-1:0]               dfetch_job_domain;
+    logic [CODE_W-1:0]                 dfetch_job_code;
+    logic [DETAIL_W-1:0]               dfetch_job_detail;
+    logic [ADDR_W-1:0]                 dfetch_job_row_base;
+    logic [ROWS_W-1:0]                 dfetch_job_rows;
+    logic [STRIDE_W-1:0]               dfetch_job_stride;
+    logic [DIM_W-1:0]                  dfetch_job_dim;
+    logic [FMT_W-1:0]                  dfetch_job_fmt;
+    logic [MODE_W-1:0]                 dfetch_job_mode;
+    logic                              dfetch_job_idx64;
+    logic                              dfetch_job_off64;
+    logic                              dfetch_job_oob_fault;
+    logic [COUNT_W-1:0]                dfetch_job_num_bags;
+    logic [COUNT_W-1:0]                dfetch_job_num_indices;
+    logic [ADDR_W-1:0]                 dfetch_job_index_addr;
+    logic [ADDR_W-1:0]                 dfetch_job_offset_addr;
+    logic [ADDR_W-1:0]                 dfetch_job_weight_addr;
+    logic [NUM_QUEUES-1:0]             abort_q_stop;
+    logic                              rob_stop_valid;
+    logic [JSLOT_W-1:0]                rob_stop_jslot;
+    logic                              idx_rd_valid;
+    logic                              sched_idx_rd_ready;
+    logic [QUEUE_W-1:0]                idx_rd_queue;
+    logic [DOMAIN_W-1:0]               idx_rd_domain;
+    logic [ADDR_W-1:0]                 idx_rd_addr;
+    logic [CTL_BEATS_W-1:0]            idx_rd_beats;
+    logic [STAGE_ID_W-1:0]             idx_rd_sline;
+    logic [LINE_BITS-1:0]              rdq_r_data;
+    logic                              rdq_r_err;
+    logic                              rdq_stage_valid;
+    logic [STAGE_ID_W-1:0]             rdq_stage_line;
+    logic [NUM_QUEUES-1:0]             idx_row_valid;
+    logic [NUM_QUEUES*RM_W-1:0]        idx_row_meta;
+    logic [NUM_QUEUES*ADDR_W-1:0]      idx_row_addr;
+    logic [NUM_QUEUES*ROW_LINES_W-1:0] idx_row_split;
+    logic [NUM_QUEUES-1:0]             sched_row_pop;
+
+    emp_idx dut (
+        .clk                   (clk),
+        .rst_n                 (rst_n),
+        .dfetch_job_valid      (dfetch_job_valid),
+        .idx_job_ready         (idx_job_ready),
+        .dfetch_job_jslot      (dfetch_job_jslot),
+        .dfetch_job_domain     (dfetch_job_domain),
+        .dfetch_job_code       (dfetch_job_code),
+        .dfetch_job_detail     (dfetch_job_detail),
+        .dfetch_job_row_base   (dfetch_job_row_base),
+        .dfetch_job_rows       (dfetch_job_rows),
+        .dfetch_job_stride     (dfetch_job_stride),
+        .dfetch_job_dim        (dfetch_job_dim),
+        .dfetch_job_fmt        (dfetch_job_fmt),
+        .dfetch_job_mode       (dfetch_job_mode),
+        .dfetch_job_idx64      (dfetch_job_idx64),
+        .dfetch_job_off64      (dfetch_job_off64),
+        .dfetch_job_oob_fault  (dfetch_job_oob_fault),
+        .dfetch_job_num_bags   (dfetch_job_num_bags),
+        .dfetch_job_num_indices(dfetch_job_num_indices),
+        .dfetch_job_index_addr (dfetch_job_index_addr),
+        .dfetch_job_offset_addr(dfetch_job_offset_addr),
+        .dfetch_job_weight_addr(dfetch_job_weight_addr),
+        .abort_q_stop          (abort_q_stop),
+        .rob_stop_valid        (rob_stop_valid),
+        .rob_stop_jslot        (rob_stop_jslot),
+        .idx_rd_valid          (idx_rd_valid),
+        .sched_idx_rd_ready    (sched_idx_rd_ready),
+        .idx_rd_queue          (idx_rd_queue),
+        .idx_rd_domain         (idx_rd_domain),
+        .idx_rd_addr           (idx_rd_addr),
+        .idx_rd_beats          (idx_rd_beats),
+        .idx_rd_sline          (idx_rd_sline),
+        .rdq_r_data            (rdq_r_data),
+        .rdq_r_err             (rdq_r_err),
+        .rdq_stage_valid       (rdq_stage_valid),
+        .rdq_stage_line        (rdq_stage_line),
+        .idx_row_valid         (idx_row_valid),
+        .idx_row_meta          (idx_row_meta),
+        .idx_row_addr          (idx_row_addr),
+        .idx_row_split         (idx_row_split),
+        .sched_row_pop         (sched_row_pop)
+    );
+
+    // ------------------------------------------------------------------
+    // Memory model: 64-byte lines, a per-line error map
+    bit [LINE_BITS-1:0] mem[longint unsigned];
+    bit                 line_err[longint unsigned];
+    longint unsigned    alloc_ptr = 64'h0000_0010_0000_0000;
+
+    function automatic bit [7:0] rd8(longint unsigned a);
+        longint unsigned line = a >> 6;
+        if (!mem.exists(line)) return 8'h00;
+        return mem[line][(a & 63)*8+:8];
+    endfunction
+
+    function automatic void wr8(longint unsigned a, bit [7:0] v);
+        longint unsigned line = a >> 6;
+        if (!mem.exists(line)) mem[line] = '0;
+        mem[line][(a & 63)*8+:8] = v;
+    endfunction
+
+    function automatic longint unsigned rdn(longint unsigned a, int n);
+        longint unsigned v = 0;
+        for (int k = n - 1; k >= 0; k--) v = (v << 8) | longint'(rd8(a + k));
+        return v;
+    endfunction
+
+    function automatic void wrn(longint unsigned a, longint unsigned v, int n);
+        for (int k = 0; k < n; k++) wr8(a + k, 8'(v >> (8 * k)));
+    endfunction
+
+    function automatic bit is_err(longint unsigned a);
+        return line_err.exists(a >> 6);
+    endfunction
+
+    // Fresh lines for every array, starting at a random aligned offset
+    function automatic longint unsigned alloc(int bytes, int align);
+        longint unsigned a;
+        alloc_ptr = (alloc_ptr + 64 + 63) & ~64'd63;
+        a = alloc_ptr + longint'(($urandom % 16) * align) % 64;
+        alloc_ptr = a + bytes;
+        return a;
+    endfunction
+
+    // ------------------------------------------------------------------
+    // Items and jobs
+    typedef struct {
+        int              kind;
+        longint unsigned bag;
+        longint unsigned len;
+        int              part;
+        bit              first;
+        bit              last;
+        int unsigned     weight;
+        int              code;
+        longint unsigned detail;
+        longint unsigned addr;
+        int              nlines;
+        int              split;
+    } item_t;
+
+    class job_c;
+        int              q;
+        int              jslot;
+        int              domain;
+        int              code;
+        longint unsigned detail;
+        longint unsigned row_base;
+        int unsigned     rows;
+        int unsigned     stride;
+        int              dim;
+        int              fmt;
+        int              mode;
+        bit              idx64;
+        bit              off64;
+        bit              oob;
+        int unsigned     nb;
+        int unsigned     ni;
+        longint unsigned ia;
+        longint unsigned oa;
+        longint unsigned wa;
+        item_t           exp[$];
+        int              pos;
+        int              cur_bag;
+        bit              abort_cut;
+        bit              stop_cut;
+        bit              fault_seen;
+        bit              aborted;
+    endclass
+
+    function automatic item_t mk(int kind, longint unsigned bag);
+        item_t it;
+        it.kind = kind;
+        it.bag = bag;
+        it.len = 0;
+        it.part = 0;
+        it.first = 0;
+        it.last = 0;
+        it.weight = FP32_ONE;
+        it.code = 0;
+        it.detail = 0;
+        it.addr = 0;
+        it.nlines = 0;
+        it.split = 0;
+        return it;
+    endfunction
+
+    function automatic int row_bytes(int fmt, int dim);
+        if (fmt == FMT_FP32) return 4 * dim;
+        if (fmt == FMT_INT8) return dim + 8;
+        return 2 * dim;
+    endfunction
+
+    // Reference model of one job's row stream
+    function automatic void model(job_c j);
+        int isz = j.idx64 ? 8 : 4;
+        int osz = j.off64 ? 8 : 4;
+        item_t it;
+        j.exp.delete();
+        if (j.code != 0) begin
+            it = mk(KIND_FAULT, 0);
+            it.code = j.code;
+            it.detail = j.detail;
+            j.exp.push_back(it);
+            j.exp.push_back(mk(KIND_END, 0));
+            return;
+        end
+        for (longint unsigned b = 0; b < j.nb; b++) begin
+            longint unsigned alo = j.oa + b * osz;
+            longint unsigned ahi = alo + osz;
+            longint unsigned lo, hi;
+            if (is_err(alo) || is_err(ahi)) begin
+                it = mk(KIND_FAULT, b);
+                it.code = CODE_ARRAY_READ;
+                it.detail = (is_err(alo) ? alo : ahi) & ~64'd63;
+                j.exp.push_back(it);
+                j.exp.push_back(mk(KIND_END, 0));
+                return;
+            end
+            lo = rdn(alo, osz);
+            hi = rdn(ahi, osz);
+            if (!j.off64) begin
+                lo = longint'(int'(lo[31:0]));
+                hi = longint'(int'(hi[31:0]));
+            end
+            if (lo > hi || hi > j.ni) begin
+                it = mk(KIND_FAULT, b);
+                it.code = CODE_BAD_OFFSETS;
+                it.detail = b;
+                j.exp.push_back(it);
+                j.exp.push_back(mk(KIND_END, 0));
+                return;
+            end
+            if (lo == hi) begin
+                it = mk(KIND_EMPTY, b);
+                it.first = 1;
+                it.last = 1;
+                j.exp.push_back(it);
+                continue;
+            end
+            for (longint unsigned p = 0; p < hi - lo; p++) begin
+                longint unsigned i = lo + p;
+                longint unsigned ai = j.ia + i * isz;
+                longint unsigned aw = j.wa + i * 4;
+                longint unsigned v;
+                bit oob;
+                if (is_err(ai)) begin
+                    it = mk(KIND_FAULT, b);
+                    it.code = CODE_ARRAY_READ;
+                    it.detail = ai & ~64'd63;
+                    j.exp.push_back(it);
+                    j.exp.push_back(mk(KIND_END, 0));
+                    return;
+                end
+                v = rdn(ai, isz);
+                if (!j.idx64) v = longint'(int'(v[31:0]));
+                oob = (v >= longint'(j.rows));
+                if (oob && j.oob) begin
+                    it = mk(KIND_FAULT, b);
+                    it.code = CODE_INDEX_OOB;
+                    it.detail = v;
+                    j.exp.push_back(it);
+                    j.exp.push_back(mk(KIND_END, 0));
+                    return;
+                end
+                if (j.mode == MODE_WSUM && is_err(aw)) begin
+                    it = mk(KIND_FAULT, b);
+                    it.code = CODE_ARRAY_READ;
+                    it.detail = aw & ~64'd63;
+                    j.exp.push_back(it);
+                    j.exp.push_back(mk(KIND_END, 0));
+                    return;
+                end
+                it = mk(oob ? KIND_ZERO : KIND_ROW, b);
+                it.len = hi - lo;
+                it.part = int'(p % 4);
+                it.first = (p < 4);
+                it.last = (p == hi - lo - 1);
+                if (j.mode == MODE_WSUM) it.weight = int'(rdn(aw, 4));
+                if (!oob) begin
+                    longint unsigned a = (j.row_base + v * j.stride) & ADDR_MASK;
+                    int ofs = int'(a % 64);
+                    int to_page = 64 - int'((a % 4096) / 64);
+                    it.addr = a;
+                    it.detail = a;
+                    it.nlines = (ofs + row_bytes(j.fmt, j.dim) + 63) / 64;
+                    it.split = (to_page < it.nlines) ? to_page : it.nlines;
+                end
+                j.exp.push_back(it);
+            end
+        end
+        j.exp.push_back(mk(KIND_END, 0));
+    endfunction
+
+    // ------------------------------------------------------------------
+    // Job construction
+    typedef enum int {IDX_RANDOM, IDX_AT_ROWS, IDX_NEG, IDX_HUGE} idx_kind_e;
+
+    int oob_pct = 5;
+    int err_pct = 10;
+    int badoff_pct = 5;
+    int malformed_pct = 5;
+    int max_bags = 8;
+    int max_len = 40;
+
+    function automatic job_c new_job(int q);
+        job_c j = new();
+        int isz, osz;
+        int unsigned first, cur;
+        int unsigned lens[$];
+        j.q = q;
+        j.domain = q % NUM_DOMAINS;
+        j.code = 0;
+        j.detail = 0;
+        j.row_base = (longint'($urandom) << 12) & 64'h0000_0FFF_FFFF_FFC0;
+        j.rows = ($urandom % 4 == 0) ? 1 + $urandom % 64 : 1 + $urandom % (1 << 20);
+        j.stride = 4 * (1 + $urandom % 1024);
+        j.dim = 8 * (1 + $urandom % 64);
+        j.fmt = $urandom % 4;
+        j.mode = $urandom % 4;
+        j.idx64 = $urandom % 2;
+        j.off64 = $urandom % 2;
+        j.oob = $urandom % 2;
+        j.nb = 1 + $urandom % max_bags;
+        first = ($urandom % 3 == 0) ? $urandom % 30 : 0;
+        cur = first;
+        for (int b = 0; b < int'(j.nb); b++) begin
+            int r = $urandom % 100;
+            int unsigned l = (r < 15) ? 0 : (r < 30) ? 1 : 2 + $urandom % (max_len - 1);
+            lens.push_back(l);
+        end
+        j.ni = first;
+        foreach (lens[b]) j.ni += lens[b];
+        j.ni += $urandom % 5;
+        isz = j.idx64 ? 8 : 4;
+        osz = j.off64 ? 8 : 4;
+        j.oa = alloc((j.nb + 1) * osz, osz);
+        j.ia = alloc((j.ni + 1) * isz, isz);
+        j.wa = alloc((j.ni + 1) * 4, 4);
+        // Offsets
+        cur = first;
+        wrn(j.oa, cur, osz);
+        for (int b = 0; b < int'(j.nb); b++) begin
+            cur += lens[b];
+            wrn(j.oa + (b + 1) * osz, cur, osz);
+        end
+        if ($urandom % 100 < badoff_pct) begin
+            int b = $urandom % (j.nb + 1);
+            int r = $urandom % 3;
+            longint unsigned v = (r == 0) ? longint'(j.ni + 1 + $urandom % 4) :
+                                 (r == 1) ? 64'hFFFF_FFFF_FFFF_FFFF : 0;
+            if (r == 2 && b > 0) v = rdn(j.oa + (b - 1) * osz, osz) - 1;
+            wrn(j.oa + b * osz, v, osz);
+        end
+        // Indices and weights
+        for (int unsigned i = 0; i < j.ni + 1; i++) begin
+            longint unsigned v;
+            int r = $urandom % 100;
+            if (r < oob_pct) begin
+                case ($urandom % 3)
+                    0: v = j.rows;
+                    1: v = j.idx64 ? 64'hFFFF_FFFF_FFFF_FFF0 + $urandom % 16 : 64'hFFFF_FFF0 + $urandom % 16;
+                    default: v = j.idx64 ? (longint'($urandom) << 32) | 64'h1 : longint'(j.rows) + $urandom % 100;
+                endcase
+            end else begin
+                v = $urandom % j.rows;
+            end
+            wrn(j.ia + i * isz, v, isz);
+            wrn(j.wa + i * 4, $urandom, 4);
+        end
+        // Array read errors on one line of one array
+        if ($urandom % 100 < err_pct) begin
+            case ($urandom % 3)
+                0: line_err[(j.oa + ($urandom % (j.nb + 1)) * osz) >> 6] = 1;
+                1: line_err[(j.ia + ($urandom % (j.ni + 1)) * isz) >> 6] = 1;
+                default: line_err[(j.wa + ($urandom % (j.ni + 1)) * 4) >> 6] = 1;
+            endcase
+        end
+        if ($urandom % 100 < malformed_pct) begin
+            j.code = CODE_BAD_SLOT + $urandom % 5;
+            j.detail = (longint'($urandom) << 6) & ADDR_MASK;
+            j.ia = 0;
+            j.oa = 0;
+            j.wa = 0;
+        end
+        return j;
+    endfunction
+
+    // ------------------------------------------------------------------
+    // Traffic state
+    job_c        send_q[NUM_QUEUES][$];
+    job_c        live[NUM_QUEUES][$];
+    job_c        offer;
+    bit          offering = 0;
+    int          seq[NUM_QUEUES];
+    bit          abort_lvl[NUM_QUEUES];
+
+    typedef struct {
+        int              q;
+        int              sline;
+        longint unsigned addr;
+        int              beats;
+        int              done;
+        longint          ready_at;
+    } read_t;
+    read_t       reads[$];
+
+    // Knobs
+    int rd_ready_pct = 70;
+    int pop_pct = 60;
+    int lat_min = 5;
+    int lat_max = 60;
+    int beat_pct = 80;
+    int offer_pct = 50;
+    int pop_every = 0;
+    int stop_pct = 0;
+
+    // Counters
+    longint items_checked = 0;
+    longint jobs_done = 0;
+    longint faults_seen = 0;
+    longint zeros_seen = 0;
+    longint empties_seen = 0;
+    longint splits_seen = 0;
+    longint aborts_seen = 0;
+    longint stops_seen = 0;
+    longint starved = 0;
+    longint pops_total = 0;
+    bit     measuring = 0;
+    int     warm_items = 1;
+
+    function automatic longint unsigned mf(logic [RM_W-1:0] m, int lsb, int w);
+        longint unsigned v = 64'(m >> lsb);
+        if (w < 64) v &= (64'd1 << w) - 1;
+        return v;
+    endfunction
+
+    // Lines a queue's live jobs may read
+    function automatic bit line_allowed(int q, longint unsigned line);
+        foreach (live[q][k]) begin
+            job_c j = live[q][k];
+            int isz = j.idx64 ? 8 : 4;
+            int osz = j.off64 ? 8 : 4;
+            if (j.code != 0) continue;
+            if (line >= (j.oa >> 6) && line <= ((j.oa + (j.nb + 1) * osz - 1) >> 6)) return 1;
+            if (j.ni > 0 && line >= (j.ia >> 6) && line <= ((j.ia + j.ni * isz - 1) >> 6)) return 1;
+            if (j.mode == MODE_WSUM && j.ni > 0 && line >= (j.wa >> 6) &&
+                line <= ((j.wa + j.ni * 4 - 1) >> 6)) return 1;
+        end
+        return 0;
+    endfunction
+
+    function automatic void fail(string msg);
+        $fatal(1, "cycle %0d: %s", cycle, msg);
+    endfunction
+
+    // Compare one popped item against the job's expected stream
+    function automatic void check_item(int q, logic [RM_W-1:0] m, longint unsigned addr, int split);
+        job_c  j;
+        item_t e;
+        int    kind = int'(mf(m, RM_KIND_LSB, KIND_W));
+        bit    match;
+        if (live[q].size() == 0) fail($sformatf("queue %0d: item kind %0d with no live job", q, kind));
+        j = live[q][0];
+        if (mf(m, RM_JSLOT_LSB, JSLOT_W) != j.jslot || mf(m, RM_DOMAIN_LSB, DOMAIN_W) != j.domain)
+            fail($sformatf("queue %0d: jslot/domain %0d/%0d, expected %0d/%0d", q,
+                           mf(m, RM_JSLOT_LSB, JSLOT_W), mf(m, RM_DOMAIN_LSB, DOMAIN_W), j.jslot, j.domain));
+        items_checked++;
+        if (j.aborted) begin
+            if (kind != KIND_END) fail($sformatf("queue %0d: expected END after ABORTED, got %0d", q, kind));
+            finish_job(q);
+            return;
+        end
+        e = j.exp[j.pos];
+        match = (kind == e.kind);
+        if (match) begin
+            case (kind)
+                KIND_ROW, KIND_ZERO: begin
+                    match = mf(m, RM_BAG_LSB, BAG_W) == e.bag && mf(m, RM_LEN_LSB, LEN_W) == e.len &&
+                            mf(m, RM_PART_LSB, 2) == e.part && m[RM_FIRST_BIT] == e.first &&
+                            m[RM_LAST_BIT] == e.last && mf(m, RM_WEIGHT_LSB, FP_W) == e.weight &&
+                            mf(m, RM_DIM_LSB, DIM_W) == j.dim && mf(m, RM_FMT_LSB, FMT_W) == j.fmt &&
+                            mf(m, RM_MODE_LSB, MODE_W) == j.mode;
+                    if (kind == KIND_ROW)
+                        match = match && addr == e.addr && mf(m, RM_DETAIL_LSB, DETAIL_W) == e.addr &&
+                                mf(m, RM_SKIP_LSB, 4) == (e.addr >> 2) % 16 &&
+                                mf(m, RM_NLINES_LSB, ROW_LINES_W) == e.nlines && split == e.split;
+                end
+                KIND_EMPTY: begin
+                    match = mf(m, RM_BAG_LSB, BAG_W) == e.bag && mf(m, RM_LEN_LSB, LEN_W) == 0 &&
+                            m[RM_LAST_BIT] == 1 && mf(m, RM_DIM_LSB, DIM_W) == j.dim &&
+                            mf(m, RM_MODE_LSB, MODE_W) == j.mode;
+                end
+                KIND_FAULT: begin
+                    match = mf(m, RM_BAG_LSB, BAG_W) == e.bag && mf(m, RM_CODE_LSB, CODE_W) == e.code &&
+                            mf(m, RM_DETAIL_LSB, DETAIL_W) == e.detail;
+                end
+                default: ;
+            endcase
+        end
+        if (match) begin
+            if (kind == KIND_FAULT) begin
+                j.fault_seen = 1;
+                faults_seen++;
+            end
+            if (kind == KIND_ZERO) zeros_seen++;
+            if (kind == KIND_EMPTY) empties_seen++;
+            if (kind == KIND_ROW && split < e.nlines) splits_seen++;
+            if (kind == KIND_EMPTY || ((kind == KIND_ROW || kind == KIND_ZERO) && e.last)) j.cur_bag = int'(e.bag) + 1;
+            else if (kind == KIND_ROW || kind == KIND_ZERO) j.cur_bag = int'(e.bag);
+            j.pos++;
+            if (kind == KIND_END) finish_job(q);
+            return;
+        end
+        // Cut by an abort or a reorder buffer stop
+        if (j.abort_cut && !j.fault_seen && kind == KIND_FAULT && mf(m, RM_CODE_LSB, CODE_W) == CODE_ABORTED &&
+            mf(m, RM_DETAIL_LSB, DETAIL_W) == 0 && mf(m, RM_BAG_LSB, BAG_W) == j.cur_bag) begin
+            j.aborted = 1;
+            aborts_seen++;
+            return;
+        end
+        if (kind == KIND_END && (j.stop_cut || (j.abort_cut && j.fault_seen))) begin
+            stops_seen++;
+            finish_job(q);
+            return;
+        end
+        fail($sformatf("queue %0d jslot %0d item %0d: got kind %0d bag %0d code %0h detail %0h addr %0h split %0d, expected kind %0d bag %0d code %0h detail %0h addr %0h split %0d (cut %0d/%0d)",
+                       q, j.jslot, j.pos, kind, mf(m, RM_BAG_LSB, BAG_W), mf(m, RM_CODE_LSB, CODE_W),
+                       mf(m, RM_DETAIL_LSB, DETAIL_W), addr, split, e.kind, e.bag, e.code, e.detail, e.addr,
+                       e.split, j.abort_cut, j.stop_cut));
+    endfunction
+
+    function automatic void finish_job(int q);
+        void'(live[q].pop_front());
+        jobs_done++;
+        if (live[q].size() == 0 && abort_lvl[q]) abort_lvl[q] = 0;
+    endfunction
+
+    // ------------------------------------------------------------------
+    // Sampling at the clock edge
+    always @(posedge clk) begin
+        if (rst_n) begin
+            // Job broadcast
+            if (dfetch_job_valid && idx_job_ready) begin
+                if (abort_lvl[offer.q]) offer.abort_cut = 1;
+                live[offer.q].push_back(offer);
+                offering = 0;
+            end
+            // Array read accepted
+            if (idx_rd_valid && sched_idx_rd_ready) begin
+                read_t r;
+                r.q = idx_rd_queue;
+                r.sline = idx_rd_sline;
+                r.addr = idx_rd_addr;
+                r.beats = idx_rd_beats;
+                r.done = 0;
+                r.ready_at = cycle + lat_min + $urandom % (lat_max - lat_min + 1);
+                for (int k = 0; k < r.beats; k++) begin
+                    if (!line_allowed(r.q, (r.addr >> 6) + k))
+                        fail($sformatf("queue %0d reads line %0h outside its jobs' arrays", r.q, (r.addr >> 6) + k));
+                end
+                reads.push_back(r);
+            end
+            // Row pops
+            for (int q = 0; q < NUM_QUEUES; q++) begin
+                if (sched_row_pop[q]) begin
+                    pops_total++;
+                    check_item(q, idx_row_meta[q*RM_W+:RM_W], idx_row_addr[q*ADDR_W+:ADDR_W],
+                               int'(idx_row_split[q*ROW_LINES_W+:ROW_LINES_W]));
+                end
+            end
+        end
+    end
+
+    // Driving between edges
+    always @(negedge clk) begin
+        sched_row_pop <= '0;
+        rob_stop_valid <= 1'b0;
+        rdq_stage_valid <= 1'b0;
+        if (!rst_n) begin
+            dfetch_job_valid <= 1'b0;
+            sched_idx_rd_ready <= 1'b0;
+        end else begin
+            // Offer the next job of a queue with room
+            if (!offering && ($urandom % 100 < offer_pct)) begin
+                automatic int start = $urandom % NUM_QUEUES;
+                for (int k = 0; k < NUM_QUEUES; k++) begin
+                    automatic int q = (start + k) % NUM_QUEUES;
+                    if (!offering && send_q[q].size() > 0 && live[q].size() < JOBS_PER_QUEUE && !abort_lvl[q]) begin
+                        offer = send_q[q].pop_front();
+                        offer.jslot = q * JOBS_PER_QUEUE + seq[q];
+                        seq[q] = (seq[q] + 1) % JOBS_PER_QUEUE;
+                        model(offer);
+                        offering = 1;
+                    end
+                end
+            end
+            dfetch_job_valid <= offering;
+            if (offering) begin
+                dfetch_job_jslot <= JSLOT_W'(offer.jslot);
+                dfetch_job_domain <= DOMAIN_W'(offer.domain);
+                dfetch_job_code <= CODE_W'(offer.code);
+                dfetch_job_detail <= offer.detail;
+                dfetch_job_row_base <= ADDR_W'(offer.row_base);
+                dfetch_job_rows <= offer.rows;
+                dfetch_job_stride <= STRIDE_W'(offer.stride);
+                dfetch_job_dim <= DIM_W'(offer.dim);
+                dfetch_job_fmt <= FMT_W'(offer.fmt);
+                dfetch_job_mode <= MODE_W'(offer.mode);
+                dfetch_job_idx64 <= offer.idx64;
+                dfetch_job_off64 <= offer.off64;
+                dfetch_job_oob_fault <= offer.oob;
+                dfetch_job_num_bags <= COUNT_W'(offer.nb);
+                dfetch_job_num_indices <= COUNT_W'(offer.ni);
+                dfetch_job_index_addr <= ADDR_W'(offer.ia);
+                dfetch_job_offset_addr <= ADDR_W'(offer.oa);
+                dfetch_job_weight_addr <= ADDR_W'(offer.wa);
+            end else begin
+                dfetch_job_jslot <= JSLOT_W'($urandom);
+                dfetch_job_detail <= {$urandom, $urandom};
+            end
+
+            // Read acceptance
+            sched_idx_rd_ready <= ($urandom % 100 < rd_ready_pct);
+
+            // One beat of a random due read, in order within the read
+            if ($urandom % 100 < beat_pct) begin
+                automatic int due[$];
+                foreach (reads[k]) if (reads[k].ready_at <= cycle) due.push_back(k);
+                if (due.size() > 0) begin
+                    automatic int k = due[$urandom % due.size()];
+                    automatic read_t r = reads[k];
+                    automatic longint unsigned line = (r.addr >> 6) + r.done;
+                    automatic bit err = line_err.exists(line);
+                    rdq_stage_valid <= 1'b1;
+                    rdq_stage_line <= STAGE_ID_W'(r.sline + r.done);
+                    rdq_r_err <= err;
+                    if (err) rdq_r_data <= {16{$urandom}};
+                    else rdq_r_data <= mem.exists(line) ? mem[line] : '0;
+                    r.done++;
+                    if (r.done == r.beats) reads.delete(k);
+                    else reads[k] = r;
+                end
+            end
+
+            // Row pops with backpressure, or one pop slot every pop_every cycles
+            for (int q = 0; q < NUM_QUEUES; q++) begin
+                automatic bit want = (pop_every != 0) ? (cycle % pop_every == 0) : ($urandom % 100 < pop_pct);
+                if (want && idx_row_valid[q]) sched_row_pop[q] <= 1'b1;
+                if (want && !idx_row_valid[q] && measuring && live[q].size() > 0 && live[q][0].pos >= warm_items) starved++;
+            end
+
+            // Reorder buffer stop for a job already emitting
+            if (stop_pct != 0 && ($urandom % 1000 < stop_pct)) begin
+                automatic int q = $urandom % NUM_QUEUES;
+                if (live[q].size() > 0 && live[q][0].pos > 0 && !live[q][0].stop_cut) begin
+                    rob_stop_valid <= 1'b1;
+                    rob_stop_jslot <= JSLOT_W'(live[q][0].jslot);
+                    live[q][0].stop_cut = 1;
+                end
+            end
+        end
+        for (int q = 0; q < NUM_QUEUES; q++) abort_q_stop[q] <= abort_lvl[q];
+    end
+
+    // ------------------------------------------------------------------
+    // Sequencing helpers
+    function automatic int outstanding();
+        int n = offering ? 1 : 0;
+        for (int q = 0; q < NUM_QUEUES; q++) n += send_q[q].size() + live[q].size();
+        return n;
+    endfunction
+
+    task automatic drain(string phase, longint limit);
+        longint t0 = cycle;
+        while (outstanding() != 0) begin
+            @(posedge clk);
+            if (cycle - t0 > limit) fail($sformatf("%s: traffic did not drain, %0d jobs left", phase, outstanding()));
+        end
+        repeat (5) @(posedge clk);
+        if (reads.size() != 0) fail($sformatf("%s: %0d reads still open after the last END", phase, reads.size()));
+        if (idx_row_valid != 0) fail($sformatf("%s: row item left after the last END", phase));
+        $display("%s: done at cycle %0d, %0d jobs, %0d items checked", phase, cycle, jobs_done, items_checked);
+    endtask
+
+    task automatic do_reset(int cycles);
+        @(negedge clk);
+        rst_n = 1'b0;
+        offering = 0;
+        reads.delete();
+        for (int q = 0; q < NUM_QUEUES; q++) begin
+            send_q[q].delete();
+            live[q].delete();
+            seq[q] = 0;
+            abort_lvl[q] = 0;
+        end
+        repeat (cycles) @(negedge clk);
+        rst_n = 1'b1;
+    endtask
+
+    // A directed job: offsets, indices and weights given as lists
+    function automatic job_c directed(int q, bit idx64, bit off64, int mode, bit oob, int unsigned rows,
+                                      int unsigned stride, int fmt, int dim, longint unsigned base,
+                                      longint unsigned offs[$], longint unsigned idxs[$]);
+        job_c j = new();
+        int isz = idx64 ? 8 : 4;
+        int osz = off64 ? 8 : 4;
+        j.q = q;
+        j.domain = q % NUM_DOMAINS;
+        j.code = 0;
+        j.detail = 0;
+        j.row_base = base;
+        j.rows = rows;
+        j.stride = stride;
+        j.dim = dim;
+        j.fmt = fmt;
+        j.mode = mode;
+        j.idx64 = idx64;
+        j.off64 = off64;
+        j.oob = oob;
+        j.nb = offs.size() - 1;
+        j.ni = idxs.size();
+        j.oa = alloc(offs.size() * osz, osz);
+        j.ia = alloc((idxs.size() + 1) * isz, isz);
+        j.wa = alloc((idxs.size() + 1) * 4, 4);
+        foreach (offs[k]) wrn(j.oa + k * osz, offs[k], osz);
+        foreach (idxs[k]) begin
+            wrn(j.ia + k * isz, idxs[k], isz);
+            wrn(j.wa + k * 4, 32'h3F00_0000 + k, 4);
+        end
+        return j;
+    endfunction
+
+    // Rate run: one job per queue in qs, all BF16 at dimension 128, bags of 32
+    task automatic rate_run(string name, int nq, int nbags, int every);
+        longint t0, t1, items0;
+        for (int q = 0; q < nq; q++) begin
+            longint unsigned offs[$];
+            longint unsigned idxs[$];
+            for (int b = 0; b <= nbags; b++) offs.push_back(32 * b);
+            for (int i = 0; i < 32 * nbags; i++) idxs.push_back($urandom % (1 << 20));
+            send_q[q].push_back(directed(q, 0, 0, MODE_SUM, 0, 1 << 20, 256, FMT_BF16, 128,
+                                         64'h0000_0200_0000_0000, offs, idxs));
+        end
+        pop_every = every;
+        pop_pct = 100;
+        // Reads of one job start land up to one latency spread apart, so the
+        // first two bags are a warm-up
+        warm_items = 64;
+        measuring = 1;
+        starved = 0;
+        wait (live[0].size() > 0 && live[0][0].pos > 0);
+        t0 = cycle;
+        items0 = pops_total;
+        while (outstanding() != 0) @(posedge clk);
+        t1 = cycle;
+        measuring = 0;
+        $display("%s: %0d row items in %0d cycles, %0.3f items per cycle, %0d empty pop slots after item %0d",
+                 name, pops_total - items0, t1 - t0, real'(pops_total - items0) / real'(t1 - t0), starved, warm_items);
+        pop_every = 0;
+    endtask
+
+    // ------------------------------------------------------------------
+    initial begin
+        longint unsigned offs[$];
+        longint unsigned idxs[$];
+        job_c j;
+        int unsigned seed;
+
+        seed = SEED;
+        if ($value$plusargs("seed=%d", seed)) $display("seed %0d", seed);
+        void'($urandom(seed));
+        dfetch_job_valid = 1'b0;
+        sched_idx_rd_ready = 1'b0;
+        sched_row_pop = '0;
+        rdq_stage_valid = 1'b0;
+        rob_stop_valid = 1'b0;
+        abort_q_stop = '0;
+        // Reset falls after time zero so the asynchronous reset takes effect at once
+        #1 rst_n = 1'b0;
+        repeat (4) @(negedge clk);
+        rst_n = 1'b1;
+
+        // Directed: int32, offsets from 3, empty bag, bag of one, index equal to rows (zero policy)
+        offs = '{3, 3, 4, 9, 9, 12};
+        idxs = '{0, 0, 0, 7, 99, 100, 5, 0, 1, 2, 100, 4, 8};
+        send_q[0].push_back(directed(0, 0, 0, MODE_SUM, 0, 100, 64, FMT_FP32, 16, 64'h10_0000, offs, idxs));
+        // Same under the fault policy: INDEX_OOB with detail 100 in bag 2
+        send_q[0].push_back(directed(0, 0, 0, MODE_SUM, 1, 100, 64, FMT_FP32, 16, 64'h10_0000, offs, idxs));
+        // int64 indices and offsets, weighted sum
+        send_q[1].push_back(directed(1, 1, 1, MODE_WSUM, 0, 1000, 128, FMT_FP16, 64, 64'h20_0000,
+                                     '{0, 2, 2, 5}, '{999, 1, 1000, 3, 64'hFFFF_FFFF_FFFF_FFFF}));
+        // Negative int32 index: ZERO under zero policy, INDEX_OOB with sign-extended detail under fault
+        send_q[2].push_back(directed(2, 0, 1, MODE_MEAN, 0, 50, 8, FMT_BF16, 8, 64'h30_0000,
+                                     '{0, 3}, '{1, 32'hFFFF_FFFB, 2}));
+        send_q[2].push_back(directed(2, 0, 1, MODE_MEAN, 1, 50, 8, FMT_BF16, 8, 64'h30_0000,
+                                     '{0, 3}, '{1, 32'hFFFF_FFFB, 2}));
+        // Bad offsets: decreasing, then past num_indices, then negative
+        send_q[3].push_back(directed(3, 0, 0, MODE_SUM, 0, 10, 4, FMT_FP32, 8, 64'h40_0000,
+                                     '{0, 2, 1, 3}, '{1, 2, 3, 4}));
+        send_q[3].push_back(directed(3, 0, 0, MODE_SUM, 0, 10, 4, FMT_FP32, 8, 64'h40_0000,
+                                     '{0, 2, 5}, '{1, 2, 3, 4}));
+        send_q[3].push_back(directed(3, 0, 0, MODE_SUM, 0, 10, 4, FMT_FP32, 8, 64'h40_0000,
+                                     '{32'hFFFF_FFFF, 2}, '{1, 2, 3, 4}));
+        // 72-byte stride across a 4 KB page, FP32 dim 16 (64 bytes): rows 56 and 57 straddle
+        idxs.delete();
+        for (int i = 50; i < 64; i++) idxs.push_back(i);
+        send_q[4].push_back(directed(4, 0, 0, MODE_SUM, 0, 4096, 72, FMT_FP32, 16, 64'h50_0000,
+                                     '{0, 7, 14}, idxs));
+        // INT8 rows, dimension 120 plus scale and bias
+        send_q[5].push_back(directed(5, 0, 0, MODE_MAX, 0, 4096, 132, FMT_INT8, 120, 64'h60_0040,
+                                     '{0, 4, 8}, '{0, 1, 2, 31, 32, 33, 100, 4095}));
+        // Array read errors: an index line consumed, an index line never consumed, an offsets line, a weight line
+        j = directed(6, 0, 0, MODE_SUM, 0, 100, 4, FMT_FP32, 8, 64'h70_0000, '{0, 10, 40}, '{});
+        for (int i = 0; i < 60; i++) begin
+            wrn(j.ia + i * 4, i, 4);
+        end
+        j.ni = 60;
+        line_err[(j.ia + 20 * 4) >> 6] = 1;
+        send_q[6].push_back(j);
+        j = directed(6, 0, 0, MODE_SUM, 0, 100, 4, FMT_FP32, 8, 64'h70_0000, '{0, 10}, '{});
+        for (int i = 0; i < 60; i++) wrn(j.ia + i * 4, i, 4);
+        j.ni = 60;
+        line_err[(j.ia + 50 * 4) >> 6] = 1;
+        send_q[6].push_back(j);
+        j = directed(6, 1, 1, MODE_SUM, 0, 100, 4, FMT_FP32, 8, 64'h70_0000,
+                     '{0, 1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11}, '{1, 2, 3, 4, 5, 6, 7, 8, 9, 10, 11});
+        line_err[(j.oa + 9 * 8) >> 6] = 1;
+        send_q[6].push_back(j);
+        j = directed(7, 0, 0, MODE_WSUM, 0, 100, 4, FMT_FP32, 8, 64'h80_0000, '{0, 30, 40}, '{});
+        for (int i = 0; i < 40; i++) begin
+            wrn(j.ia + i * 4, i, 4);
+            wrn(j.wa + i * 4, 32'h4000_0000 + i, 4);
+        end
+        j.ni = 40;
+        line_err[(j.wa + 33 * 4) >> 6] = 1;
+        send_q[7].push_back(j);
+        // Malformed job between two good ones
+        j = new_job(8);
+        j.code = CODE_BAD_RANGE;
+        j.detail = 64'h1234_5678_9AC0;
+        send_q[8].push_back(new_job(8));
+        send_q[8].push_back(j);
+        send_q[8].push_back(new_job(8));
+        drain("directed", 200_000);
+        if (faults_seen < 9 || zeros_seen < 3 || empties_seen < 2 || splits_seen < 1)
+            fail($sformatf("directed coverage short: %0d faults, %0d zeros, %0d empties, %0d splits",
+                           faults_seen, zeros_seen, empties_seen, splits_seen));
+
+        // Random: all queues, reordering, errors, backpressure
+        for (int q = 0; q < NUM_QUEUES; q++) for (int k = 0; k < 12; k++) send_q[q].push_back(new_job(q));
+        drain("random", 1_000_000);
+
+        // Random with slow memory and rare pops
+        lat_min = 40;
+        lat_max = 250;
+        pop_pct = 20;
+        rd_ready_pct = 40;
+        for (int q = 0; q < NUM_QUEUES; q += 3) for (int k = 0; k < 6; k++) send_q[q].push_back(new_job(q));
+        drain("slow memory", 1_000_000);
+        lat_min = 5;
+        lat_max = 60;
+        pop_pct = 60;
+        rd_ready_pct = 70;
+
+        // Reorder buffer stops
+        stop_pct = 20;
+        for (int q = 0; q < NUM_QUEUES; q++) for (int k = 0; k < 6; k++) send_q[q].push_back(new_job(q));
+        drain("rob stop", 1_000_000);
+        stop_pct = 0;
+        if (stops_seen == 0) fail("no stop was exercised");
+
+        // Aborts in the middle of jobs
+        for (int q = 0; q < NUM_QUEUES; q++) for (int k = 0; k < 6; k++) send_q[q].push_back(new_job(q));
+        for (int n = 0; n < 12; n++) begin
+            int q;
+            repeat (100 + $urandom % 400) @(negedge clk);
+            q = $urandom % NUM_QUEUES;
+            if (live[q].size() > 0 && !abort_lvl[q]) begin
+                abort_lvl[q] = 1;
+                foreach (live[q][k]) live[q][k].abort_cut = 1;
+                if (offering && offer.q == q) offer.abort_cut = 1;
+            end
+        end
+        drain("abort", 1_000_000);
+        if (aborts_seen == 0) fail("no abort was exercised");
+
+        // Reset in mid traffic, then a job offered in the first cycle after reset
+        for (int q = 0; q < NUM_QUEUES; q++) for (int k = 0; k < 4; k++) send_q[q].push_back(new_job(q));
+        repeat (700) @(negedge clk);
+        do_reset(3);
+        offer_pct = 100;
+        for (int q = 0; q < NUM_QUEUES; q++) for (int k = 0; k < 5; k++) send_q[q].push_back(new_job(q));
+        drain("after reset", 1_000_000);
+        offer_pct = 50;
+
+        // Rates at dimension 128 BF16, bags of 32, memory latency 150 to 250
+        lat_min = 150;
+        lat_max = 250;
+        rd_ready_pct = 100;
+        beat_pct = 100;
+        rate_run("rate, one queue, pop every cycle", 1, 64, 1);
+        rate_run("rate, one queue, pop every 4th cycle", 1, 64, 4);
+        if (starved != 0) fail($sformatf("one queue at one row per 4 cycles waited %0d times", starved));
+        rate_run("rate, eight queues, pop every cycle", 8, 16, 1);
+
+        $display("items %0d, jobs %0d, faults %0d, zeros %0d, empties %0d, splits %0d, aborts %0d, stops %0d",
+                 items_checked, jobs_done, faults_seen, zeros_seen, empties_seen, splits_seen, aborts_seen, stops_seen);
+        $display("TEST PASSED");
+        $finish;
+    end
+
+endmodule

@@ -1,0 +1,199 @@
+// Row item output. One walker item is taken per cycle, round robin between
+// queues that have room. A ROW gets its address base + index * stride from a
+// two-stage 32 x 20 multiply, then skip, nlines and split. Every queue has a
+// two-entry buffer whose head register drives idx_row_*.
+module emp_idx_out (
+    clk,
+    rst_n,
+    item_valid,
+    item_grant,
+    item_meta,
+    item_base,
+    item_stride,
+    idx_row_valid,
+    idx_row_meta,
+    idx_row_addr,
+    idx_row_split,
+    sched_row_pop
+);
+
+`include "emp_defs.vh"
+
+    localparam ROWQ_DEPTH = 2;
+    localparam ROWQ_CNT_W = 2;
+    localparam ROWQ_W = RM_W + ADDR_W + ROW_LINES_W;
+    localparam HALF_W = 16;
+    localparam PROD_W = HALF_W + STRIDE_W;
+    localparam ROW_BYTES_W = 12;
+    localparam LINE_SUM_W = ROW_BYTES_W;
+    localparam PAGE_LINES_W = PAGE_OFS_W - LINE_OFS_W + 1;
+    localparam [PAGE_LINES_W-1:0] PAGE_LINES = 7'd64;
+    localparam [ROW_BYTES_W-1:0] INT8_TAIL_BYTES = 12'd8;
+
+    input  wire                              clk;
+    input  wire                              rst_n;
+    input  wire [NUM_QUEUES-1:0]             item_valid;
+    output wire [NUM_QUEUES-1:0]             item_grant;
+    input  wire [NUM_QUEUES*RM_W-1:0]        item_meta;
+    input  wire [NUM_QUEUES*ADDR_W-1:0]      item_base;
+    input  wire [NUM_QUEUES*STRIDE_W-1:0]    item_stride;
+    output wire [NUM_QUEUES-1:0]             idx_row_valid;
+    output wire [NUM_QUEUES*RM_W-1:0]        idx_row_meta;
+    output wire [NUM_QUEUES*ADDR_W-1:0]      idx_row_addr;
+    output wire [NUM_QUEUES*ROW_LINES_W-1:0] idx_row_split;
+    input  wire [NUM_QUEUES-1:0]             sched_row_pop;
+
+    reg                    s1_valid;
+    reg  [QUEUE_W-1:0]     s1_queue;
+    reg  [RM_W-1:0]        s1_meta;
+    reg  [ADDR_W-1:0]      s1_base;
+    reg  [STRIDE_W-1:0]    s1_stride;
+    reg                    s2_valid;
+    reg  [QUEUE_W-1:0]     s2_queue;
+    reg  [RM_W-1:0]        s2_meta;
+    reg  [ADDR_W-1:0]      s2_base;
+    reg  [PROD_W-1:0]      s2_prod_lo;
+    reg  [ADDR_W-HALF_W-1:0] s2_prod_hi;
+    reg  [ROW_BYTES_W-1:0] s2_row_bytes;
+
+    wire [NUM_QUEUES-1:0]            credit;
+    wire [NUM_QUEUES*ROWQ_CNT_W-1:0] count_all;
+    wire                             grant_any;
+
+    // Room counts items already in the two address stages
+    genvar g;
+    generate
+        for (g = 0; g < NUM_QUEUES; g = g + 1) begin : g_credit
+            wire [ROWQ_CNT_W:0] held = {1'b0, count_all[g*ROWQ_CNT_W+:ROWQ_CNT_W]} +
+                                       {{ROWQ_CNT_W{1'b0}}, s1_valid && (s1_queue == g)} +
+                                       {{ROWQ_CNT_W{1'b0}}, s2_valid && (s2_queue == g)};
+            assign credit[g] = (held < ROWQ_DEPTH);
+        end
+    endgenerate
+
+    emp_rr_arb #(
+        .N(NUM_QUEUES)
+    ) u_arb (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .req    (item_valid & credit),
+        .advance(grant_any),
+        .grant  (item_grant),
+        .any    (grant_any)
+    );
+
+    // Granted item
+    reg [QUEUE_W-1:0]  pick_queue;
+    reg [RM_W-1:0]     pick_meta;
+    reg [ADDR_W-1:0]   pick_base;
+    reg [STRIDE_W-1:0] pick_stride;
+    integer q;
+    always @(*) begin
+        pick_queue = {QUEUE_W{1'b0}};
+        pick_meta = {RM_W{1'b0}};
+        pick_base = {ADDR_W{1'b0}};
+        pick_stride = {STRIDE_W{1'b0}};
+        for (q = 0; q < NUM_QUEUES; q = q + 1) begin
+            if (item_grant[q]) begin
+                pick_queue = q[QUEUE_W-1:0];
+                pick_meta = item_meta[q*RM_W+:RM_W];
+                pick_base = item_base[q*ADDR_W+:ADDR_W];
+                pick_stride = item_stride[q*STRIDE_W+:STRIDE_W];
+            end
+        end
+    end
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            s1_valid <= 1'b0;
+            s2_valid <= 1'b0;
+        end else begin
+            s1_valid <= grant_any;
+            s2_valid <= s1_valid;
+        end
+    end
+
+    // Stage 1 to 2: partial products and row size
+    wire [HALF_W-1:0]      s1_index_lo = s1_meta[RM_DETAIL_LSB+:HALF_W];
+    wire [HALF_W-1:0]      s1_index_hi = s1_meta[RM_DETAIL_LSB+HALF_W+:HALF_W];
+    wire [DIM_W-1:0]       s1_dim = s1_meta[RM_DIM_LSB+:DIM_W];
+    wire [FMT_W-1:0]       s1_fmt = s1_meta[RM_FMT_LSB+:FMT_W];
+    reg  [ROW_BYTES_W-1:0] s1_row_bytes;
+    always @(*) begin
+        case (s1_fmt)
+            FMT_FP32: s1_row_bytes = {s1_dim, 2'b00};
+            FMT_INT8: s1_row_bytes = {2'b00, s1_dim} + INT8_TAIL_BYTES;
+            default:  s1_row_bytes = {1'b0, s1_dim, 1'b0};
+        endcase
+    end
+
+    // Product bits at and above 2^48 fall outside the address
+    wire [PROD_W-1:0] s1_prod_hi = {{STRIDE_W{1'b0}}, s1_index_hi} * {{HALF_W{1'b0}}, s1_stride};
+
+    always @(posedge clk) begin
+        s1_queue <= pick_queue;
+        s1_meta <= pick_meta;
+        s1_base <= pick_base;
+        s1_stride <= pick_stride;
+        s2_queue <= s1_queue;
+        s2_meta <= s1_meta;
+        s2_base <= s1_base;
+        s2_prod_lo <= {{STRIDE_W{1'b0}}, s1_index_lo} * {{HALF_W{1'b0}}, s1_stride};
+        s2_prod_hi <= s1_prod_hi[ADDR_W-HALF_W-1:0];
+        s2_row_bytes <= s1_row_bytes;
+    end
+
+    // Stage 2: address sum, line count and 4 KB split
+    wire [ADDR_W-1:0] s2_addr = s2_base + {{(ADDR_W - PROD_W) {1'b0}}, s2_prod_lo} +
+                                {s2_prod_hi, {HALF_W{1'b0}}};
+    // The page offset only needs the low product, so it runs beside the wide sum
+    wire [PAGE_OFS_W-1:0] s2_page_ofs = s2_base[PAGE_OFS_W-1:0] + s2_prod_lo[PAGE_OFS_W-1:0];
+    wire [LINE_SUM_W-1:0] s2_line_sum = {{(LINE_SUM_W - LINE_OFS_W) {1'b0}}, s2_page_ofs[LINE_OFS_W-1:0]} +
+                                        s2_row_bytes + {{(LINE_SUM_W - LINE_OFS_W) {1'b0}}, {LINE_OFS_W{1'b1}}};
+    wire [ROW_LINES_W-1:0] s2_nlines = s2_line_sum[LINE_SUM_W-1:LINE_OFS_W];
+    wire [PAGE_LINES_W-1:0] s2_to_page = PAGE_LINES - {1'b0, s2_page_ofs[PAGE_OFS_W-1:LINE_OFS_W]};
+    wire [ROW_LINES_W-1:0] s2_split = (s2_to_page < {1'b0, s2_nlines}) ? s2_to_page[ROW_LINES_W-1:0] : s2_nlines;
+    wire s2_is_row = (s2_meta[RM_KIND_LSB+:KIND_W] == KIND_ROW);
+
+    reg [RM_W-1:0] s2_meta_out;
+    always @(*) begin
+        s2_meta_out = s2_meta;
+        if (s2_is_row) begin
+            s2_meta_out[RM_SKIP_LSB+:4] = s2_addr[LINE_OFS_W-1:2];
+            s2_meta_out[RM_NLINES_LSB+:ROW_LINES_W] = s2_nlines;
+            s2_meta_out[RM_DETAIL_LSB+:DETAIL_W] = {{(DETAIL_W - ADDR_W) {1'b0}}, s2_addr};
+        end
+    end
+
+    wire [ROWQ_W-1:0] push_data = {s2_meta_out,
+                                   s2_is_row ? s2_addr : {ADDR_W{1'b0}},
+                                   s2_is_row ? s2_split : {{(ROW_LINES_W - 1) {1'b0}}, 1'b1}};
+
+    // Row buffers
+    generate
+        for (g = 0; g < NUM_QUEUES; g = g + 1) begin : g_rowq
+            wire [ROWQ_W-1:0] head;
+
+            emp_idx_buf #(
+                .WIDTH(ROWQ_W),
+                .DEPTH(ROWQ_DEPTH),
+                .CNT_W(ROWQ_CNT_W)
+            ) u_rowq (
+                .clk       (clk),
+                .rst_n     (rst_n),
+                .flush     (1'b0),
+                .push      (s2_valid && (s2_queue == g)),
+                .push_data (push_data),
+                .pop       (sched_row_pop[g]),
+                .head_valid(idx_row_valid[g]),
+                .head_data (head),
+                .count     (count_all[g*ROWQ_CNT_W+:ROWQ_CNT_W])
+            );
+
+            assign idx_row_meta[g*RM_W+:RM_W] = head[ROWQ_W-1-:RM_W];
+            assign idx_row_addr[g*ADDR_W+:ADDR_W] = head[ROW_LINES_W+:ADDR_W];
+            assign idx_row_split[g*ROW_LINES_W+:ROW_LINES_W] = head[ROW_LINES_W-1:0];
+        end
+    endgenerate
+
+endmodule
