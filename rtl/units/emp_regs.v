@@ -1,0 +1,755 @@
+// APB4 register block: configuration, doorbells, interrupts and the error log.
+// We decode an access in its setup phase and capture the read data, the merged
+// write value and the operands of the refusal rules, so the access phase only
+// evaluates the rules against current queue and domain activity and commits.
+// PREADY is high in every access phase outside reset, so there are no wait states.
+module emp_regs (
+    clk,
+    rst_n,
+    apb_psel,
+    apb_penable,
+    apb_pwrite,
+    apb_paddr,
+    apb_pwdata,
+    apb_pstrb,
+    apb_pprot,
+    apb_prdata,
+    apb_pready,
+    apb_pslverr,
+    regs_q_ring_base,
+    regs_q_cpl_base,
+    regs_q_log2size,
+    regs_q_domain,
+    regs_q_oob_fault,
+    regs_q_enable,
+    regs_q_tail,
+    regs_q_abort,
+    regs_d_weight,
+    regs_d_tag_rsv,
+    regs_d_tag_max,
+    regs_d_line_rsv,
+    regs_d_line_max,
+    regs_d_way_mask,
+    regs_w_base,
+    regs_w_size,
+    regs_s_base,
+    regs_s_rows,
+    regs_s_stride,
+    regs_s_dim,
+    regs_s_fmt,
+    regs_s_cacheable,
+    regs_s_valid,
+    dfetch_q_head,
+    dfetch_q_busy,
+    abort_q_stop,
+    abort_q_done,
+    wr_cpl_valid,
+    wr_cpl_jslot,
+    wr_cpl_code,
+    wr_cpl_cookie,
+    wr_cpl_detail,
+    irq
+);
+
+`include "emp_defs.vh"
+`include "emp_regmap.vh"
+
+    localparam STRB_W       = APB_DATA_W / 8;
+    localparam PROT_W       = 3;
+    localparam WAY_MASK_W   = 4;
+    localparam IRQ_W        = 3;
+    localparam HALF_W       = 16;
+    localparam OFS_W        = 8;
+    localparam WIN_ID_W     = DOMAIN_W + 1;
+    localparam CPL_COUNT_W  = 32;
+    localparam LOG_COUNT_W  = $clog2(LOG_DEPTH + 1);
+    localparam OVERFLOW_W   = 16;
+    localparam LOG_ENTRY_W  = CODE_W + QUEUE_W + COOKIE_W + DETAIL_W;
+    localparam TAG_SUM_W    = TAG_CNT_W + DOMAIN_W;
+    localparam LINE_SUM_W   = LINE_CNT_W + DOMAIN_W;
+
+    // Field positions not in the register map include
+    localparam LOG_INFO_QUEUE_LSB      = 8;
+    localparam LOG_STATUS_OVERFLOW_LSB = 16;
+    localparam BASE_ALIGN_W            = LINE_OFS_W;
+    localparam STRIDE_ALIGN_W          = 2;
+    localparam DIM_ALIGN_W             = 3;
+    localparam SHIFT_W                 = RING_LOG2_W + 1;
+    localparam [SHIFT_W-1:0] DESC_SHIFT = LINE_OFS_W[SHIFT_W-1:0];
+    localparam CPL_SHIFT_INT = $clog2(CPL_BYTES);
+    localparam [SHIFT_W-1:0] CPL_SHIFT  = CPL_SHIFT_INT[SHIFT_W-1:0];
+
+    // A maximum must cover the largest single request, 33 lines and 33 tags
+    localparam [TAG_CNT_W-1:0]  TAG_MAX_LOW  = MAX_ROW_LINES;
+    localparam [LINE_CNT_W-1:0] LINE_MAX_LOW = MAX_ROW_LINES;
+    localparam [TAG_SUM_W-1:0]  TAG_TOTAL    = NUM_TAGS;
+    localparam [LINE_SUM_W-1:0] LINE_TOTAL   = ROB_LINES;
+    localparam [TAG_CNT_W-1:0]  TAG_TOP      = NUM_TAGS;
+    localparam [LINE_CNT_W-1:0] LINE_TOP     = ROB_LINES;
+    localparam [DIM_W-1:0]      DIM_LOW      = MIN_DIM;
+    localparam [DIM_W-1:0]      DIM_TOP      = MAX_DIM;
+
+    // Address decode
+    localparam DOMAIN_SHIFT = $clog2(DOMAIN_STRIDE);
+    localparam QUEUE_SHIFT  = $clog2(QUEUE_STRIDE);
+    localparam WIN_SHIFT    = $clog2(DREG_WIN_STRIDE);
+    localparam SLOT_SHIFT   = $clog2(DREG_SLOT_STRIDE);
+    localparam DOMAIN_REL_W = DOMAIN_SHIFT + DOMAIN_W;
+    localparam QUEUE_REL_W  = QUEUE_SHIFT + QUEUE_W;
+    localparam [APB_ADDR_W-1:0] DOMAIN_END = DOMAIN_BASE + NUM_DOMAINS * DOMAIN_STRIDE;
+    localparam [APB_ADDR_W-1:0] QUEUE_END  = QUEUE_BASE + NUM_QUEUES * QUEUE_STRIDE;
+    localparam [OFS_W-1:0] WIN_END  = DREG_WIN_BASE + WINDOWS_PER_DOMAIN * DREG_WIN_STRIDE;
+    localparam [OFS_W-1:0] SLOT_END = DREG_SLOT_BASE + SLOTS_PER_DOMAIN * DREG_SLOT_STRIDE;
+    localparam [OFS_W-1:0] WIN_REG_MASK  = DREG_WIN_STRIDE - 8'd1;
+    localparam [OFS_W-1:0] SLOT_REG_MASK = DREG_SLOT_STRIDE - 8'd1;
+
+    // Register selects
+    localparam SEL_W            = 6;
+    localparam [SEL_W-1:0] SEL_NONE         = 6'd0;
+    localparam [SEL_W-1:0] SEL_ID           = 6'd1;
+    localparam [SEL_W-1:0] SEL_IRQ_PENDING  = 6'd2;
+    localparam [SEL_W-1:0] SEL_LOG_STATUS   = 6'd3;
+    localparam [SEL_W-1:0] SEL_LOG_INFO     = 6'd4;
+    localparam [SEL_W-1:0] SEL_LOG_COOKIE_LO = 6'd5;
+    localparam [SEL_W-1:0] SEL_LOG_COOKIE_HI = 6'd6;
+    localparam [SEL_W-1:0] SEL_LOG_DETAIL_LO = 6'd7;
+    localparam [SEL_W-1:0] SEL_LOG_DETAIL_HI = 6'd8;
+    localparam [SEL_W-1:0] SEL_LOG_CTRL     = 6'd9;
+    localparam [SEL_W-1:0] SEL_WEIGHT       = 6'd10;
+    localparam [SEL_W-1:0] SEL_TAG_RSV      = 6'd11;
+    localparam [SEL_W-1:0] SEL_TAG_MAX      = 6'd12;
+    localparam [SEL_W-1:0] SEL_LINE_RSV     = 6'd13;
+    localparam [SEL_W-1:0] SEL_LINE_MAX     = 6'd14;
+    localparam [SEL_W-1:0] SEL_WAY_MASK     = 6'd15;
+    localparam [SEL_W-1:0] SEL_WIN_BASE_LO  = 6'd16;
+    localparam [SEL_W-1:0] SEL_WIN_BASE_HI  = 6'd17;
+    localparam [SEL_W-1:0] SEL_WIN_SIZE_LO  = 6'd18;
+    localparam [SEL_W-1:0] SEL_WIN_SIZE_HI  = 6'd19;
+    localparam [SEL_W-1:0] SEL_SLOT_BASE_LO = 6'd20;
+    localparam [SEL_W-1:0] SEL_SLOT_BASE_HI = 6'd21;
+    localparam [SEL_W-1:0] SEL_SLOT_ROWS    = 6'd22;
+    localparam [SEL_W-1:0] SEL_SLOT_STRIDE  = 6'd23;
+    localparam [SEL_W-1:0] SEL_SLOT_CFG     = 6'd24;
+    localparam [SEL_W-1:0] SEL_RING_LO      = 6'd25;
+    localparam [SEL_W-1:0] SEL_RING_HI      = 6'd26;
+    localparam [SEL_W-1:0] SEL_CPL_LO       = 6'd27;
+    localparam [SEL_W-1:0] SEL_CPL_HI       = 6'd28;
+    localparam [SEL_W-1:0] SEL_QCFG         = 6'd29;
+    localparam [SEL_W-1:0] SEL_QCTRL        = 6'd30;
+    localparam [SEL_W-1:0] SEL_QSTATUS      = 6'd31;
+    localparam [SEL_W-1:0] SEL_HEAD         = 6'd32;
+    localparam [SEL_W-1:0] SEL_TAIL         = 6'd33;
+    localparam [SEL_W-1:0] SEL_CPL_COUNT    = 6'd34;
+    localparam [SEL_W-1:0] SEL_IRQ_STATUS   = 6'd35;
+    localparam [SEL_W-1:0] SEL_IRQ_ENABLE   = 6'd36;
+
+    input  wire                               clk;
+    input  wire                               rst_n;
+    input  wire                               apb_psel;
+    input  wire                               apb_penable;
+    input  wire                               apb_pwrite;
+    input  wire [APB_ADDR_W-1:0]              apb_paddr;
+    input  wire [APB_DATA_W-1:0]              apb_pwdata;
+    input  wire [STRB_W-1:0]                  apb_pstrb;
+    input  wire [PROT_W-1:0]                  apb_pprot;
+    output wire [APB_DATA_W-1:0]              apb_prdata;
+    output wire                               apb_pready;
+    output wire                               apb_pslverr;
+    output reg  [NUM_QUEUES*ADDR_W-1:0]       regs_q_ring_base;
+    output reg  [NUM_QUEUES*ADDR_W-1:0]       regs_q_cpl_base;
+    output reg  [NUM_QUEUES*RING_LOG2_W-1:0]  regs_q_log2size;
+    output reg  [NUM_QUEUES*DOMAIN_W-1:0]     regs_q_domain;
+    output reg  [NUM_QUEUES-1:0]              regs_q_oob_fault;
+    output reg  [NUM_QUEUES-1:0]              regs_q_enable;
+    output reg  [NUM_QUEUES*RING_PTR_W-1:0]   regs_q_tail;
+    output reg  [NUM_QUEUES-1:0]              regs_q_abort;
+    output reg  [NUM_DOMAINS*WEIGHT_W-1:0]    regs_d_weight;
+    output reg  [NUM_DOMAINS*TAG_CNT_W-1:0]   regs_d_tag_rsv;
+    output reg  [NUM_DOMAINS*TAG_CNT_W-1:0]   regs_d_tag_max;
+    output reg  [NUM_DOMAINS*LINE_CNT_W-1:0]  regs_d_line_rsv;
+    output reg  [NUM_DOMAINS*LINE_CNT_W-1:0]  regs_d_line_max;
+    output reg  [NUM_DOMAINS*WAY_MASK_W-1:0]  regs_d_way_mask;
+    output reg  [NUM_WINDOWS*ADDR_W-1:0]      regs_w_base;
+    output reg  [NUM_WINDOWS*ADDR_W-1:0]      regs_w_size;
+    output reg  [NUM_SLOTS*ADDR_W-1:0]        regs_s_base;
+    output reg  [NUM_SLOTS*ROWS_W-1:0]        regs_s_rows;
+    output reg  [NUM_SLOTS*STRIDE_W-1:0]      regs_s_stride;
+    output reg  [NUM_SLOTS*DIM_W-1:0]         regs_s_dim;
+    output reg  [NUM_SLOTS*FMT_W-1:0]         regs_s_fmt;
+    output reg  [NUM_SLOTS-1:0]               regs_s_cacheable;
+    output reg  [NUM_SLOTS-1:0]               regs_s_valid;
+    input  wire [NUM_QUEUES*RING_PTR_W-1:0]   dfetch_q_head;
+    input  wire [NUM_QUEUES-1:0]              dfetch_q_busy;
+    input  wire [NUM_QUEUES-1:0]              abort_q_stop;
+    input  wire [NUM_QUEUES-1:0]              abort_q_done;
+    input  wire                               wr_cpl_valid;
+    input  wire [JSLOT_W-1:0]                 wr_cpl_jslot;
+    input  wire [CODE_W-1:0]                  wr_cpl_code;
+    input  wire [COOKIE_W-1:0]                wr_cpl_cookie;
+    input  wire [DETAIL_W-1:0]                wr_cpl_detail;
+    output reg  [NUM_QUEUES-1:0]              irq;
+
+    integer i;
+
+    // Status and counters
+    reg  [NUM_QUEUES*IRQ_W-1:0]       irq_status;
+    reg  [NUM_QUEUES*IRQ_W-1:0]       irq_enable;
+    reg  [NUM_QUEUES*CPL_COUNT_W-1:0] cpl_count;
+
+    // Error log
+    wire                   log_head_valid;
+    wire [LOG_ENTRY_W-1:0] log_head;
+    wire [LOG_COUNT_W-1:0] log_count;
+    wire [OVERFLOW_W-1:0]  log_overflow;
+    wire [CODE_W-1:0]      log_code   = log_head_valid ? log_head[LOG_ENTRY_W-1 -: CODE_W] : {CODE_W{1'b0}};
+    wire [QUEUE_W-1:0]     log_queue  = log_head_valid ? log_head[COOKIE_W+DETAIL_W +: QUEUE_W] : {QUEUE_W{1'b0}};
+    wire [COOKIE_W-1:0]    log_cookie = log_head_valid ? log_head[DETAIL_W +: COOKIE_W] : {COOKIE_W{1'b0}};
+    wire [DETAIL_W-1:0]    log_detail = log_head_valid ? log_head[DETAIL_W-1:0] : {DETAIL_W{1'b0}};
+
+    // Queue and domain activity
+    reg [NUM_QUEUES-1:0]  queue_aborting;
+    reg [NUM_QUEUES-1:0]  queue_active;
+    reg [NUM_DOMAINS-1:0] domain_active;
+
+    always @* begin
+        queue_aborting = abort_q_stop | regs_q_abort;
+        queue_active   = regs_q_enable | dfetch_q_busy | queue_aborting;
+        domain_active  = {NUM_DOMAINS{1'b0}};
+        for (i = 0; i < NUM_QUEUES; i = i + 1) begin
+            if (queue_active[i]) begin
+                domain_active[regs_q_domain[i*DOMAIN_W +: DOMAIN_W]] = 1'b1;
+            end
+        end
+    end
+
+    // ------------------------------------------------------------------
+    // Setup phase decode
+
+    wire [DOMAIN_REL_W-1:0] domain_rel = apb_paddr[DOMAIN_REL_W-1:0] - DOMAIN_BASE[DOMAIN_REL_W-1:0];
+    wire [QUEUE_REL_W-1:0]  queue_rel  = apb_paddr[QUEUE_REL_W-1:0] - QUEUE_BASE[QUEUE_REL_W-1:0];
+    wire [OFS_W-1:0]      domain_ofs = domain_rel[OFS_W-1:0];
+    wire [OFS_W-1:0]      queue_ofs  = {{(OFS_W-QUEUE_SHIFT){1'b0}}, queue_rel[QUEUE_SHIFT-1:0]};
+    wire [OFS_W-1:0]      win_rel    = domain_ofs - DREG_WIN_BASE;
+    wire [OFS_W-1:0]      slot_rel   = domain_ofs - DREG_SLOT_BASE;
+    wire                  domain_hit = (apb_paddr >= DOMAIN_BASE) && (apb_paddr < DOMAIN_END);
+    wire                  queue_hit  = (apb_paddr >= QUEUE_BASE) && (apb_paddr < QUEUE_END);
+
+    wire [DOMAIN_W-1:0]  dom_s0   = domain_rel[DOMAIN_SHIFT +: DOMAIN_W];
+    wire [WIN_ID_W-1:0]  win_s0   = {dom_s0, win_rel[WIN_SHIFT]};
+    wire [SLOT_ID_W-1:0] slot_s0  = {dom_s0, slot_rel[SLOT_SHIFT +: SLOT_W]};
+    wire [QUEUE_W-1:0]   queue_s0 = queue_rel[QUEUE_SHIFT +: QUEUE_W];
+    reg  [SEL_W-1:0]     sel_s0;
+
+    always @* begin
+        sel_s0 = SEL_NONE;
+        if (domain_hit) begin
+            if (domain_ofs < DREG_WIN_BASE) begin
+                case (domain_ofs)
+                    DREG_WEIGHT:   sel_s0 = SEL_WEIGHT;
+                    DREG_TAG_RSV:  sel_s0 = SEL_TAG_RSV;
+                    DREG_TAG_MAX:  sel_s0 = SEL_TAG_MAX;
+                    DREG_LINE_RSV: sel_s0 = SEL_LINE_RSV;
+                    DREG_LINE_MAX: sel_s0 = SEL_LINE_MAX;
+                    DREG_WAY_MASK: sel_s0 = SEL_WAY_MASK;
+                    default:       sel_s0 = SEL_NONE;
+                endcase
+            end else if (domain_ofs < WIN_END) begin
+                case (win_rel & WIN_REG_MASK)
+                    WREG_BASE_LO: sel_s0 = SEL_WIN_BASE_LO;
+                    WREG_BASE_HI: sel_s0 = SEL_WIN_BASE_HI;
+                    WREG_SIZE_LO: sel_s0 = SEL_WIN_SIZE_LO;
+                    WREG_SIZE_HI: sel_s0 = SEL_WIN_SIZE_HI;
+                    default:      sel_s0 = SEL_NONE;
+                endcase
+            end else if (domain_ofs < SLOT_END) begin
+                case (slot_rel & SLOT_REG_MASK)
+                    SREG_BASE_LO: sel_s0 = SEL_SLOT_BASE_LO;
+                    SREG_BASE_HI: sel_s0 = SEL_SLOT_BASE_HI;
+                    SREG_ROWS:    sel_s0 = SEL_SLOT_ROWS;
+                    SREG_STRIDE:  sel_s0 = SEL_SLOT_STRIDE;
+                    SREG_CFG:     sel_s0 = SEL_SLOT_CFG;
+                    default:      sel_s0 = SEL_NONE;
+                endcase
+            end
+        end else if (queue_hit) begin
+            case (queue_ofs)
+                QREG_RING_LO:    sel_s0 = SEL_RING_LO;
+                QREG_RING_HI:    sel_s0 = SEL_RING_HI;
+                QREG_CPL_LO:     sel_s0 = SEL_CPL_LO;
+                QREG_CPL_HI:     sel_s0 = SEL_CPL_HI;
+                QREG_CFG:        sel_s0 = SEL_QCFG;
+                QREG_CTRL:       sel_s0 = SEL_QCTRL;
+                QREG_STATUS:     sel_s0 = SEL_QSTATUS;
+                QREG_HEAD:       sel_s0 = SEL_HEAD;
+                QREG_TAIL:       sel_s0 = SEL_TAIL;
+                QREG_CPL_COUNT:  sel_s0 = SEL_CPL_COUNT;
+                QREG_IRQ_STATUS: sel_s0 = SEL_IRQ_STATUS;
+                QREG_IRQ_ENABLE: sel_s0 = SEL_IRQ_ENABLE;
+                default:         sel_s0 = SEL_NONE;
+            endcase
+        end else begin
+            case (apb_paddr)
+                REG_ID:            sel_s0 = SEL_ID;
+                REG_IRQ_PENDING:   sel_s0 = SEL_IRQ_PENDING;
+                REG_LOG_STATUS:    sel_s0 = SEL_LOG_STATUS;
+                REG_LOG_INFO:      sel_s0 = SEL_LOG_INFO;
+                REG_LOG_COOKIE_LO: sel_s0 = SEL_LOG_COOKIE_LO;
+                REG_LOG_COOKIE_HI: sel_s0 = SEL_LOG_COOKIE_HI;
+                REG_LOG_DETAIL_LO: sel_s0 = SEL_LOG_DETAIL_LO;
+                REG_LOG_DETAIL_HI: sel_s0 = SEL_LOG_DETAIL_HI;
+                REG_LOG_CTRL:      sel_s0 = SEL_LOG_CTRL;
+                default:           sel_s0 = SEL_NONE;
+            endcase
+        end
+    end
+
+    // Current values of the addressed registers
+    wire [ADDR_W-1:0]      cur_win_base  = regs_w_base[win_s0*ADDR_W +: ADDR_W];
+    wire [ADDR_W-1:0]      cur_win_size  = regs_w_size[win_s0*ADDR_W +: ADDR_W];
+    wire [ADDR_W-1:0]      cur_slot_base = regs_s_base[slot_s0*ADDR_W +: ADDR_W];
+    wire [ADDR_W-1:0]      cur_ring      = regs_q_ring_base[queue_s0*ADDR_W +: ADDR_W];
+    wire [ADDR_W-1:0]      cur_cpl       = regs_q_cpl_base[queue_s0*ADDR_W +: ADDR_W];
+    wire [RING_LOG2_W-1:0] cur_log2      = regs_q_log2size[queue_s0*RING_LOG2_W +: RING_LOG2_W];
+    wire [DOMAIN_W-1:0]    cur_domain    = regs_q_domain[queue_s0*DOMAIN_W +: DOMAIN_W];
+    wire [IRQ_W-1:0]       cur_status    = irq_status[queue_s0*IRQ_W +: IRQ_W];
+    wire [IRQ_W-1:0]       cur_irq_en    = irq_enable[queue_s0*IRQ_W +: IRQ_W];
+
+    // Read data
+    reg [APB_DATA_W-1:0] read_s0;
+
+    always @* begin
+        read_s0 = {APB_DATA_W{1'b0}};
+        case (sel_s0)
+            SEL_ID:            read_s0 = ID_VALUE;
+            SEL_IRQ_PENDING:   read_s0[NUM_QUEUES-1:0] = irq;
+            SEL_LOG_STATUS: begin
+                read_s0[LOG_COUNT_W-1:0] = log_count;
+                read_s0[LOG_STATUS_OVERFLOW_LSB +: OVERFLOW_W] = log_overflow;
+            end
+            SEL_LOG_INFO: begin
+                read_s0[CODE_W-1:0] = log_code;
+                read_s0[LOG_INFO_QUEUE_LSB +: QUEUE_W] = log_queue;
+            end
+            SEL_LOG_COOKIE_LO: read_s0 = log_cookie[APB_DATA_W-1:0];
+            SEL_LOG_COOKIE_HI: read_s0 = log_cookie[COOKIE_W-1:APB_DATA_W];
+            SEL_LOG_DETAIL_LO: read_s0 = log_detail[APB_DATA_W-1:0];
+            SEL_LOG_DETAIL_HI: read_s0 = log_detail[DETAIL_W-1:APB_DATA_W];
+            SEL_WEIGHT:        read_s0[WEIGHT_W-1:0] = regs_d_weight[dom_s0*WEIGHT_W +: WEIGHT_W];
+            SEL_TAG_RSV:       read_s0[TAG_CNT_W-1:0] = regs_d_tag_rsv[dom_s0*TAG_CNT_W +: TAG_CNT_W];
+            SEL_TAG_MAX:       read_s0[TAG_CNT_W-1:0] = regs_d_tag_max[dom_s0*TAG_CNT_W +: TAG_CNT_W];
+            SEL_LINE_RSV:      read_s0[LINE_CNT_W-1:0] = regs_d_line_rsv[dom_s0*LINE_CNT_W +: LINE_CNT_W];
+            SEL_LINE_MAX:      read_s0[LINE_CNT_W-1:0] = regs_d_line_max[dom_s0*LINE_CNT_W +: LINE_CNT_W];
+            SEL_WAY_MASK:      read_s0[WAY_MASK_W-1:0] = regs_d_way_mask[dom_s0*WAY_MASK_W +: WAY_MASK_W];
+            SEL_WIN_BASE_LO:   read_s0 = cur_win_base[APB_DATA_W-1:0];
+            SEL_WIN_BASE_HI:   read_s0[HALF_W-1:0] = cur_win_base[ADDR_W-1:APB_DATA_W];
+            SEL_WIN_SIZE_LO:   read_s0 = cur_win_size[APB_DATA_W-1:0];
+            SEL_WIN_SIZE_HI:   read_s0[HALF_W-1:0] = cur_win_size[ADDR_W-1:APB_DATA_W];
+            SEL_SLOT_BASE_LO:  read_s0 = cur_slot_base[APB_DATA_W-1:0];
+            SEL_SLOT_BASE_HI:  read_s0[HALF_W-1:0] = cur_slot_base[ADDR_W-1:APB_DATA_W];
+            SEL_SLOT_ROWS:     read_s0 = regs_s_rows[slot_s0*ROWS_W +: ROWS_W];
+            SEL_SLOT_STRIDE:   read_s0[STRIDE_W-1:0] = regs_s_stride[slot_s0*STRIDE_W +: STRIDE_W];
+            SEL_SLOT_CFG: begin
+                read_s0[SLOT_CFG_DIM_LSB +: DIM_W] = regs_s_dim[slot_s0*DIM_W +: DIM_W];
+                read_s0[SLOT_CFG_FMT_LSB +: FMT_W] = regs_s_fmt[slot_s0*FMT_W +: FMT_W];
+                read_s0[SLOT_CFG_CACHE_BIT]        = regs_s_cacheable[slot_s0];
+                read_s0[SLOT_CFG_VALID_BIT]        = regs_s_valid[slot_s0];
+            end
+            SEL_RING_LO:       read_s0 = cur_ring[APB_DATA_W-1:0];
+            SEL_RING_HI:       read_s0[HALF_W-1:0] = cur_ring[ADDR_W-1:APB_DATA_W];
+            SEL_CPL_LO:        read_s0 = cur_cpl[APB_DATA_W-1:0];
+            SEL_CPL_HI:        read_s0[HALF_W-1:0] = cur_cpl[ADDR_W-1:APB_DATA_W];
+            SEL_QCFG: begin
+                read_s0[QCFG_LOG2_LSB +: RING_LOG2_W] = cur_log2;
+                read_s0[QCFG_DOMAIN_LSB +: DOMAIN_W]  = cur_domain;
+                read_s0[QCFG_OOB_FAULT_BIT]           = regs_q_oob_fault[queue_s0];
+            end
+            SEL_QCTRL:         read_s0[QCTRL_ENABLE_BIT] = regs_q_enable[queue_s0];
+            SEL_QSTATUS: begin
+                read_s0[QSTATUS_BUSY_BIT]     = dfetch_q_busy[queue_s0];
+                read_s0[QSTATUS_ABORTING_BIT] = queue_aborting[queue_s0];
+            end
+            SEL_HEAD:          read_s0[RING_PTR_W-1:0] = dfetch_q_head[queue_s0*RING_PTR_W +: RING_PTR_W];
+            SEL_TAIL:          read_s0[RING_PTR_W-1:0] = regs_q_tail[queue_s0*RING_PTR_W +: RING_PTR_W];
+            SEL_CPL_COUNT:     read_s0 = cpl_count[queue_s0*CPL_COUNT_W +: CPL_COUNT_W];
+            SEL_IRQ_STATUS:    read_s0[IRQ_W-1:0] = cur_status;
+            SEL_IRQ_ENABLE:    read_s0[IRQ_W-1:0] = cur_irq_en;
+            default:           read_s0 = {APB_DATA_W{1'b0}};
+        endcase
+    end
+
+    // PSTRB merge against the current value
+    reg  [APB_DATA_W-1:0] strb_mask_s0;
+
+    always @* begin
+        for (i = 0; i < STRB_W; i = i + 1) begin
+            strb_mask_s0[i*8 +: 8] = {8{apb_pstrb[i]}};
+        end
+    end
+
+    wire [APB_DATA_W-1:0] merged_s0 = (read_s0 & ~strb_mask_s0) | (apb_pwdata & strb_mask_s0);
+    wire                  lo_half_s0 = (sel_s0 == SEL_WIN_BASE_LO) || (sel_s0 == SEL_WIN_SIZE_LO) ||
+                                       (sel_s0 == SEL_SLOT_BASE_LO) || (sel_s0 == SEL_RING_LO) ||
+                                       (sel_s0 == SEL_CPL_LO);
+
+    // New value of a 48-bit register pair
+    reg [ADDR_W-1:0] wide_cur_s0;
+
+    always @* begin
+        case (sel_s0)
+            SEL_WIN_BASE_LO, SEL_WIN_BASE_HI:   wide_cur_s0 = cur_win_base;
+            SEL_WIN_SIZE_LO, SEL_WIN_SIZE_HI:   wide_cur_s0 = cur_win_size;
+            SEL_SLOT_BASE_LO, SEL_SLOT_BASE_HI: wide_cur_s0 = cur_slot_base;
+            SEL_RING_LO, SEL_RING_HI:           wide_cur_s0 = cur_ring;
+            default:                            wide_cur_s0 = cur_cpl;
+        endcase
+    end
+
+    wire [ADDR_W-1:0] wide_new_s0 = lo_half_s0 ? {wide_cur_s0[ADDR_W-1:APB_DATA_W], merged_s0}
+                                               : {merged_s0[HALF_W-1:0], wide_cur_s0[APB_DATA_W-1:0]};
+    wire              win_base_sel_s0 = (sel_s0 == SEL_WIN_BASE_LO) || (sel_s0 == SEL_WIN_BASE_HI);
+
+    // Captured every cycle, so an access whose setup phase fell in reset
+    // still sees the reset values of the registers.
+    reg  [SEL_W-1:0]       sel_s1;
+    reg  [DOMAIN_W-1:0]    dom_s1;
+    reg  [WIN_ID_W-1:0]    win_s1;
+    reg  [SLOT_ID_W-1:0]   slot_s1;
+    reg  [QUEUE_W-1:0]     queue_s1;
+    reg                    write_s1;
+    reg                    priv_s1;
+    reg  [APB_DATA_W-1:0]  read_s1;
+    reg  [APB_DATA_W-1:0]  merged_s1;
+    reg  [IRQ_W-1:0]       clear_s1;
+    reg  [ADDR_W-1:0]      wide_new_s1;
+    reg  [ADDR_W-1:0]      win_base_new_s1;
+    reg  [ADDR_W-1:0]      win_size_new_s1;
+    reg  [ADDR_W-1:0]      ring_s1;
+    reg  [ADDR_W-1:0]      cpl_s1;
+    reg  [RING_LOG2_W-1:0] log2_s1;
+    reg  [2*ADDR_W-1:0]    qwin_base_s1;
+    reg  [2*ADDR_W-1:0]    qwin_size_s1;
+
+    always @(posedge clk) begin
+        sel_s1          <= sel_s0;
+        dom_s1          <= dom_s0;
+        win_s1          <= win_s0;
+        slot_s1         <= slot_s0;
+        queue_s1        <= queue_s0;
+        write_s1        <= apb_pwrite;
+        priv_s1         <= apb_pprot[0];
+        read_s1         <= read_s0;
+        merged_s1       <= merged_s0;
+        clear_s1        <= apb_pwdata[IRQ_W-1:0] & strb_mask_s0[IRQ_W-1:0];
+        wide_new_s1     <= wide_new_s0;
+        win_base_new_s1 <= win_base_sel_s0 ? wide_new_s0 : cur_win_base;
+        win_size_new_s1 <= win_base_sel_s0 ? cur_win_size : wide_new_s0;
+        ring_s1         <= cur_ring;
+        cpl_s1          <= cur_cpl;
+        log2_s1         <= cur_log2;
+        qwin_base_s1    <= regs_w_base[cur_domain*2*ADDR_W +: 2*ADDR_W];
+        qwin_size_s1    <= regs_w_size[cur_domain*2*ADDR_W +: 2*ADDR_W];
+    end
+
+    // ------------------------------------------------------------------
+    // Access phase: refusal rules
+
+    // PREADY follows the synchronized reset rather than a flop, so an access
+    // held through reset completes in the first cycle after it.
+    assign apb_pready = rst_n;
+    assign apb_prdata = read_s1;
+
+    wire access = apb_psel && apb_penable && apb_pready;
+
+    reg  cls_domain_frozen;
+    reg  cls_queue_frozen;
+    reg  cls_unpriv;
+    reg  cls_read_only;
+
+    always @* begin
+        cls_domain_frozen = 1'b0;
+        cls_queue_frozen  = 1'b0;
+        cls_unpriv        = 1'b0;
+        cls_read_only     = 1'b0;
+        case (sel_s1)
+            SEL_TAG_RSV, SEL_TAG_MAX, SEL_LINE_RSV, SEL_LINE_MAX, SEL_WAY_MASK,
+            SEL_WIN_BASE_LO, SEL_WIN_BASE_HI, SEL_WIN_SIZE_LO, SEL_WIN_SIZE_HI,
+            SEL_SLOT_BASE_LO, SEL_SLOT_BASE_HI, SEL_SLOT_ROWS, SEL_SLOT_STRIDE, SEL_SLOT_CFG:
+                cls_domain_frozen = 1'b1;
+            SEL_RING_LO, SEL_RING_HI, SEL_CPL_LO, SEL_CPL_HI, SEL_QCFG:
+                cls_queue_frozen = 1'b1;
+            SEL_TAIL, SEL_IRQ_STATUS, SEL_IRQ_ENABLE, SEL_LOG_CTRL:
+                cls_unpriv = 1'b1;
+            SEL_ID, SEL_IRQ_PENDING, SEL_LOG_STATUS, SEL_LOG_INFO, SEL_LOG_COOKIE_LO,
+            SEL_LOG_COOKIE_HI, SEL_LOG_DETAIL_LO, SEL_LOG_DETAIL_HI, SEL_QSTATUS,
+            SEL_HEAD, SEL_CPL_COUNT:
+                cls_read_only = 1'b1;
+            default: ;
+        endcase
+    end
+
+    // Quotas
+    wire [TAG_CNT_W-1:0]  new_tag   = merged_s1[TAG_CNT_W-1:0];
+    wire [LINE_CNT_W-1:0] new_line  = merged_s1[LINE_CNT_W-1:0];
+    wire [TAG_CNT_W-1:0]  cur_tag_rsv  = regs_d_tag_rsv[dom_s1*TAG_CNT_W +: TAG_CNT_W];
+    wire [TAG_CNT_W-1:0]  cur_tag_max  = regs_d_tag_max[dom_s1*TAG_CNT_W +: TAG_CNT_W];
+    wire [LINE_CNT_W-1:0] cur_line_rsv = regs_d_line_rsv[dom_s1*LINE_CNT_W +: LINE_CNT_W];
+    wire [LINE_CNT_W-1:0] cur_line_max = regs_d_line_max[dom_s1*LINE_CNT_W +: LINE_CNT_W];
+    reg  [TAG_SUM_W-1:0]  tag_rsv_sum;
+    reg  [LINE_SUM_W-1:0] line_rsv_sum;
+
+    always @* begin
+        tag_rsv_sum  = {TAG_SUM_W{1'b0}};
+        line_rsv_sum = {LINE_SUM_W{1'b0}};
+        for (i = 0; i < NUM_DOMAINS; i = i + 1) begin
+            if (dom_s1 == i[DOMAIN_W-1:0]) begin
+                tag_rsv_sum  = tag_rsv_sum + {{DOMAIN_W{1'b0}}, new_tag};
+                line_rsv_sum = line_rsv_sum + {{DOMAIN_W{1'b0}}, new_line};
+            end else begin
+                tag_rsv_sum  = tag_rsv_sum + {{DOMAIN_W{1'b0}}, regs_d_tag_rsv[i*TAG_CNT_W +: TAG_CNT_W]};
+                line_rsv_sum = line_rsv_sum + {{DOMAIN_W{1'b0}}, regs_d_line_rsv[i*LINE_CNT_W +: LINE_CNT_W]};
+            end
+        end
+    end
+
+    // Window end at most 2**48
+    wire [ADDR_W:0] win_end_new  = {1'b0, win_base_new_s1} + {1'b0, win_size_new_s1};
+    wire            win_end_bad  = win_end_new[ADDR_W] && (win_end_new[ADDR_W-1:0] != {ADDR_W{1'b0}});
+
+    // Slot checks
+    wire [DIM_W-1:0] new_dim   = merged_s1[SLOT_CFG_DIM_LSB +: DIM_W];
+    wire             dim_bad   = (new_dim[DIM_ALIGN_W-1:0] != {DIM_ALIGN_W{1'b0}}) ||
+                                 (new_dim < DIM_LOW) || (new_dim > DIM_TOP);
+    wire             slot_empty = (regs_s_rows[slot_s1*ROWS_W +: ROWS_W] == {ROWS_W{1'b0}}) ||
+                                  (regs_s_stride[slot_s1*STRIDE_W +: STRIDE_W] == {STRIDE_W{1'b0}});
+    wire             cfg_bad    = merged_s1[SLOT_CFG_VALID_BIT] && (dim_bad || slot_empty);
+
+    // Enable checks: both rings inside a window of the queue's domain
+    wire [SHIFT_W-1:0] ring_shift = {1'b0, log2_s1} + DESC_SHIFT;
+    wire [SHIFT_W-1:0] cpl_shift  = {1'b0, log2_s1} + CPL_SHIFT;
+    wire [ADDR_W:0]    ring_end   = {1'b0, ring_s1} + ({{ADDR_W{1'b0}}, 1'b1} << ring_shift);
+    wire [ADDR_W:0]    cpl_end    = {1'b0, cpl_s1} + ({{ADDR_W{1'b0}}, 1'b1} << cpl_shift);
+    reg              ring_fits;
+    reg              cpl_fits;
+    reg  [ADDR_W:0]  qwin_end;
+    reg  [ADDR_W:0]  qwin_start;
+
+    always @* begin
+        ring_fits = 1'b0;
+        cpl_fits  = 1'b0;
+        for (i = 0; i < WINDOWS_PER_DOMAIN; i = i + 1) begin
+            qwin_start = {1'b0, qwin_base_s1[i*ADDR_W +: ADDR_W]};
+            qwin_end   = qwin_start + {1'b0, qwin_size_s1[i*ADDR_W +: ADDR_W]};
+            if (({1'b0, ring_s1} >= qwin_start) && (ring_end <= qwin_end)) begin
+                ring_fits = 1'b1;
+            end
+            if (({1'b0, cpl_s1} >= qwin_start) && (cpl_end <= qwin_end)) begin
+                cpl_fits = 1'b1;
+            end
+        end
+    end
+
+    wire log2_ok      = (log2_s1 >= MIN_RING_LOG2) && (log2_s1 <= MAX_RING_LOG2);
+    wire ctrl_abort   = merged_s1[QCTRL_ABORT_BIT];
+    wire ctrl_enable  = merged_s1[QCTRL_ENABLE_BIT];
+    wire q_enabled    = regs_q_enable[queue_s1];
+    wire enable_rise  = !ctrl_abort && ctrl_enable && !q_enabled;
+    wire enable_bad   = enable_rise && (!log2_ok || dfetch_q_busy[queue_s1] || queue_aborting[queue_s1] ||
+                                        !ring_fits || !cpl_fits);
+    wire abort_take   = ctrl_abort && (q_enabled || dfetch_q_busy[queue_s1]) && !queue_aborting[queue_s1];
+    wire tail_bad     = (merged_s1 >> log2_s1) != {APB_DATA_W{1'b0}};
+
+    reg  rule_bad;
+
+    always @* begin
+        case (sel_s1)
+            SEL_WEIGHT:       rule_bad = merged_s1[WEIGHT_W-1:0] == {WEIGHT_W{1'b0}};
+            SEL_TAG_RSV:      rule_bad = (new_tag > cur_tag_max) || (tag_rsv_sum > TAG_TOTAL);
+            SEL_TAG_MAX:      rule_bad = (new_tag < TAG_MAX_LOW) || (new_tag > TAG_TOP) || (cur_tag_rsv > new_tag);
+            SEL_LINE_RSV:     rule_bad = (new_line > cur_line_max) || (line_rsv_sum > LINE_TOTAL);
+            SEL_LINE_MAX:     rule_bad = (new_line < LINE_MAX_LOW) || (new_line > LINE_TOP) || (cur_line_rsv > new_line);
+            SEL_WIN_BASE_LO,
+            SEL_WIN_SIZE_LO:  rule_bad = (merged_s1[BASE_ALIGN_W-1:0] != {BASE_ALIGN_W{1'b0}}) || win_end_bad;
+            SEL_WIN_BASE_HI,
+            SEL_WIN_SIZE_HI:  rule_bad = win_end_bad;
+            SEL_SLOT_BASE_LO,
+            SEL_RING_LO,
+            SEL_CPL_LO:       rule_bad = merged_s1[BASE_ALIGN_W-1:0] != {BASE_ALIGN_W{1'b0}};
+            SEL_SLOT_STRIDE:  rule_bad = merged_s1[STRIDE_ALIGN_W-1:0] != {STRIDE_ALIGN_W{1'b0}};
+            SEL_SLOT_CFG:     rule_bad = cfg_bad;
+            SEL_QCTRL:        rule_bad = enable_bad;
+            SEL_TAIL:         rule_bad = tail_bad;
+            default:          rule_bad = 1'b0;
+        endcase
+    end
+
+    wire priv_bad   = !priv_s1 && !cls_unpriv && !cls_read_only;
+    wire frozen     = (cls_domain_frozen && domain_active[dom_s1]) ||
+                      (cls_queue_frozen && queue_active[queue_s1]);
+    wire write_bad  = write_s1 && (priv_bad || frozen || rule_bad);
+    wire refuse     = (sel_s1 == SEL_NONE) || write_bad;
+    wire write_go   = access && write_s1 && !refuse;
+
+    assign apb_pslverr = access && refuse;
+
+    // ------------------------------------------------------------------
+    // Domain, window and slot registers
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            regs_d_weight    <= {NUM_DOMAINS{RESET_WEIGHT}};
+            regs_d_tag_rsv   <= {NUM_DOMAINS*TAG_CNT_W{1'b0}};
+            regs_d_tag_max   <= {NUM_DOMAINS{RESET_TAG_MAX}};
+            regs_d_line_rsv  <= {NUM_DOMAINS*LINE_CNT_W{1'b0}};
+            regs_d_line_max  <= {NUM_DOMAINS{RESET_LINE_MAX}};
+            regs_d_way_mask  <= {NUM_DOMAINS{RESET_WAY_MASK}};
+            regs_w_base      <= {NUM_WINDOWS*ADDR_W{1'b0}};
+            regs_w_size      <= {NUM_WINDOWS*ADDR_W{1'b0}};
+            regs_s_base      <= {NUM_SLOTS*ADDR_W{1'b0}};
+            regs_s_rows      <= {NUM_SLOTS*ROWS_W{1'b0}};
+            regs_s_stride    <= {NUM_SLOTS*STRIDE_W{1'b0}};
+            regs_s_dim       <= {NUM_SLOTS*DIM_W{1'b0}};
+            regs_s_fmt       <= {NUM_SLOTS*FMT_W{1'b0}};
+            regs_s_cacheable <= {NUM_SLOTS{1'b0}};
+            regs_s_valid     <= {NUM_SLOTS{1'b0}};
+        end else if (write_go) begin
+            case (sel_s1)
+                SEL_WEIGHT:   regs_d_weight[dom_s1*WEIGHT_W +: WEIGHT_W] <= merged_s1[WEIGHT_W-1:0];
+                SEL_TAG_RSV:  regs_d_tag_rsv[dom_s1*TAG_CNT_W +: TAG_CNT_W] <= new_tag;
+                SEL_TAG_MAX:  regs_d_tag_max[dom_s1*TAG_CNT_W +: TAG_CNT_W] <= new_tag;
+                SEL_LINE_RSV: regs_d_line_rsv[dom_s1*LINE_CNT_W +: LINE_CNT_W] <= new_line;
+                SEL_LINE_MAX: regs_d_line_max[dom_s1*LINE_CNT_W +: LINE_CNT_W] <= new_line;
+                SEL_WAY_MASK: regs_d_way_mask[dom_s1*WAY_MASK_W +: WAY_MASK_W] <= merged_s1[WAY_MASK_W-1:0];
+                SEL_WIN_BASE_LO, SEL_WIN_BASE_HI, SEL_WIN_SIZE_LO, SEL_WIN_SIZE_HI: begin
+                    regs_w_base[win_s1*ADDR_W +: ADDR_W] <= win_base_new_s1;
+                    regs_w_size[win_s1*ADDR_W +: ADDR_W] <= win_size_new_s1;
+                end
+                SEL_SLOT_BASE_LO, SEL_SLOT_BASE_HI:
+                    regs_s_base[slot_s1*ADDR_W +: ADDR_W] <= wide_new_s1;
+                SEL_SLOT_ROWS:
+                    regs_s_rows[slot_s1*ROWS_W +: ROWS_W] <= merged_s1[ROWS_W-1:0];
+                SEL_SLOT_STRIDE:
+                    regs_s_stride[slot_s1*STRIDE_W +: STRIDE_W] <= merged_s1[STRIDE_W-1:0];
+                SEL_SLOT_CFG: begin
+                    regs_s_dim[slot_s1*DIM_W +: DIM_W] <= new_dim;
+                    regs_s_fmt[slot_s1*FMT_W +: FMT_W] <= merged_s1[SLOT_CFG_FMT_LSB +: FMT_W];
+                    regs_s_cacheable[slot_s1]          <= merged_s1[SLOT_CFG_CACHE_BIT];
+                    regs_s_valid[slot_s1]              <= merged_s1[SLOT_CFG_VALID_BIT];
+                end
+                default: ;
+            endcase
+        end
+    end
+
+    // ------------------------------------------------------------------
+    // Queue registers
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            regs_q_ring_base <= {NUM_QUEUES*ADDR_W{1'b0}};
+            regs_q_cpl_base  <= {NUM_QUEUES*ADDR_W{1'b0}};
+            regs_q_log2size  <= {NUM_QUEUES*RING_LOG2_W{1'b0}};
+            regs_q_domain    <= {NUM_QUEUES*DOMAIN_W{1'b0}};
+            regs_q_oob_fault <= {NUM_QUEUES{1'b0}};
+            regs_q_enable    <= {NUM_QUEUES{1'b0}};
+            regs_q_tail      <= {NUM_QUEUES*RING_PTR_W{1'b0}};
+            regs_q_abort     <= {NUM_QUEUES{1'b0}};
+            irq_enable       <= {NUM_QUEUES*IRQ_W{1'b0}};
+        end else begin
+            regs_q_abort <= {NUM_QUEUES{1'b0}};
+            if (write_go) begin
+                case (sel_s1)
+                    SEL_RING_LO, SEL_RING_HI:
+                        regs_q_ring_base[queue_s1*ADDR_W +: ADDR_W] <= wide_new_s1;
+                    SEL_CPL_LO, SEL_CPL_HI:
+                        regs_q_cpl_base[queue_s1*ADDR_W +: ADDR_W] <= wide_new_s1;
+                    SEL_QCFG: begin
+                        regs_q_log2size[queue_s1*RING_LOG2_W +: RING_LOG2_W] <= merged_s1[QCFG_LOG2_LSB +: RING_LOG2_W];
+                        regs_q_domain[queue_s1*DOMAIN_W +: DOMAIN_W]         <= merged_s1[QCFG_DOMAIN_LSB +: DOMAIN_W];
+                        regs_q_oob_fault[queue_s1]                           <= merged_s1[QCFG_OOB_FAULT_BIT];
+                    end
+                    SEL_QCTRL: begin
+                        if (ctrl_abort) begin
+                            if (abort_take) begin
+                                regs_q_enable[queue_s1] <= 1'b0;
+                                regs_q_abort[queue_s1]  <= 1'b1;
+                            end
+                        end else begin
+                            regs_q_enable[queue_s1] <= ctrl_enable;
+                            if (enable_rise) begin
+                                regs_q_tail[queue_s1*RING_PTR_W +: RING_PTR_W] <= {RING_PTR_W{1'b0}};
+                            end
+                        end
+                    end
+                    SEL_TAIL:
+                        regs_q_tail[queue_s1*RING_PTR_W +: RING_PTR_W] <= merged_s1[RING_PTR_W-1:0];
+                    SEL_IRQ_ENABLE:
+                        irq_enable[queue_s1*IRQ_W +: IRQ_W] <= merged_s1[IRQ_W-1:0];
+                    default: ;
+                endcase
+            end
+        end
+    end
+
+    // ------------------------------------------------------------------
+    // Completions, interrupt status and counters
+
+    wire [QUEUE_W-1:0] cpl_queue = wr_cpl_jslot[JSLOT_W-1:JSEQ_W];
+    wire               cpl_error = wr_cpl_code != CODE_OK;
+    wire               w1c_write = write_go && (sel_s1 == SEL_IRQ_STATUS);
+    reg  [NUM_QUEUES*IRQ_W-1:0]       irq_status_next;
+    reg  [NUM_QUEUES*CPL_COUNT_W-1:0] cpl_count_next;
+    reg  [IRQ_W-1:0]                  status_event;
+    reg  [IRQ_W-1:0]                  status_clear;
+
+    // An event wins over a same-cycle W1C write
+    always @* begin
+        irq_status_next = irq_status;
+        cpl_count_next  = cpl_count;
+        for (i = 0; i < NUM_QUEUES; i = i + 1) begin
+            status_event = {IRQ_W{1'b0}};
+            if (wr_cpl_valid && (cpl_queue == i[QUEUE_W-1:0])) begin
+                status_event[QIRQ_CPL_BIT] = 1'b1;
+                status_event[QIRQ_ERR_BIT] = cpl_error;
+                cpl_count_next[i*CPL_COUNT_W +: CPL_COUNT_W] = cpl_count[i*CPL_COUNT_W +: CPL_COUNT_W] + 1'b1;
+            end
+            status_event[QIRQ_ABORT_BIT] = abort_q_done[i];
+            status_clear = (w1c_write && (queue_s1 == i[QUEUE_W-1:0])) ? clear_s1 : {IRQ_W{1'b0}};
+            irq_status_next[i*IRQ_W +: IRQ_W] = (irq_status[i*IRQ_W +: IRQ_W] & ~status_clear) | status_event;
+        end
+    end
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            irq_status <= {NUM_QUEUES*IRQ_W{1'b0}};
+            cpl_count  <= {NUM_QUEUES*CPL_COUNT_W{1'b0}};
+        end else begin
+            irq_status <= irq_status_next;
+            cpl_count  <= cpl_count_next;
+        end
+    end
+
+    always @* begin
+        for (i = 0; i < NUM_QUEUES; i = i + 1) begin
+            irq[i] = |(irq_status[i*IRQ_W +: IRQ_W] & irq_enable[i*IRQ_W +: IRQ_W]);
+        end
+    end
+
+    // ------------------------------------------------------------------
+    // Error log
+
+    wire log_ctrl_write = write_go && (sel_s1 == SEL_LOG_CTRL);
+
+    emp_regs_log u_log (
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .push_valid (wr_cpl_valid && cpl_error),
+        .push_entry ({wr_cpl_code, cpl_queue, wr_cpl_cookie, wr_cpl_detail}),
+        .pop        (log_ctrl_write && merged_s1[LOG_CTRL_POP_BIT] && log_head_valid),
+        .clear      (log_ctrl_write && merged_s1[LOG_CTRL_CLEAR_BIT]),
+        .head_valid (log_head_valid),
+        .head_entry (log_head),
+        .count      (log_count),
+        .overflow   (log_overflow)
+    );
+
+endmodule
