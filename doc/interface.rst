@@ -471,7 +471,7 @@ event sets a status bit in the same cycle software clears it, the bit stays
 set.
 
 Enabling. Writing ENABLE from 0 to 1 is refused unless LOG2_SIZE is 1 to 12,
-the queue is not BUSY, and both the descriptor ring
+the queue is neither BUSY nor ABORTING, and both the descriptor ring
 ``[RING, RING + 64 * 2**LOG2_SIZE)`` and the completion ring
 ``[CPL, CPL + 16 * 2**LOG2_SIZE)`` lie wholly inside windows of the queue's
 domain, each ring inside a single window. An accepted enable sets HEAD and

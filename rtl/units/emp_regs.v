@@ -552,10 +552,11 @@ module emp_regs (
     wire ctrl_abort   = merged_s1[QCTRL_ABORT_BIT];
     wire ctrl_enable  = merged_s1[QCTRL_ENABLE_BIT];
     wire q_enabled    = regs_q_enable[queue_s1];
-    wire enable_rise  = !ctrl_abort && ctrl_enable && !q_enabled;
+    wire abort_req    = ctrl_abort && queue_active[queue_s1];
+    wire enable_rise  = !abort_req && ctrl_enable && !q_enabled;
     wire enable_bad   = enable_rise && (!log2_ok || dfetch_q_busy[queue_s1] || queue_aborting[queue_s1] ||
                                         !ring_fits || !cpl_fits);
-    wire abort_take   = ctrl_abort && (q_enabled || dfetch_q_busy[queue_s1]) && !queue_aborting[queue_s1];
+    wire abort_take   = abort_req && !queue_aborting[queue_s1];
     wire tail_bad     = (merged_s1 >> log2_s1) != {APB_DATA_W{1'b0}};
 
     reg  rule_bad;
@@ -585,7 +586,7 @@ module emp_regs (
     wire priv_bad   = !priv_s1 && !cls_unpriv && !cls_read_only;
     wire frozen     = (cls_domain_frozen && domain_active[dom_s1]) ||
                       (cls_queue_frozen && queue_active[queue_s1]);
-    wire write_bad  = write_s1 && (priv_bad || frozen || rule_bad);
+    wire write_bad  = write_s1 && (cls_read_only || priv_bad || frozen || rule_bad);
     wire refuse     = (sel_s1 == SEL_NONE) || write_bad;
     wire write_go   = access && write_s1 && !refuse;
 
@@ -668,7 +669,7 @@ module emp_regs (
                         regs_q_oob_fault[queue_s1]                           <= merged_s1[QCFG_OOB_FAULT_BIT];
                     end
                     SEL_QCTRL: begin
-                        if (ctrl_abort) begin
+                        if (abort_req) begin
                             if (abort_take) begin
                                 regs_q_enable[queue_s1] <= 1'b0;
                                 regs_q_abort[queue_s1]  <= 1'b1;

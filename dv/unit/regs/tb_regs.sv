@@ -127,7 +127,7 @@ module tb_regs;
     R_OK, R_ADDR, R_PRIV, R_FROZEN_DOMAIN, R_FROZEN_QUEUE, R_WEIGHT, R_TAG_RSV_MAX, R_TAG_RSV_SUM,
     R_TAG_MAX_RANGE, R_TAG_MAX_RSV, R_LINE_RSV_MAX, R_LINE_RSV_SUM, R_LINE_MAX_RANGE,
     R_LINE_MAX_RSV, R_ALIGN, R_WIN_END, R_STRIDE, R_CFG_DIM, R_CFG_EMPTY, R_EN_LOG2, R_EN_BUSY,
-    R_EN_RING, R_EN_CPL, R_TAIL, R_COUNT
+    R_EN_RING, R_EN_CPL, R_TAIL, R_READ_ONLY, R_COUNT
   } reason_e;
 
   typedef struct {
@@ -338,6 +338,8 @@ module tb_regs;
     privileged_reg = !(r.kind inside {K_TAIL, K_IRQ_STATUS, K_IRQ_ENABLE, K_LOG_CTRL, K_ID, K_IRQ_PENDING,
                                       K_LOG_STATUS, K_LOG_INFO, K_LOG_COOKIE_LO, K_LOG_COOKIE_HI,
                                       K_LOG_DETAIL_LO, K_LOG_DETAIL_HI, K_QSTATUS, K_HEAD, K_CPL_COUNT});
+    if (r.kind inside {K_ID, K_IRQ_PENDING, K_LOG_STATUS, K_LOG_INFO, K_LOG_COOKIE_LO, K_LOG_COOKIE_HI,
+                       K_LOG_DETAIL_LO, K_LOG_DETAIL_HI, K_QSTATUS, K_HEAD, K_CPL_COUNT}) return R_READ_ONLY;
     if (privileged_reg && !prot[0]) return R_PRIV;
     if (r.kind inside {K_TAG_RSV, K_TAG_MAX, K_LINE_RSV, K_LINE_MAX, K_WAY_MASK, K_WIN_BASE_LO, K_WIN_BASE_HI,
                        K_WIN_SIZE_LO, K_WIN_SIZE_HI, K_SLOT_BASE_LO, K_SLOT_BASE_HI, K_SLOT_ROWS,
@@ -386,7 +388,7 @@ module tb_regs;
         end
       end
       K_QCTRL: begin
-        if (!merged[1] && merged[0] && !m_en[r.q]) begin
+        if (!(merged[1] && q_active(r.q)) && merged[0] && !m_en[r.q]) begin
           if (m_log2[r.q] < 1 || m_log2[r.q] > 12) return R_EN_LOG2;
           if (dfetch_q_busy[r.q] || aborting(r.q)) return R_EN_BUSY;
           if (!ring_in_windows(m_ring[r.q], 64 << m_log2[r.q], m_dom[r.q])) return R_EN_RING;
@@ -433,8 +435,8 @@ module tb_regs;
         m_log2[r.q] = merged[3:0]; m_dom[r.q] = merged[10:8]; m_oob[r.q] = merged[16];
       end
       K_QCTRL: begin
-        if (merged[1]) begin
-          if ((m_en[r.q] || dfetch_q_busy[r.q]) && !aborting(r.q)) begin
+        if (merged[1] && q_active(r.q)) begin
+          if (!aborting(r.q)) begin
             m_en[r.q] = 0;
             abort_next[r.q] = 1;
           end
