@@ -7,14 +7,29 @@ rtl/common/emp_ram_1r1w.v
 rtl/common/emp_fp32_add.v
 rtl/common/emp_fp32_mul.v
 rtl/common/emp_fp32_recip.v
+rtl/units/emp_regs_log.v
 rtl/units/emp_regs.v
 rtl/units/emp_abort.v
+rtl/units/emp_dfetch_check.v
 rtl/units/emp_dfetch.v
 rtl/units/emp_sched.v
+rtl/units/emp_sched_acct.v
 rtl/units/emp_idx.v
+rtl/units/emp_idx_buf.v
+rtl/units/emp_idx_walk.v
+rtl/units/emp_idx_setup.v
+rtl/units/emp_idx_fetch.v
+rtl/units/emp_idx_fill.v
+rtl/units/emp_idx_out.v
 rtl/units/emp_rdq.v
 rtl/units/emp_rob.v
 rtl/units/emp_deq.v
 rtl/units/emp_red.v
+rtl/units/emp_red_fin.v
+rtl/units/emp_red_max.v
 rtl/units/emp_wr.v
+rtl/units/emp_wr_pack.v
+rtl/units/emp_wr_beatq.v
+rtl/units/emp_wr_axi.v
+rtl/units/emp_wr_jobs.v
 rtl/top/emp_top.v
