@@ -12,8 +12,8 @@ table=dv/mutants/table.tsv
 
 # Fixed operator list: pattern, replacement
 operators=(
-  '==|!='  '!=|=='  '&&|||'  '\|\||&&'  ' < | <= '  ' >= | > '  ' > | >= '
-  "1'b1|1'b0"  "1'b0|1'b1"  ' + | - '  ' - | + '  ' & | | '  ' | | & '  '~|'  '!|'
+  '==@!='  '!=@=='  '&&@||'  '||@&&'  ' < @ <= '  ' >= @ > '  ' > @ >= '
+  "1'b1@1'b0"  "1'b0@1'b1"  ' + @ - '  ' - @ + '  ' & @ | '  ' | @ & '  '~@'  '!@'
 )
 control_re='valid|ready|state|count|ptr|busy|stop|first|last|pop|push|grant|free|enable|head|tail|credit|turn|pending|done|full|empty'
 
@@ -22,7 +22,7 @@ candidates() {  # class
     [ -f "$f" ] || continue
     awk -v f="$f" '
       /^[ \t]*\/\// { next }
-      /assign|<=|=|if \(|case/ && !/localparam|parameter|input|output|wire |reg |`include|module|integer/ {
+      /assign|<=|=|if \(|case/ && !/localparam|parameter|input|output|wire |reg |`include|module|integer|for \(/ {
         print f ":" NR ":" $0 }' "$f"
   done | grep -E "$1"
 }
@@ -30,8 +30,7 @@ candidates() {  # class
 pick_op() {  # text -> prints "old<TAB>new" or nothing
   local text=$1 i pat rep
   for ((i = 0; i < ${#operators[@]}; i++)); do
-    pat=${operators[$i]%%|*}; rep=${operators[$i]#*|}
-    case $pat in '\|\|') pat='||';; esac
+    pat=${operators[$i]%%@*}; rep=${operators[$i]#*@}
     if [[ "$text" == *"$pat"* ]]; then
       # Skip a "<=" that is a nonblocking assignment and "!" of "!="
       [[ "$pat" == ' < ' && "$text" != *' < '* ]] && continue
