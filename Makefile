@@ -10,7 +10,7 @@ RTL_SRC   := $(wildcard $(shell grep -v "^+" $(RTL_F)) rtl/include/*.vh)
 SIMFLAGS  := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
              -Wno-TIMESCALEMOD -Irtl/include --x-assign unique --x-initial unique \
              -CFLAGS -O1 -CFLAGS -std=c++17
-RUNFLAGS  := +verilator+rand+reset+2 +verilator+seed+$(SEED)
+RUNFLAGS  := +verilator+rand+reset+2 +verilator+seed+$(SEED) +SEED=$(SEED)
 
 UNIT_TESTS := $(sort $(notdir $(wildcard dv/unit/*)))
 -include dv/tb/tests.mk
@@ -58,6 +58,22 @@ model:
 
 mutants:
 	bash dv/mutants/run.sh
+
+# Synthesis on ASAP7 with the OpenROAD flow, then size and WC setup timing
+# from OpenSTA. SYNTH_TOP picks a smaller top from the same file list.
+SYNTH_TOP  ?= emp_top
+SYNTH_DIR  := $(abspath $(BUILD)/synth)
+NUM_CORES  ?= 4
+FLOW_MAKE   = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+              DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYNTH_DIR) \
+              DESIGN_NAME=$(SYNTH_TOP) NUM_CORES=$(NUM_CORES)
+
+.PHONY: synth
+synth:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	TMPDIR=/tmp $(FLOW_MAKE) synth
+	$(FLOW_MAKE) run RUN_SCRIPT=$(CURDIR)/syn/synth_report.tcl RUN_LOG_NAME_STEM=synth_report \
+	  OPENROAD_EXE=$$(command -v sta)
 
 clean:
 	rm -rf $(BUILD)

@@ -56,8 +56,13 @@ module emp_rdq_chk #(
     end
   end
 
-  // Reset behaviour
-  a_reset_quiet: assert property (@(posedge clk) !rst_n |-> (!axi_arvalid && !axi_rready));
+  // Reset behaviour, from the first edge on, because a reset held from time
+  // zero reaches the flops only at that edge
+  logic started;
+  initial started = 1'b0;
+  always_ff @(posedge clk) started <= 1'b1;
+
+  a_reset_quiet: assert property (@(posedge clk) (started && !rst_n) |-> (!axi_arvalid && !axi_rready));
   a_rready_high: assert property (@(posedge clk) disable iff (!rst_n) $past(rst_n) |-> axi_rready);
 
   // Input handshakes hold while waiting

@@ -58,6 +58,7 @@ module emp_axi_mem (
     logic [AXI_ID_W-1:0] id;
     logic [ADDR_W-1:0]   addr;
     logic [8:0]          beats;
+    logic [63:0]         aw_cycle;
   } write_addr_t;
 
   typedef struct packed {
@@ -68,6 +69,7 @@ module emp_axi_mem (
   typedef struct packed {
     logic [1:0]  resp;
     logic [63:0] ready_at;
+    logic [31:0] log_index;
   } write_resp_t;
 
   emp_mem_store store = new();
@@ -124,7 +126,8 @@ module emp_axi_mem (
         store.lines[line_addr[ADDR_W-1:LINE_OFS_W]] = line;
       end
     end
-    b.ready_at = store.cycle + (store.backpressure ? 64'(store.urange(1, store.b_delay_max)) : 64'd1);
+    b.ready_at = store.cycle + 64'(store.write_latency(aw.addr));
+    b.log_index = 32'(store.log_write(aw.id, aw.addr, aw.beats, aw.aw_cycle));
     b_q[aw.id].push_back(b);
   endfunction
 
@@ -140,6 +143,7 @@ module emp_axi_mem (
       axi_rlast <= 1'b0;
       for (int i = 0; i < NUM_IDS; i++) rd_q[i].delete();
       store.rd_outstanding = 0;
+      for (int d = 0; d < NUM_DOMAINS; d++) store.rd_out_dom[d] = 0;
     end else begin
       store.cycle = store.cycle + 1;
 
@@ -154,6 +158,7 @@ module emp_axi_mem (
         rd_q[axi_arid].push_back(rb);
         if (store.trace) $display("mem: %0d AR id %0d addr %h len %0d", store.cycle, axi_arid, axi_araddr, axi_arlen);
         store.ar_count++;
+        store.count_read(axi_arid, axi_araddr, axi_arlen);
         store.rd_outstanding++;
         if (store.rd_outstanding > store.rd_outstanding_max) store.rd_outstanding_max = store.rd_outstanding;
       end
@@ -161,10 +166,13 @@ module emp_axi_mem (
 
       if (axi_rvalid && axi_rready) begin
         store.r_beats++;
+        store.r_beats_dom[axi_rid[AXI_ID_W-1:AXI_SUB_W]]++;
         rd_q[axi_rid][0].beat = rd_q[axi_rid][0].beat + 9'd1;
+        store.count_read_beat(rd_q[axi_rid][0].addr, rd_q[axi_rid][0].beat == rd_q[axi_rid][0].beats);
         if (rd_q[axi_rid][0].beat == rd_q[axi_rid][0].beats) begin
           void'(rd_q[axi_rid].pop_front());
           store.rd_outstanding--;
+          store.rd_out_dom[axi_rid[AXI_ID_W-1:AXI_SUB_W]]--;
         end
       end
       if (!axi_rvalid || axi_rready) begin
@@ -197,6 +205,7 @@ module emp_axi_mem (
       w_len_q.delete();
       w_run = 0;
       for (int i = 0; i < NUM_IDS; i++) b_q[i].delete();
+      for (int q = 0; q < NUM_QUEUES; q++) store.wr_out_q[q] = 0;
     end else begin
       if (axi_awvalid && axi_awready) begin
         write_addr_t aw;
@@ -206,8 +215,11 @@ module emp_axi_mem (
         aw.id = axi_awid;
         aw.addr = axi_awaddr;
         aw.beats = 9'(axi_awlen) + 9'd1;
+        aw.aw_cycle = store.cycle;
         aw_q.push_back(aw);
         store.aw_count++;
+        store.aw_count_q[axi_awid[QUEUE_W-1:0]]++;
+        store.wr_out_q[axi_awid[QUEUE_W-1:0]]++;
       end
       axi_awready <= !store.backpressure || store.urand(100) >= store.aw_stall_pct;
 
@@ -229,7 +241,12 @@ module emp_axi_mem (
 
       while (aw_q.size() != 0 && w_len_q.size() != 0) perform_write();
 
-      if (axi_bvalid && axi_bready) void'(b_q[axi_bid].pop_front());
+      if (axi_bvalid && axi_bready) begin
+        if (b_q[axi_bid][0].log_index != '1) store.wlog_b_cycle[b_q[axi_bid][0].log_index] = store.cycle;
+        store.b_count_q[axi_bid[QUEUE_W-1:0]]++;
+        store.wr_out_q[axi_bid[QUEUE_W-1:0]]--;
+        void'(b_q[axi_bid].pop_front());
+      end
       if (!axi_bvalid || axi_bready) begin
         b_id = pick_write_resp();
         if (b_id >= 0) begin

@@ -45,6 +45,12 @@ package emp_tb_pkg;
     int unsigned       lat_lo [$];
     int unsigned       lat_hi [$];
 
+    // Write response delay by burst address
+    logic [ADDR_W-1:0] wlat_base [$];
+    logic [ADDR_W:0]   wlat_size [$];
+    int unsigned       wlat_lo [$];
+    int unsigned       wlat_hi [$];
+
     // Error injection by line region and by beat of a burst
     logic [ADDR_W-1:0] rerr_base [$];
     logic [ADDR_W:0]   rerr_size [$];
@@ -72,6 +78,31 @@ package emp_tb_pkg;
     int              rd_outstanding = 0;
     int              rd_outstanding_max = 0;
     int              rd_error_beats = 0;
+
+    // Traffic by read domain and by write queue
+    longint unsigned ar_bytes_dom [NUM_DOMAINS];
+    longint unsigned ar_count_dom [NUM_DOMAINS];
+    longint unsigned r_beats_dom [NUM_DOMAINS];
+    int              rd_out_dom [NUM_DOMAINS];
+    longint unsigned aw_count_q [NUM_QUEUES];
+    longint unsigned b_count_q [NUM_QUEUES];
+    int              wr_out_q [NUM_QUEUES];
+
+    // Read bursts starting in watched ranges
+    logic [ADDR_W:0] ar_watch_lo [$];
+    logic [ADDR_W:0] ar_watch_hi [$];
+    int unsigned     ar_watch_hits [$];
+    int unsigned     ar_watch_beats [$];
+    int              ar_watch_out [$];
+
+    // Write bursts in handshake order, kept while write_log is set
+    bit              write_log = 1'b0;
+    logic [5:0]      wlog_id [$];
+    logic [ADDR_W-1:0] wlog_addr [$];
+    int unsigned     wlog_beats [$];
+    longint unsigned wlog_aw_cycle [$];
+    longint unsigned wlog_done_cycle [$];
+    longint unsigned wlog_b_cycle [$];
 
     function int unsigned urand(input int unsigned n);
       return (n == 0) ? 0 : ($urandom % n);
@@ -163,6 +194,68 @@ package emp_tb_pkg;
       lat_hi.push_back(hi);
     endfunction
 
+    function void add_write_latency_region(input logic [ADDR_W-1:0] base, input logic [ADDR_W:0] size,
+                                           input int unsigned lo, input int unsigned hi);
+      wlat_base.push_back(base);
+      wlat_size.push_back(size);
+      wlat_lo.push_back(lo);
+      wlat_hi.push_back(hi);
+    endfunction
+
+    function void clear_latency_regions();
+      lat_base.delete();
+      lat_size.delete();
+      lat_lo.delete();
+      lat_hi.delete();
+      wlat_base.delete();
+      wlat_size.delete();
+      wlat_lo.delete();
+      wlat_hi.delete();
+    endfunction
+
+    // Returns the index of the new range for ar_watch_hits
+    function int watch_reads(input logic [ADDR_W-1:0] base, input logic [ADDR_W:0] size);
+      ar_watch_lo.push_back({1'b0, base});
+      ar_watch_hi.push_back({1'b0, base} + size);
+      ar_watch_hits.push_back(0);
+      ar_watch_beats.push_back(0);
+      ar_watch_out.push_back(0);
+      return ar_watch_hits.size() - 1;
+    endfunction
+
+    function void count_read(input logic [AXI_ID_W-1:0] id, input logic [ADDR_W-1:0] addr, input logic [7:0] len);
+      logic [DOMAIN_W-1:0] d;
+      d = id[AXI_ID_W-1:AXI_SUB_W];
+      ar_bytes_dom[d] += (longint'(len) + 1) * LINE_BYTES;
+      ar_count_dom[d]++;
+      rd_out_dom[d]++;
+      foreach (ar_watch_lo[i])
+        if ({1'b0, addr} >= ar_watch_lo[i] && {1'b0, addr} < ar_watch_hi[i]) begin
+          ar_watch_hits[i]++;
+          ar_watch_out[i]++;
+        end
+    endfunction
+
+    function void count_read_beat(input logic [ADDR_W-1:0] burst_addr, input bit last);
+      foreach (ar_watch_lo[i])
+        if ({1'b0, burst_addr} >= ar_watch_lo[i] && {1'b0, burst_addr} < ar_watch_hi[i]) begin
+          ar_watch_beats[i]++;
+          if (last) ar_watch_out[i]--;
+        end
+    endfunction
+
+    function int log_write(input logic [5:0] id, input logic [ADDR_W-1:0] addr, input int unsigned beats,
+                           input longint unsigned aw_cycle);
+      if (!write_log) return -1;
+      wlog_id.push_back(id);
+      wlog_addr.push_back(addr);
+      wlog_beats.push_back(beats);
+      wlog_aw_cycle.push_back(aw_cycle);
+      wlog_done_cycle.push_back(cycle);
+      wlog_b_cycle.push_back(0);
+      return wlog_id.size() - 1;
+    endfunction
+
     function void add_read_error(input logic [ADDR_W-1:0] base, input logic [ADDR_W:0] size,
                                            input logic [1:0] resp);
       rerr_base.push_back(base);
@@ -252,6 +345,13 @@ package emp_tb_pkg;
       resp = AXI_RESP_OKAY;
       foreach (werr_base[i]) if (line_hits(line_addr, werr_base[i], werr_size[i])) resp = worse(resp, werr_resp[i]);
       return resp;
+    endfunction
+
+    function int unsigned write_latency(input logic [ADDR_W-1:0] addr);
+      foreach (wlat_base[i])
+        if ({1'b0, addr} >= {1'b0, wlat_base[i]} && {1'b0, addr} < {1'b0, wlat_base[i]} + wlat_size[i])
+          return urange(wlat_lo[i], wlat_hi[i]);
+      return backpressure ? urange(1, b_delay_max) : 1;
     endfunction
 
     function int unsigned read_latency(input logic [ADDR_W-1:0] addr);
@@ -1050,6 +1150,321 @@ package emp_tb_pkg;
                mem.rd_error_beats);
     endtask
 
+    // Memory words as they were before a job ran, for bytes it must leave alone
+    logic [63:0] saved [logic [47:0]];
+    bit          model_line_set [logic [41:0]];
+
+    function void save_region(input logic [47:0] base, input int unsigned bytes);
+      for (logic [47:0] a = base & ~48'd7; a < base + 48'(bytes); a += 8) saved[a] = mem.read64(a);
+    endfunction
+
+    function logic [7:0] tb_byte(input logic [47:0] a);
+      logic [63:0] w;
+      w = mem.read64({a[47:3], 3'd0});
+      return w[8*a[2:0]+:8];
+    endfunction
+
+    function logic [7:0] model_byte(input logic [47:0] a);
+      logic [63:0] w;
+      w = emp_model_mem_read(64'({a[47:3], 3'd0}));
+      return w[8*a[2:0]+:8];
+    endfunction
+
+    function logic [7:0] saved_byte(input logic [47:0] a);
+      logic [63:0] w;
+      if (!saved.exists({a[47:3], 3'd0})) $fatal(1, "tb: no saved copy of %h", a);
+      w = saved[{a[47:3], 3'd0}];
+      return w[8*a[2:0]+:8];
+    endfunction
+
+    // Bytes against the model, or against the saved image; returns the mismatches
+    function int expect_bytes(input string what, input logic [47:0] base, input longint unsigned bytes,
+                              input bit from_model);
+      int errors;
+      logic [7:0] seen;
+      logic [7:0] expected;
+      errors = 0;
+      for (longint unsigned i = 0; i < bytes; i++) begin
+        seen = tb_byte(base + 48'(i));
+        expected = from_model ? model_byte(base + 48'(i)) : saved_byte(base + 48'(i));
+        if (seen !== expected) begin
+          errors++;
+          if (errors <= mem.print_limit)
+            $display("tb: %s byte %h holds %h, %s %h", what, base + 48'(i), seen, from_model ? "model" : "before",
+                     expected);
+        end
+      end
+      return errors;
+    endfunction
+
+    // The model takes the testbench image of a range it could not predict
+    function void model_take_region(input logic [47:0] base, input longint unsigned bytes);
+      for (logic [47:0] a = base & ~48'd7; a < base + 48'(bytes); a += 8) emp_model_mem_write(64'(a), mem.read64(a));
+    endfunction
+
+    // Pattern lines reach the model once each
+    function void model_take_pattern(input logic [47:0] addr, input int unsigned bytes);
+      logic [LINE_BITS-1:0] line;
+      for (logic [47:0] a = addr & ~48'd63; a < addr + 48'(bytes); a += 64) begin
+        if (model_line_set.exists(a[47:6])) continue;
+        model_line_set[a[47:6]] = 1'b1;
+        line = mem.pattern_line(a);
+        for (int w = 0; w < 8; w++) emp_model_mem_write(64'(a) + 64'(8 * w), line[64*w+:64]);
+      end
+    endfunction
+
+    function void tb_record(input int q, input int unsigned slot, output logic [63:0] cookie,
+                            output logic [31:0] status, output logic [31:0] bag);
+      logic [63:0] w;
+      cookie = mem.read64(q_cpl[q] + 48'(16 * slot));
+      w = mem.read64(q_cpl[q] + 48'(16 * slot + 8));
+      status = w[31:0];
+      bag = w[63:32];
+    endfunction
+
+    function void model_record(input int q, input int unsigned slot, output logic [63:0] cookie,
+                               output logic [31:0] status, output logic [31:0] bag);
+      logic [63:0] w;
+      cookie = emp_model_mem_read(64'(q_cpl[q] + 48'(16 * slot)));
+      w = emp_model_mem_read(64'(q_cpl[q] + 48'(16 * slot + 8)));
+      status = w[31:0];
+      bag = w[63:32];
+    endfunction
+
+    function int unsigned out_bytes_of(input desc_t desc);
+      return desc.num_bags * slots[q_domain[desc.q]][desc.slot].dim * (desc.out_bf16 ? 2 : 4);
+    endfunction
+
+    // Output with its guard bytes, and the whole completion ring
+    function void save_job(input desc_t desc);
+      save_region(48'(desc.out_addr) - GUARD_BYTES, out_bytes_of(desc) + 2 * GUARD_BYTES);
+    endfunction
+
+    task apb_write_raw(input logic [15:0] addr, input logic [31:0] data, input logic [2:0] prot = PRIV);
+      logic [31:0] rdata;
+      logic err;
+      apb_xfer(1'b1, addr, data, 4'hF, prot, rdata, err);
+      if (err) $fatal(1, "apb: write %h = %h refused", addr, data);
+    endtask
+
+    // Doorbell the model does not see, for jobs it must not run
+    task ring_doorbell_raw(input int q);
+      apb_write_raw(qreg(q, QREG_TAIL), q_tail[q], USER);
+    endtask
+
+    task wait_cycles(input int n);
+      repeat (n) @(posedge vif.clk);
+    endtask
+
+    // Abort
+
+    // Writes ABORT and waits for ABORT_DONE. At the cycle it rises, nothing of the queue may be in flight.
+    task abort_queue(input int q, input int timeout, input bit mirror = 1'b1);
+      logic [31:0] value;
+      int d;
+      int waits;
+      d = q_domain[q];
+      if (mirror) apb_write(qreg(q, QREG_CTRL), 32'd1 << QCTRL_ABORT_BIT);
+      else apb_write_raw(qreg(q, QREG_CTRL), 32'd1 << QCTRL_ABORT_BIT);
+      read_reg(qreg(q, QREG_CTRL), value);
+      if (value[QCTRL_ENABLE_BIT]) $fatal(1, "tb: queue %0d CTRL %h after ABORT, ENABLE still set", q, value);
+      read_reg(qreg(q, QREG_STATUS), value);
+      @(negedge vif.clk);
+      if (!value[QSTATUS_ABORTING_BIT] && !vif.irq[q])
+        $fatal(1, "tb: queue %0d STATUS %h after ABORT without ABORT_DONE", q, value);
+      waits = 0;
+      while (!vif.irq[q]) begin
+        @(negedge vif.clk);
+        waits++;
+        if (waits > timeout) $fatal(1, "tb: queue %0d no ABORT_DONE %0d cycles after ABORT", q, timeout);
+      end
+      $display("tb: queue %0d ABORT_DONE at cycle %0d, domain %0d reads in flight %0d, queue writes in flight %0d",
+               q, vif.cycle, d, mem.rd_out_dom[d], mem.wr_out_q[q]);
+      if (mem.rd_out_dom[d] != 0)
+        $fatal(1, "tb: ABORT_DONE with %0d reads of domain %0d in flight", mem.rd_out_dom[d], d);
+      if (mem.wr_out_q[q] != 0) $fatal(1, "tb: ABORT_DONE with %0d writes of queue %0d in flight", mem.wr_out_q[q], q);
+      read_reg(qreg(q, QREG_STATUS), value);
+      if (value[QSTATUS_BUSY_BIT] || value[QSTATUS_ABORTING_BIT])
+        $fatal(1, "tb: queue %0d STATUS %h after ABORT_DONE", q, value);
+    endtask
+
+    // Every started job has its own result or ABORTED; later slots and their outputs are untouched
+    task check_abort_records(input int q, input desc_t jobs[$], input int unsigned started,
+                             output int unsigned aborted);
+      longint unsigned cpl_addr;
+      longint unsigned out_addr;
+      int unsigned bag_bytes;
+      int unsigned num_bags;
+      int unsigned code;
+      int unsigned bag;
+      logic [63:0] cookie;
+      logic [31:0] status;
+      logic [31:0] bag_seen;
+      logic [63:0] m_cookie;
+      logic [31:0] m_status;
+      logic [31:0] m_bag;
+      logic [47:0] out;
+      int errors;
+      aborted = 0;
+      errors = 0;
+      foreach (jobs[i]) begin
+        out = 48'(jobs[i].out_addr);
+        errors += expect_bytes("guard", out - GUARD_BYTES, GUARD_BYTES, 1'b0);
+        errors += expect_bytes("guard", out + 48'(out_bytes_of(jobs[i])), GUARD_BYTES, 1'b0);
+        if (i >= started) begin
+          errors += expect_bytes($sformatf("record %0d", i), q_cpl[q] + 48'(16 * i), 16, 1'b0);
+          errors += expect_bytes($sformatf("output of job %0d", i), out, out_bytes_of(jobs[i]), 1'b0);
+          $display("tb: queue %0d slot %0d not started, no record", q, i);
+          continue;
+        end
+        if (emp_model_job(q, i, cpl_addr, out_addr, bag_bytes, num_bags, code, bag) == 0)
+          $fatal(1, "tb: model has no job %0d of queue %0d", i, q);
+        tb_record(q, i, cookie, status, bag_seen);
+        model_record(q, i, m_cookie, m_status, m_bag);
+        $display("tb: queue %0d job %0d code %h bag %0d, model code %h bag %0d", q, i, status[7:0], bag_seen, code, bag);
+        if (status[7:0] == code[7:0]) begin
+          if (cookie !== m_cookie || status !== m_status || bag_seen !== m_bag)
+            $fatal(1, "tb: record %0d of queue %0d is %h %h %h, model %h %h %h", i, q, cookie, status, bag_seen,
+                   m_cookie, m_status, m_bag);
+          errors += expect_bytes($sformatf("output of job %0d", i), out, 64'(num_bags) * bag_bytes, 1'b1);
+        end else if (status[7:0] == CODE_ABORTED) begin
+          aborted++;
+          if (cookie !== jobs[i].cookie || status !== {m_status[31], 23'd0, CODE_ABORTED} || bag_seen > bag)
+            $fatal(1, "tb: aborted record %0d of queue %0d is %h %h %h (cookie %h, BAG at most %0d)", i, q, cookie,
+                   status, bag_seen, jobs[i].cookie, bag);
+          errors += expect_bytes($sformatf("output of job %0d", i), out, 64'(bag_seen) * bag_bytes, 1'b1);
+          errors += expect_bytes($sformatf("output of job %0d", i), out + 48'(bag_seen * bag_bytes),
+                                 64'(num_bags - bag_seen) * bag_bytes, 1'b0);
+        end else begin
+          $fatal(1, "tb: record %0d of queue %0d has code %h, model %h", i, q, status[7:0], code);
+        end
+      end
+      if (errors != 0) $fatal(1, "tb: %0d bytes of queue %0d differ after the abort", errors, q);
+    endtask
+
+    // Exactly one record write per started job, in ring order, from the write log
+    function void check_record_writes(input int q, input int log_start, input int unsigned started);
+      int unsigned found;
+      logic [47:0] ring_end;
+      ring_end = q_cpl[q] + 48'(16 << q_log2[q]);
+      found = 0;
+      for (int i = log_start; i < mem.wlog_id.size(); i++) begin
+        if (mem.wlog_id[i] != 6'(q) || mem.wlog_addr[i] < q_cpl[q] || mem.wlog_addr[i] >= ring_end) continue;
+        if (found < started && mem.wlog_addr[i] != ((q_cpl[q] + 48'(16 * found)) & ~48'd63))
+          $fatal(1, "tb: record write %0d of queue %0d to %h", found, q, mem.wlog_addr[i]);
+        found++;
+      end
+      if (found != started) $fatal(1, "tb: queue %0d wrote %0d records for %0d started jobs", q, found, started);
+    endfunction
+
+    // Log after an abort: one ABORTED entry per aborted record of the queue, in ring order,
+    // and the model's entries for everything else
+    task check_abort_log(input int q, input desc_t jobs[$], input int unsigned started);
+      logic [31:0] status;
+      logic [31:0] info;
+      logic [31:0] lo;
+      logic [31:0] hi;
+      logic [63:0] cookie;
+      logic [63:0] detail;
+      logic [63:0] r_cookie;
+      logic [31:0] r_status;
+      logic [31:0] r_bag;
+      int unsigned mi;
+      longint unsigned mc;
+      longint unsigned md;
+      int count;
+      int model_count;
+      int next_model;
+      int unsigned expect_q [$];
+      read_reg(REG_LOG_STATUS, status);
+      count = int'(status[4:0]);
+      model_count = emp_model_log_count();
+      for (int i = 0; i < int'(started); i++) begin
+        tb_record(q, i, r_cookie, r_status, r_bag);
+        if (r_status[7:0] != CODE_OK) expect_q.push_back(i);
+      end
+      next_model = 0;
+      for (int i = 0; i < count; i++) begin
+        read_reg(REG_LOG_INFO, info);
+        read_reg(REG_LOG_COOKIE_LO, lo);
+        read_reg(REG_LOG_COOKIE_HI, hi);
+        cookie = {hi, lo};
+        read_reg(REG_LOG_DETAIL_LO, lo);
+        read_reg(REG_LOG_DETAIL_HI, hi);
+        detail = {hi, lo};
+        if (info[11:8] == q[3:0] && info[7:0] == CODE_ABORTED) begin
+          if (expect_q.size() == 0) $fatal(1, "tb: extra ABORTED log entry for queue %0d", q);
+          if (cookie !== jobs[expect_q[0]].cookie || detail !== 64'd0)
+            $fatal(1, "tb: ABORTED log entry cookie %h detail %h, job %0d has cookie %h", cookie, detail, expect_q[0],
+                   jobs[expect_q[0]].cookie);
+          void'(expect_q.pop_front());
+        end else begin
+          if (next_model >= model_count) $fatal(1, "tb: log entry %h %h %h not in the model", info, cookie, detail);
+          emp_model_log_get(next_model, mi, mc, md);
+          if (info != mi || cookie != mc || detail != md)
+            $fatal(1, "tb: log entry %h %h %h, model %h %h %h", info, cookie, detail, mi, mc, md);
+          next_model++;
+        end
+        apb_write(REG_LOG_CTRL, 32'd1 << LOG_CTRL_POP_BIT, USER);
+      end
+      if (expect_q.size() != 0) $fatal(1, "tb: %0d ABORTED records of queue %0d without a log entry", expect_q.size(), q);
+      if (next_model != model_count) $fatal(1, "tb: log lacks %0d entries of the model", model_count - next_model);
+    endtask
+
+    // Registers of an aborted queue, then IRQ_STATUS cleared
+    task check_abort_registers(input int q, input int unsigned started, input logic [31:0] count_before,
+                               input int unsigned aborted);
+      logic [31:0] value;
+      read_reg(qreg(q, QREG_HEAD), value);
+      if (value != started)
+        $fatal(1, "tb: queue %0d HEAD %0d after the abort, %0d jobs started before", q, value, started);
+      read_reg(qreg(q, QREG_CPL_COUNT), value);
+      if (value != count_before + started)
+        $fatal(1, "tb: queue %0d CPL_COUNT %0d after the abort, expected %0d", q, value, count_before + started);
+      read_reg(qreg(q, QREG_CTRL), value);
+      if (value != 0) $fatal(1, "tb: queue %0d CTRL %h after the abort", q, value);
+      read_reg(qreg(q, QREG_STATUS), value);
+      if (value != 0) $fatal(1, "tb: queue %0d STATUS %h after the abort", q, value);
+      read_reg(qreg(q, QREG_IRQ_STATUS), value);
+      if (value[2:0] != {1'b1, aborted != 0, started != 0})
+        $fatal(1, "tb: queue %0d IRQ_STATUS %h after the abort (%0d records, %0d aborted)", q, value, started, aborted);
+      apb_write(qreg(q, QREG_IRQ_STATUS), 32'h7, USER);
+    endtask
+
+    // Traffic counters of a domain and queue, compared after the queue went quiet
+    longint unsigned quiet_counts [4];
+
+    function void quiet_snapshot(input int q);
+      quiet_counts[0] = mem.ar_count_dom[q_domain[q]];
+      quiet_counts[1] = mem.r_beats_dom[q_domain[q]];
+      quiet_counts[2] = mem.aw_count_q[q];
+      quiet_counts[3] = mem.b_count_q[q];
+    endfunction
+
+    function void quiet_check(input int q);
+      if (mem.ar_count_dom[q_domain[q]] != quiet_counts[0] || mem.r_beats_dom[q_domain[q]] != quiet_counts[1] ||
+          mem.aw_count_q[q] != quiet_counts[2] || mem.b_count_q[q] != quiet_counts[3])
+        $fatal(1, "tb: traffic after ABORT_DONE: domain %0d AR %0d R %0d, queue %0d AW %0d B %0d (were %0d %0d %0d %0d)",
+               q_domain[q], mem.ar_count_dom[q_domain[q]], mem.r_beats_dom[q_domain[q]], q, mem.aw_count_q[q],
+               mem.b_count_q[q], quiet_counts[0], quiet_counts[1], quiet_counts[2], quiet_counts[3]);
+    endfunction
+
+    // Re-enables an aborted queue and runs one clean job on it
+    task reenable_and_run(input int q, input int slot, input int unsigned started, input desc_t jobs[$]);
+      desc_t desc;
+      int unsigned lens[$];
+      longint rows[$];
+      foreach (jobs[i]) model_take_region(48'(jobs[i].out_addr) - GUARD_BYTES, out_bytes_of(jobs[i]) + 2 * GUARD_BYTES);
+      model_take_region(q_cpl[q], 16 << q_log2[q]);
+      apb_write(qreg(q, QREG_CTRL), 32'd1 << QCTRL_ENABLE_BIT);
+      q_tail[q] = 0;
+      q_posted[q] = started;
+      lens = '{3, 0, 5};
+      for (int i = 0; i < 8; i++) rows.push_back(urand(slots[q_domain[q]][slot].rows));
+      build_job(q, slot, MODE_SUM, 1'b0, 1'b0, 1'b0, lens, rows, desc);
+      post_job(desc);
+    endtask
+
     // Tests
 
     // One queue, BF16 sum
@@ -1566,6 +1981,620 @@ package emp_tb_pkg;
       if (utilization < 90.0) $fatal(1, "tb: read-bus utilization %.1f%% is below 90%%", utilization);
     endtask
 
+    // Abort of a queue with four jobs started and a fifth descriptor posted, while a queue of
+    // another domain keeps running
+    task test_abort();
+      desc_t jobs[$];
+      desc_t desc;
+      int unsigned lens[$];
+      longint rows[$];
+      int unsigned bag_counts [5] = '{2, 6, 4, 12, 3};
+      int unsigned bag_lens [5] = '{4, 8, 8, 16, 4};
+      int unsigned job_modes [5] = '{MODE_SUM, MODE_MEAN, MODE_WSUM, MODE_MAX, MODE_SUM};
+      int watch_rows [SLOTS_PER_DOMAIN];
+      int watch_desc;
+      int q;
+      int d;
+      int other_q;
+      int other_d;
+      int waits;
+      logic [31:0] head;
+      int unsigned started;
+      int unsigned aborted;
+      q = 3;
+      d = 2;
+      other_q = 6;
+      other_d = 5;
+      setup_domain(d);
+      setup_domain(other_d, 2);
+      for (int s = 0; s < SLOTS_PER_DOMAIN; s++) setup_slot(d, s, 512, 256, 128, FMT_BF16);
+      setup_slot(other_d, 0, 100, 128, 32, FMT_FP32);
+      setup_slot(other_d, 1, 100, 256, 128, FMT_BF16);
+      setup_slot(other_d, 2, 100, 72, 64, FMT_INT8);
+      setup_queue(q, d, 4);
+      setup_queue(other_q, other_d, 4);
+      apb_write(qreg(q, QREG_IRQ_ENABLE), 32'd1 << QIRQ_ABORT_BIT, USER);
+      mem.write_log = 1'b1;
+
+      // Every read of the aborting domain waits long. Rows of job 1 trickle in, so it is still
+      // accumulating when job 3 starts, and rows of job 2 stay in flight.
+      mem.add_latency_region(table_base(d, 1), 49'(TABLE_SLOT_SPAN), 1000, 6000);
+      mem.add_latency_region(table_base(d, 2), 49'(TABLE_SLOT_SPAN), 3000, 6000);
+      mem.add_latency_region(WIN0_BASE + 48'(d) * WIN0_SIZE, 49'(WIN0_SIZE), 1000, 1600);
+      mem.add_latency_region(table_base(d, 0), 49'(TABLE_DOMAIN_SPAN), 1000, 1600);
+      for (int s = 0; s < SLOTS_PER_DOMAIN; s++) watch_rows[s] = mem.watch_reads(table_base(d, s), 512 * 256);
+      watch_desc = mem.watch_reads(q_ring[q] + 48'(64 * 4), 64);
+
+      // Job k reads slot k, so its row reads can be told apart
+      for (int j = 0; j < 5; j++) begin
+        lens.delete();
+        rows.delete();
+        for (int b = 0; b < int'(bag_counts[j]); b++) begin
+          lens.push_back(bag_lens[j]);
+          for (int i = 0; i < int'(bag_lens[j]); i++) rows.push_back(urand(512));
+        end
+        build_job(q, j % SLOTS_PER_DOMAIN, job_modes[j], 1'b0, 1'b0, 1'b0, lens, rows, desc);
+        save_job(desc);
+        jobs.push_back(desc);
+      end
+      save_region(q_cpl[q], 16 << q_log2[q]);
+      mem.add_write_latency_region(48'(jobs[0].out_addr) & ~48'd63, 49'(out_bytes_of(jobs[0]) + 64), 20000, 20000);
+
+      for (int j = 0; j < 6; j++) begin
+        random_job(other_q, urand(3), desc, 8, 16);
+        post_job(desc);
+      end
+      for (int j = 0; j < 4; j++) post_job(jobs[j]);
+      post_job(jobs[4], 1'b0);
+      ring_doorbell_raw(q);
+
+      // Job 0 waiting for write responses, job 1 part way through its rows, jobs 2 and 3 with
+      // row reads in flight, descriptor 4 fetched
+      for (waits = 0; waits < 60000; waits++) begin
+        if (mem.wr_out_q[q] > 0 && mem.ar_watch_beats[watch_rows[1]] > 0 && mem.ar_watch_out[watch_rows[1]] > 0 &&
+            mem.ar_watch_out[watch_rows[2]] > 0 && mem.ar_watch_out[watch_rows[3]] > 0 &&
+            mem.ar_watch_hits[watch_desc] > 0 && mem.ar_watch_out[watch_desc] == 0)
+          break;
+        @(posedge vif.clk);
+      end
+      read_reg(qreg(q, QREG_HEAD), head);
+      $display({"tb: abort at cycle %0d: HEAD %0d, writes awaiting response %0d, row reads in flight %0d %0d %0d %0d, ",
+                "row beats back %0d %0d %0d %0d, descriptor 4 reads %0d"}, vif.cycle, head, mem.wr_out_q[q], mem.ar_watch_out[watch_rows[0]], mem.ar_watch_out[watch_rows[1]],
+               mem.ar_watch_out[watch_rows[2]], mem.ar_watch_out[watch_rows[3]], mem.ar_watch_beats[watch_rows[0]],
+               mem.ar_watch_beats[watch_rows[1]], mem.ar_watch_beats[watch_rows[2]], mem.ar_watch_beats[watch_rows[3]],
+               mem.ar_watch_hits[watch_desc]);
+      if (head != 4) $fatal(1, "tb: HEAD %0d before the abort, four jobs were to be started", head);
+      if (waits >= 60000) $fatal(1, "tb: queue %0d did not reach the state to abort in", q);
+
+      // More work for the other queue while the abort drains
+      for (int j = 0; j < 6; j++) begin
+        random_job(other_q, urand(3), desc, 8, 16);
+        post_job(desc);
+      end
+      abort_queue(q, 100000);
+      quiet_snapshot(q);
+      wait_idle();
+      wait_cycles(3000);
+      quiet_check(q);
+
+      started = 4;
+      check_record_writes(q, 0, started);
+      check_abort_records(q, jobs, started, aborted);
+      check_abort_log(q, jobs, started);
+      check_abort_registers(q, started, 0, aborted);
+      $display("tb: %0d of %0d started jobs aborted", aborted, started);
+
+      reenable_and_run(q, 0, started, jobs);
+      check_all();
+    endtask
+
+    // Abort of a queue running a single long job
+    task test_abort_one();
+      desc_t jobs[$];
+      desc_t desc;
+      int unsigned lens[$];
+      longint rows[$];
+      int watch_rows;
+      int unsigned aborted;
+      setup_domain(0);
+      setup_domain(1);
+      setup_slot(0, 0, 512, 256, 128, FMT_BF16);
+      setup_slot(1, 0, 100, 128, 32, FMT_FP32);
+      setup_queue(0, 0, 3);
+      setup_queue(1, 1, 3);
+      apb_write(qreg(0, QREG_IRQ_ENABLE), 32'd1 << QIRQ_ABORT_BIT, USER);
+      mem.write_log = 1'b1;
+      mem.add_latency_region(WIN0_BASE, 49'(WIN0_SIZE), 800, 1400);
+      mem.add_latency_region(table_base(0, 0), 49'(TABLE_DOMAIN_SPAN), 800, 1400);
+      watch_rows = mem.watch_reads(table_base(0, 0), 512 * 256);
+      for (int b = 0; b < 16; b++) begin
+        lens.push_back(16);
+        for (int i = 0; i < 16; i++) rows.push_back(urand(512));
+      end
+      build_job(0, 0, MODE_SUM, 1'b0, 1'b0, 1'b1, lens, rows, desc);
+      save_job(desc);
+      save_region(q_cpl[0], 16 << q_log2[0]);
+      jobs.push_back(desc);
+      for (int j = 0; j < 3; j++) begin
+        random_job(1, 0, desc, 8, 16);
+        post_job(desc);
+      end
+      post_job(jobs[0]);
+      for (int waits = 0; mem.ar_watch_hits[watch_rows] < 16; waits++) begin
+        if (waits > 60000) $fatal(1, "tb: no row reads to abort");
+        @(posedge vif.clk);
+      end
+      quiet_snapshot(0);
+      abort_queue(0, 100000);
+      quiet_snapshot(0);
+      wait_idle();
+      wait_cycles(2000);
+      quiet_check(0);
+      check_record_writes(0, 0, 1);
+      check_abort_records(0, jobs, 1, aborted);
+      check_abort_log(0, jobs, 1);
+      check_abort_registers(0, 1, 0, aborted);
+      reenable_and_run(0, 0, 1, jobs);
+      check_all();
+    endtask
+
+    // Abort of an enabled idle queue, ABORT on an inactive queue, ENABLE with ABORT as an enable
+    task test_abort_idle();
+      desc_t jobs[$];
+      int unsigned aborted;
+      setup_domain(0);
+      setup_slot(0, 0, 64, 256, 128, FMT_BF16);
+      setup_queue(0, 0, 3);
+      apb_write(qreg(0, QREG_IRQ_ENABLE), 32'd1 << QIRQ_ABORT_BIT, USER);
+      save_region(q_cpl[0], 16 << q_log2[0]);
+      wait_cycles(200);
+      quiet_snapshot(0);
+      abort_queue(0, 2000);
+      quiet_check(0);
+      if (mem.ar_count_dom[0] != 0 || mem.aw_count_q[0] != 0) $fatal(1, "tb: idle queue made AXI traffic");
+      check_abort_records(0, jobs, 0, aborted);
+      check_abort_registers(0, 0, 0, 0);
+
+      // ABORT on an inactive queue changes nothing
+      apb_write(qreg(0, QREG_CTRL), 32'd1 << QCTRL_ABORT_BIT);
+      wait_cycles(500);
+      quiet_check(0);
+      if (vif.irq[0]) $fatal(1, "tb: ABORT on an inactive queue raised ABORT_DONE");
+      compare_reg(qreg(0, QREG_IRQ_STATUS), "IRQ_STATUS after ABORT on an inactive queue");
+      compare_reg(qreg(0, QREG_STATUS), "STATUS after ABORT on an inactive queue");
+      compare_reg(qreg(0, QREG_CTRL), "CTRL after ABORT on an inactive queue");
+      if (expect_bytes("completion ring", q_cpl[0], 16 << q_log2[0], 1'b0) != 0)
+        $fatal(1, "tb: idle queue wrote its completion ring");
+
+      // ENABLE together with ABORT on an inactive queue enables it
+      apb_write(qreg(0, QREG_CTRL), (32'd1 << QCTRL_ENABLE_BIT) | (32'd1 << QCTRL_ABORT_BIT));
+      compare_reg(qreg(0, QREG_CTRL), "CTRL after ENABLE with ABORT");
+      apb_write(qreg(0, QREG_CTRL), 32'd0);
+      reenable_and_run(0, 0, 0, jobs);
+      check_all();
+    endtask
+
+    // Faults are taken in position order whatever order memory answers in
+    task test_fault_order();
+      desc_t desc;
+      int unsigned lens[$];
+      longint rows[$];
+      logic [47:0] bad_row;
+      logic [63:0] cookie;
+      logic [31:0] status;
+      logic [31:0] bag;
+      logic [63:0] m_cookie;
+      logic [31:0] m_status;
+      logic [31:0] m_bag;
+      int unsigned slot;
+      int unsigned seed_base;
+      int error_beats;
+      longint r;
+      logic [47:0] bad_line;
+      logic [7:0] expect_code [3] = '{CODE_ROW_READ, CODE_INDEX_OOB, CODE_INDEX_OOB};
+      int unsigned expect_bag [3] = '{2, 3, 3};
+      setup_domain(0);
+      setup_slot(0, 0, 256, 256, 128, FMT_BF16);
+      setup_queue(0, 0, 6, 1'b1);
+      bad_row = row_addr(0, 0, 77);
+      mem.add_read_error(bad_row + 128, 64, AXI_RESP_SLVERR);
+      emp_model_set_read_error(64'(bad_row) + 128, 64, AXI_RESP_SLVERR);
+      seed_base = $urandom;
+
+      for (int c = 0; c < 3; c++) begin
+        for (int setting = 0; setting < 5; setting++) begin
+          for (int k = 0; k < 3; k++) begin
+            void'($urandom(seed_base + 100 * c + 10 * setting + k));
+            mem.clear_latency_regions();
+            case (setting)
+              0: begin
+                mem.set_backpressure(1'b1);
+                mem.set_latency(20, 120);
+              end
+              // Rows late, arrays early
+              1: begin
+                mem.set_backpressure(1'b0);
+                mem.set_latency(10, 40);
+                mem.add_latency_region(table_base(0, 0), 49'(TABLE_SLOT_SPAN), 1500, 2500);
+              end
+              // Arrays late, rows early
+              2: begin
+                mem.set_backpressure(1'b0);
+                mem.set_latency(10, 40);
+                mem.add_latency_region(WIN0_BASE, 49'(WIN0_SIZE), 1500, 2500);
+              end
+              3: begin
+                mem.set_backpressure(1'b1);
+                mem.set_latency(10, 3000);
+              end
+              // Only the failing row late
+              default: begin
+                mem.set_backpressure(1'b1);
+                mem.set_latency(20, 120);
+                mem.add_latency_region(bad_row, 256, 4000, 4000);
+              end
+            endcase
+
+            // Case 0: SLVERR row in bag 2, index equal to the row count in bag 3.
+            // Case 1: index out of bounds in bag 3, SLVERR row in bag 4.
+            // Case 2: index out of bounds in bag 3, SLVERR on an index line holding only bag 4.
+            lens = '{16, 16, 16, 16, 16, 16};
+            rows.delete();
+            for (int i = 0; i < 96; i++) begin
+              r = urand(255);
+              rows.push_back(r >= 77 ? r + 1 : r);
+            end
+            if (c == 0) begin
+              rows[2*16+5] = 77;
+              rows[3*16+3] = 256;
+            end else begin
+              rows[3*16+9] = 256 + 1000;
+              if (c == 1) rows[4*16+2] = 77;
+            end
+            build_job(0, 0, MODE_SUM, 1'b1, 1'b0, 1'b0, lens, rows, desc);
+            if (c == 2) begin
+              bad_line = (48'(desc.index_addr) + 48'(8 * (4 * 16 + 8))) & ~48'd63;
+              mem.add_read_error(bad_line, 64, AXI_RESP_SLVERR);
+              emp_model_set_read_error(64'(bad_line), 64, AXI_RESP_SLVERR);
+            end
+            slot = q_tail[0];
+            error_beats = mem.rd_error_beats;
+            post_job(desc);
+            wait_idle();
+            tb_record(0, slot, cookie, status, bag);
+            model_record(0, slot, m_cookie, m_status, m_bag);
+            $display("tb: case %0d setting %0d seed %0d: code %h bag %0d, model code %h bag %0d, %0d error beats read",
+                     c, setting, seed_base + 100 * c + 10 * setting + k, status[7:0], bag, m_status[7:0], m_bag,
+                     mem.rd_error_beats - error_beats);
+            if (m_status[7:0] != expect_code[c] || m_bag != expect_bag[c])
+              $fatal(1, "tb: model gives code %h bag %0d for case %0d", m_status[7:0], m_bag, c);
+            if (cookie !== m_cookie || status !== m_status || bag !== m_bag)
+              $fatal(1, "tb: case %0d setting %0d record %h %h %h, model %h %h %h", c, setting, cookie, status, bag,
+                     m_cookie, m_status, m_bag);
+            check_log();
+          end
+        end
+      end
+      check_all();
+    endtask
+
+    // Completion records and CPL_COUNT in ring order while a later short job finishes first
+    task test_cpl_order();
+      desc_t job_a;
+      desc_t bad;
+      desc_t job_c;
+      int unsigned lens[$];
+      longint rows[$];
+      logic [31:0] count;
+      logic [31:0] count0;
+      logic [63:0] cookie;
+      logic [31:0] status;
+      logic [31:0] bag;
+      logic [63:0] m_cookie;
+      logic [31:0] m_status;
+      logic [31:0] m_bag;
+      int unsigned first;
+      int log_start;
+      int polls;
+      int record_log [3];
+      int found;
+      bit present [3];
+      logic [47:0] ring_lo;
+      logic [47:0] ring_hi;
+      logic [47:0] lo;
+      logic [47:0] hi;
+      setup_domain(0);
+      setup_slot(0, 0, 512, 256, 64, FMT_FP32);
+      setup_slot(0, 1, 64, 64, 32, FMT_BF16);
+      setup_queue(0, 0, 4);
+      mem.write_log = 1'b1;
+      ring_lo = q_cpl[0];
+      ring_hi = q_cpl[0] + 48'(16 << q_log2[0]);
+
+      for (int round = 0; round < 6; round++) begin
+        mem.clear_latency_regions();
+        mem.set_backpressure(round % 3 != 2);
+        lens.delete();
+        rows.delete();
+        for (int b = 0; b < 12; b++) begin
+          lens.push_back(16);
+          for (int i = 0; i < 16; i++) rows.push_back(urand(512));
+        end
+        build_job(0, 0, round % 4, 1'b0, 1'b0, round % 2, lens, rows, job_a);
+        lens = '{2, 1};
+        rows = '{1, 2, 3};
+        build_job(0, 1, MODE_SUM, 1'b0, 1'b0, 1'b0, lens, rows, bad);
+        case (round % 4)
+          0: bad.out_addr = bad.out_addr + 8;
+          1: bad.slot = 2;
+          2: bad.num_bags = 0;
+          default: bad.rsvd0 = 32'd1;
+        endcase
+        lens = '{1};
+        rows = '{5};
+        build_job(0, 1, MODE_SUM, 1'b0, 1'b0, 1'b0, lens, rows, job_c);
+        mem.add_write_latency_region(48'(job_a.out_addr) & ~48'd63, 49'(out_bytes_of(job_a) + 64), 3000, 4000);
+
+        read_reg(qreg(0, QREG_CPL_COUNT), count0);
+        first = q_tail[0];
+        log_start = mem.wlog_id.size();
+        post_job(job_a, 1'b0);
+        post_job(bad, 1'b0);
+        post_job(job_c);
+
+        // Poll the count and the ring
+        polls = 0;
+        do begin
+          wait_cycles(3);
+          read_reg(qreg(0, QREG_CPL_COUNT), count);
+          for (int k = 0; k < 3; k++) begin
+            tb_record(0, (first + k) % (1 << q_log2[0]), cookie, status, bag);
+            model_record(0, (first + k) % (1 << q_log2[0]), m_cookie, m_status, m_bag);
+            present[k] = cookie === m_cookie && status === m_status && bag === m_bag;
+          end
+          for (int k = 0; k < int'(count - count0) && k < 3; k++)
+            if (!present[k])
+              $fatal(1, "tb: round %0d CPL_COUNT counts %0d records, slot %0d not written", round, count - count0,
+                     first + k);
+          for (int k = 1; k < 3; k++)
+            if (present[k] && !present[k-1])
+              $fatal(1, "tb: round %0d record of slot %0d written before slot %0d", round, first + k, first + k - 1);
+          polls++;
+          if (polls > 20000) $fatal(1, "tb: round %0d CPL_COUNT stays at %0d", round, count - count0);
+        end while (count - count0 < 3);
+        if (count - count0 != 3) $fatal(1, "tb: round %0d CPL_COUNT moved by %0d for 3 records", round, count - count0);
+
+        // Record writes in ring order, each after every response of its job
+        found = 0;
+        for (int i = log_start; i < mem.wlog_id.size(); i++) begin
+          if (mem.wlog_id[i] != 0 || {1'b0, mem.wlog_addr[i]} < {1'b0, ring_lo} || mem.wlog_addr[i] >= ring_hi)
+            continue;
+          if (found < 3) record_log[found] = i;
+          found++;
+        end
+        if (found != 3) $fatal(1, "tb: round %0d has %0d completion record writes", round, found);
+        for (int k = 0; k < 3; k++)
+          if (mem.wlog_addr[record_log[k]] != ((q_cpl[0] + 48'(16 * ((first + k) % (1 << q_log2[0])))) & ~48'd63))
+            $fatal(1, "tb: round %0d record write %0d to %h", round, k, mem.wlog_addr[record_log[k]]);
+        for (int k = 0; k < 3; k += 2) begin
+          lo = (k == 0 ? 48'(job_a.out_addr) : 48'(job_c.out_addr)) & ~48'd63;
+          hi = k == 0 ? 48'(job_a.out_addr) + 48'(out_bytes_of(job_a)) :
+                        48'(job_c.out_addr) + 48'(out_bytes_of(job_c));
+          for (int i = log_start; i < mem.wlog_id.size(); i++) begin
+            if (mem.wlog_addr[i] < lo || mem.wlog_addr[i] >= hi) continue;
+            if (mem.wlog_b_cycle[i] == 0 || mem.wlog_b_cycle[i] >= mem.wlog_aw_cycle[record_log[k]])
+              $fatal(1, "tb: round %0d record %0d issued at cycle %0d, output write %h answered at %0d", round, k,
+                     mem.wlog_aw_cycle[record_log[k]], mem.wlog_addr[i], mem.wlog_b_cycle[i]);
+          end
+        end
+        $display("tb: round %0d records issued at cycles %0d %0d %0d, %0d polls", round,
+                 mem.wlog_aw_cycle[record_log[0]], mem.wlog_aw_cycle[record_log[1]], mem.wlog_aw_cycle[record_log[2]],
+                 polls);
+      end
+      check_all();
+    endtask
+
+    // Shared read port between saturating domains
+
+    longint row_pool [NUM_DOMAINS][$];
+
+    function void make_pool(input int d, input int unsigned size);
+      row_pool[d].delete();
+      for (int unsigned i = 0; i < size; i++) row_pool[d].push_back(longint'(urand(slots[d][0].rows)));
+    endfunction
+
+    // Sum job on slot 0 with rows from the pool; every other position out of bounds when asked
+    task pooled_job(input int q, input int unsigned num_bags, input int unsigned bag_len, input bit half_oob,
+                    input bit to_model, output desc_t desc);
+      int unsigned lens[$];
+      longint rows[$];
+      longint r;
+      int d;
+      d = q_domain[q];
+      for (int unsigned b = 0; b < num_bags; b++) begin
+        lens.push_back(bag_len);
+        for (int unsigned i = 0; i < bag_len; i++) begin
+          if (half_oob && i % 2 == 1) begin
+            rows.push_back(longint'(slots[d][0].rows) + urand(1000));
+          end else begin
+            r = row_pool[d][urand(row_pool[d].size())];
+            rows.push_back(r);
+            if (to_model) model_take_pattern(row_addr(d, 0, r), row_bytes(slots[d][0].fmt, slots[d][0].dim));
+          end
+        end
+      end
+      build_job(q, 0, MODE_SUM, 1'b0, 1'b0, 1'b0, lens, rows, desc);
+    endtask
+
+    // Read bytes of two domains over a window after warm-up, as a share of domain a
+    task measure_split(input int warmup, input int window, input int da, input int db, output real share);
+      longint unsigned a0;
+      longint unsigned b0;
+      longint unsigned a;
+      longint unsigned b;
+      wait_cycles(warmup);
+      a0 = mem.ar_bytes_dom[da];
+      b0 = mem.ar_bytes_dom[db];
+      wait_cycles(window);
+      a = mem.ar_bytes_dom[da] - a0;
+      b = mem.ar_bytes_dom[db] - b0;
+      share = 100.0 * real'(a) / real'(a + b);
+      $display("read bytes over %0d cycles: domain %0d %0d (%.2f%%), domain %0d %0d (%.2f%%), read bus %.1f%% busy",
+               window, da, a, share, db, b, 100.0 - share, 100.0 * real'(a + b) / 64.0 / real'(window));
+    endtask
+
+    // The split means something only if the domain still had descriptors waiting
+    task check_backlog(input int queues[$], input string who);
+      logic [31:0] head;
+      bit waiting;
+      waiting = 1'b0;
+      foreach (queues[i]) begin
+        read_reg(qreg(queues[i], QREG_HEAD), head);
+        if (head != q_tail[queues[i]]) waiting = 1'b1;
+      end
+      if (!waiting) $fatal(1, "tb: %s ran out of posted jobs inside the window", who);
+    endtask
+
+    // Two saturating domains weighted 3:1; mixed gives the light domain 33-line rows
+    task test_fairness(input bit mixed);
+      desc_t desc;
+      logic [47:0] base;
+      real share;
+      int queues[$];
+      int unsigned heavy_jobs;
+      int unsigned light_jobs;
+      heavy_jobs = 48;
+      light_jobs = 20;
+      base = 48'h0040_0000_0000;
+      mem.set_backpressure(1'b0);
+      mem.set_latency(150, 250);
+      mem.set_pattern(1'b1, base, 49'h1_0000_0000);
+      setup_domain(0, 3);
+      setup_domain(1, 1);
+      setup_slot(0, 0, 1 << 20, 256, 128, FMT_BF16, 1'b0, 1'b0, base);
+      if (mixed) setup_slot(1, 0, 1 << 20, 2052, 512, FMT_FP32, 1'b0, 1'b0, base + 48'h1000_0000);
+      else setup_slot(1, 0, 1 << 20, 256, 128, FMT_BF16, 1'b0, 1'b0, base);
+      for (int d = 0; d < 2; d++) begin
+        apb_write(dreg(d, DREG_TAG_RSV), 32'd8);
+        apb_write(dreg(d, DREG_LINE_RSV), 32'd32);
+      end
+      setup_queue(0, 0, 7);
+      setup_queue(1, 0, 7);
+      setup_queue(2, 1, 7);
+      setup_queue(3, 1, 7);
+      make_pool(0, 4096);
+      make_pool(1, mixed ? 1024 : 4096);
+      for (int j = 0; j < int'(heavy_jobs); j++) begin
+        for (int q = 0; q < 2; q++) begin
+          pooled_job(q, 16, 32, 1'b0, 1'b1, desc);
+          post_job(desc, 1'b0);
+        end
+        if (j < int'(light_jobs)) begin
+          for (int q = 2; q < 4; q++) begin
+            pooled_job(q, 16, mixed ? 4 : 32, 1'b0, 1'b1, desc);
+            post_job(desc, 1'b0);
+          end
+        end
+      end
+      for (int q = 0; q < 4; q++) ring_doorbell(q);
+
+      measure_split(20000, 200000, 0, 1, share);
+      queues = '{0, 1};
+      check_backlog(queues, "domain 0");
+      queues = '{2, 3};
+      check_backlog(queues, "domain 1");
+      check_all();
+      $display("fairness with %0d-line rows against %0d-line rows: weight 3 domain %.2f%%, weight 1 domain %.2f%% of read bytes",
+               4, mixed ? 33 : 4, share, 100.0 - share);
+      if (share < 72.0 || share > 78.0) $fatal(1, "tb: weight 3 domain got %.2f%% of read bytes, not 75 +- 3", share);
+    endtask
+
+    // A victim with half the weight against an aggressor with slow 33-line rows, half out of bounds.
+    // The aggressor reads zero rows for its out-of-bounds indices and is aborted after the window,
+    // so its outputs are not checked.
+    task test_isolation();
+      desc_t desc;
+      logic [47:0] base;
+      logic [47:0] aggressor_table;
+      logic [31:0] value;
+      logic [31:0] info;
+      real share;
+      int queues[$];
+      int count;
+      base = 48'h0040_0000_0000;
+      aggressor_table = base + 48'h1000_0000;
+      mem.set_backpressure(1'b0);
+      mem.set_latency(150, 250);
+      mem.set_pattern(1'b1, base, 49'h1_0000_0000);
+      setup_domain(0, 1);
+      setup_domain(1, 2);
+      setup_slot(0, 0, 1 << 20, 256, 128, FMT_BF16, 1'b0, 1'b0, base);
+      setup_slot(1, 0, 1 << 20, 2052, 512, FMT_FP32, 1'b0, 1'b0, aggressor_table);
+
+      // The victim reserves what a 250-cycle latency window needs at the full read rate
+      apb_write(dreg(0, DREG_TAG_RSV), 32'd64);
+      apb_write(dreg(0, DREG_LINE_RSV), 32'd256);
+      mem.add_latency_region(aggressor_table, 49'(2052) << 20, 2000, 2000);
+      mem.add_latency_region(WIN0_BASE + WIN0_SIZE, 49'(WIN0_SIZE), 2000, 2000);
+      setup_queue(0, 0, 7);
+      setup_queue(1, 0, 7);
+      setup_queue(2, 1, 6, 1'b0);
+      setup_queue(3, 1, 6, 1'b0);
+      apb_write(qreg(2, QREG_IRQ_ENABLE), 32'd0, USER);
+      apb_write(qreg(3, QREG_IRQ_ENABLE), 32'd0, USER);
+      make_pool(0, 4096);
+      make_pool(1, 4096);
+      for (int j = 0; j < 60; j++) begin
+        for (int q = 0; q < 2; q++) begin
+          pooled_job(q, 16, 32, 1'b0, 1'b1, desc);
+          post_job(desc, 1'b0);
+        end
+        if (j < 16) begin
+          for (int q = 2; q < 4; q++) begin
+            pooled_job(q, 16, 16, 1'b1, 1'b0, desc);
+            post_job(desc, 1'b0);
+          end
+        end
+      end
+      ring_doorbell(0);
+      ring_doorbell(1);
+      ring_doorbell_raw(2);
+      ring_doorbell_raw(3);
+
+      measure_split(20000, 200000, 0, 1, share);
+      queues = '{0, 1};
+      check_backlog(queues, "the victim");
+      queues = '{2, 3};
+      check_backlog(queues, "the aggressor");
+
+      // The aggressor leaves by abort; the model never ran its jobs
+      q_used[2] = 1'b0;
+      q_used[3] = 1'b0;
+      apb_write_raw(qreg(2, QREG_CTRL), 32'd1 << QCTRL_ABORT_BIT);
+      apb_write_raw(qreg(3, QREG_CTRL), 32'd1 << QCTRL_ABORT_BIT);
+      for (int q = 2; q < 4; q++) begin
+        for (int waits = 0; ; waits++) begin
+          read_reg(qreg(q, QREG_STATUS), value);
+          if (value == 0) break;
+          if (waits > 2000) $fatal(1, "tb: aggressor queue %0d STATUS %h long after ABORT", q, value);
+          wait_cycles(50);
+        end
+      end
+      wait_idle();
+      model_take_region(WIN0_BASE + WIN0_SIZE, longint'(alloc_ptr[1] - (WIN0_BASE + WIN0_SIZE)));
+      read_reg(REG_LOG_STATUS, value);
+      count = int'(value[4:0]);
+      for (int i = 0; i < count; i++) begin
+        read_reg(REG_LOG_INFO, info);
+        if (info[7:0] != CODE_ABORTED || (info[11:8] != 2 && info[11:8] != 3))
+          $fatal(1, "tb: log entry %h, only ABORTED entries of the aggressor were expected", info);
+        apb_write(REG_LOG_CTRL, 32'd1 << LOG_CTRL_POP_BIT, USER);
+      end
+      check_all();
+      $display("isolation: victim %.2f%%, aggressor %.2f%% of read bytes", share, 100.0 - share);
+      if (share < 45.0) $fatal(1, "tb: victim kept %.2f%% of read bytes, below 45%%", share);
+    endtask
+
     // Test selection and the first reset
     task run();
       int unsigned seed;
@@ -1604,6 +2633,14 @@ package emp_tb_pkg;
         "rowerr":     test_rowerr();
         "reset":      test_reset();
         "util":       test_util();
+        "abort":      test_abort();
+        "abort_one":  test_abort_one();
+        "abort_idle": test_abort_idle();
+        "fault_order": test_fault_order();
+        "cpl_order":  test_cpl_order();
+        "fairness":   test_fairness(1'b0);
+        "fairness_mixed": test_fairness(1'b1);
+        "isolation":  test_isolation();
         default: $fatal(1, "tb: unknown test %s", test_name);
       endcase
       $display("TEST PASSED");
