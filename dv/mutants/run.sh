@@ -29,10 +29,11 @@ text = open(path).read().split('\n')
 text[line - 1] = new
 open(path, 'w').write('\n'.join(text))
 PY
-  if ! (cd "$dir" && make -s "build/unit/${test#unit-}/Vtb" JOBS=1 >build.log 2>&1); then
+  mkdir -p "$dir/build/unit"
+  if ! (cd "$dir" && make -s BUILD=build "build/unit/${test#unit-}/Vtb" JOBS=1 >build.log 2>&1); then
     echo "$id NOBUILD"; return
   fi
-  if (cd "$dir" && timeout 600 make -s "run-$test" JOBS=1 >run.log 2>&1) && grep -q '^TEST PASSED' "$dir/run.log"; then
+  if (cd "$dir" && timeout 600 make -s BUILD=build "run-$test" JOBS=1 >run.log 2>&1) && grep -q '^TEST PASSED' "$dir/run.log"; then
     echo "$id SURVIVED"
   else
     echo "$id KILLED"
