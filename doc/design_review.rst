@@ -4,8 +4,8 @@ Design review
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. A second reading of the plan later found six more
 cases. Every finding below came with a concrete failing case, and each row says
-how the design answers it and which test or run covers it. A test marked
-*planned* does not exist yet.
+how the design answers it and which test or run covers it. Tests are named as
+``make run-NAME`` runs them. A test marked *planned* does not exist yet.
 
 .. list-table::
    :header-rows: 1
@@ -31,7 +31,7 @@ how the design answers it and which test or run covers it. A test marked
      - First rows of each partial go through the adder with +0 in the sum
        modes. Four written bits per context, cleared at the bag's first row.
        The finisher uses +0 for unwritten partials, and max ignores them.
-     - ``unit-red``; ``top-negzero`` (planned)
+     - ``unit-red``, ``top-negzero``, ``top-empty_one``
    * - DR-3
      - With small reservations, a domain with 33-line rows never fits while
        its neighbour with 4-line rows takes every freed batch.
@@ -39,7 +39,8 @@ how the design answers it and which test or run covers it. A test marked
      - The domain holding the DWRR turn keeps it while the pool is short and
        claims freed lines and tags until its request fits. Others draw only on
        their own reservations. Maximums are at least 33.
-     - ``unit-sched`` (4-line against 33-line rows, 3:1 weights)
+     - ``unit-sched`` (4-line against 33-line rows, 3:1 weights);
+       ``top-fairness``, ``top-fairness_mixed``
    * - DR-4
      - A two-stage selection on stale counts grants 8 lines against a pool of
        4.
@@ -84,7 +85,7 @@ how the design answers it and which test or run covers it. A test marked
      - medium
      - Four job slots per queue. The utilization measurement uses jobs of 64
        bags.
-     - ``unit-dfetch`` (four slots); ``top-util``
+     - ``unit-dfetch`` (four slots), ``top-util``
    * - DR-10
      - Bags of one BF16 row at dimension 128 are limited by the finisher.
      - low
@@ -98,7 +99,9 @@ how the design answers it and which test or run covers it. A test marked
      - Every job of the queue that has not issued all its reads ends with an
        ABORTED completion, prefetched descriptors are dropped after their reads
        land, and ABORT_DONE waits until the queue has nothing in flight.
-     - ``unit-dfetch``, ``unit-idx``, ``unit-abort``; ``top-abort`` (planned)
+     - ``top-abort`` (four jobs started and a fifth prefetched),
+       ``top-abort_one``, ``top-abort_idle``, ``unit-dfetch``, ``unit-idx``,
+       ``unit-abort``
    * - DR-12
      - An INT8 row's scale and bias fall in two lines (stride 76, dimension 64,
        index 5), so the first elements are dequantized with half the pair.
@@ -121,14 +124,16 @@ how the design answers it and which test or run covers it. A test marked
      - Faults travel through the reorder buffer in position order. The first
        one released is taken, earlier bags are written and later items of the
        job are dropped.
-     - ``unit-rob``, ``unit-idx``; ``top-fault`` (planned)
+     - ``top-fault_order`` (both orders under five latency settings),
+       ``top-rowerr``, ``unit-rob``, ``unit-idx``
    * - DR-15
      - A malformed descriptor completes while the job before it still runs,
        and a count of one no longer means that slot 0 is done.
      - high
      - A malformed descriptor is a job like any other. Completion records of a
        queue are issued in ring order and share the queue's AWID.
-     - ``unit-wr`` (later job finishes first); ``top-malformed`` (planned)
+     - ``top-cpl_order``, ``top-malformed``, ``unit-wr`` (later job finishes
+       first)
    * - DR-16
      - A selection margin of one largest request makes a domain with the
        smallest legal maximum (33 lines) look full whenever its neighbour has
@@ -136,4 +141,5 @@ how the design answers it and which test or run covers it. A test marked
      - high
      - The margin is removed. Selection compares against the registered
        counters, which already include the previous selection.
-     - ``unit-sched`` (maximum 33 against a saturating neighbour)
+     - ``unit-sched`` (maximum 33 against a saturating neighbour, and a
+       domain at its tag maximum holding control reads)
