@@ -15,10 +15,19 @@ module emp_red_chk (
     input logic                   red_out_last,
     input logic [191:0]           red_out_meta,
     input logic [3:0]             event_count,
-    input logic                   accept,
-    input logic                   need_claim,
-    input logic [1:0]             slot_free,
-    input logic                   event_pop
+    input logic                   event_pop,
+    input logic                   claim,
+    input logic                   slot_open,
+    input logic                   claim_push,
+    input logic                   claim_room,
+    input logic                   recip_pop,
+    input logic                   recip_valid,
+    input logic                   free_valid,
+    input logic                   free_ptr,
+    input logic [1:0]             slot_claimed,
+    input logic                   direct_valid,
+    input logic [1:0]             direct_part,
+    input logic [3:0]             copy_valid
 );
 
   // Input held while waiting (environment rule)
@@ -52,11 +61,20 @@ module emp_red_chk (
   a_known: assert property (@(posedge clk) disable iff (!rst_n)
       !$isunknown({red_out_valid, red_chunk_ready}));
 
-  // Event queue never overflows, a slot is claimed only when one is free
+  // Event and claim queues never overflow, a slot is claimed only when free
   a_event_bound: assert property (@(posedge clk) disable iff (!rst_n) event_count <= 4'd8);
   a_event_pop: assert property (@(posedge clk) disable iff (!rst_n) event_pop |-> event_count != 4'd0);
-  a_claim_free: assert property (@(posedge clk) disable iff (!rst_n)
-      accept && need_claim |-> slot_free != 2'b00);
+  a_claim_free: assert property (@(posedge clk) disable iff (!rst_n) claim |-> slot_open);
+  a_claim_room: assert property (@(posedge clk) disable iff (!rst_n) claim_push |-> claim_room);
+  a_recip_pop: assert property (@(posedge clk) disable iff (!rst_n) recip_pop |-> recip_valid);
+
+  // The finisher frees only a claimed slot, in turn
+  a_free_claimed: assert property (@(posedge clk) disable iff (!rst_n)
+      free_valid |-> slot_claimed[free_ptr]);
+
+  // A finish buffer bank takes a copy or a direct chunk, never both
+  a_buf_port: assert property (@(posedge clk) disable iff (!rst_n)
+      direct_valid |-> !copy_valid[direct_part]);
 
   // Nothing is accepted in reset
   always @(posedge clk) begin
@@ -81,8 +99,17 @@ bind emp_red emp_red_chk u_emp_red_chk (
     .red_out_last    (red_out_last),
     .red_out_meta    (red_out_meta),
     .event_count     (event_count),
-    .accept          (accept),
-    .need_claim      (need_claim),
-    .slot_free       (slot_free),
-    .event_pop       (event_pop)
+    .event_pop       (event_pop),
+    .claim           (claim),
+    .slot_open       (slot_open),
+    .claim_push      (claim_push),
+    .claim_room      (claim_ready_unused),
+    .recip_pop       (recip_pop),
+    .recip_valid     (recip_valid),
+    .free_valid      (fin_free_valid),
+    .free_ptr        (free_ptr),
+    .slot_claimed    (slot_claimed),
+    .direct_valid    (direct_valid),
+    .direct_part     (direct_part),
+    .copy_valid      (copy_valid)
 );

@@ -1,10 +1,11 @@
 // Reduction unit: 32 FP32 lanes accumulate row chunks into four partials per
-// domain context, and the finisher combines them per bag. A row's last
-// update of its partial (position p with p + 4 >= len) is written to the
-// bag's finish slot instead of the accumulator, so the next bag of the domain
-// can start at once. The first row of each partial never reads the
-// accumulator, and a chunk whose partial is still in the adder takes it from
-// the adder output or the write-through register.
+// domain context, and the finisher combines them per bag. Every row, final or
+// not, is accumulated, and a bag claims one of the two finish slots only once
+// its last chunk has been accepted, so a slot is never held waiting on input.
+// The bag's partials then reach the slot two ways: chunks still in the lanes
+// at the claim are written straight from the adder output, and the rest are
+// copied from the accumulator banks in cycles the lanes leave a bank's read
+// port free.
 module emp_red (
     clk,
     rst_n,
@@ -28,10 +29,15 @@ module emp_red (
     localparam ACC_ADDR_W  = DOMAIN_W + CHUNK_ID_W;
     localparam ACC_DEPTH   = NUM_DOMAINS * CHUNKS_PER_ROW;
     localparam FWD_ADDR_W  = 2 + ACC_ADDR_W;
+    localparam BUF_ADDR_W  = 1 + CHUNK_ID_W;
+    localparam PTR_W       = CHUNK_ID_W + 1;
     localparam EVENT_DEPTH = 8;
     localparam EVENT_CNT_W = 4;
+    localparam SEQ_W       = 3;
+    localparam CLAIM_W     = DOMAIN_W + SEQ_W + PARTIALS + CHUNK_ID_W;
     localparam ADD_LAT     = 4;
     localparam RECIP_LAT   = 28;
+    localparam OUT         = ADD_LAT + 1;
     localparam [FP_W-1:0] POS_ZERO = 32'h0000_0000;
     localparam [FP_W-1:0] NEG_ZERO = 32'h8000_0000;
 
@@ -76,7 +82,6 @@ module emp_red (
 
     wire in_zero_row = (in_kind == KIND_ZERO);
     wire in_row      = (in_kind == KIND_ROW) || in_zero_row;
-    wire in_fault    = (in_kind == KIND_FAULT);
     wire zero_short  = !expand_active && in_zero_row && deq_chunk_last && (deq_chunk_index != last_chunk);
     wire in_last     = expand_active ? (expand_index == last_chunk) : (deq_chunk_last && !zero_short);
     wire [CHUNK_W-1:0] in_data = in_zero_row ? {CHUNK_W{1'b0}} : deq_chunk_data;
@@ -84,28 +89,66 @@ module emp_red (
     // Domain contexts
     reg [LEN_W-1:0]       rows_left [0:NUM_DOMAINS-1];
     reg [NUM_DOMAINS-1:0] row_final;
-    reg [NUM_DOMAINS-1:0] claim_valid;
-    reg [NUM_DOMAINS-1:0] claim_slot;
+    reg [NUM_DOMAINS-1:0] claim_wait;
 
-    // Finish slots
-    reg [FIN_SLOTS-1:0]   slot_claimed;
-    reg [FIN_SLOTS-1:0]   slot_recip_busy;
-    reg [FIN_SLOTS-1:0]   slot_recip_ok;
-    reg [PARTIALS-1:0]    slot_written [0:FIN_SLOTS-1];
-    reg [FP_W-1:0]        slot_recip   [0:FIN_SLOTS-1];
+    // Bag count per domain
+    // Bags of one domain seen together in the lane stages are at most four
+    // apart, so three bits tell them apart.
+    reg [SEQ_W-1:0]       bag_seq   [0:NUM_DOMAINS-1];
 
     // Position bookkeeping
     wire             bag_start = in_row && in_first && (in_part == 2'd0);
     wire             row_start = in_row && (in_index == {CHUNK_ID_W{1'b0}});
     wire [LEN_W-1:0] remaining = bag_start ? in_len : rows_left[in_domain];
     wire             is_final  = row_start ? (remaining <= PARTIALS[LEN_W-1:0]) : row_final[in_domain];
-    wire             need_claim = row_start && is_final && !claim_valid[in_domain];
+    wire             bag_begin = bag_start && row_start;
+    wire [SEQ_W-1:0] in_seq    = bag_seq[in_domain] + {{(SEQ_W-1){1'b0}}, bag_begin};
+    wire             bag_done  = in_row && in_bag_last && in_last;
 
-    wire [FIN_SLOTS-1:0] slot_free = ~slot_claimed & ~slot_recip_busy;
-    wire                 free_slot = !slot_free[0];
-    wire                 row_slot  = need_claim ? free_slot : claim_slot[in_domain];
-    wire                 bag_done  = in_row && in_bag_last && in_last;
-    wire                 abandon   = in_fault && claim_valid[in_domain];
+    // Partials a bag wrote follow from its length
+    wire [PARTIALS-1:0] in_written;
+
+    genvar part;
+    generate
+        for (part = 0; part < PARTIALS; part = part + 1) begin : g_written
+            assign in_written[part] = (in_len > part);
+        end
+    endgenerate
+
+    // Finish slots
+    reg  [FIN_SLOTS-1:0] slot_claimed;
+    reg  [DOMAIN_W-1:0]  slot_domain  [0:FIN_SLOTS-1];
+    reg  [PARTIALS-1:0]  slot_written [0:FIN_SLOTS-1];
+    reg  [PTR_W-1:0]     copy_ptr     [0:FIN_SLOTS*PARTIALS-1];
+    reg  [PTR_W-1:0]     copy_end     [0:FIN_SLOTS*PARTIALS-1];
+    reg                  claim_ptr;
+    reg                  free_ptr;
+    wire                 fin_free_valid;
+    wire                 slot_open = !slot_claimed[claim_ptr];
+
+    // Copy arbitration, declared here for the input hazard
+    wire [PARTIALS-1:0] copy_want  [0:FIN_SLOTS-1];
+    wire [PARTIALS-1:0] copy_grant [0:FIN_SLOTS-1];
+
+    // First rows overwrite a partial without reading it, so chunk c of row k
+    // waits while the domain's previous bag still has partial k chunk c to
+    // copy out of the bank. A copy read in the same cycle is early enough,
+    // because the row reaches the bank five cycles later.
+    wire [FIN_SLOTS-1:0] copy_hazard;
+    genvar slot;
+    generate
+        for (slot = 0; slot < FIN_SLOTS; slot = slot + 1) begin : g_hazard
+            wire [PTR_W-1:0] ptr   = copy_ptr[slot*PARTIALS+in_part];
+            wire [PTR_W-1:0] limit = copy_end[slot*PARTIALS+in_part];
+            wire [PTR_W-1:0] chunk = {1'b0, in_index};
+            wire             now   = copy_grant[slot][in_part] && (ptr == chunk);
+
+            assign copy_hazard[slot] = slot_claimed[slot] && (slot_domain[slot] == in_domain) &&
+                                       (ptr <= chunk) && (chunk < limit) && !now;
+        end
+    endgenerate
+
+    wire first_hazard = in_row && in_first && (claim_wait[in_domain] || (copy_hazard != {FIN_SLOTS{1'b0}}));
 
     // Acceptance, one item per cycle, nothing until the first cycle after reset
     reg                    running;
@@ -113,7 +156,7 @@ module emp_red (
     wire                   event_pop;
     wire                   event_item = !in_row || bag_done;
     wire                   event_ok   = (event_count < EVENT_DEPTH[EVENT_CNT_W-1:0]);
-    wire                   accept_ok  = event_ok && (!need_claim || (slot_free != {FIN_SLOTS{1'b0}}));
+    wire                   accept_ok  = event_ok && !first_hazard;
     wire                   accept     = running && in_valid && accept_ok;
 
     always @(posedge clk or negedge rst_n) begin
@@ -153,35 +196,82 @@ module emp_red (
         end
     end
 
+    // Claim queue
+    // A finished bag claims the next slot in the cycle its last chunk is
+    // accepted, or queues in bag order until the finisher frees one. Bags of
+    // all domains share the queue, so slots are claimed and freed in the
+    // order the finisher sees their events.
+    wire               claim_queue_valid;
+    wire [CLAIM_W-1:0] claim_queue_head;
+    wire               claim_ready_unused;
+    wire [EVENT_CNT_W-1:0] claim_queue_count_unused;
+
+    wire claim_direct = accept && bag_done && !claim_queue_valid && slot_open;
+    wire claim_push   = accept && bag_done && !claim_direct;
+    wire claim_pop    = claim_queue_valid && slot_open;
+    wire claim        = claim_direct || claim_pop;
+
+    emp_fifo #(
+        .WIDTH (CLAIM_W),
+        .DEPTH (EVENT_DEPTH),
+        .CNT_W (EVENT_CNT_W)
+    ) u_claim_fifo (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .in_valid  (claim_push),
+        .in_ready  (claim_ready_unused),
+        .in_data   ({in_domain, in_seq, in_written, last_chunk}),
+        .out_valid (claim_queue_valid),
+        .out_ready (slot_open),
+        .out_data  (claim_queue_head),
+        .count     (claim_queue_count_unused)
+    );
+
+    wire [DOMAIN_W-1:0]   queue_domain = claim_queue_head[CLAIM_W-1 -: DOMAIN_W];
+    wire [SEQ_W-1:0]      queue_seq    = claim_queue_head[CLAIM_W-1-DOMAIN_W -: SEQ_W];
+    wire [PARTIALS-1:0]   queue_written = claim_queue_head[CHUNK_ID_W +: PARTIALS];
+    wire [CHUNK_ID_W-1:0] queue_last = claim_queue_head[CHUNK_ID_W-1:0];
+
+    wire [DOMAIN_W-1:0]   claim_domain  = claim_direct ? in_domain : queue_domain;
+    wire [SEQ_W-1:0]      claim_seq     = claim_direct ? in_seq : queue_seq;
+    wire [PARTIALS-1:0]   claim_written = claim_direct ? in_written : queue_written;
+    wire [CHUNK_ID_W-1:0] claim_last    = claim_direct ? last_chunk : queue_last;
+
     integer d;
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
             for (d = 0; d < NUM_DOMAINS; d = d + 1) begin
                 rows_left[d] <= {LEN_W{1'b0}};
+                bag_seq[d]   <= {SEQ_W{1'b0}};
             end
-            row_final   <= {NUM_DOMAINS{1'b0}};
-            claim_valid <= {NUM_DOMAINS{1'b0}};
-            claim_slot  <= {NUM_DOMAINS{1'b0}};
-        end else if (accept) begin
-            if (row_start) begin
+            row_final  <= {NUM_DOMAINS{1'b0}};
+            claim_wait <= {NUM_DOMAINS{1'b0}};
+        end else begin
+            if (accept && row_start) begin
                 rows_left[in_domain] <= remaining - 1'b1;
                 row_final[in_domain] <= is_final;
             end
-            if (need_claim) begin
-                claim_valid[in_domain] <= 1'b1;
-                claim_slot[in_domain]  <= free_slot;
+            if (accept && bag_begin) begin
+                bag_seq[in_domain] <= in_seq;
             end
-            if (bag_done || in_fault) begin
-                claim_valid[in_domain] <= 1'b0;
+            if (claim_pop) begin
+                claim_wait[queue_domain] <= 1'b0;
+            end
+            if (claim_push) begin
+                claim_wait[in_domain] <= 1'b1;
             end
         end
     end
 
-    // Reciprocal of the bag length, started when a mean bag claims its slot
-    wire              recip_start = accept && need_claim && (in_mode == MODE_MEAN);
-    wire              recip_valid;
-    wire [FP_W-1:0]   recip_value;
-    reg  [RECIP_LAT-1:0] recip_tag;
+    // Reciprocal of the bag length, started with the bag's last chunk
+    wire            recip_start = accept && bag_done && (in_mode == MODE_MEAN);
+    wire            recip_done;
+    wire [FP_W-1:0] recip_value;
+    wire            recip_valid;
+    wire [FP_W-1:0] recip_head;
+    wire            recip_pop;
+    wire            recip_ready_unused;
+    wire [EVENT_CNT_W-1:0] recip_count_unused;
 
     emp_fp32_recip #(
         .LATENCY (RECIP_LAT)
@@ -190,92 +280,229 @@ module emp_red (
         .rst_n     (rst_n),
         .in_valid  (recip_start),
         .len       (in_len),
-        .out_valid (recip_valid),
+        .out_valid (recip_done),
         .recip     (recip_value)
     );
 
-    always @(posedge clk) begin
-        recip_tag <= {recip_tag[RECIP_LAT-2:0], free_slot};
-    end
-
-    wire recip_slot = recip_tag[RECIP_LAT-1];
+    emp_fifo #(
+        .WIDTH (FP_W),
+        .DEPTH (EVENT_DEPTH),
+        .CNT_W (EVENT_CNT_W)
+    ) u_recip_fifo (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .in_valid  (recip_done),
+        .in_ready  (recip_ready_unused),
+        .in_data   (recip_value),
+        .out_valid (recip_valid),
+        .out_ready (recip_pop),
+        .out_data  (recip_head),
+        .count     (recip_count_unused)
+    );
 
     // Lane pipeline control, stage 1 is the adder input
-    reg                  valid_s [1:ADD_LAT+1];
-    reg                  row_s   [1:ADD_LAT+1];
-    reg                  first_s [1:ADD_LAT+1];
-    reg                  max_s   [1:ADD_LAT+1];
-    reg                  final_s [1:ADD_LAT+1];
-    reg                  slot_s  [1:ADD_LAT+1];
-    reg                  event_s [1:ADD_LAT+1];
-    reg                  abandon_s [1:ADD_LAT+1];
-    reg [FWD_ADDR_W-1:0] addr_s  [1:ADD_LAT+1];
-    reg [RM_W-1:0]       meta_s  [1:ADD_LAT+1];
+    reg                  valid_s  [1:OUT];
+    reg                  row_s    [1:OUT];
+    reg                  first_s  [1:OUT];
+    reg                  max_s    [1:OUT];
+    reg                  final_s  [1:OUT];
+    reg [SEQ_W-1:0]      seq_s    [1:OUT];
+    reg                  event_s  [1:OUT];
+    reg                  direct_s [1:OUT];
+    reg                  dslot_s  [1:OUT];
+    reg [FWD_ADDR_W-1:0] addr_s   [1:OUT];
+    reg [RM_W-1:0]       meta_s   [1:OUT];
     reg [CHUNK_W-1:0]    data_s1;
     integer stage;
 
+    // Chunks of the claiming bag still in the lanes go straight to the slot
+    wire [OUT-1:0] claim_tag;
+
+    genvar tap;
+    generate
+        for (tap = 1; tap < OUT; tap = tap + 1) begin : g_tag
+            assign claim_tag[tap] = claim && valid_s[tap] && row_s[tap] && final_s[tap] && !direct_s[tap] &&
+                                    (seq_s[tap] == claim_seq) &&
+                                    (addr_s[tap][ACC_ADDR_W-1:CHUNK_ID_W] == claim_domain);
+        end
+    endgenerate
+
+    assign claim_tag[0] = claim_direct;
+
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            for (stage = 1; stage <= ADD_LAT + 1; stage = stage + 1) begin
-                valid_s[stage] <= 1'b0;
+            for (stage = 1; stage <= OUT; stage = stage + 1) begin
+                valid_s[stage]  <= 1'b0;
+                direct_s[stage] <= 1'b0;
             end
         end else begin
-            valid_s[1] <= accept;
-            for (stage = 2; stage <= ADD_LAT + 1; stage = stage + 1) begin
-                valid_s[stage] <= valid_s[stage-1];
+            valid_s[1]  <= accept;
+            direct_s[1] <= claim_tag[0];
+            for (stage = 2; stage <= OUT; stage = stage + 1) begin
+                valid_s[stage]  <= valid_s[stage-1];
+                direct_s[stage] <= direct_s[stage-1] || claim_tag[stage-1];
             end
         end
     end
 
     always @(posedge clk) begin
-        row_s[1]     <= in_row;
-        first_s[1]   <= in_first;
-        max_s[1]     <= (in_mode == MODE_MAX);
-        final_s[1]   <= is_final;
-        slot_s[1]    <= in_fault ? claim_slot[in_domain] : row_slot;
-        event_s[1]   <= event_item;
-        abandon_s[1] <= abandon;
-        addr_s[1]    <= {in_part, in_domain, in_index};
-        meta_s[1]    <= in_meta;
-        data_s1      <= in_data;
-        for (stage = 2; stage <= ADD_LAT + 1; stage = stage + 1) begin
-            row_s[stage]     <= row_s[stage-1];
-            first_s[stage]   <= first_s[stage-1];
-            max_s[stage]     <= max_s[stage-1];
-            final_s[stage]   <= final_s[stage-1];
-            slot_s[stage]    <= slot_s[stage-1];
-            event_s[stage]   <= event_s[stage-1];
-            abandon_s[stage] <= abandon_s[stage-1];
-            addr_s[stage]    <= addr_s[stage-1];
-            meta_s[stage]    <= meta_s[stage-1];
+        row_s[1]    <= in_row;
+        first_s[1]  <= in_first;
+        max_s[1]    <= (in_mode == MODE_MAX);
+        final_s[1]  <= is_final;
+        seq_s[1]    <= in_seq;
+        event_s[1]  <= event_item;
+        dslot_s[1]  <= claim_ptr;
+        addr_s[1]   <= {in_part, in_domain, in_index};
+        meta_s[1]   <= in_meta;
+        data_s1     <= in_data;
+        for (stage = 2; stage <= OUT; stage = stage + 1) begin
+            row_s[stage]    <= row_s[stage-1];
+            first_s[stage]  <= first_s[stage-1];
+            max_s[stage]    <= max_s[stage-1];
+            final_s[stage]  <= final_s[stage-1];
+            seq_s[stage]    <= seq_s[stage-1];
+            event_s[stage]  <= event_s[stage-1];
+            dslot_s[stage]  <= claim_tag[stage-1] ? claim_ptr : dslot_s[stage-1];
+            addr_s[stage]   <= addr_s[stage-1];
+            meta_s[stage]   <= meta_s[stage-1];
         end
     end
 
-    localparam OUT = ADD_LAT + 1;
-
-    wire [1:0]          part_s1   = addr_s[1][FWD_ADDR_W-1:ACC_ADDR_W];
-    wire [1:0]          part_out  = addr_s[OUT][FWD_ADDR_W-1:ACC_ADDR_W];
+    wire [1:0]            part_s1      = addr_s[1][FWD_ADDR_W-1:ACC_ADDR_W];
+    wire [1:0]            part_out     = addr_s[OUT][FWD_ADDR_W-1:ACC_ADDR_W];
     wire [ACC_ADDR_W-1:0] acc_addr_out = addr_s[OUT][ACC_ADDR_W-1:0];
-    wire [CHUNK_ID_W-1:0] chunk_out = addr_s[OUT][CHUNK_ID_W-1:0];
+
+    // Copy range of the claiming bag
+    // A written partial is copied from chunk 0 up to its first chunk still in
+    // the lanes. The oldest tagged chunk of a partial is its lowest.
+    wire [PTR_W-1:0] claim_end [0:PARTIALS-1];
+
+    generate
+        for (part = 0; part < PARTIALS; part = part + 1) begin : g_end
+            localparam [1:0] PART_ID = part;
+            reg [PTR_W-1:0] limit;
+            integer i;
+
+            always @(*) begin
+                limit = claim_written[part] ? {1'b0, claim_last} + 1'b1 : {PTR_W{1'b0}};
+                if (claim_tag[0] && (in_part == PART_ID)) begin
+                    limit = {1'b0, in_index};
+                end
+                for (i = 1; i < OUT; i = i + 1) begin
+                    if (claim_tag[i] && (addr_s[i][FWD_ADDR_W-1:ACC_ADDR_W] == PART_ID)) begin
+                        limit = {1'b0, addr_s[i][CHUNK_ID_W-1:0]};
+                    end
+                end
+            end
+
+            assign claim_end[part] = limit;
+        end
+    endgenerate
+
+    // Bank read ports
+    // The lanes read at most one bank per cycle and always win it. A copy
+    // also keeps off a bank whose partial gets a direct write in the cycle
+    // its own write would land.
+    wire [PARTIALS-1:0] lane_read;
+    wire [PARTIALS-1:0] bank_busy;
+    wire                direct_next = valid_s[OUT] && direct_s[OUT];
+    wire                older = free_ptr;
+    wire                newer = !free_ptr;
+
+    generate
+        for (part = 0; part < PARTIALS; part = part + 1) begin : g_port
+            assign lane_read[part] = running && in_valid && event_ok && in_row && !in_first && (in_part == part);
+            assign bank_busy[part] = lane_read[part] || (direct_next && (part_out == part));
+        end
+        for (slot = 0; slot < FIN_SLOTS; slot = slot + 1) begin : g_want
+            for (part = 0; part < PARTIALS; part = part + 1) begin : g_part
+                assign copy_want[slot][part] = slot_claimed[slot] &&
+                                               (copy_ptr[slot*PARTIALS+part] < copy_end[slot*PARTIALS+part]);
+            end
+        end
+    endgenerate
+
+    generate
+        for (slot = 0; slot < FIN_SLOTS; slot = slot + 1) begin : g_grant
+            wire [PARTIALS-1:0] yield = (older == slot) ? {PARTIALS{1'b0}} : copy_want[FIN_SLOTS-1-slot];
+
+            assign copy_grant[slot] = copy_want[slot] & ~bank_busy & ~yield;
+        end
+    endgenerate
+
+    wire [PARTIALS-1:0] copy_read = copy_grant[0] | copy_grant[1];
+
+    // Slot bookkeeping
+    integer s;
+    integer p;
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            slot_claimed <= {FIN_SLOTS{1'b0}};
+            claim_ptr    <= 1'b0;
+            free_ptr     <= 1'b0;
+            for (s = 0; s < FIN_SLOTS; s = s + 1) begin
+                for (p = 0; p < PARTIALS; p = p + 1) begin
+                    copy_ptr[s*PARTIALS+p] <= {PTR_W{1'b0}};
+                    copy_end[s*PARTIALS+p] <= {PTR_W{1'b0}};
+                end
+            end
+        end else begin
+            for (s = 0; s < FIN_SLOTS; s = s + 1) begin
+                for (p = 0; p < PARTIALS; p = p + 1) begin
+                    if (copy_grant[s][p]) begin
+                        copy_ptr[s*PARTIALS+p] <= copy_ptr[s*PARTIALS+p] + 1'b1;
+                    end
+                end
+            end
+            if (claim) begin
+                slot_claimed[claim_ptr] <= 1'b1;
+                claim_ptr <= !claim_ptr;
+                for (p = 0; p < PARTIALS; p = p + 1) begin
+                    copy_ptr[claim_ptr*PARTIALS+p] <= {PTR_W{1'b0}};
+                    copy_end[claim_ptr*PARTIALS+p] <= claim_end[p];
+                end
+            end
+            if (fin_free_valid) begin
+                slot_claimed[free_ptr] <= 1'b0;
+                free_ptr <= !free_ptr;
+            end
+        end
+    end
+
+    always @(posedge clk) begin
+        if (claim) begin
+            slot_domain[claim_ptr]  <= claim_domain;
+            slot_written[claim_ptr] <= claim_written;
+        end
+    end
 
     // Accumulator banks, one per partial
-    wire [CHUNK_W-1:0] lane_result;
-    wire [CHUNK_W-1:0] acc_rdata [0:PARTIALS-1];
-    wire               acc_write = valid_s[OUT] && row_s[OUT] && !final_s[OUT];
+    wire [CHUNK_W-1:0]  lane_result;
+    wire [CHUNK_W-1:0]  acc_rdata [0:PARTIALS-1];
+    wire                acc_write = valid_s[OUT] && row_s[OUT];
+    wire [DOMAIN_W-1:0] copy_domain [0:PARTIALS-1];
+    wire [PTR_W-1:0]    copy_chunk  [0:PARTIALS-1];
 
-    genvar bank;
     generate
-        for (bank = 0; bank < PARTIALS; bank = bank + 1) begin : g_bank
+        for (part = 0; part < PARTIALS; part = part + 1) begin : g_bank
+            localparam [1:0] PART_ID = part;
+            wire source = copy_grant[older][part] ? older : newer;
+
+            assign copy_domain[part] = slot_domain[source];
+            assign copy_chunk[part]  = copy_ptr[{source, PART_ID}];
+
             emp_ram_1r1w #(
                 .WIDTH  (CHUNK_W),
                 .DEPTH  (ACC_DEPTH),
                 .ADDR_W (ACC_ADDR_W)
             ) u_acc (
                 .clk   (clk),
-                .re    (accept && in_row && !in_first && (in_part == bank)),
-                .raddr ({in_domain, in_index}),
-                .rdata (acc_rdata[bank]),
-                .we    (acc_write && (part_out == bank)),
+                .re    (lane_read[part] || copy_read[part]),
+                .raddr (lane_read[part] ? {in_domain, in_index} : {copy_domain[part], copy_chunk[part][CHUNK_ID_W-1:0]}),
+                .rdata (acc_rdata[part]),
+                .we    (acc_write && (part_out == part)),
                 .waddr (acc_addr_out),
                 .wdata (lane_result)
             );
@@ -337,67 +564,96 @@ module emp_red (
         end
     endgenerate
 
-    // Slot bookkeeping
-    wire fin_free_valid;
-    wire fin_free_slot;
-    wire drop_valid = valid_s[OUT] && abandon_s[OUT];
-    wire drop_slot  = slot_s[OUT];
-    integer s;
+    // Finish buffer writes
+    // Direct chunks are written from the write-through register a cycle
+    // after the adder output. Copies land the cycle after their bank read.
+    reg                  direct_valid;
+    reg                  direct_slot;
+    reg [1:0]            direct_part;
+    reg [CHUNK_ID_W-1:0] direct_chunk;
+    reg [PARTIALS-1:0]   copy_valid;
+    reg                  copy_slot  [0:PARTIALS-1];
+    reg [CHUNK_ID_W-1:0] copy_index [0:PARTIALS-1];
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            slot_claimed    <= {FIN_SLOTS{1'b0}};
-            slot_recip_busy <= {FIN_SLOTS{1'b0}};
-            slot_recip_ok   <= {FIN_SLOTS{1'b0}};
-            for (s = 0; s < FIN_SLOTS; s = s + 1) begin
-                slot_written[s] <= {PARTIALS{1'b0}};
-            end
+            direct_valid <= 1'b0;
+            copy_valid   <= {PARTIALS{1'b0}};
         end else begin
-            if (accept && need_claim) begin
-                slot_claimed[free_slot]    <= 1'b1;
-                slot_recip_ok[free_slot]   <= 1'b0;
-                slot_recip_busy[free_slot] <= recip_start;
-                slot_written[free_slot]    <= {PARTIALS{1'b0}};
-            end
-            if (accept && row_start && is_final) begin
-                slot_written[row_slot][in_part] <= 1'b1;
-            end
-            if (fin_free_valid) begin
-                slot_claimed[fin_free_slot] <= 1'b0;
-            end
-            if (drop_valid) begin
-                slot_claimed[drop_slot] <= 1'b0;
-            end
-            if (recip_valid) begin
-                slot_recip_busy[recip_slot] <= 1'b0;
-                slot_recip_ok[recip_slot]   <= 1'b1;
-            end
+            direct_valid <= direct_next;
+            copy_valid   <= copy_read;
         end
     end
 
     always @(posedge clk) begin
-        if (recip_valid) begin
-            slot_recip[recip_slot] <= recip_value;
+        direct_slot  <= dslot_s[OUT];
+        direct_part  <= part_out;
+        direct_chunk <= addr_s[OUT][CHUNK_ID_W-1:0];
+        for (p = 0; p < PARTIALS; p = p + 1) begin
+            copy_slot[p]  <= copy_grant[older][p] ? older : newer;
+            copy_index[p] <= copy_chunk[p][CHUNK_ID_W-1:0];
         end
     end
+
+    wire [PARTIALS-1:0]            buf_we;
+    wire [PARTIALS*BUF_ADDR_W-1:0] buf_waddr;
+    wire [PARTIALS*CHUNK_W-1:0]    buf_wdata;
+
+    generate
+        for (part = 0; part < PARTIALS; part = part + 1) begin : g_buf
+            wire direct_here = direct_valid && (direct_part == part);
+
+            assign buf_we[part] = copy_valid[part] || direct_here;
+            assign buf_waddr[part*BUF_ADDR_W +: BUF_ADDR_W] = copy_valid[part] ?
+                                                              {copy_slot[part], copy_index[part]} :
+                                                              {direct_slot, direct_chunk};
+            assign buf_wdata[part*CHUNK_W +: CHUNK_W] = copy_valid[part] ? acc_rdata[part] : wt_data;
+        end
+    endgenerate
+
+    // Slot ready for the finisher
+    // Every copy read is done and written, and no direct chunk of the slot is
+    // left in the lanes or the write-through register.
+    wire [FIN_SLOTS-1:0] slot_ready;
+
+    generate
+        for (slot = 0; slot < FIN_SLOTS; slot = slot + 1) begin : g_ready
+            reg direct_left;
+            reg copy_left;
+            integer i;
+
+            always @(*) begin
+                direct_left = direct_valid && (direct_slot == slot);
+                for (i = 1; i <= OUT; i = i + 1) begin
+                    direct_left = direct_left || (valid_s[i] && direct_s[i] && (dslot_s[i] == slot));
+                end
+                copy_left = (copy_want[slot] != {PARTIALS{1'b0}});
+                for (i = 0; i < PARTIALS; i = i + 1) begin
+                    copy_left = copy_left || (copy_valid[i] && (copy_slot[i] == slot));
+                end
+            end
+
+            assign slot_ready[slot] = slot_claimed[slot] && !direct_left && !copy_left;
+        end
+    endgenerate
 
     // Finisher
     emp_red_fin u_fin (
         .clk           (clk),
         .rst_n         (rst_n),
         .event_push    (valid_s[OUT] && event_s[OUT]),
-        .event_slot    (slot_s[OUT]),
         .event_meta    (meta_s[OUT]),
         .event_pop     (event_pop),
-        .buf_we        (valid_s[OUT] && row_s[OUT] && final_s[OUT]),
-        .buf_part      (part_out),
-        .buf_waddr     ({slot_s[OUT], chunk_out}),
-        .buf_wdata     (lane_result),
+        .buf_we        (buf_we),
+        .buf_waddr     (buf_waddr),
+        .buf_wdata     (buf_wdata),
+        .read_slot     (free_ptr),
+        .slot_ready    (slot_ready),
         .slot_written  ({slot_written[1], slot_written[0]}),
-        .slot_recip    ({slot_recip[1], slot_recip[0]}),
-        .slot_recip_ok (slot_recip_ok),
+        .recip_valid   (recip_valid),
+        .recip_value   (recip_head),
+        .recip_pop     (recip_pop),
         .free_valid    (fin_free_valid),
-        .free_slot     (fin_free_slot),
         .red_out_valid (red_out_valid),
         .wr_out_ready  (wr_out_ready),
         .red_out_data  (red_out_data),

@@ -1,24 +1,25 @@
 // Finisher of the reduction unit. It owns the two-slot finish buffer and an
-// ordered queue of events (finished bags, empty bags, FAULT and END). For a
-// bag it reads eight elements of all four partials per cycle, adds them as
-// (p0+p1)+(p2+p3) and scales by 1/len for mean. Max runs through the same
-// adders with -0 as the other operand, which passes every value unchanged.
+// ordered queue of events (finished bags, empty bags, FAULT and END). Bags use
+// the slots in turn, and a bag starts once its slot has been filled. It reads
+// eight elements of all four partials per cycle, adds them as (p0+p1)+(p2+p3)
+// and scales by 1/len for mean. Max runs through the same adders with -0 as
+// the other operand, which passes every value unchanged.
 module emp_red_fin (
     clk,
     rst_n,
     event_push,
-    event_slot,
     event_meta,
     event_pop,
     buf_we,
-    buf_part,
     buf_waddr,
     buf_wdata,
+    read_slot,
+    slot_ready,
     slot_written,
-    slot_recip,
-    slot_recip_ok,
+    recip_valid,
+    recip_value,
+    recip_pop,
     free_valid,
-    free_slot,
     red_out_valid,
     wr_out_ready,
     red_out_data,
@@ -41,6 +42,8 @@ module emp_red_fin (
     localparam ADD_LAT      = 4;
     localparam MUL_LAT      = 3;
     localparam PIPE_LEN     = 1 + 2 * ADD_LAT + MUL_LAT;
+    localparam ADD_B_STAGE  = ADD_LAT;
+    localparam MUL_STAGE    = 2 * ADD_LAT;
     localparam OUT_W        = FIN_W + FIN_GROUP_W + 1;
     localparam [FP_W-1:0] POS_ZERO = 32'h0000_0000;
     localparam [FP_W-1:0] NEG_ZERO = 32'h8000_0000;
@@ -48,19 +51,19 @@ module emp_red_fin (
 
     input  wire                         clk;
     input  wire                         rst_n;
-    input  wire                         event_push;
-    input  wire                         event_slot;
-    input  wire [RM_W-1:0]              event_meta;
-    output wire                         event_pop;
-    input  wire                         buf_we;
-    input  wire [1:0]                   buf_part;
-    input  wire [BUF_ADDR_W-1:0]        buf_waddr;
-    input  wire [CHUNK_W-1:0]           buf_wdata;
+    input  wire                          event_push;
+    input  wire [RM_W-1:0]               event_meta;
+    output wire                          event_pop;
+    input  wire [PARTIALS-1:0]           buf_we;
+    input  wire [PARTIALS*BUF_ADDR_W-1:0] buf_waddr;
+    input  wire [PARTIALS*CHUNK_W-1:0]   buf_wdata;
+    input  wire                          read_slot;
+    input  wire [FIN_SLOTS-1:0]          slot_ready;
     input  wire [FIN_SLOTS*PARTIALS-1:0] slot_written;
-    input  wire [FIN_SLOTS*FP_W-1:0]    slot_recip;
-    input  wire [FIN_SLOTS-1:0]         slot_recip_ok;
-    output wire                         free_valid;
-    output wire                         free_slot;
+    input  wire                          recip_valid;
+    input  wire [FP_W-1:0]               recip_value;
+    output wire                          recip_pop;
+    output wire                          free_valid;
     output wire                         red_out_valid;
     input  wire                         wr_out_ready;
     output wire [FIN_W-1:0]             red_out_data;
@@ -70,12 +73,12 @@ module emp_red_fin (
 
     // Event queue
     wire                   ev_valid;
-    wire [RM_W:0]          ev_entry;
+    wire [RM_W-1:0]        ev_meta;
     wire [EVENT_CNT_W-1:0] ev_count_unused;
     wire                   ev_ready_unused;
 
     emp_fifo #(
-        .WIDTH (RM_W + 1),
+        .WIDTH (RM_W),
         .DEPTH (EVENT_DEPTH),
         .CNT_W (EVENT_CNT_W)
     ) u_event_fifo (
@@ -83,15 +86,13 @@ module emp_red_fin (
         .rst_n     (rst_n),
         .in_valid  (event_push),
         .in_ready  (ev_ready_unused),
-        .in_data   ({event_slot, event_meta}),
+        .in_data   (event_meta),
         .out_valid (ev_valid),
         .out_ready (event_pop),
-        .out_data  (ev_entry),
+        .out_data  (ev_meta),
         .count     (ev_count_unused)
     );
 
-    wire              ev_slot = ev_entry[RM_W];
-    wire [RM_W-1:0]   ev_meta = ev_entry[RM_W-1:0];
     wire [KIND_W-1:0] ev_kind = ev_meta[RM_KIND_LSB +: KIND_W];
     wire [MODE_W-1:0] ev_mode = ev_meta[RM_MODE_LSB +: MODE_W];
     wire [DIM_W-1:0]  ev_dim  = ev_meta[RM_DIM_LSB +: DIM_W];
@@ -103,8 +104,8 @@ module emp_red_fin (
     wire [DIM_W-1:0]       ev_dim_last = ev_dim - 1'b1;
     wire [FIN_GROUP_W-1:0] ev_last_group = ev_data ? ev_dim_last[DIM_W-2:3] : {FIN_GROUP_W{1'b0}};
     wire                   dim_bits_unused = ^{ev_dim_last[DIM_W-1], ev_dim_last[2:0]};
-    wire                   ev_recip_ok = slot_recip_ok[ev_slot];
-    wire [PARTIALS-1:0]    ev_written = slot_written[ev_slot*PARTIALS +: PARTIALS];
+    wire [PARTIALS-1:0]    ev_written = slot_written[read_slot*PARTIALS +: PARTIALS];
+    wire                   ev_wait = !slot_ready[read_slot] || (ev_mean && !recip_valid);
 
     // Issue one group per cycle while the output queue has room
     reg  [FIN_GROUP_W-1:0] group;
@@ -113,12 +114,12 @@ module emp_red_fin (
     wire                   out_push;
     wire [OUT_CNT_W:0]     committed = {1'b0, inflight} + {1'b0, out_count};
     wire                   credit_ok = (committed < OUT_DEPTH[OUT_CNT_W:0]);
-    wire                   issue = ev_valid && credit_ok && !(ev_bag && ev_mean && !ev_recip_ok);
+    wire                   issue = ev_valid && credit_ok && !(ev_bag && ev_wait);
     wire                   issue_last = (group == ev_last_group);
 
     assign event_pop  = issue && issue_last;
     assign free_valid = issue && issue_last && ev_bag;
-    assign free_slot  = ev_slot;
+    assign recip_pop  = issue && issue_last && ev_bag && ev_mean;
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -137,7 +138,7 @@ module emp_red_fin (
     end
 
     // Finish buffer, one bank per partial and group within a chunk
-    wire [BUF_ADDR_W-1:0] buf_raddr = {ev_slot, group[FIN_GROUP_W-1:SUB_W]};
+    wire [BUF_ADDR_W-1:0] buf_raddr = {read_slot, group[FIN_GROUP_W-1:SUB_W]};
     wire [FIN_W-1:0]      buf_rdata [0:PARTIALS*SUBS-1];
 
     genvar part;
@@ -154,9 +155,9 @@ module emp_red_fin (
                     .re    (issue && ev_bag && (group[SUB_W-1:0] == sub)),
                     .raddr (buf_raddr),
                     .rdata (buf_rdata[part*SUBS+sub]),
-                    .we    (buf_we && (buf_part == part)),
-                    .waddr (buf_waddr),
-                    .wdata (buf_wdata[sub*FIN_W +: FIN_W])
+                    .we    (buf_we[part]),
+                    .waddr (buf_waddr[part*BUF_ADDR_W +: BUF_ADDR_W]),
+                    .wdata (buf_wdata[part*CHUNK_W+sub*FIN_W +: FIN_W])
                 );
             end
         end
@@ -166,8 +167,7 @@ module emp_red_fin (
     reg                   pipe_valid   [0:PIPE_LEN-1];
     reg                   pipe_bag     [0:PIPE_LEN-1];
     reg                   pipe_max     [0:PIPE_LEN-1];
-    reg                   pipe_mean    [0:PIPE_LEN-1];
-    reg                   pipe_slot    [0:PIPE_LEN-1];
+    reg [FP_W-1:0]        pipe_recip   [0:MUL_STAGE];
     reg                   pipe_last    [0:PIPE_LEN-1];
     reg [FIN_GROUP_W-1:0] pipe_group   [0:PIPE_LEN-1];
     reg [PARTIALS-1:0]    written_f1;
@@ -190,8 +190,7 @@ module emp_red_fin (
     always @(posedge clk) begin
         pipe_bag[0]   <= ev_bag;
         pipe_max[0]   <= ev_max;
-        pipe_mean[0]  <= ev_mean;
-        pipe_slot[0]  <= ev_slot;
+        pipe_recip[0] <= (ev_bag && ev_mean) ? recip_value : FP_ONE;
         pipe_last[0]  <= issue_last;
         pipe_group[0] <= group;
         written_f1    <= ev_written;
@@ -199,10 +198,11 @@ module emp_red_fin (
         for (stage = 1; stage < PIPE_LEN; stage = stage + 1) begin
             pipe_bag[stage]   <= pipe_bag[stage-1];
             pipe_max[stage]   <= pipe_max[stage-1];
-            pipe_mean[stage]  <= pipe_mean[stage-1];
-            pipe_slot[stage]  <= pipe_slot[stage-1];
             pipe_last[stage]  <= pipe_last[stage-1];
             pipe_group[stage] <= pipe_group[stage-1];
+        end
+        for (stage = 1; stage <= MUL_STAGE; stage = stage + 1) begin
+            pipe_recip[stage] <= pipe_recip[stage-1];
         end
     end
 
@@ -215,16 +215,13 @@ module emp_red_fin (
         end
     endgenerate
 
-    localparam ADD_B_STAGE = ADD_LAT;
-    localparam MUL_STAGE   = 2 * ADD_LAT;
-
     wire [FIN_W-1:0] pair_low;
     wire [FIN_W-1:0] pair_high;
     wire [FIN_W-1:0] total;
     wire [FIN_W-1:0] scaled;
     wire [3*FIN_ELEMS-1:0] core_valid_unused;
     wire [FIN_ELEMS-1:0] scale_valid_unused;
-    wire [FP_W-1:0]  recip_f9 = pipe_mean[MUL_STAGE] ? slot_recip[pipe_slot[MUL_STAGE]*FP_W +: FP_W] : FP_ONE;
+    wire [FP_W-1:0]  recip_f9 = pipe_recip[MUL_STAGE];
 
     genvar elem;
     generate

@@ -185,7 +185,7 @@ module tb_red #(
   endfunction
 
   // One bag: rows go to the domain's list, results to its expected queue
-  typedef enum int {V_RANDOM, V_NEG_ZERO, V_SPECIAL} vals_t;
+  typedef enum int {V_RANDOM, V_NEG_ZERO, V_SPECIAL, V_BF16} vals_t;
 
   task automatic add_bag(int domain, int jslot, int bag, logic [MODE_W-1:0] mode, int dim, int len,
                          vals_t vals, int zero_pct = 0, int fault_pos = -1);
@@ -209,6 +209,7 @@ module tb_red #(
         case (vals)
           V_NEG_ZERO: elem[p][e] = 32'h8000_0000;
           V_SPECIAL:  elem[p][e] = rand_value(40);
+          V_BF16:     elem[p][e] = rand_value(0) & 32'hFFFF_0000;
           default:    elem[p][e] = rand_value(2);
         endcase
         if (is_zero[p]) elem[p][e] = 32'h0;
@@ -407,6 +408,20 @@ module tb_red #(
     $display("phase %s done, %0d outputs checked", name, out_seen);
   endtask
 
+  // Sends the merged stream with the input always valid and returns the
+  // lane rate, chunks accepted per cycle while the stream lasted
+  task automatic measure_rate(bit round_robin, output real rate);
+    int chunks;
+    merge_rows(round_robin);
+    chunks = stream.size();
+    stall_cycles = 0;
+    count_stalls = 1;
+    send_stream();
+    count_stalls = 0;
+    drain();
+    rate = real'(chunks) / real'(chunks + stall_cycles);
+  endtask
+
   // ---------------------------------------------------------------- checker
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -547,6 +562,36 @@ module tb_red #(
       add_bag(7, 15, i, all_modes[(i + 1) % 4], 72, 1 + (i * 3) % 7, V_RANDOM);
     end
     run_phase("two domains", 1);
+
+    // Three domains interleaved row by row with bags of five rows. Every bag
+    // has final rows in flight while the other two domains send theirs.
+    for (int i = 0; i < 6; i++) begin
+      for (int d = 0; d < 3; d++) add_bag(d, 16 + d, i, all_modes[(i + d) % 4], 64, 5, V_RANDOM);
+    end
+    run_phase("three domains row by row", 1);
+    for (int i = 0; i < 6; i++) begin
+      for (int d = 0; d < 3; d++) add_bag(4 + d, 19 + d, i, all_modes[(i + d) % 4], 8, 5, V_RANDOM);
+    end
+    ready_pct = 30;
+    run_phase("three domains one-chunk rows, slow writer", 1);
+    ready_pct = 100;
+
+    // Lane rate for BF16 rows of dim 128 in bags of 32, one domain back to
+    // back, then four domains interleaved row by row
+    begin
+      real rate;
+      for (int i = 0; i < 16; i++) add_bag(3, 22, i, MODE_SUM, 128, 32, V_BF16);
+      measure_rate(0, rate);
+      $display("lane rate dim 128 bags of 32, one domain: %0.4f chunks per cycle, %0d stall cycles", rate,
+               stall_cycles);
+      if (stall_cycles != 0) $fatal(1, "dim 128 rows stalled %0d cycles", stall_cycles);
+      for (int i = 0; i < 8; i++) begin
+        for (int d = 0; d < 4; d++) add_bag(d, 24 + d, i, MODE_SUM, 128, 32, V_BF16);
+      end
+      measure_rate(1, rate);
+      $display("lane rate dim 128 bags of 32, four domains: %0.4f chunks per cycle, %0d stall cycles", rate,
+               stall_cycles);
+    end
 
     // Random traffic with backpressure on both sides
     valid_pct = 70;
