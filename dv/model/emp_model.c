@@ -969,13 +969,14 @@ static void run_descriptor(int queue, uint32_t ring_index)
     }
     q->cpl_count++;
     q->irq_status |= QIRQ_CPL;
-    if (res.code != CODE_OK) {
-        q->irq_status |= QIRQ_ERR;
-        log_push(queue, res.code, job.cookie, res.detail);
-    }
+
+    // A failed record write replaces the job's own code and detail in its one log entry
     if (line_resp(&write_errors, line_of(cpl_addr)) != 0) {
         q->irq_status |= QIRQ_ERR;
         log_push(queue, CODE_WRITE_ERR, job.cookie, cpl_addr);
+    } else if (res.code != CODE_OK) {
+        q->irq_status |= QIRQ_ERR;
+        log_push(queue, res.code, job.cookie, res.detail);
     }
 
     if (ring_index + 1 == ring_size)
