@@ -1,0 +1,35 @@
+# OpenROAD flow configuration for emp_top on ASAP7
+EMP_ROOT := $(abspath $(dir $(lastword $(MAKEFILE_LIST)))..)
+
+export DESIGN_NAME     = emp_top
+export PLATFORM        = asap7
+
+# Sources
+export VERILOG_FILES        = $(wildcard $(addprefix $(EMP_ROOT)/,$(filter-out +%,$(shell cat $(EMP_ROOT)/rtl/emp_top.f))))
+export VERILOG_INCLUDE_DIRS = $(EMP_ROOT)/rtl/include
+export VERILOG_DEFINES      = -D EMP_ASAP7_MACROS
+export SDC_FILE             = $(EMP_ROOT)/syn/constraints.sdc
+
+# Synthesis
+# Yosys's ABC pass turns wide adders into slow ripple chains, so the coarse
+# script runs without it and the flow's own ABC mapping follows.
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS         = -noabc
+export ADDER_MAP_FILE     =
+
+# RAM macros that the wrappers can instantiate
+EMP_MACROS = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64 \
+             fakeram_32x46 fakeram7_64x256 fakeram7_256x256
+
+export ADDITIONAL_LEFS = $(foreach m,$(EMP_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(EMP_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+
+# Corners
+export CORNER       = WC
+export CORNERS      = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# Macros in layout
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY  = fake.*

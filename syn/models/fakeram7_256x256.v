@@ -1,0 +1,26 @@
+// Behavioural model of the ASAP7 fakeram7_256x256 macro (simulation only)
+module fakeram7_256x256 (
+    input  wire         clk,
+    input  wire         ce_in,
+    input  wire         we_in,
+    input  wire [  7:0] addr_in,
+    input  wire [255:0] wd_in,
+    output reg  [255:0] rd_out
+);
+
+    reg [255:0] mem[0:255];
+
+    // The output holds in an idle cycle. After a write it is unknown,
+    // because one-port macros differ there and the kit does not say.
+    always @(posedge clk) begin
+        if (ce_in && !we_in) begin
+            rd_out <= mem[addr_in];
+        end else if (ce_in) begin
+            rd_out <= {256{1'bx}};
+        end
+        if (ce_in && we_in) begin
+            mem[addr_in] <= wd_in;
+        end
+    end
+
+endmodule

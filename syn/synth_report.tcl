@@ -1,0 +1,86 @@
+# Size and setup timing of the synthesized netlist at the WC corner (OpenSTA)
+foreach lib $::env(LIB_FILES) {
+    read_liberty $lib
+}
+read_verilog $::env(RESULTS_DIR)/1_2_yosys.v
+link_design $::env(DESIGN_NAME)
+read_sdc $::env(RESULTS_DIR)/1_2_yosys.sdc
+
+# The reset tree is one unbuffered net until placement, so we time data pins
+# only and leave recovery and removal to the layout flow.
+set sta_recovery_removal_checks_enabled 0
+
+# Cells and area
+set cells 0
+set macros 0
+set cell_area 0.0
+set macro_area 0.0
+foreach cell [get_cells *] {
+    set lib_cell [get_lib_cells -of_objects $cell]
+    set area [get_property $lib_cell area]
+    if {[string match "fake*" [get_name $lib_cell]]} {
+        incr macros
+        set macro_area [expr {$macro_area + $area}]
+    } else {
+        incr cells
+        set cell_area [expr {$cell_area + $area}]
+    }
+}
+puts [format "design            %s" $::env(DESIGN_NAME)]
+puts [format "standard cells    %d" $cells]
+puts [format "cell area         %.1f um2" $cell_area]
+puts [format "RAM macros        %d" $macros]
+puts [format "macro area        %.1f um2" $macro_area]
+report_worst_slack -max -digits 1
+report_tns -max -digits 1
+
+# Worst register-to-register path
+# Ports carry the 750 ps budget of the constraints, so a small top can show
+# its worst path at a port while its own logic has more slack.
+set internal_slack ""
+foreach path [find_timing_paths -path_delay max -group_path_count 5000 -endpoint_path_count 1] {
+    set startpoint [get_full_name [get_property $path startpoint]]
+    set endpoint [get_full_name [get_property $path endpoint]]
+    if {[string first "/" $startpoint] >= 0 && [string first "/" $endpoint] >= 0} {
+        set internal_slack [get_property $path slack]
+        puts [format "worst internal    %.1f ps" $internal_slack]
+        puts "      from $startpoint"
+        puts "      to   $endpoint"
+        break
+    }
+}
+
+# Failing endpoints by unit
+# The unit is the first instance name below the top, or "ports".
+set failing [find_timing_paths -path_delay max -slack_max 0 \
+    -group_path_count 1000000 -endpoint_path_count 1]
+set units {}
+foreach path $failing {
+    set endpoint [get_full_name [get_property $path endpoint]]
+    set startpoint [get_full_name [get_property $path startpoint]]
+    set slack [get_property $path slack]
+    if {[string first "/" $endpoint] < 0} {
+        set unit ports
+    } else {
+        set unit [lindex [split [string trimleft $endpoint "\\"] "./"] 0]
+    }
+    if {![dict exists $units $unit]} {
+        dict set units $unit [list 0 $slack $startpoint $endpoint]
+    }
+    set entry [dict get $units $unit]
+    lset entry 0 [expr {[lindex $entry 0] + 1}]
+    if {$slack < [lindex $entry 1]} {
+        set entry [list [lindex $entry 0] $slack $startpoint $endpoint]
+    }
+    dict set units $unit $entry
+}
+puts [format "failing endpoints %d" [llength $failing]]
+dict for {unit entry} $units {
+    lassign $entry count slack startpoint endpoint
+    puts [format "  %-12s %6d endpoints, worst %.1f ps" $unit $count $slack]
+    puts "      from $startpoint"
+    puts "      to   $endpoint"
+}
+
+# Worst path
+report_checks -path_delay max -group_path_count 1 -fields {fanout cap slew} -digits 1
