@@ -290,6 +290,14 @@ emp_wr
 RAMs
 ----
 
+Every RAM sits behind ``emp_ram_1rw`` or ``emp_ram_1r1w``. Read data appears
+the cycle after the read and must hold until the next read, because several
+units read a word once and use it over later cycles. With
+``EMP_ASAP7_MACROS`` defined, arrays over 4,096 bits map to the kit's
+register-file macros, tiled in width and depth, and smaller ones stay in
+flops. The behavioural macro models in ``syn/models`` hold their output
+between reads. That must be checked against the real macros before tape-out.
+
 .. list-table::
    :header-rows: 1
 

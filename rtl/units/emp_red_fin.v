@@ -44,7 +44,6 @@ module emp_red_fin (
     localparam PIPE_LEN     = 1 + 2 * ADD_LAT + MUL_LAT;
     localparam ADD_B_STAGE  = ADD_LAT;
     localparam MUL_STAGE    = 2 * ADD_LAT;
-    localparam OUT_W        = FIN_W + FIN_GROUP_W + 1;
     localparam [FP_W-1:0] POS_ZERO = 32'h0000_0000;
     localparam [FP_W-1:0] NEG_ZERO = 32'h8000_0000;
     localparam [FP_W-1:0] FP_ONE   = 32'h3F80_0000;
@@ -304,7 +303,6 @@ module emp_red_fin (
 
     // Output queue and the meta of each event in flight
     wire               out_valid;
-    wire [OUT_W-1:0]   out_entry;
     wire               out_ready_unused;
     wire               meta_ready_unused;
     wire               meta_valid_unused;
@@ -313,8 +311,16 @@ module emp_red_fin (
 
     assign out_push = pipe_valid[PIPE_LEN-1];
 
+    // Data and group travel in two FIFOs under one handshake, so that each
+    // array stays within the synthesis flow's 4,096-bit memory limit
+    wire [FIN_W-1:0]            out_data;
+    wire [FIN_GROUP_W:0]        out_tag;
+    wire                        tag_valid_unused;
+    wire                        tag_ready_unused;
+    wire [OUT_CNT_W-1:0]        tag_count_unused;
+
     emp_fifo #(
-        .WIDTH (OUT_W),
+        .WIDTH (FIN_W),
         .DEPTH (OUT_DEPTH),
         .CNT_W (OUT_CNT_W)
     ) u_out_fifo (
@@ -322,11 +328,27 @@ module emp_red_fin (
         .rst_n     (rst_n),
         .in_valid  (out_push),
         .in_ready  (out_ready_unused),
-        .in_data   ({scaled, pipe_group[PIPE_LEN-1], pipe_last[PIPE_LEN-1]}),
+        .in_data   (scaled),
         .out_valid (out_valid),
         .out_ready (wr_out_ready),
-        .out_data  (out_entry),
+        .out_data  (out_data),
         .count     (out_count)
+    );
+
+    emp_fifo #(
+        .WIDTH (FIN_GROUP_W + 1),
+        .DEPTH (OUT_DEPTH),
+        .CNT_W (OUT_CNT_W)
+    ) u_out_tag_fifo (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .in_valid  (out_push),
+        .in_ready  (tag_ready_unused),
+        .in_data   ({pipe_group[PIPE_LEN-1], pipe_last[PIPE_LEN-1]}),
+        .out_valid (tag_valid_unused),
+        .out_ready (wr_out_ready),
+        .out_data  (out_tag),
+        .count     (tag_count_unused)
     );
 
     emp_fifo #(
@@ -346,8 +368,8 @@ module emp_red_fin (
     );
 
     assign red_out_valid = out_valid;
-    assign red_out_data  = out_entry[OUT_W-1:FIN_GROUP_W+1];
-    assign red_out_group = out_entry[FIN_GROUP_W:1];
-    assign red_out_last  = out_entry[0];
+    assign red_out_data  = out_data;
+    assign red_out_group = out_tag[FIN_GROUP_W:1];
+    assign red_out_last  = out_tag[0];
 
 endmodule
