@@ -59,6 +59,11 @@ model:
 mutants:
 	bash dv/mutants/run.sh
 
+# SymbiYosys proofs of dv/formal, bounded or unbounded as each .sby states
+.PHONY: formal
+formal:
+	BUILD=$(abspath $(BUILD)) bash dv/formal/run.sh
+
 # Synthesis on ASAP7 with the OpenROAD flow, then size and WC setup timing
 # from OpenSTA. SYNTH_TOP picks a smaller top from the same file list.
 SYNTH_TOP  ?= emp_top

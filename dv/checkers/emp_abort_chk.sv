@@ -34,6 +34,25 @@ module emp_abort_chk (
 
             a_done_pulse: assert property (@(posedge clk) disable iff (!rst_n)
                 abort_q_done[q] |=> !abort_q_done[q]);
+
+            a_done_ends_stop: assert property (@(posedge clk) disable iff (!rst_n)
+                abort_q_done[q] && abort_q_stop[q] |-> $past(regs_q_abort[q]));
+
+            // Cycles stopped and idle without a done
+            logic [2:0] idle_wait;
+
+            always_ff @(posedge clk or negedge rst_n) begin
+                if (!rst_n) begin
+                    idle_wait <= 3'd0;
+                end else if (abort_q_done[q] || !abort_q_stop[q] || dfetch_q_busy[q]) begin
+                    idle_wait <= 3'd0;
+                end else if (idle_wait != 3'd7) begin
+                    idle_wait <= idle_wait + 3'd1;
+                end
+            end
+
+            a_idle_bound: assert property (@(posedge clk) disable iff (!rst_n)
+                abort_q_stop[q] && !dfetch_q_busy[q] && !abort_q_done[q] && idle_wait == 3'd2 |=> abort_q_done[q]);
         end
     endgenerate
 

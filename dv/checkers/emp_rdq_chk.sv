@@ -33,12 +33,16 @@ module emp_rdq_chk #(
     input logic                axi_rvalid,
     input logic                axi_rready,
     input logic                rdq_desc_valid,
+    input logic [4:0]          rdq_desc_dslot,
     input logic                rdq_stage_valid,
+    input logic [7:0]          rdq_stage_line,
     input logic                rdq_rob_valid,
+    input logic [7:0]          rdq_rob_tag,
     input logic                rdq_rob_last,
     input logic                rdq_tag_free_valid,
     input logic [2:0]          rdq_tag_free_domain,
     input logic                take,
+    input logic [5:0]          take_id,
     input logic [7:0]          next_tag,
     input logic [7:0]          free_tag,
     input logic [NUM_IDS-1:0]  id_busy
@@ -102,6 +106,72 @@ module emp_rdq_chk #(
   a_free_domain: assert property (@(posedge clk) disable iff (!rst_n)
       (axi_rvalid && axi_rready && axi_rlast) |=> (rdq_tag_free_valid && rdq_tag_free_domain == $past(axi_rid[5:3])));
 
+
+  // Tag records at issue: ID, order within the ID, class and destination
+  localparam logic [1:0] CLASS_DESC  = 2'd0;
+  localparam logic [1:0] CLASS_STAGE = 2'd1;
+  localparam logic [1:0] CLASS_ROB   = 2'd2;
+
+  logic [5:0] rec_id     [NUM_TAGS];
+  logic [1:0] rec_class  [NUM_TAGS];
+  logic [7:0] rec_dest   [NUM_TAGS];
+  logic [7:0] rec_seq    [NUM_TAGS];
+  logic [7:0] issue_seq  [NUM_IDS];
+  logic [7:0] retire_seq [NUM_IDS];
+  logic [5:0] beat_count [NUM_IDS];
+  logic       beat;
+  logic [1:0] take_class;
+
+  logic [7:0] beat_seq;
+  logic [5:0] beat_index;
+
+  assign beat       = axi_rvalid && axi_rready;
+  assign beat_seq   = retire_seq[axi_rid];
+  assign beat_index = beat_count[axi_rid];
+  assign take_class = !rdq_ctl_ready ? CLASS_ROB : (sched_ctl_dest == 1'b0) ? CLASS_DESC : CLASS_STAGE;
+
+  always_ff @(posedge clk) begin
+    if (take) begin
+      rec_id[next_tag]    <= take_id;
+      rec_class[next_tag] <= take_class;
+      rec_dest[next_tag]  <= sched_ctl_dest_id;
+      rec_seq[next_tag]   <= issue_seq[take_id];
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      issue_seq  <= '{default: '0};
+      retire_seq <= '{default: '0};
+      beat_count <= '{default: '0};
+    end else begin
+      if (take) issue_seq[take_id] <= issue_seq[take_id] + 8'd1;
+      if (beat) begin
+        beat_count[axi_rid] <= axi_rlast ? 6'd0 : beat_count[axi_rid] + 6'd1;
+        if (axi_rlast) retire_seq[axi_rid] <= retire_seq[axi_rid] + 8'd1;
+      end
+    end
+  end
+
+  // A beat goes to the oldest tag of its ID and frees it on RLAST
+  a_beat_owner: assert property (@(posedge clk) disable iff (!rst_n)
+      beat |=> in_use[free_tag] && rec_id[free_tag] == $past(axi_rid) &&
+               rec_seq[free_tag] == $past(beat_seq));
+  a_free_at_last: assert property (@(posedge clk) disable iff (!rst_n)
+      rdq_tag_free_valid == $past(beat && axi_rlast));
+
+  // Each beat reaches the destination recorded for its tag
+  a_route_class: assert property (@(posedge clk) disable iff (!rst_n)
+      beat |=> rdq_desc_valid == (rec_class[free_tag] == CLASS_DESC) &&
+               rdq_stage_valid == (rec_class[free_tag] == CLASS_STAGE) &&
+               rdq_rob_valid == (rec_class[free_tag] == CLASS_ROB));
+  a_route_desc: assert property (@(posedge clk) disable iff (!rst_n)
+      rdq_desc_valid |-> rdq_desc_dslot == rec_dest[free_tag][4:0]);
+  a_route_stage: assert property (@(posedge clk) disable iff (!rst_n)
+      beat |=> !rdq_stage_valid || rdq_stage_line == rec_dest[free_tag] + {2'b00, $past(beat_index)});
+  a_route_rob: assert property (@(posedge clk) disable iff (!rst_n)
+      beat |=> !rdq_rob_valid || (rdq_rob_tag == free_tag && rdq_rob_last == $past(axi_rlast)));
+
 endmodule
 
 bind emp_rdq emp_rdq_chk #(
@@ -138,12 +208,16 @@ bind emp_rdq emp_rdq_chk #(
     .axi_rvalid         (axi_rvalid),
     .axi_rready         (axi_rready),
     .rdq_desc_valid     (rdq_desc_valid),
+    .rdq_desc_dslot     (rdq_desc_dslot),
     .rdq_stage_valid    (rdq_stage_valid),
+    .rdq_stage_line     (rdq_stage_line),
     .rdq_rob_valid      (rdq_rob_valid),
+    .rdq_rob_tag        (rdq_rob_tag),
     .rdq_rob_last       (rdq_rob_last),
     .rdq_tag_free_valid (rdq_tag_free_valid),
     .rdq_tag_free_domain(rdq_tag_free_domain),
     .take               (take),
+    .take_id            (take_id),
     .next_tag           (next_tag),
     .free_tag           (free_tag),
     .id_busy            (id_busy)

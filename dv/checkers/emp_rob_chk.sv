@@ -22,7 +22,13 @@ module emp_rob_chk (
     rob_stop_valid,
     free_count,
     alloc_step,
-    free_push
+    alloc_line,
+    alloc_at_first,
+    free_push,
+    free_push_line,
+    sel_fire,
+    sel_domain,
+    sel_line
 );
 
   `include "emp_defs.vh"
@@ -49,7 +55,13 @@ module emp_rob_chk (
   input logic rob_stop_valid;
   input logic [LINE_CNT_W-1:0] free_count;
   input logic alloc_step;
+  input logic [LINE_ID_W-1:0] alloc_line;
+  input logic alloc_at_first;
   input logic free_push;
+  input logic [LINE_ID_W-1:0] free_push_line;
+  input logic sel_fire;
+  input logic [DOMAIN_W-1:0] sel_domain;
+  input logic [LINE_ID_W-1:0] sel_line;
 
   logic [KIND_W-1:0] in_kind;
   logic [KIND_W-1:0] out_kind;
@@ -101,6 +113,53 @@ module emp_rob_chk (
   a_lines_kept:  assert property (@(posedge clk) disable iff (!rst_n) (held + free_count) == ROB_LINES);
   a_free_range:  assert property (@(posedge clk) disable iff (!rst_n) free_count <= ROB_LINES);
 
+  // A line is taken only from the free list and freed only while held
+  logic [ROB_LINES-1:0] held_line;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      held_line <= '0;
+    end else begin
+      if (free_push) held_line[free_push_line] <= 1'b0;
+      if (alloc_step) held_line[alloc_line] <= 1'b1;
+    end
+  end
+
+  a_alloc_free_line: assert property (@(posedge clk) disable iff (!rst_n)
+                                      alloc_step |-> !held_line[alloc_line]);
+  a_free_held_line:  assert property (@(posedge clk) disable iff (!rst_n)
+                                      free_push |-> held_line[free_push_line]);
+
+  // Items of a domain are released in grant order
+  logic [7:0] grant_seq [NUM_DOMAINS];
+  logic [7:0] leave_seq [NUM_DOMAINS];
+  logic [7:0] alloc_seq;
+  logic [7:0] line_seq  [ROB_LINES];
+  logic [DOMAIN_W-1:0] in_domain;
+  logic [7:0] sel_seq;
+  logic [7:0] sel_expect;
+
+  assign in_domain  = sched_row_meta[RM_DOMAIN_LSB +: DOMAIN_W];
+  assign sel_seq    = line_seq[sel_line];
+  assign sel_expect = leave_seq[sel_domain];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      grant_seq <= '{default: '0};
+      leave_seq <= '{default: '0};
+    end else begin
+      if (sched_row_valid && rob_row_ready) grant_seq[in_domain] <= grant_seq[in_domain] + 8'd1;
+      if (sel_fire) leave_seq[sel_domain] <= leave_seq[sel_domain] + 8'd1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (sched_row_valid && rob_row_ready) alloc_seq <= grant_seq[in_domain];
+    if (alloc_step && alloc_at_first) line_seq[alloc_line] <= alloc_seq;
+  end
+
+  a_release_order: assert property (@(posedge clk) disable iff (!rst_n) sel_fire |-> sel_seq == sel_expect);
+
   a_no_x:        assert property (@(posedge clk) disable iff (!rst_n)
                                   !$isunknown({rob_row_ready, rob_burst_valid, rob_line_valid,
                                                rob_line_free_valid, rob_stop_valid}));
@@ -130,5 +189,11 @@ bind emp_rob emp_rob_chk u_rob_chk (
     .rob_stop_valid      (rob_stop_valid),
     .free_count          (free_count),
     .alloc_step          (alloc_step),
-    .free_push           (free_push)
+    .alloc_line          (alloc_line),
+    .alloc_at_first      (alloc_at_first),
+    .free_push           (free_push),
+    .free_push_line      (free_push_line),
+    .sel_fire            (sel_fire),
+    .sel_domain          (sel_domain),
+    .sel_line            (sel_line)
 );

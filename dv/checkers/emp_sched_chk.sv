@@ -31,7 +31,12 @@ module emp_sched_chk #(
     input logic [7:0]       desc_waiting,
     input logic [7:0]       desc_pop,
     input logic [7:0]       idx_waiting,
-    input logic [7:0]       idx_pop
+    input logic [7:0]       idx_pop,
+    input logic [7:0]       grant_row_dom,
+    input logic [7:0]       grant_ctl_dom,
+    input logic [7:0]       line_fit_all,
+    input logic [7:0]       tag_fit_all,
+    input logic [7:0]       ctl_fit_all
 );
 
   // One grant per cycle, only to a waiting request
@@ -66,6 +71,12 @@ module emp_sched_chk #(
   // A claim belongs to a turn holder that cannot send yet
   a_claim_turn: assert property (@(posedge clk) disable iff (!rst_n) claim |-> (turn_valid && !turn_fit));
 
+  // Grants only where the quota counters allow them
+  a_row_fits: assert property (@(posedge clk) disable iff (!rst_n)
+      (grant_row_dom & ~(line_fit_all & tag_fit_all)) == 8'd0);
+  a_ctl_fits: assert property (@(posedge clk) disable iff (!rst_n) (grant_ctl_dom & ~ctl_fit_all) == 8'd0);
+  a_one_domain: assert property (@(posedge clk) disable iff (!rst_n) $onehot0({grant_row_dom, grant_ctl_dom}));
+
   a_no_x: assert property (@(posedge clk) disable iff (!rst_n)
       !$isunknown({sched_row_pop, sched_dfetch_rd_ready, sched_idx_rd_ready, sched_ctl_valid, sched_row_valid,
                    grant_ctl, desc_waiting, idx_waiting}));
@@ -75,7 +86,8 @@ endmodule
 module emp_sched_acct_chk #(
     parameter int CNT_W = 10,
     parameter int TOTAL = 512,
-    parameter int ND    = 8
+    parameter int ND    = 8,
+    parameter int CTL_NEED = 0
 ) (
     input logic                    clk,
     input logic                    rst_n,
@@ -85,6 +97,7 @@ module emp_sched_acct_chk #(
     input logic [2:0]              free_domain,
     input logic [ND-1:0]           grant_row,
     input logic [ND-1:0]           grant_ctl,
+    input logic [ND*6-1:0]         row_need,
     input logic [CNT_W-1:0]        used [ND],
     input logic [CNT_W-1:0]        left [ND],
     input logic [CNT_W-1:0]        free_count,
@@ -118,6 +131,30 @@ module emp_sched_acct_chk #(
   a_total: assert property (@(posedge clk) disable iff (!rst_n) used_sum + int'(free_count) == TOTAL);
   a_pool: assert property (@(posedge clk) disable iff (!rst_n)
       $past(rst_n) |-> (int'(pool) == int'(free_count) - left_sum));
+
+  // Counts equal grants minus returns
+  logic [CNT_W-1:0] held [ND];
+  bit               inexact;
+
+  always_comb begin
+    inexact = 1'b0;
+    for (int d = 0; d < ND; d++) begin
+      if (used[d] != held[d]) inexact = 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      for (int d = 0; d < ND; d++) held[d] <= '0;
+    end else begin
+      for (int d = 0; d < ND; d++) begin
+        held[d] <= held[d] + (grant_row[d] ? CNT_W'(row_need[d*6+:6]) : '0) + (grant_ctl[d] ? CNT_W'(CTL_NEED) : '0)
+                 - ((free_valid && free_domain == d) ? CNT_W'(1) : '0);
+      end
+    end
+  end
+
+  a_exact: assert property (@(posedge clk) disable iff (!rst_n) !inexact);
 
   // Maxima and reservations hold while the configuration is legal and static
   a_max: assert property (@(posedge clk) disable iff (!rst_n)
@@ -159,13 +196,19 @@ bind emp_sched emp_sched_chk #(
     .desc_waiting         (desc_waiting),
     .desc_pop             (desc_pop),
     .idx_waiting          (idx_waiting),
-    .idx_pop              (idx_pop)
+    .idx_pop              (idx_pop),
+    .grant_row_dom        (grant_row_dom),
+    .grant_ctl_dom        (grant_ctl_dom),
+    .line_fit_all         (line_fit_all),
+    .tag_fit_all          (tag_fit_all),
+    .ctl_fit_all          (ctl_fit_all)
 );
 
 bind emp_sched_acct emp_sched_acct_chk #(
     .CNT_W(CNT_W),
     .TOTAL(TOTAL),
-    .ND   (NUM_DOMAINS)
+    .ND   (NUM_DOMAINS),
+    .CTL_NEED(CTL_NEED)
 ) u_acct_chk (
     .clk        (clk),
     .rst_n      (rst_n),
@@ -175,6 +218,7 @@ bind emp_sched_acct emp_sched_acct_chk #(
     .free_domain(free_domain),
     .grant_row  (grant_row),
     .grant_ctl  (grant_ctl),
+    .row_need   (row_need),
     .used       (used),
     .left       (left),
     .free_count (free_count),

@@ -1,0 +1,285 @@
+// Formal properties of emp_rdq, bound into the unit.
+module emp_rdq_fv (
+    clk,
+    rst_n,
+    sched_ctl_beats,
+    sched_ctl_dest,
+    sched_ctl_dest_id,
+    rdq_ctl_ready,
+    rob_burst_beats,
+    rdq_burst_ready,
+    axi_arid,
+    axi_arlen,
+    axi_arvalid,
+    axi_arready,
+    axi_rid,
+    axi_rlast,
+    axi_rvalid,
+    axi_rready,
+    rdq_desc_valid,
+    rdq_desc_dslot,
+    rdq_stage_valid,
+    rdq_stage_line,
+    rdq_rob_valid,
+    rdq_rob_tag,
+    rdq_rob_last,
+    rdq_tag_free_valid,
+    take,
+    take_id,
+    next_tag,
+    free_tag
+);
+
+`include "emp_defs.vh"
+
+    localparam NUM_IDS   = NUM_DOMAINS << AXI_SUB_W;
+    localparam SEQ_W     = TAG_W;
+    localparam SLAVE_CAP = 8;
+    localparam SLAVE_W   = 4;
+
+    localparam [1:0] CLASS_DESC  = 2'd0;
+    localparam [1:0] CLASS_STAGE = 2'd1;
+    localparam [1:0] CLASS_ROB   = 2'd2;
+
+    input logic                     clk;
+    input logic                     rst_n;
+    input logic [CTL_BEATS_W-1:0]   sched_ctl_beats;
+    input logic [DEST_W-1:0]        sched_ctl_dest;
+    input logic [STAGE_ID_W-1:0]    sched_ctl_dest_id;
+    input logic                     rdq_ctl_ready;
+    input logic [BURST_BEATS_W-1:0] rob_burst_beats;
+    input logic                     rdq_burst_ready;
+    input logic [AXI_ID_W-1:0]      axi_arid;
+    input logic [AXI_LEN_W-1:0]     axi_arlen;
+    input logic                     axi_arvalid;
+    input logic                     axi_arready;
+    input logic [AXI_ID_W-1:0]      axi_rid;
+    input logic                     axi_rlast;
+    input logic                     axi_rvalid;
+    input logic                     axi_rready;
+    input logic                     rdq_desc_valid;
+    input logic [DSLOT_W-1:0]       rdq_desc_dslot;
+    input logic                     rdq_stage_valid;
+    input logic [STAGE_ID_W-1:0]    rdq_stage_line;
+    input logic                     rdq_rob_valid;
+    input logic [TAG_W-1:0]         rdq_rob_tag;
+    input logic                     rdq_rob_last;
+    input logic                     rdq_tag_free_valid;
+    input logic                     take;
+    input logic [AXI_ID_W-1:0]      take_id;
+    input logic [TAG_W-1:0]         next_tag;
+    input logic [TAG_W-1:0]         free_tag;
+
+    // Reset in the first cycle only
+    logic init = 1'b1;
+
+    always_ff @(posedge clk) init <= 1'b0;
+
+    always_comb begin
+        assume (init != rst_n);
+    end
+
+    // Request shapes of emp_sched and emp_rob
+    always_comb begin
+        if (rdq_ctl_ready) begin
+            assume (sched_ctl_beats >= 1 && sched_ctl_beats <= MAX_CTL_BEATS);
+        end
+        if (rdq_burst_ready) begin
+            assume (rob_burst_beats >= 1 && rob_burst_beats <= MAX_ROW_LINES);
+        end
+    end
+
+    wire beat = axi_rvalid && axi_rready;
+
+    // Tag records written at issue
+    logic [NUM_TAGS-1:0]   in_use;
+    logic [AXI_ID_W-1:0]   rec_id    [NUM_TAGS];
+    logic [1:0]            rec_class [NUM_TAGS];
+    logic [STAGE_ID_W-1:0] rec_dest  [NUM_TAGS];
+    logic [SEQ_W-1:0]      rec_seq   [NUM_TAGS];
+    logic [SEQ_W-1:0]      issue_seq [NUM_IDS];
+    logic [SEQ_W-1:0]      retire_seq [NUM_IDS];
+    logic [BURST_BEATS_W-1:0] beat_count [NUM_IDS];
+
+    wire [1:0] take_class = !rdq_ctl_ready ? CLASS_ROB :
+                            (sched_ctl_dest == DEST_DESC) ? CLASS_DESC : CLASS_STAGE;
+
+    always_ff @(posedge clk) begin
+        if (take) begin
+            rec_id[next_tag]    <= take_id;
+            rec_class[next_tag] <= take_class;
+            rec_dest[next_tag]  <= sched_ctl_dest_id;
+            rec_seq[next_tag]   <= issue_seq[take_id];
+        end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            in_use <= '0;
+            for (int i = 0; i < NUM_IDS; i++) begin
+                issue_seq[i]  <= '0;
+                retire_seq[i] <= '0;
+                beat_count[i] <= '0;
+            end
+        end else begin
+            if (rdq_tag_free_valid) begin
+                in_use[free_tag] <= 1'b0;
+            end
+            if (take) begin
+                in_use[next_tag]   <= 1'b1;
+                issue_seq[take_id] <= issue_seq[take_id] + 1'b1;
+            end
+            if (beat) begin
+                beat_count[axi_rid] <= axi_rlast ? '0 : beat_count[axi_rid] + 1'b1;
+                if (axi_rlast) begin
+                    retire_seq[axi_rid] <= retire_seq[axi_rid] + 1'b1;
+                end
+            end
+        end
+    end
+
+    // What the beat of the previous cycle must reach
+    logic                     exp_valid;
+    logic [AXI_ID_W-1:0]      exp_id;
+    logic [SEQ_W-1:0]         exp_seq;
+    logic [BURST_BEATS_W-1:0] exp_beat;
+    logic                     exp_last;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            exp_valid <= 1'b0;
+        end else begin
+            exp_valid <= beat;
+        end
+    end
+
+    always_ff @(posedge clk) begin
+        if (beat) begin
+            exp_id   <= axi_rid;
+            exp_seq  <= retire_seq[axi_rid];
+            exp_beat <= beat_count[axi_rid];
+            exp_last <= axi_rlast;
+        end
+    end
+
+    wire [AXI_ID_W-1:0]   got_id = rec_id[free_tag];
+    wire [SEQ_W-1:0]      got_seq = rec_seq[free_tag];
+    wire [1:0]            got_class = rec_class[free_tag];
+    wire [STAGE_ID_W-1:0] got_dest = rec_dest[free_tag];
+    wire [STAGE_ID_W-1:0] got_line = got_dest + {{(STAGE_ID_W-BURST_BEATS_W){1'b0}}, exp_beat};
+
+    // Memory: reads in flight in AR order, at most SLAVE_CAP of them
+    logic                 slave_valid [SLAVE_CAP];
+    logic [AXI_ID_W-1:0]  slave_id    [SLAVE_CAP];
+    logic [AXI_LEN_W-1:0] slave_len   [SLAVE_CAP];
+    logic [SLAVE_W-1:0]   slave_count;
+    logic                 slave_found;
+    logic [SLAVE_W-1:0]   slave_sel;
+
+    always_comb begin
+        slave_found = 1'b0;
+        slave_sel   = '0;
+        for (int i = SLAVE_CAP - 1; i >= 0; i--) begin
+            if (slave_valid[i] && slave_id[i] == axi_rid) begin
+                slave_found = 1'b1;
+                slave_sel   = i[SLAVE_W-1:0];
+            end
+        end
+    end
+
+    wire slave_push = axi_arvalid && axi_arready;
+    wire slave_pop  = beat && axi_rlast;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            slave_count <= '0;
+            for (int i = 0; i < SLAVE_CAP; i++) begin
+                slave_valid[i] <= 1'b0;
+            end
+        end else begin
+            for (int i = 0; i < SLAVE_CAP; i++) begin
+                if (slave_pop && i >= slave_sel) begin
+                    if (i == SLAVE_CAP - 1) begin
+                        slave_valid[i] <= 1'b0;
+                    end else begin
+                        slave_valid[i] <= slave_valid[i+1];
+                        slave_id[i]    <= slave_id[i+1];
+                        slave_len[i]   <= slave_len[i+1];
+                    end
+                end
+                if (slave_push && i == slave_count - slave_pop) begin
+                    slave_valid[i] <= 1'b1;
+                    slave_id[i]    <= axi_arid;
+                    slave_len[i]   <= axi_arlen;
+                end
+            end
+            slave_count <= slave_count + slave_push - slave_pop;
+        end
+    end
+
+    // AXI: R beats only for reads in flight, oldest first per ID, RLAST on
+    // the last beat
+    always_comb begin
+        assume (!axi_arready || slave_count < SLAVE_CAP);
+        if (beat) begin
+            assume (slave_found);
+            assume (axi_rlast == ({2'b00, beat_count[axi_rid]} == slave_len[slave_sel]));
+        end
+    end
+
+    // Ownership
+    a_tag_unused: assert property (@(posedge clk) disable iff (!rst_n)
+        !take || !in_use[next_tag]);
+    a_free_in_use: assert property (@(posedge clk) disable iff (!rst_n)
+        !rdq_tag_free_valid || in_use[free_tag]);
+    a_free_at_last: assert property (@(posedge clk) disable iff (!rst_n)
+        rdq_tag_free_valid == (exp_valid && exp_last));
+
+    // Order: the beat went to the oldest tag of its ID
+    a_beat_owner: assert property (@(posedge clk) disable iff (!rst_n)
+        !exp_valid || (in_use[free_tag] && got_id == exp_id && got_seq == exp_seq));
+
+    // Destination recorded for the tag
+    a_route_class: assert property (@(posedge clk) disable iff (!rst_n)
+        rdq_desc_valid == (exp_valid && got_class == CLASS_DESC) &&
+        rdq_stage_valid == (exp_valid && got_class == CLASS_STAGE) &&
+        rdq_rob_valid == (exp_valid && got_class == CLASS_ROB));
+    a_route_desc: assert property (@(posedge clk) disable iff (!rst_n)
+        !rdq_desc_valid || rdq_desc_dslot == got_dest[DSLOT_W-1:0]);
+    a_route_stage: assert property (@(posedge clk) disable iff (!rst_n)
+        !rdq_stage_valid || rdq_stage_line == got_line);
+    a_route_rob: assert property (@(posedge clk) disable iff (!rst_n)
+        !rdq_rob_valid || (rdq_rob_tag == free_tag && rdq_rob_last == exp_last));
+
+endmodule
+
+bind emp_rdq emp_rdq_fv u_rdq_fv (
+    .clk               (clk),
+    .rst_n             (rst_n),
+    .sched_ctl_beats   (sched_ctl_beats),
+    .sched_ctl_dest    (sched_ctl_dest),
+    .sched_ctl_dest_id (sched_ctl_dest_id),
+    .rdq_ctl_ready     (rdq_ctl_ready),
+    .rob_burst_beats   (rob_burst_beats),
+    .rdq_burst_ready   (rdq_burst_ready),
+    .axi_arid          (axi_arid),
+    .axi_arlen         (axi_arlen),
+    .axi_arvalid       (axi_arvalid),
+    .axi_arready       (axi_arready),
+    .axi_rid           (axi_rid),
+    .axi_rlast         (axi_rlast),
+    .axi_rvalid        (axi_rvalid),
+    .axi_rready        (axi_rready),
+    .rdq_desc_valid    (rdq_desc_valid),
+    .rdq_desc_dslot    (rdq_desc_dslot),
+    .rdq_stage_valid   (rdq_stage_valid),
+    .rdq_stage_line    (rdq_stage_line),
+    .rdq_rob_valid     (rdq_rob_valid),
+    .rdq_rob_tag       (rdq_rob_tag),
+    .rdq_rob_last      (rdq_rob_last),
+    .rdq_tag_free_valid(rdq_tag_free_valid),
+    .take              (take),
+    .take_id           (take_id),
+    .next_tag          (next_tag),
+    .free_tag          (free_tag)
+);

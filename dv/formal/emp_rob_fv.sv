@@ -1,0 +1,228 @@
+// Formal properties of emp_rob, bound into the unit.
+module emp_rob_fv (
+    clk,
+    rst_n,
+    sched_row_valid,
+    rob_row_ready,
+    sched_row_meta,
+    sched_row_split,
+    rob_burst_valid,
+    rob_burst_beats,
+    rdq_burst_ready,
+    rdq_burst_tag,
+    rdq_rob_valid,
+    rdq_rob_tag,
+    rdq_rob_last,
+    free_count,
+    alloc_step,
+    alloc_line,
+    alloc_at_first,
+    free_push,
+    free_push_line,
+    sel_fire,
+    sel_domain,
+    sel_line
+);
+
+`include "emp_defs.vh"
+
+    localparam SEQ_W      = 8;
+    localparam BURST_CAP  = 4;
+    localparam BURST_CW   = 3;
+
+    input logic                     clk;
+    input logic                     rst_n;
+    input logic                     sched_row_valid;
+    input logic                     rob_row_ready;
+    input logic [RM_W-1:0]          sched_row_meta;
+    input logic [ROW_LINES_W-1:0]   sched_row_split;
+    input logic                     rob_burst_valid;
+    input logic [BURST_BEATS_W-1:0] rob_burst_beats;
+    input logic                     rdq_burst_ready;
+    input logic [TAG_W-1:0]         rdq_burst_tag;
+    input logic                     rdq_rob_valid;
+    input logic [TAG_W-1:0]         rdq_rob_tag;
+    input logic                     rdq_rob_last;
+    input logic [LINE_CNT_W-1:0]    free_count;
+    input logic                     alloc_step;
+    input logic [LINE_ID_W-1:0]     alloc_line;
+    input logic                     alloc_at_first;
+    input logic                     free_push;
+    input logic [LINE_ID_W-1:0]     free_push_line;
+    input logic                     sel_fire;
+    input logic [DOMAIN_W-1:0]      sel_domain;
+    input logic [LINE_ID_W-1:0]     sel_line;
+
+    // Reset in the first cycle only
+    logic init = 1'b1;
+
+    always_ff @(posedge clk) init <= 1'b0;
+
+    always_comb begin
+        assume (init != rst_n);
+    end
+
+    // Items from emp_sched are well formed
+    wire [KIND_W-1:0]      in_kind = sched_row_meta[RM_KIND_LSB +: KIND_W];
+    wire [ROW_LINES_W-1:0] in_nlines = sched_row_meta[RM_NLINES_LSB +: ROW_LINES_W];
+    wire [DOMAIN_W-1:0]    in_domain = sched_row_meta[RM_DOMAIN_LSB +: DOMAIN_W];
+    wire                   accept = sched_row_valid && rob_row_ready;
+
+    always_comb begin
+        if (sched_row_valid) begin
+            assume (in_kind <= KIND_END);
+            if (in_kind == KIND_ROW) begin
+                assume (in_nlines >= 1 && in_nlines <= MAX_ROW_LINES);
+                assume (sched_row_split >= 1 && sched_row_split <= in_nlines);
+            end
+        end
+    end
+
+    // emp_rdq: a fresh tag per burst, beats only for bursts in flight, RLAST
+    // on the last beat. At most BURST_CAP bursts are in flight.
+    logic                     burst_valid [BURST_CAP];
+    logic [TAG_W-1:0]         burst_tag   [BURST_CAP];
+    logic [BURST_BEATS_W-1:0] burst_left  [BURST_CAP];
+    logic [BURST_CW-1:0]      burst_count;
+    logic                     beat_found;
+    logic [BURST_CW-1:0]      beat_sel;
+    logic                     tag_busy;
+    logic                     push_found;
+    logic [BURST_CW-1:0]      push_sel;
+
+    wire burst_issue = rob_burst_valid && rdq_burst_ready;
+
+    always_comb begin
+        beat_found = 1'b0;
+        beat_sel   = '0;
+        tag_busy   = 1'b0;
+        push_found = 1'b0;
+        push_sel   = '0;
+        for (int i = BURST_CAP - 1; i >= 0; i--) begin
+            if (burst_valid[i] && burst_tag[i] == rdq_rob_tag) begin
+                beat_found = 1'b1;
+                beat_sel   = i[BURST_CW-1:0];
+            end
+            if (burst_valid[i] && burst_tag[i] == rdq_burst_tag) begin
+                tag_busy = 1'b1;
+            end
+            if (!burst_valid[i]) begin
+                push_found = 1'b1;
+                push_sel   = i[BURST_CW-1:0];
+            end
+        end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            for (int i = 0; i < BURST_CAP; i++) begin
+                burst_valid[i] <= 1'b0;
+            end
+        end else begin
+            if (rdq_rob_valid) begin
+                burst_left[beat_sel] <= burst_left[beat_sel] - 1'b1;
+                if (rdq_rob_last) begin
+                    burst_valid[beat_sel] <= 1'b0;
+                end
+            end
+            if (burst_issue) begin
+                burst_valid[push_sel] <= 1'b1;
+                burst_tag[push_sel]   <= rdq_burst_tag;
+                burst_left[push_sel]  <= rob_burst_beats;
+            end
+        end
+    end
+
+    always_comb begin
+        if (rdq_burst_ready) begin
+            assume (push_found && !tag_busy);
+        end
+        if (rdq_rob_valid) begin
+            assume (beat_found);
+            assume (rdq_rob_last == (burst_left[beat_sel] == 1));
+        end
+    end
+
+    // Lines held by items, and the grant order per domain
+    logic [ROB_LINES-1:0]  held;
+    logic [LINE_CNT_W:0]   held_count;
+    logic [SEQ_W-1:0]      grant_seq [NUM_DOMAINS];
+    logic [SEQ_W-1:0]      leave_seq [NUM_DOMAINS];
+    logic [SEQ_W-1:0]      alloc_seq;
+    logic [SEQ_W-1:0]      line_seq  [ROB_LINES];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            held       <= '0;
+            held_count <= '0;
+            for (int d = 0; d < NUM_DOMAINS; d++) begin
+                grant_seq[d] <= '0;
+                leave_seq[d] <= '0;
+            end
+        end else begin
+            if (free_push) begin
+                held[free_push_line] <= 1'b0;
+            end
+            if (alloc_step) begin
+                held[alloc_line] <= 1'b1;
+            end
+            held_count <= held_count + alloc_step - free_push;
+            if (accept) begin
+                grant_seq[in_domain] <= grant_seq[in_domain] + 1'b1;
+            end
+            if (sel_fire) begin
+                leave_seq[sel_domain] <= leave_seq[sel_domain] + 1'b1;
+            end
+        end
+    end
+
+    always_ff @(posedge clk) begin
+        if (accept) begin
+            alloc_seq <= grant_seq[in_domain];
+        end
+        if (alloc_step && alloc_at_first) begin
+            line_seq[alloc_line] <= alloc_seq;
+        end
+    end
+
+    wire [SEQ_W-1:0] sel_seq = line_seq[sel_line];
+    wire [SEQ_W-1:0] sel_expect = leave_seq[sel_domain];
+
+    // Ownership and count
+    a_lines_kept: assert property (@(posedge clk) disable iff (!rst_n)
+        held_count + free_count == ROB_LINES);
+    a_alloc_free_line: assert property (@(posedge clk) disable iff (!rst_n)
+        !alloc_step || !held[alloc_line]);
+    a_free_held_line: assert property (@(posedge clk) disable iff (!rst_n)
+        !free_push || held[free_push_line]);
+
+    // Release order
+    a_release_order: assert property (@(posedge clk) disable iff (!rst_n)
+        !sel_fire || sel_seq == sel_expect);
+
+endmodule
+
+bind emp_rob emp_rob_fv u_rob_fv (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .sched_row_valid(sched_row_valid),
+    .rob_row_ready  (rob_row_ready),
+    .sched_row_meta (sched_row_meta),
+    .sched_row_split(sched_row_split),
+    .rob_burst_valid(rob_burst_valid),
+    .rob_burst_beats(rob_burst_beats),
+    .rdq_burst_ready(rdq_burst_ready),
+    .rdq_burst_tag  (rdq_burst_tag),
+    .rdq_rob_valid  (rdq_rob_valid),
+    .rdq_rob_tag    (rdq_rob_tag),
+    .rdq_rob_last   (rdq_rob_last),
+    .free_count     (free_count),
+    .alloc_step     (alloc_step),
+    .alloc_line     (alloc_line),
+    .alloc_at_first (alloc_at_first),
+    .free_push      (free_push),
+    .free_push_line (free_push_line),
+    .sel_fire       (sel_fire),
+    .sel_domain     (sel_domain),
+    .sel_line       (sel_line)
+);

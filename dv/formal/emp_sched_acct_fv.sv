@@ -1,0 +1,142 @@
+// Formal properties of the quota counters of emp_sched, bound into the unit.
+module emp_sched_acct_fv (
+    clk,
+    rst_n,
+    cfg_rsv,
+    cfg_max,
+    free_valid,
+    free_domain,
+    row_need,
+    grant_row,
+    grant_ctl,
+    row_fit_all,
+    ctl_fit_all,
+    used_flat,
+    free_count
+);
+
+`include "emp_defs.vh"
+
+    parameter CNT_W    = LINE_CNT_W;
+    parameter TOTAL    = ROB_LINES;
+    parameter CTL_NEED = 0;
+
+    localparam NEED_W = ROW_LINES_W;
+
+    input logic                          clk;
+    input logic                          rst_n;
+    input logic [NUM_DOMAINS*CNT_W-1:0]  cfg_rsv;
+    input logic [NUM_DOMAINS*CNT_W-1:0]  cfg_max;
+    input logic                          free_valid;
+    input logic [DOMAIN_W-1:0]           free_domain;
+    input logic [NUM_DOMAINS*NEED_W-1:0] row_need;
+    input logic [NUM_DOMAINS-1:0]        grant_row;
+    input logic [NUM_DOMAINS-1:0]        grant_ctl;
+    input logic [NUM_DOMAINS-1:0]        row_fit_all;
+    input logic [NUM_DOMAINS-1:0]        ctl_fit_all;
+    input logic [NUM_DOMAINS*CNT_W-1:0]  used_flat;
+    input logic [CNT_W-1:0]              free_count;
+
+    // Reset in the first cycle only
+    logic init = 1'b1;
+
+    always_ff @(posedge clk) init <= 1'b0;
+
+    always_comb begin
+        assume (init != rst_n);
+    end
+
+    // emp_regs: quotas are written only while the domain is idle, and a
+    // write that breaks the quota rules is refused
+    logic [15:0] rsv_sum;
+
+    always_comb begin
+        rsv_sum = '0;
+        for (int d = 0; d < NUM_DOMAINS; d++) begin
+            rsv_sum = rsv_sum + cfg_rsv[d*CNT_W+:CNT_W];
+            assume (cfg_max[d*CNT_W+:CNT_W] >= MAX_ROW_LINES && cfg_max[d*CNT_W+:CNT_W] <= TOTAL);
+            assume (cfg_rsv[d*CNT_W+:CNT_W] <= cfg_max[d*CNT_W+:CNT_W]);
+        end
+        assume (rsv_sum <= TOTAL);
+    end
+
+    a_config_static: assume property (@(posedge clk) init || {cfg_rsv, cfg_max} == $past({cfg_rsv, cfg_max}));
+
+    // emp_sched: one grant per cycle, of at most a row's need, only where
+    // the fit outputs allow it
+    always_comb begin
+        assume (({grant_row, grant_ctl} & ({grant_row, grant_ctl} - 1'b1)) == '0);
+        for (int d = 0; d < NUM_DOMAINS; d++) begin
+            assume (row_need[d*NEED_W+:NEED_W] <= MAX_ROW_LINES);
+            if (grant_row[d]) assume (row_fit_all[d]);
+            if (grant_ctl[d]) assume (ctl_fit_all[d]);
+        end
+    end
+
+    // emp_rdq and emp_rob return only what the domain was granted
+    logic [CNT_W-1:0] held [NUM_DOMAINS];
+    logic             return_ok;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            for (int d = 0; d < NUM_DOMAINS; d++) held[d] <= '0;
+        end else begin
+            for (int d = 0; d < NUM_DOMAINS; d++) begin
+                held[d] <= held[d]
+                         + (grant_row[d] ? row_need[d*NEED_W+:NEED_W] : '0)
+                         + (grant_ctl[d] ? CTL_NEED[CNT_W-1:0] : '0)
+                         - ((free_valid && free_domain == d) ? 1'b1 : 1'b0);
+            end
+        end
+    end
+
+    always_comb begin
+        return_ok = 1'b0;
+        for (int d = 0; d < NUM_DOMAINS; d++) begin
+            if (free_domain == d && held[d] != 0) return_ok = 1'b1;
+        end
+        if (free_valid) assume (return_ok);
+    end
+
+    // Counts in use against the maxima, the total and the grants
+    logic over_max;
+    logic underflow;
+    logic inexact;
+
+    always_comb begin
+        over_max  = 1'b0;
+        underflow = 1'b0;
+        inexact   = 1'b0;
+        for (int d = 0; d < NUM_DOMAINS; d++) begin
+            if (used_flat[d*CNT_W+:CNT_W] > cfg_max[d*CNT_W+:CNT_W]) over_max = 1'b1;
+            if (free_valid && free_domain == d && used_flat[d*CNT_W+:CNT_W] == 0) underflow = 1'b1;
+            if (used_flat[d*CNT_W+:CNT_W] != held[d]) inexact = 1'b1;
+        end
+    end
+
+    a_within_max: assert property (@(posedge clk) disable iff (!rst_n) !over_max);
+    a_within_total: assert property (@(posedge clk) disable iff (!rst_n) free_count <= TOTAL);
+    a_no_underflow: assert property (@(posedge clk) disable iff (!rst_n) !underflow);
+    a_exact: assert property (@(posedge clk) disable iff (!rst_n) !inexact);
+
+endmodule
+
+bind emp_sched_acct emp_sched_acct_fv #(
+    .CNT_W   (CNT_W),
+    .TOTAL   (TOTAL),
+    .CTL_NEED(CTL_NEED)
+) u_acct_fv (
+    .clk        (clk),
+    .rst_n      (rst_n),
+    .cfg_rsv    (cfg_rsv),
+    .cfg_max    (cfg_max),
+    .free_valid (free_valid),
+    .free_domain(free_domain),
+    .row_need   (row_need),
+    .grant_row  (grant_row),
+    .grant_ctl  (grant_ctl),
+    .row_fit_all(row_fit_all),
+    .ctl_fit_all(ctl_fit_all),
+    .used_flat  ({used[7], used[6], used[5], used[4], used[3], used[2], used[1], used[0]}),
+    .free_count (free_count)
+);
