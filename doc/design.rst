@@ -428,3 +428,124 @@ The models leave out what does not change these rules: 256 sets and LRU order
 buffer's timing and its round robin (the message model delivers a fill to all
 waiters at once), and errors in the pipeline model, which the message model
 covers.
+
+Formal proofs
+-------------
+
+We prove the properties that simulation finds hardest to cover on the units
+that own them: tag and line ownership, ordering, quota limits and abort
+progress. Each proof is a SymbiYosys job in ``dv/formal`` that reads the unit's
+RTL at full size, because none of these units has a size parameter to shrink,
+together with a property module that is bound into the unit. That module holds
+the assumptions on the unit's inputs, the shadow state the properties need
+and the assertions. ``make formal`` runs every job and fails unless all of them
+pass. The same properties are written as concurrent assertions in the unit's
+bound checker in ``dv/checkers``, so every simulation checks them too.
+
+Every proof starts from reset. The inputs are free apart from these interface
+rules of the neighbouring units:
+
+* emp_rdq sees control reads of 1 to 4 beats and row bursts of 1 to 33 beats,
+  and an AXI memory that returns R beats only for reads in flight, oldest
+  first within an ID, with RLAST on the burst's last beat. The memory model
+  holds at most eight reads in flight and keeps ARREADY low while full.
+* emp_rob sees items with a legal kind, ``nlines`` and ``split``, a tag per
+  burst that no burst in flight holds, and row beats only for bursts in
+  flight with RLAST on the last one. At most four bursts are in flight.
+* emp_sched_acct sees static quotas that obey the quota rules of the
+  register specification, at most one grant per cycle of at most 33 units
+  and only where its fit outputs allow, and returns only for a domain that
+  holds one.
+* emp_abort needs no assumption.
+
+The properties are the following.
+
+emp_rdq
+   A tag is never handed out while in use, and a tag is freed exactly once, in
+   the cycle after the last beat of its burst. Every beat belongs to the
+   oldest burst in flight on its ID, counted in issue order, and reaches the
+   destination recorded for its tag (descriptor slot, staging line plus the
+   beat number, or the reorder buffer with the tag and RLAST).
+
+emp_rob
+   The lines held by items plus the free count always make 512. A line is
+   taken only while free and freed only while held, so no line is held by two
+   items. The items of a domain are released in the order in which they were
+   granted.
+
+emp_sched
+   A grant goes only to a domain whose row or control read fits its line and
+   tag counters, and at most one domain is granted per cycle. The counters
+   (emp_sched_acct, proved on its own with the tag and line sizes of
+   emp_sched) never exceed a domain's maximum, the free count never exceeds
+   the total, a return never finds a count of zero, and each domain's count
+   equals its grants minus its returns. For this proof the grants are
+   assumed to follow the fit outputs, which the first proof shows.
+
+emp_abort
+   A done pulse comes only after the queue was stopped and not busy, lasts one
+   cycle and ends the stop, unless a new abort arrived in the same cycle. The
+   stop never drops without a done. Once a stopped queue has had BUSY low for
+   three cycles, done follows in the next cycle. Two cycles is not enough, so
+   the bound is tight.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 34 12 22 16 16
+
+   * - Property
+     - Unit
+     - Method
+     - Depth
+     - Result
+   * - Tag ownership, free on the last beat
+     - emp_rdq
+     - BMC, smtbmc bitwuzla
+     - 10 cycles
+     - Pass
+   * - Beat order per ID, destination per tag
+     - emp_rdq
+     - BMC, smtbmc bitwuzla
+     - 10 cycles
+     - Pass
+   * - Held plus free is 512, single owner per line
+     - emp_rob
+     - BMC, smtbmc bitwuzla
+     - 9 cycles
+     - Pass
+   * - Release order per domain
+     - emp_rob
+     - BMC, smtbmc bitwuzla
+     - 9 cycles
+     - Pass
+   * - Grants only where the counters fit, one per cycle
+     - emp_sched
+     - k-induction, smtbmc yices
+     - Unbounded
+     - Pass
+   * - Maximum, total, no underflow, exact counts (tags and lines)
+     - emp_sched_acct
+     - BMC, smtbmc bitwuzla
+     - 8 cycles
+     - Pass
+   * - Done once per stop, done within the bound
+     - emp_abort
+     - abc pdr
+     - Unbounded
+     - Pass
+
+The bounded proofs stop at the deepest step that finishes in about two
+minutes, because every step costs much more than the one before. Neither
+k-induction nor abc pdr finished on these units within five minutes, even
+with the derived counter registers of emp_sched_acct asserted as invariants.
+
+Note what the depths leave out. In emp_rdq an ID comes back only with the
+fifth request of a domain and class, because the sub-ID rotates over four
+values, and no trace of ten cycles routes a beat of such a burst. Ten
+cycles therefore check the routing, ownership and free of the
+first burst on every ID, but the order of two bursts on one ID is checked
+only by the same assertions in simulation. In emp_rob nine cycles release
+several items of one domain, so the order is exercised. In emp_sched_acct
+eight cycles reach a domain maximum of 33 but not a full table of 256 tags
+or 512 lines. Deeper states of all three units are covered only by
+simulation.
