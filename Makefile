@@ -21,7 +21,7 @@ ALL_TESTS  := $(UNIT_TESTS:%=unit-%) $(TOP_TESTS:%=top-%) $(PY_TESTS:%=py-%)
 all: lint test elab
 
 # What CI runs
-ci: lint elab test mutants
+ci: lint elab test formal mutants
 
 # Lint: Verilator -Wall and slang on the shipped build
 lint:
