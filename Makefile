@@ -58,6 +58,7 @@ model:
 
 mutants:
 	bash dv/mutants/run.sh
+	BUILD=$(abspath $(BUILD)) bash dv/mutants/prove.sh
 
 # SymbiYosys proofs of dv/formal, bounded or unbounded as each .sby states
 .PHONY: formal

@@ -2,7 +2,8 @@
 # Applies each mutant in table.tsv to a copy of the tree and runs its test.
 # A mutant is killed when its test fails, the cycle watchdog included. A
 # mutant that does not build, or whose line no longer matches, is an error.
-# Survivors listed in waivers.tsv with a reason are reported, not failed.
+# A survivor passes only if prove.sh proves it equivalent (equivalent.tsv) or
+# it is one of at most two waivers with a reason (waivers.tsv).
 set -u
 cd "$(dirname "$0")/../.."
 root=$(pwd)
@@ -51,7 +52,9 @@ while read -r id verdict; do
   case $verdict in
     KILLED) killed=$((killed + 1)); echo "KILLED   $id" ;;
     SURVIVED)
-      if grep -q "^$id"$'\t' dv/mutants/waivers.tsv 2>/dev/null; then
+      if grep -q "^$id"$'\t' dv/mutants/equivalent.tsv 2>/dev/null; then
+        echo "EQUIV    $id (proved by prove.sh: $(grep "^$id"$'\t' dv/mutants/equivalent.tsv | cut -f2))"
+      elif grep -q "^$id"$'\t' dv/mutants/waivers.tsv 2>/dev/null; then
         echo "WAIVED   $id ($(grep "^$id"$'\t' dv/mutants/waivers.tsv | cut -f2))"
       else
         echo "SURVIVED $id"; bad=$((bad + 1))
@@ -60,5 +63,9 @@ while read -r id verdict; do
   esac
 done <"$out/results.txt"
 total=$(wc -l <"$out/results.txt")
+waived=$(grep -c . dv/mutants/waivers.tsv 2>/dev/null || true)
+if [ "${waived:-0}" -gt 2 ]; then
+  echo "more than two waivers"; bad=$((bad + 1))
+fi
 echo "mutants: $total run, $killed killed, $bad not killed or broken"
 [ "$total" -gt 0 ] && [ "$bad" -eq 0 ]
