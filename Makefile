@@ -21,7 +21,7 @@ ALL_TESTS  := $(UNIT_TESTS:%=unit-%) $(TOP_TESTS:%=top-%) $(PY_TESTS:%=py-%)
 all: lint test elab
 
 # What CI runs
-ci: lint elab test formal mutants
+ci: lint elab test formal mutants coverage
 
 # Lint: Verilator -Wall and slang on the shipped build
 lint:
@@ -64,6 +64,13 @@ mutants:
 .PHONY: formal
 formal:
 	BUILD=$(abspath $(BUILD)) bash dv/formal/run.sh
+
+# Line and branch coverage of rtl/units and rtl/common over the unit and
+# top-level tests, and the cover points of dv/checkers/emp_cover.sv
+.PHONY: coverage
+coverage:
+	BUILD=$(BUILD)/coverage SIMFLAGS="$(SIMFLAGS)" RUNFLAGS="$(RUNFLAGS)" \
+	  JOBS=$(JOBS) python3 dv/coverage/run.py $(UNIT_TESTS:%=unit-%) $(TOP_TESTS:%=top-%)
 
 # Synthesis on ASAP7 with the OpenROAD flow, then size and WC setup timing
 # from OpenSTA. SYNTH_TOP picks a smaller top from the same file list.

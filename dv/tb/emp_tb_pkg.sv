@@ -1272,6 +1272,9 @@ package emp_tb_pkg;
       @(negedge vif.clk);
       if (!value[QSTATUS_ABORTING_BIT] && !vif.irq[q])
         $fatal(1, "tb: queue %0d STATUS %h after ABORT without ABORT_DONE", q, value);
+
+      // A second ABORT while the queue is still aborting changes nothing
+      if (value[QSTATUS_ABORTING_BIT]) apb_write_raw(qreg(q, QREG_CTRL), 32'd1 << QCTRL_ABORT_BIT);
       waits = 0;
       while (!vif.irq[q]) begin
         @(negedge vif.clk);
@@ -1819,6 +1822,29 @@ package emp_tb_pkg;
       post_job(desc);
       build_job(0, 1, MODE_SUM, 1'b0, 1'b0, 1'b0, lens, rows, desc);
       post_job(desc);
+      check_all();
+    endtask
+
+    // More error completions than the log holds, then CLEAR
+    task test_log_overflow();
+      desc_t desc;
+      int unsigned lens[$];
+      longint rows[$];
+      setup_domain(0);
+      setup_slot(0, 0, 64, 64, 32, FMT_BF16);
+      setup_queue(0, 0, 5, 1'b1);
+      lens = '{2, 1};
+      rows = '{1, 2, 3};
+      for (int j = 0; j < LOG_DEPTH + 4; j++) begin
+        build_job(0, 3, MODE_SUM, 1'b0, 1'b0, 1'b0, lens, rows, desc);
+        post_job(desc);
+      end
+      build_job(0, 0, MODE_SUM, 1'b0, 1'b0, 1'b0, lens, rows, desc);
+      post_job(desc);
+      wait_idle();
+      check_registers();
+      apb_write(REG_LOG_CTRL, 32'd1 << LOG_CTRL_CLEAR_BIT, USER);
+      compare_reg(REG_LOG_STATUS, "LOG_STATUS after CLEAR");
       check_all();
     endtask
 
@@ -2630,6 +2656,7 @@ package emp_tb_pkg;
         "stride72":   test_stride72();
         "negzero":    test_negzero();
         "malformed":  test_malformed();
+        "log_overflow": test_log_overflow();
         "rowerr":     test_rowerr();
         "reset":      test_reset();
         "util":       test_util();

@@ -1,5 +1,5 @@
 # Top-level tests: one testbench binary, run once per test with +TEST=name
-TOP_TESTS := bf16_sum bag_one multi dims empty_one oob_zero stride72 negzero malformed rowerr reset util \
+TOP_TESTS := bf16_sum bag_one multi dims empty_one oob_zero stride72 negzero malformed rowerr reset util log_overflow \
              abort abort_one abort_idle fault_order cpl_order fairness fairness_mixed isolation
 
 TOP_TB      := dv/tb/emp_tb_if.sv dv/tb/emp_tb_pkg.sv dv/tb/emp_axi_mem.sv dv/tb/tb_top.sv
