@@ -38,10 +38,11 @@ elab:
 test:
 	BUILD=$(BUILD) bash dv/run_tests.sh $(ALL_TESTS)
 
-# Unit tests: dv/unit/NAME/files.f with top module tb_NAME
+# Unit tests: dv/unit/NAME/files.f with top module tb_NAME, optional extra
+# Verilator flags in build.args
 .SECONDEXPANSION:
 $(BUILD)/unit/%/Vtb: dv/unit/%/files.f $(RTL_SRC) $$(wildcard dv/unit/$$*/*) $(wildcard dv/checkers/*.sv)
-	$(VERILATOR) $(SIMFLAGS) -f dv/unit/$*/files.f --top-module tb_$* -Mdir $(BUILD)/unit/$* -o Vtb >$(BUILD)/unit-$*.build.log 2>&1 || (tail -n 40 $(BUILD)/unit-$*.build.log; exit 1)
+	$(VERILATOR) $(SIMFLAGS) $$(cat dv/unit/$*/build.args 2>/dev/null) -f dv/unit/$*/files.f --top-module tb_$* -Mdir $(BUILD)/unit/$* -o Vtb >$(BUILD)/unit-$*.build.log 2>&1 || (tail -n 40 $(BUILD)/unit-$*.build.log; exit 1)
 
 run-unit-%:
 	@mkdir -p $(BUILD)/unit

@@ -1,5 +1,6 @@
 #!/usr/bin/env bash
-# Applies each mutant in table.tsv to a copy of the tree and runs its test.
+# Applies each mutant in table.tsv (or only the ids given) to a copy of the
+# tree and runs its test.
 # A mutant is killed when its test fails, the cycle watchdog included. A
 # mutant that does not build, or whose line no longer matches, is an error.
 # A survivor passes only if prove.sh proves it equivalent (equivalent.tsv) or
@@ -43,7 +44,9 @@ PY
 export -f run_one
 export out
 
+only=" $* "
 tail -n +2 "$table" | while IFS=$'\t' read -r id file line class test old new; do
+  [ "$only" = "  " ] || [[ "$only" == *" $id "* ]] || continue
   printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$test" "$old" "$new"
 done | xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _ | sort >"$out/results.txt"
 
