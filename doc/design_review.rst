@@ -55,8 +55,9 @@ how the design answers it and which test or run covers it. Tests are named as
      - The fill and its tag belong to the MSHR. Merged waiters keep their
        tags and re-issue uncached on an error that is not theirs. A marked
        MSHR accepts no merges.
-     - Cache not built. Cases planned for the Murphi message model and the
-       cache unit test.
+     - ``make model``: the message model holds, and with each of the three
+       rules switched off it shows the failing case. Cache RTL and its test
+       not built.
    * - DR-6
      - Software moves a window while a queue runs a job in it, so later
        reads and writes leave the domain.
@@ -116,7 +117,8 @@ how the design answers it and which test or run covers it. Tests are named as
      - Aborts ride the row stream as markers, so a row issued before the abort
        is still delivered and then dropped at the head. The cache never removes
        a waiter.
-     - Cache not built. Planned for the Murphi message model.
+     - ``make model``: with waiters removed on abort the message model loses
+       a waiter. Cache RTL not built.
    * - DR-14
      - A fault cancels a job at once, so which earlier bags are written, and
        which of two faults is reported, depend on memory latency.
