@@ -8,7 +8,7 @@ set -euo pipefail
 cd "$(dirname "$0")/../.."
 unit=$1 count=$2 seed=$3 test=$4
 table=dv/mutants/table.tsv
-[ -f "$table" ] || printf 'id\tfile\tline\tclass\ttest\told\tnew\n' >"$table"
+[ -f "$table" ] || printf '# Deliberate test bugs. Each row is applied by run.sh to a copy of the tree only, never to the product.\nid\tfile\tline\tclass\ttest\told\tnew\n' >"$table"
 
 # Fixed operator list: pattern, replacement
 operators=(
@@ -41,7 +41,7 @@ pick_op() {  # text -> prints "old<TAB>new" or nothing
   done
 }
 
-next_id=$(($(tail -n +2 "$table" | wc -l) + 1))
+next_id=$(($(grep -c '^M[0-9]' "$table") + 1))
 drawn=0
 for class in control data; do
   [ "$class" = control ] && want=$(((count + 1) / 2)) || want=$((count / 2))

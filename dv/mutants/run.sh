@@ -45,7 +45,7 @@ export -f run_one
 export out
 
 only=" $* "
-tail -n +2 "$table" | while IFS=$'\t' read -r id file line class test old new; do
+grep '^M[0-9]' "$table" | while IFS=$'\t' read -r id file line class test old new; do
   [ "$only" = "  " ] || [[ "$only" == *" $id "* ]] || continue
   printf '%s\0%s\0%s\0%s\0%s\0%s\0' "$id" "$file" "$line" "$test" "$old" "$new"
 done | xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _ | sort >"$out/results.txt"
