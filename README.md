@@ -36,7 +36,7 @@ is in `doc/design_review.rst`. The register map for software is
 | `rtl/` | Verilog-2005 RTL, `rtl/include/` shared localparams, `rtl/emp_top.f` the shipped file list |
 | `dv/` | Unit testbenches (`dv/unit/`), top-level testbench (`dv/tb/`), bound checkers, the C reference model, Python cross-checks, Murphi models, mutants |
 | `doc/` | Specification, design and review |
-| `syn/` | Elaboration script |
+| `syn/` | Elaboration script, flow configuration, constraints, behavioural models of the RAM macros |
 | `sw/` | Register header |
 
 ## Running
@@ -46,12 +46,16 @@ is in `doc/design_review.rst`. The register map for software is
 | `make lint` | Verilator `-Wall` and slang on the shipped build |
 | `make elab` | Yosys elaboration; fails on a latch, loop, undriven or multiply driven net |
 | `make test` | Every self-checking unit, top-level and Python test |
-| `make mutants` | Applies each planted fault of `dv/mutants/table.tsv` to a copy and runs its test |
+| `make formal` | SymbiYosys proofs of ownership, ordering, quota limits and abort progress |
+| `make mutants` | Applies each planted fault of `dv/mutants/table.tsv` to a copy, runs its test, and proves the survivors equivalent |
+| `make coverage` | Line and branch coverage of the RTL over every test, and the cover points |
 | `make model` | Murphi models of the cache line protocol (needs the Debian package rumur) |
-| `bash .ci/run` | What CI runs: installs the Python packages, then `make ci` (lint, elab, test, mutants) |
+| `make synth` | Synthesis on ASAP7 with the OpenROAD flow scripts and a timing report (`SYNTH_TOP` picks a smaller top) |
+| `bash .ci/run` | What CI runs: installs the Python packages, then `make ci` |
 
-The test command is `make ci`. The tools expected on the machine are
-Verilator 5.052, slang, Yosys with `read_slang`, gcc and Python 3 with pip.
+The test command is `make ci` (lint, elab, test, formal, mutants and coverage).
+The tools expected on the machine are Verilator 5.052, slang, Yosys with
+`read_slang`, SymbiYosys with yices and bitwuzla, gcc and Python 3 with pip.
 
 ## Features
 
@@ -83,19 +87,38 @@ Working and covered by the tests of `make test`:
 | The same with 4-line rows against 33-line rows | 75% / 25% within 3 points | 74.3% / 25.7% | `make run-top-fairness_mixed` |
 | Victim at half the aggressor's weight, aggressor FP32 dim 512, 2,000-cycle latency, half its indices out of bounds | at least 45% | 88.5% | `make run-top-isolation` |
 
+| Check | Target | Result | Command |
+| --- | --- | --- | --- |
+| Line coverage of rtl/units and rtl/common | 90% | 100.0% (1,170 points) | `make coverage` |
+| Branch coverage | 90% | 99.9% (955 of 956) | `make coverage` |
+| Cover points of the test plan | all hit | 29 points | `make coverage` |
+| Formal proofs | all pass | 5 jobs pass, 2 unbounded, 3 bounded at 8 to 10 cycles | `make formal` |
+| Mutants | 30 killed or proved, at most 2 waived | see `dv/mutants` | `make mutants` |
+
 The cache line protocol models (`make model`) pass with 92,260 states for the
 message model and 4,768 for the pipeline model, and each of their seven rule
 variants shows its counterexample.
+
+Synthesis on ASAP7 at the WC corner (`make synth SYNTH_TOP=...`) meets the
+2,500 ps clock for the arithmetic cores: emp_fp32_add 2,084 cells with
++1,001 ps of slack, emp_fp32_mul 4,950 cells with +640 ps, emp_fp32_recip 6,778
+cells with +1,129 ps. The whole design has not finished synthesis yet.
 
 ## Known issues
 
 - The row cache (emp_cache) is not built. Table slots marked cacheable are read
   uncached, way masks have no effect, and the cache rules settled in Murphi
   (see the design document) have no RTL yet.
-- Synthesis and layout have not been run on the full design, so timing at
-  400 MHz is unverified. The scheduler's selection path and the writer's
-  packing stage each do a lot in one cycle.
-- The coverage and formal targets do not exist yet.
+- Synthesis of the whole design has not finished (its technology mapping runs
+  well over half an hour) and layout has not been run, so timing at 400 MHz
+  is unverified. The scheduler's selection path and the writer's packing
+  stage each do a lot in one cycle.
+- The RAM macro models hold their read data between reads, which the design
+  relies on. The kit's macros come without models, so this is unchecked.
+- The formal proof of emp_rdq's per-ID order is bounded at 10 cycles, which is
+  too short to reach a second burst on one ID. Only simulation checks it.
+- Two surviving mutants (M15, M17) are waived with bounded equivalence checks
+  only; their reasons are in `dv/mutants/waivers.tsv`.
 - A queue starts reading its next job's arrays only after the previous job's
   END, which costs about two memory latencies per job boundary.
 - One queue alone issues at most one row item every two cycles.
