@@ -53,7 +53,8 @@ is in `doc/design_review.rst`. The register map for software is
 | `make synth` | Synthesis on ASAP7 with the OpenROAD flow scripts and a timing report (`SYNTH_TOP` picks a smaller top) |
 | `bash .ci/run` | What CI runs: installs the Python packages, then `make ci` |
 
-The test command is `make ci` (lint, elab, test, formal, mutants and coverage).
+The test command is `make ci` (lint, elab, test, formal, mutants and coverage),
+which takes about 20 minutes on 8 cores.
 The tools expected on the machine are Verilator 5.052, slang, Yosys with
 `read_slang`, SymbiYosys with yices and bitwuzla, gcc and Python 3 with pip.
 
@@ -90,10 +91,10 @@ Working and covered by the tests of `make test`:
 | Check | Target | Result | Command |
 | --- | --- | --- | --- |
 | Line coverage of rtl/units and rtl/common | 90% | 100.0% (1,170 points) | `make coverage` |
-| Branch coverage | 90% | 99.9% (955 of 956) | `make coverage` |
-| Cover points of the test plan | all hit | 29 points | `make coverage` |
+| Branch coverage | 90% | 100.0% (956 points) | `make coverage` |
+| Cover points of the test plan | all hit | 29 of 29 | `make coverage` |
 | Formal proofs | all pass | 5 jobs pass, 2 unbounded, 3 bounded at 8 to 10 cycles | `make formal` |
-| Mutants | 30 killed or proved, at most 2 waived | see `dv/mutants` | `make mutants` |
+| Mutants (deliberate test bugs on copies) | every one killed or proved equivalent, at most 2 waived | 24 killed, 4 proved equivalent, 2 waived | `make mutants` |
 
 The cache line protocol models (`make model`) pass with 92,260 states for the
 message model and 4,768 for the pipeline model, and each of their seven rule
