@@ -1,0 +1,154 @@
+Verification
+============
+
+The block is checked against one transaction-level reference model, a C
+program called over DPI-C (``dv/model``). It was written from the interface
+specification without reading the RTL. It takes the memory image, the register
+writes and the doorbells, runs every job at once and predicts every output
+byte, completion record, register value and error log entry. Where the
+specification leaves an order free (completions and log entries of different
+queues, which bags an abort lets through), the testbench accepts any allowed
+order. NumPy with ml-dtypes cross-checks the model's numerics in the stated
+summation order, and SoftFloat checks the three arithmetic cores bit for bit.
+
+Every simulation runs on Verilator from random initial state, with the bound
+checkers in ``dv/checkers`` asserting the handshakes, FIFO rules and unit
+invariants, and with a cycle watchdog. ``make test`` runs all of it.
+
+Top-level tests
+---------------
+
+The top-level testbench (``dv/tb``) drives APB, plays an AXI4 memory that
+reorders responses between IDs, interleaves read beats, injects SLVERR and
+DECERR by address and by beat, adds random backpressure on every channel and
+checks that every burst stays inside a slot extent or window of its domain.
+At the end of a test it waits for every queue to go idle and compares the
+whole memory image, the registers and the error log with the model.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - What it shows
+   * - ``bf16_sum``
+     - One queue doing BF16 sum end to end, a directed job and ten random ones.
+   * - ``bag_one``
+     - One bag of one row at dimension 64, two chunks.
+   * - ``multi``
+     - Seven queues in four domains with random jobs and ring wrap.
+   * - ``dims``
+     - Dimensions 8 and 512 in every format and mode.
+   * - ``empty_one``
+     - Empty bags, bags of one, offsets not starting at zero, a job with no
+       indices.
+   * - ``oob_zero``
+     - An index equal to the row count, -1 and a huge int64 index, under both
+       policies.
+   * - ``stride72``
+     - A 72-byte stride whose rows straddle a 4 KB page.
+   * - ``negzero``
+     - -0, NaN and infinities in sum, mean and max.
+   * - ``malformed``
+     - Every descriptor code, a descriptor read error, bad offsets, an
+       out-of-bounds index and an array read error.
+   * - ``log_overflow``
+     - Twenty error completions against a 16-entry log, then CLEAR.
+   * - ``rowerr``
+     - SLVERR on the third beat of a four-beat row, another domain untouched.
+   * - ``reset``
+     - Reset in mid-traffic, an APB write in the first cycle after rst_n rises,
+       then a clean job.
+   * - ``abort``
+     - ABORT with four jobs started and a fifth descriptor prefetched, while
+       another domain runs.
+   * - ``abort_one``, ``abort_idle``
+     - ABORT of a single job and of an idle queue, ENABLE with ABORT.
+   * - ``fault_order``
+     - Two faults in one job under five latency settings: the earlier position
+       always wins.
+   * - ``cpl_order``
+     - A long job, a malformed descriptor and a short job: CPL_COUNT never runs
+       ahead of the records in memory.
+   * - ``util``
+     - Read-bus utilization, BF16 dimension 128, bags of 32 over a
+       1,048,576-row table, jobs of 64 bags, latency 150 to 250 cycles.
+   * - ``fairness``, ``fairness_mixed``
+     - Two saturating domains weighted 3:1 over 200,000 cycles, equal rows and
+       4-line against 33-line rows.
+   * - ``isolation``
+     - A victim at half the weight of an aggressor with FP32 dimension 512
+       rows, 2,000-cycle latency and half its indices out of bounds.
+
+Unit testbenches
+----------------
+
+Every unit has its own testbench in ``dv/unit``, with expected values from a
+model inside the testbench. The scheduler and the reduction unit, the two
+hardest units, get the most thorough ones: the scheduler bench measures the
+3:1 split, 4-line against 33-line rows, a domain with the smallest legal
+maximum against a saturating neighbour and a domain at its tag maximum, and
+keeps a scoreboard of every tag and line; the reduction bench computes every
+bag bit-exactly in the stated order and covers -0 rows, a bag of one after a
+bag of 32, one-chunk rows back to back with no stall, and three domains
+interleaved row by row (``red_domains``).
+
+Cover points
+------------
+
+The cover points of this plan are cover properties in
+``dv/checkers/emp_cover.sv``. ``make coverage`` fails if one is missed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 70
+
+   * - Cover point
+     - Event
+   * - ``c_desc_read`` to ``c_bad_count``
+     - A job with each descriptor error code.
+   * - ``c_abort_four_jobs``
+     - An abort while the queue has four jobs started.
+   * - ``c_domain_line_max``
+     - A domain with work held at its line maximum.
+   * - ``c_pool_short_claim``
+     - The turn holder claiming freed lines while the pool is short.
+   * - ``c_row_split_4k``
+     - A row split in two bursts at a 4 KB boundary.
+   * - ``c_int8_sb_split``
+     - An INT8 row whose scale and bias lie in two lines.
+   * - ``c_row_dropped``
+     - A row of a cancelled job dropped at the reorder buffer's head.
+   * - ``c_fault_out``
+     - A FAULT leaving the reorder buffer.
+   * - ``c_fmt_*``, ``c_mode_*``, ``c_out_*``
+     - Every table format, pooling mode and output format.
+   * - ``c_empty_bag``, ``c_zero_row``
+     - An empty bag and a zero row reaching the lanes.
+   * - ``c_one_chunk_rows``
+     - One-chunk rows on consecutive cycles.
+   * - ``c_finisher_full``
+     - Both finish slots claimed.
+   * - ``c_cpl_write``
+     - A completion record write.
+   * - ``c_log_overflow``
+     - An error log entry dropped because the log was full.
+
+Coverage, proofs and mutants
+----------------------------
+
+``make coverage`` measures Verilator's line and branch points of
+``rtl/units`` and ``rtl/common`` over every unit and top-level test, with two
+exclusions, each with its reason in ``dv/coverage/exclusions.txt``. The target
+is 90% of each.
+
+``make formal`` runs the SymbiYosys proofs described in the design document,
+section "Formal proofs". The same properties run as assertions in every
+simulation.
+
+``make mutants`` applies 30 one-line faults, drawn once with shuf across the
+units and listed in ``dv/mutants/table.tsv``, each to a copy of the tree, and
+runs the unit test named for it. These are deliberate test bugs and never touch
+the product. A mutant that survives must be proved equivalent
+(``dv/mutants/equivalent.tsv``, by ``dv/mutants/prove.sh``) or be one of at
+most two waivers with a reason (``dv/mutants/waivers.tsv``).
