@@ -26,8 +26,8 @@ Results are bit-exact whatever order memory answers in.
 The interface (ports, registers, descriptor and completion formats, numerics
 and error rules) is specified in `doc/interface.rst`. The microarchitecture is
 in `doc/design.rst`, and the design review with the test covering each finding
-is in `doc/design_review.rst`. The register map for software is
-`sw/emp_regs.h`.
+is in `doc/design_review.rst`. The test plan is `doc/verification.rst`, and
+the register map for software is `sw/emp_regs.h`.
 
 ## Layout
 
