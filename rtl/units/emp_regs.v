@@ -583,7 +583,7 @@ module emp_regs (
         endcase
     end
 
-    wire priv_bad   = !priv_s1 && !cls_unpriv && !cls_read_only;
+    wire priv_bad   = !priv_s1 && !cls_unpriv;
     wire frozen     = (cls_domain_frozen && domain_active[dom_s1]) ||
                       (cls_queue_frozen && queue_active[queue_s1]);
     wire write_bad  = write_s1 && (cls_read_only || priv_bad || frozen || rule_bad);
