@@ -178,6 +178,41 @@ Interfaces
    * - ``wr_cpl_*``
      - wr, regs dfetch
      - A completion record got its response: job slot, code, cookie, detail.
+   * - ``sched_dfetch_room``, ``sched_idx_room``
+     - sched, dfetch idx
+     - One bit per domain: the domain's holding FIFO for that source has a
+       free entry. A source offers only reads of domains whose bit is set, and
+       emp_sched takes such an offer in the cycle it is made.
+   * - ``rob_lookup_*``
+     - rob, cache
+     - One line of a cacheable ROW: domain, job slot, slot, line address, the
+       reorder line it lands in and the row's first line.
+   * - ``cache_rd_*``
+     - cache, rob
+     - A one-beat read that emp_rob issues for the cache into reorder line
+       ``line``: a fill (``fill`` set, with its MSHR) or an uncached line read.
+   * - ``rob_fill_*``
+     - rob, cache
+     - A fill beat, registered one cycle after its R beat: MSHR, data and
+       error flag.
+   * - ``cache_wr_*``
+     - cache, rob
+     - A hit, a replay or an error for a waiter, written into reorder line
+       ``line`` of the row at ``row``. Taken only in a cycle when no R beat is
+       written into the same data bank.
+   * - ``cache_tag_free_*``
+     - cache, sched
+     - One tag returned per cycle, with its domain: a line that hit, or a
+       merged waiter whose fill resolved without a read of its own.
+   * - ``regs_s_inval``, ``cache_s_inval_pending``
+     - regs, cache
+     - A pulse per slot starting an invalidation, and a level per slot until
+       its sweep is done.
+   * - ``rob_bag_*``, ``wr_d_room``
+     - rob wr, wr rob
+     - A pulse with domain, job slot and dimension for every bag whose first
+       line emp_rob releases, and one bit per domain that lets emp_rob release
+       the domain's items. See `Output room`_.
 
 Data layout
 -----------
@@ -227,8 +262,9 @@ Control reads. Each source (descriptor reads and array reads) offers one read
 at a time. emp_sched takes every offer into a four-entry holding FIFO of the
 offer's domain as soon as that FIFO has room, and picks among the domains'
 held reads round robin, so a read of a domain that sits at its tag maximum
-never stops another domain's reads. A source stalls only on the fifth waiting
-read of one blocked domain. Control reads get priority for two grants after
+never stops another domain's reads. A source offers a read only when its
+domain's FIFO has room (``sched_dfetch_room``, ``sched_idx_room``), so it never
+waits on a blocked domain and the other domains' reads still go out. Control reads get priority for two grants after
 each row grant, so neither class starves the other. emp_rdq returns a tag with
 ``rdq_tag_free_*`` when the burst's last beat has been routed, and emp_rob
 returns a line with ``rob_line_free_*`` when it leaves (released or dropped).
@@ -270,9 +306,14 @@ emp_rdq
    256 tags over 64 IDs, per-ID tag lists, AR issue and R routing by tag.
 
 emp_rob
-   512 lines in a one-read, one-write RAM, free list, per-domain lists in
-   issue order, line allocation for granted items, per-row arrival counts,
-   release round robin between ready domains, one line per cycle.
+   512 lines in two banks of one-read, one-write RAM, free list, per-domain
+   lists in issue order, line allocation for granted items, per-line cache
+   lookups for cacheable rows, per-row arrival counts, release round robin
+   between ready domains with room for their output, one line per cycle.
+
+emp_cache
+   Lookup pipeline, tag and data RAMs, 32 MSHRs with eight waiters each, fill
+   buffer, replays, installs under the way masks, and the invalidation sweep.
 
 emp_deq
    Realignment, widening, INT8 dequantization and the weight multiply.
@@ -306,7 +347,7 @@ between reads. That must be checked against the real macros before tape-out.
      - Ports
      - Unit
    * - Reorder data
-     - 512 x 512
+     - 2 banks of 256 x 512
      - 1R1W
      - emp_rob
    * - Reorder meta
@@ -337,18 +378,140 @@ between reads. That must be checked against the real macros before tape-out.
      - 32 x 516
      - 1R1W
      - emp_wr
+   * - Cache data
+     - 4 ways of 256 x 512
+     - 1RW
+     - emp_cache
+   * - Cache tags
+     - 4 ways of 256 x 34
+     - 1R1W
+     - emp_cache
+   * - MSHR fill buffer
+     - 32 x 512
+     - 1R1W
+     - emp_cache
    * - Job parameters, status, record results
      - 64 x 137, 64 x 96, 64 x 184
      - 1R1W
      - emp_wr
 
+Row cache
+---------
+
+Rows of a slot with CACHEABLE set take the cache path. emp_idx marks their
+items with ``RM_CACHE`` and the slot number ``RM_SLOT``, and emp_sched charges
+such a ROW one tag per line instead of one per burst. emp_rob allocates the
+row's lines as usual, but instead of queueing bursts it sends one lookup per
+line to emp_cache, in line order, as each line is allocated.
+
+emp_cache holds 256 sets of four ways of 64-byte lines. The line address
+splits into a 34-bit tag and an 8-bit set. Each way has a data RAM
+(``emp_ram_1rw``, 256 x 512) and a tag RAM (``emp_ram_1r1w``, 256 x 34), and
+valid bits sit in flops, so an install writes a tag without taking a lookup
+cycle. The lookup pipeline reads the four tags in stage 0 and decides in stage
+1, with exactly the three bypasses of the line protocol below. Each lookup has
+one of four outcomes:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Outcome
+     - What happens
+   * - Hit
+     - The data RAM of the hitting way is read and the line is written into
+       the requester's reorder line. The line's tag is returned at once.
+   * - Allocate
+     - A free MSHR takes the line, the requester becomes its first waiter and
+       a one-beat fill read goes out through emp_rob on the requester's own
+       tag, so the fill is charged to the allocating domain.
+   * - Merge
+     - The line has an MSHR that accepts waiters and its list has room. The
+       requester joins it and keeps its reserved tag until the fill resolves.
+   * - Uncached
+     - No MSHR is free, the matching MSHR is full, marked or has failed, the
+       domain's way mask is empty, or the slot has an invalidation pending.
+       A one-beat read goes out on the requester's tag into its own line and
+       is never installed.
+
+The lookup pipeline never waits for memory. It stalls only when the buffers
+of hits, replays and outgoing reads are full.
+
+Fills. The fill's R beat lands in the first waiter's reorder line through the
+ordinary R path, and emp_rob copies it to the cache one cycle later
+(``rob_fill_*``). The cache writes it into the MSHR's fill buffer (32 x 512,
+1R1W), replays it to the other waiters one at a time and installs it. Each
+replay returns the waiter's tag. The install picks a way allowed by the
+allocating domain's WAY_MASK: the lowest-numbered invalid allowed way, else
+the least recently used allowed way. LRU order is kept per set in flops and
+updated by hits and installs. The MSHR is freed when its replays are done and
+the line is installed. A fill is not installed when its MSHR was marked by an
+invalidation or when the beat came back with an error.
+
+Fill errors. An errored fill is an error for the waiters of the job that
+allocated the MSHR only. The first waiter gets it through R, and the other
+waiters of that job get an error write (``cache_wr_err``) and return their
+tags. Waiters of any other job re-issue their line as an uncached read on the
+tag they kept, so each sees what memory says to its own read. A failed MSHR
+takes no new waiter.
+
+Aborts. The cache never sees an abort. Rows issued before an abort marker get
+their data and emp_rob drops them at its head, so every waiter is written
+exactly once and no fill is dropped.
+
+ROB write port. R beats, hits, replays and waiter errors all write the reorder
+data RAM. The RAM is split into two banks by bit 0 of the line number, each
+one read and one write port, so a cache write goes ahead in any cycle when R
+does not write its bank. R always wins. Hits and replays wait in the cache in
+per-domain queues, and the cache offers their heads round robin by domain, so
+one domain's replays cannot hold back another domain's hits. A row's arrival
+count at its first line can drop by two in one cycle, once for R and once for
+the cache.
+
+Invalidation. A slot is invalidated when any of its registers is written and
+when software writes its bit to CACHE_INVAL. ``regs_s_inval`` sets the slot's
+pending bit. The sweep takes one pending slot at a time, computes its extent
+from the slot registers as they are at the start, marks every MSHR whose line
+lies in the extent, and then walks the 256 sets in lookup cycles that are
+otherwise idle, clearing every valid line in the extent. A marked MSHR
+delivers its fill to its waiters but never installs it and takes no new
+waiter. While a slot's pending bit is set, lookups of that slot go uncached.
+A new request for a slot whose sweep is running keeps its pending bit set and
+runs the sweep again, so the last sweep always sees the final registers.
+
+Tags. The scheduler charges a cacheable ROW ``nlines`` tags at grant. A line
+that hits or whose merged fill is replayed returns its tag through
+``cache_tag_free_*``. An allocating line's fill, an uncached line and a
+re-issued waiter each hold a physical emp_rdq tag, returned by emp_rdq when the
+beat has been routed. So the scheduler's counts always cover the physical tags
+in use, and the quota proofs hold as before.
+
+Output room
+-----------
+
+A domain whose write responses come back slowly must hold back only its own
+output. emp_wr keeps, per queue, the bursts it has issued that wait for their
+B response. Before emp_rob releases a domain's next item it checks
+``wr_d_room`` for the domain, and each time it releases a bag's first line it
+tells emp_wr with ``rob_bag_*``. emp_wr clears the domain's bit while its
+queues could not issue every burst of the bags already released, plus one
+more bag, without waiting for a B response. A bag that has left emp_rob can
+therefore always be written, and the shared lanes, finisher and writer never
+wait on one domain's responses. ``wr_d_room`` is registered and may lag the
+pulses by two cycles, and emp_wr keeps enough margin for two bags in that time.
+
+Mean pooling. emp_idx computes ``RN(1/len)`` when the offsets give a bag's
+length and sends it in the ``RM_WEIGHT`` field of every item of a mean bag.
+emp_deq applies the weight only in weighted sum, so the finisher reads the
+reciprocal from the bag's meta and never waits for it.
+
 Cache line protocol
 -------------------
 
-The cache is not built yet, but its line protocol has been model-checked in
-Murphi (``make model``, outside CI) so that the RTL starts from rules that are
-known to hold. Lookups, MSHR merges, fills, installs, invalidation and aborts
-all meet on one line, and these are the rules the models settled:
+The line protocol of the row cache was model-checked in Murphi (``make
+model``, outside CI) before its RTL was written. Lookups, MSHR merges, fills,
+installs, invalidation and aborts all meet on one line, and these are the
+rules the models settled:
 
 * A fill and its tag belong to the MSHR and are charged to the allocating
   domain. A merged waiter keeps its own reserved tag until the fill resolves.

@@ -122,7 +122,8 @@ An error response (SLVERR or DECERR) on any beat is handled as described in
 Read bursts are one beat for a descriptor, one to four beats for a piece of an
 offset, index or weight array, and as many beats as the 64-byte lines a row
 touches for a row (one to 33), split in two where the row crosses a 4 KB
-boundary. Write bursts carry pooled vectors (up to 16 beats) and completion
+boundary. Rows of a cacheable slot are read one line per burst, and a line
+served by the row cache is not read at all. Write bursts carry pooled vectors (up to 16 beats) and completion
 records (one beat, 16 strobed bytes).
 
 Clock and reset
@@ -202,6 +203,29 @@ rows overlap.
 
 Widening keeps subnormals, infinities and signed zeros, and turns every NaN
 into the canonical quiet NaN 0x7FC00000.
+
+Row cache
+~~~~~~~~~
+
+Rows of a slot whose CACHEABLE bit is set may be served from a 64 KB row
+cache of 64-byte lines shared by all domains. The cache changes only which
+reads reach AXI and when, never a result, as long as software keeps table
+memory in step with it:
+
+* Table memory under a cacheable slot is changed only while no job reads
+  it. Rows read while it changes have unspecified values.
+* After such a change, software invalidates every slot whose extent covers a
+  changed byte, by writing the slot's bit to CACHE_INVAL or by writing any of
+  the slot's registers (which invalidates the slot too). A job whose doorbell
+  is written after that write reads the new contents, even before the
+  invalidation is done. CACHE_INVAL reads back the slots still pending.
+
+Lines read for a domain are installed only into the ways of its WAY_MASK, so a
+domain that streams through the cache never evicts lines from ways that
+another domain has to itself. Lines may be shared by domains whose slots cover
+the same memory. An error response is seen only by a job whose own read got
+it: when a line read for one job fails, the other jobs waiting for that line
+read it again. The cache holds no dirty data, and a reset empties it.
 
 Register map
 ------------
@@ -294,6 +318,13 @@ Global registers
      - \-
      - [0] POP removes the oldest entry (no effect when empty). [1] CLEAR
        sets OVERFLOW to zero. Reads return zero.
+   * - 0x0040
+     - CACHE_INVAL
+     - RW, priv
+     - 0
+     - Bit ``4d + s`` stands for slot ``s`` of domain ``d``. Writing 1 starts
+       an invalidation of that slot in the row cache, and writing 0 has no
+       effect. A read returns the slots whose invalidation is still pending.
 
 Domain registers
 ~~~~~~~~~~~~~~~~
@@ -332,7 +363,8 @@ read-write registers.
    * - 0x14
      - WAY_MASK
      - 0xF
-     - [3:0] cache ways the domain may install into.
+     - [3:0] cache ways that lines read for the domain may be installed
+       into. With zero the domain's misses are read uncached.
    * - 0x20 + w * 0x10
      - WIN_BASE_LO
      - 0
@@ -374,8 +406,10 @@ read-write registers.
 Quota rules. Let ``T = 256`` tags and ``L = 512`` lines. A write is refused
 if it would leave TAG_MAX outside 33 to 256, LINE_MAX outside 33 to 512,
 TAG_RSV above TAG_MAX, LINE_RSV above LINE_MAX, the sum of TAG_RSV over all
-domains above ``T`` or the sum of LINE_RSV above ``L``. Set the maximum before
-raising the reservation.
+domains above ``T - 33`` or the sum of LINE_RSV above ``L - 33``. The last two
+rules keep one largest request (33 tags and 33 lines) in the shared pool, so a
+domain with a small reservation can always fit its largest row. Set the
+maximum before raising the reservation.
 
 Other refusals. Bits that must be zero in a base or size, a window whose end
 ``base + size`` exceeds 2\ :sup:`48`, a stride that is not a multiple of 4, and

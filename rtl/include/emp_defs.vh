@@ -62,6 +62,18 @@ localparam QUANTUM_BYTES     = 2112;
 localparam WEIGHT_W          = 8;
 localparam DEFICIT_W         = 20;
 
+// Row cache
+localparam LINE_ADDR_W       = ADDR_W - LINE_OFS_W;
+localparam CACHE_WAYS        = 4;
+localparam WAY_W             = 2;
+localparam CACHE_SETS        = 256;
+localparam SET_W             = 8;
+localparam CACHE_TAG_W       = LINE_ADDR_W - SET_W;
+localparam NUM_MSHRS         = 32;
+localparam MSHR_W            = 5;
+localparam MSHR_WAITERS      = 8;
+localparam WAITER_W          = 3;
+
 // Table slot fields
 localparam ROWS_W            = 32;
 localparam STRIDE_W          = 20;
@@ -172,4 +184,6 @@ localparam RM_SKIP_LSB       = RM_MODE_LSB + MODE_W;
 localparam RM_NLINES_LSB     = RM_SKIP_LSB + 4;
 localparam RM_CODE_LSB       = RM_NLINES_LSB + ROW_LINES_W;
 localparam RM_DETAIL_LSB     = RM_CODE_LSB + CODE_W;
-localparam RM_W              = RM_DETAIL_LSB + DETAIL_W;
+localparam RM_CACHE_BIT      = RM_DETAIL_LSB + DETAIL_W;
+localparam RM_SLOT_LSB       = RM_CACHE_BIT + 1;
+localparam RM_W              = RM_SLOT_LSB + SLOT_W;

@@ -11,6 +11,7 @@ localparam REG_LOG_COOKIE_HI = 16'h002C;
 localparam REG_LOG_DETAIL_LO = 16'h0030;
 localparam REG_LOG_DETAIL_HI = 16'h0034;
 localparam REG_LOG_CTRL      = 16'h0038;
+localparam REG_CACHE_INVAL   = 16'h0040;
 localparam ID_VALUE          = 32'h454D_0100;
 
 // Domain blocks at DOMAIN_BASE + d * DOMAIN_STRIDE

@@ -52,7 +52,6 @@ module emp_wr (
 
     localparam QUARTERS     = LINE_BYTES / OUT_ALIGN_BYTES;
     localparam QUARTER_BITS = 8 * OUT_ALIGN_BYTES;
-    localparam LINE_ADDR_W  = ADDR_W - LINE_OFS_W;
     localparam OUT_ALIGN_W  = 4;
     localparam BURST_LEN_W  = 4;
     localparam BEATQ_W      = LINE_BITS + QUARTERS;
@@ -120,7 +119,8 @@ module emp_wr (
                            dfetch_job_out_addr[OUT_ALIGN_W-1:0],
                            red_out_group,
                            red_out_meta[RM_BAG_LSB-1:RM_DOMAIN_LSB],
-                           red_out_meta[RM_CODE_LSB-1:RM_LEN_LSB]};
+                           red_out_meta[RM_CODE_LSB-1:RM_LEN_LSB],
+                           red_out_meta[RM_W-1:RM_CACHE_BIT]};
 
     // Packer to beat queue, AXI side and job table
     wire                   beat_push;

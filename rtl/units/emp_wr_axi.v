@@ -53,7 +53,6 @@ module emp_wr_axi (
     localparam QUARTER_W      = 2;
     localparam OUT_ALIGN_W    = 4;
     localparam QADDR_W        = ADDR_W - OUT_ALIGN_W;
-    localparam LINE_ADDR_W    = ADDR_W - LINE_OFS_W;
     localparam BURST_LEN_W    = 4;
     localparam TABLE_DEPTH    = 8;
     localparam TABLE_PTR_W    = 3;

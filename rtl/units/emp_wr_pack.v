@@ -45,7 +45,6 @@ module emp_wr_pack (
     localparam QUARTER_W       = 2;
     localparam OUT_ALIGN_W     = 4;
     localparam QADDR_W         = ADDR_W - OUT_ALIGN_W;
-    localparam LINE_ADDR_W     = ADDR_W - LINE_OFS_W;
     localparam PAGE_LINE_W     = PAGE_OFS_W - LINE_OFS_W;
     localparam MAX_BURST_BEATS = 16;
     localparam BURST_LEN_W     = 4;
