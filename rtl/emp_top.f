@@ -32,4 +32,5 @@ rtl/units/emp_wr_pack.v
 rtl/units/emp_wr_beatq.v
 rtl/units/emp_wr_axi.v
 rtl/units/emp_wr_jobs.v
+rtl/units/emp_wr_room.v
 rtl/top/emp_top.v

@@ -30,3 +30,5 @@ lint_off -rule UNUSEDPARAM -file "*/emp_regmap.vh" -match "*"
 // The row cache is not built yet, so way masks and cacheable bits have no consumer
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/emp_top.v" -match "*'regs_d_way_mask'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/emp_top.v" -match "*'regs_s_cacheable'*"
+// emp_rob does not release by output room yet, so the room bits have no consumer
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/emp_top.v" -match "*'wr_d_room'*"

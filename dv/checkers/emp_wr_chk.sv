@@ -1,10 +1,21 @@
 // Bound checker of emp_wr: input and AXI handshakes, burst shape, W beats per
-// burst, responses per ID and the completion rules per job slot.
+// burst, responses per ID, the completion rules per job slot and the output
+// room.
 module emp_wr_chk (
     clk,
     rst_n,
     job_capture,
     job_jslot,
+    job_dim,
+    rob_bag_valid,
+    rob_bag_domain,
+    rob_bag_jslot,
+    rob_bag_dim,
+    wr_d_room,
+    queue_load,
+    table_full,
+    dataq_valid,
+    data_queue,
     red_out_valid,
     wr_out_ready,
     red_out_data,
@@ -51,6 +62,16 @@ module emp_wr_chk (
     input logic                          rst_n;
     input logic                          job_capture;
     input logic [JSLOT_W-1:0]            job_jslot;
+    input logic [DIM_W-1:0]              job_dim;
+    input logic                          rob_bag_valid;
+    input logic [DOMAIN_W-1:0]           rob_bag_domain;
+    input logic [JSLOT_W-1:0]            rob_bag_jslot;
+    input logic [DIM_W-1:0]              rob_bag_dim;
+    input logic [NUM_DOMAINS-1:0]        wr_d_room;
+    input logic [5:0]                    queue_load [0:NUM_QUEUES-1];
+    input logic [NUM_QUEUES-1:0]         table_full;
+    input logic                          dataq_valid;
+    input logic [QUEUE_W-1:0]            data_queue;
     input logic                          red_out_valid;
     input logic                          wr_out_ready;
     input logic [FIN_W-1:0]              red_out_data;
@@ -92,6 +113,8 @@ module emp_wr_chk (
 
     localparam MAX_BURST_BEATS = 16;
     localparam PAGE_LINE_W     = PAGE_OFS_W - LINE_OFS_W;
+    localparam TABLE_DEPTH     = 32;
+    localparam LOAD_LIMIT      = TABLE_DEPTH - JOBS_PER_QUEUE;
 
     wire [KIND_W-1:0]  item_kind  = red_out_meta[RM_KIND_LSB+:KIND_W];
     wire [JSLOT_W-1:0] item_jslot = red_out_meta[RM_JSLOT_LSB+:JSLOT_W];
@@ -130,6 +153,26 @@ module emp_wr_chk (
     a_w_strobe: assert property (@(posedge clk) disable iff (!rst_n)
         axi_wvalid |-> axi_wstrb != '0);
 
+    // Output room. emp_rob releases a bag start only while its domain has
+    // room, and then no burst of a released bag and no completion record ever
+    // waits for a free entry of its queue's outstanding table.
+    a_room_release: assert property (@(posedge clk) disable iff (!rst_n)
+        rob_bag_valid |-> wr_d_room[rob_bag_domain]);
+
+    a_data_no_wait: assert property (@(posedge clk) disable iff (!rst_n)
+        dataq_valid && !ungated[data_queue] |-> !table_full[data_queue]);
+
+    a_cpl_no_wait: assert property (@(posedge clk) disable iff (!rst_n)
+        cpl_valid && !ungated[cpl_jslot[JSLOT_W-1-:QUEUE_W]] |-> !table_full[cpl_jslot[JSLOT_W-1-:QUEUE_W]]);
+
+    genvar load_queue;
+    generate
+        for (load_queue = 0; load_queue < NUM_QUEUES; load_queue = load_queue + 1) begin : g_load
+            a_load_limit: assert property (@(posedge clk) disable iff (!rst_n)
+                !ungated[load_queue] |-> queue_load[load_queue] <= LOAD_LIMIT);
+        end
+    endgenerate
+
     // Bookkeeping in the testbench's own terms
     int unsigned aw_lens[$];
     int unsigned w_lens[$];
@@ -141,6 +184,10 @@ module emp_wr_chk (
     bit          slot_issued [0:NUM_JSLOTS-1];
     int          queue_order [0:NUM_QUEUES-1][$];
     bit          in_bag;
+    int          slot_released [0:NUM_JSLOTS-1];
+    logic [DIM_W-1:0] slot_dim [0:NUM_JSLOTS-1];
+    logic [DOMAIN_W-1:0] queue_domain [0:NUM_QUEUES-1];
+    bit [NUM_QUEUES-1:0] ungated;
     logic [JSLOT_W-1:0]     bag_jslot;
     logic [BAG_W-1:0]       bag_number;
     logic [FIN_GROUP_W-1:0] bag_group;
@@ -155,7 +202,9 @@ module emp_wr_chk (
                 id_open[i] = 0;
                 queue_order[i].delete();
             end
+            ungated = '0;
             for (int i = 0; i < NUM_JSLOTS; i++) begin
+                slot_released[i] = 0;
                 slot_open[i]   = 0;
                 slot_live[i]   = 1'b0;
                 slot_ended[i]  = 1'b0;
@@ -198,6 +247,24 @@ module emp_wr_chk (
                 end
                 assert (slot_live[item_jslot] && !slot_ended[item_jslot])
                     else $error("item for slot %0d that has no running job", item_jslot);
+                // Released bags of each slot, in the terms of emp_rob. A queue
+                // that gets a bag nobody released is outside the room scheme
+                // (emp_rob not yet releasing by room), and its room checks stop.
+                if (item_data && !in_bag) begin
+                    if (slot_released[item_jslot] > 0) slot_released[item_jslot]--;
+                    else ungated[item_jslot[JSLOT_W-1-:QUEUE_W]] = 1'b1;
+                end
+                // A FAULT or END follows at most the one released bag that it cuts
+                if (item_kind == KIND_FAULT) begin
+                    assert (slot_released[item_jslot] <= 1)
+                        else $error("FAULT of slot %0d with %0d released bags behind it", item_jslot, slot_released[item_jslot]);
+                    slot_released[item_jslot] = 0;
+                end
+                if (item_kind == KIND_END) begin
+                    assert (slot_released[item_jslot] <= 1)
+                        else $error("END of slot %0d with %0d released bags behind it", item_jslot, slot_released[item_jslot]);
+                    slot_released[item_jslot] = 0;
+                end
                 in_bag     = item_data && !red_out_last;
                 bag_jslot  = item_jslot;
                 bag_number = item_bag;
@@ -230,9 +297,21 @@ module emp_wr_chk (
                 slot_ended[wr_cpl_jslot]  = 1'b0;
                 slot_issued[wr_cpl_jslot] = 1'b0;
             end
+            if (rob_bag_valid) begin
+                assert (slot_live[rob_bag_jslot] && !slot_ended[rob_bag_jslot] && rob_bag_dim == slot_dim[rob_bag_jslot])
+                    else $error("bag start of slot %0d that has no running job of dimension %0d", rob_bag_jslot, rob_bag_dim);
+                if (slot_released[rob_bag_jslot] > 0 || slot_open[rob_bag_jslot] > 0) begin
+                    assert (queue_domain[rob_bag_jslot[JSLOT_W-1-:QUEUE_W]] == rob_bag_domain)
+                        else $error("queue %0d changed domain in mid-job", rob_bag_jslot[JSLOT_W-1-:QUEUE_W]);
+                end
+                queue_domain[rob_bag_jslot[JSLOT_W-1-:QUEUE_W]] = rob_bag_domain;
+                slot_released[rob_bag_jslot]++;
+            end
             if (job_capture) begin
                 assert (!slot_live[job_jslot]) else $error("slot %0d captured while in use", job_jslot);
                 slot_live[job_jslot] = 1'b1;
+                slot_dim[job_jslot] = job_dim;
+                slot_released[job_jslot] = 0;
                 queue_order[job_jslot[JSLOT_W-1-:QUEUE_W]].push_back(job_jslot);
             end
         end
@@ -245,6 +324,16 @@ bind emp_wr emp_wr_chk u_emp_wr_chk (
     .rst_n         (rst_n),
     .job_capture   (job_capture),
     .job_jslot     (dfetch_job_jslot),
+    .job_dim       (dfetch_job_dim),
+    .rob_bag_valid (rob_bag_valid),
+    .rob_bag_domain(rob_bag_domain),
+    .rob_bag_jslot (rob_bag_jslot),
+    .rob_bag_dim   (rob_bag_dim),
+    .wr_d_room     (wr_d_room),
+    .queue_load    (u_room.queue_load),
+    .table_full    (u_axi.table_full),
+    .dataq_valid   (u_axi.dataq_valid),
+    .data_queue    (u_axi.data_queue),
     .red_out_valid (red_out_valid),
     .wr_out_ready  (wr_out_ready),
     .red_out_data  (red_out_data),

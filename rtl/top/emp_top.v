@@ -231,6 +231,14 @@ module emp_top (
     wire [COOKIE_W-1:0]               wr_cpl_cookie;
     wire [DETAIL_W-1:0]               wr_cpl_detail;
 
+    // Bag starts and output room, emp_rob and emp_wr. emp_rob does not release
+    // by room yet, so the bag pulse is held low.
+    wire                              rob_bag_valid  = 1'b0;
+    wire [DOMAIN_W-1:0]               rob_bag_domain = {DOMAIN_W{1'b0}};
+    wire [JSLOT_W-1:0]                rob_bag_jslot  = {JSLOT_W{1'b0}};
+    wire [DIM_W-1:0]                  rob_bag_dim    = {DIM_W{1'b0}};
+    wire [NUM_DOMAINS-1:0]            wr_d_room;
+
     // Reset release
     emp_rst_sync u_rst_sync (
         .clk       (clk),
@@ -569,6 +577,11 @@ module emp_top (
         .dfetch_job_cookie   (dfetch_job_cookie),
         .dfetch_job_cpl_addr (dfetch_job_cpl_addr),
         .dfetch_job_phase    (dfetch_job_phase),
+        .rob_bag_valid       (rob_bag_valid),
+        .rob_bag_domain      (rob_bag_domain),
+        .rob_bag_jslot       (rob_bag_jslot),
+        .rob_bag_dim         (rob_bag_dim),
+        .wr_d_room           (wr_d_room),
         .red_out_valid       (red_out_valid),
         .wr_out_ready        (wr_out_ready),
         .red_out_data        (red_out_data),

@@ -3,47 +3,62 @@
 // table of outstanding bursts, which B responses walk in order because every
 // write of a queue shares its AWID. W beats follow the W order queue, so W may
 // run ahead of AW but never out of AW order.
-module emp_wr_axi (
-    clk,
-    rst_n,
-    burst_push,
-    burst_space,
-    burst_jslot,
-    burst_line,
-    burst_len,
-    cpl_valid,
-    cpl_ready,
-    cpl_jslot,
-    cpl_addr,
-    cpl_data,
-    wbeat_valid,
-    wbeat_ready,
-    wbeat_data,
-    wbeat_mask,
-    axi_awid,
-    axi_awaddr,
-    axi_awlen,
-    axi_awsize,
-    axi_awburst,
-    axi_awlock,
-    axi_awcache,
-    axi_awprot,
-    axi_awvalid,
-    axi_awready,
-    axi_wdata,
-    axi_wstrb,
-    axi_wlast,
-    axi_wvalid,
-    axi_wready,
-    axi_bid,
-    axi_bresp,
-    axi_bvalid,
-    axi_bready,
-    rsp_valid,
-    rsp_jslot,
-    rsp_cpl,
-    rsp_err,
-    rsp_addr
+module emp_wr_axi #(
+    parameter TABLE_DEPTH = 32,
+    parameter TABLE_PTR_W = 5
+) (
+    input  wire         clk,
+    input  wire         rst_n,
+
+    // Closed data bursts
+    input  wire         burst_push,
+    output wire         burst_space,
+    input  wire [5:0]   burst_jslot,
+    input  wire [41:0]  burst_line,
+    input  wire [3:0]   burst_len,
+    input  wire         burst_bag,
+
+    // Completion records
+    input  wire         cpl_valid,
+    output wire         cpl_ready,
+    input  wire [5:0]   cpl_jslot,
+    input  wire [47:0]  cpl_addr,
+    input  wire [127:0] cpl_data,
+
+    // Data beats in burst order
+    input  wire         wbeat_valid,
+    output wire         wbeat_ready,
+    input  wire [511:0] wbeat_data,
+    input  wire [3:0]   wbeat_mask,
+
+    // AXI4 write channels
+    output wire [5:0]   axi_awid,
+    output wire [47:0]  axi_awaddr,
+    output wire [7:0]   axi_awlen,
+    output wire [2:0]   axi_awsize,
+    output wire [1:0]   axi_awburst,
+    output wire         axi_awlock,
+    output wire [3:0]   axi_awcache,
+    output wire [2:0]   axi_awprot,
+    output wire         axi_awvalid,
+    input  wire         axi_awready,
+    output wire [511:0] axi_wdata,
+    output wire [63:0]  axi_wstrb,
+    output wire         axi_wlast,
+    output wire         axi_wvalid,
+    input  wire         axi_wready,
+    input  wire [5:0]   axi_bid,
+    input  wire [1:0]   axi_bresp,
+    input  wire         axi_bvalid,
+    output reg          axi_bready,
+
+    // Write responses, one cycle after B
+    output reg          rsp_valid,
+    output wire [5:0]   rsp_jslot,
+    output wire         rsp_cpl,
+    output wire         rsp_bag,
+    output reg          rsp_err,
+    output wire [47:0]  rsp_addr
 );
 
 `include "emp_defs.vh"
@@ -54,12 +69,10 @@ module emp_wr_axi (
     localparam OUT_ALIGN_W    = 4;
     localparam QADDR_W        = ADDR_W - OUT_ALIGN_W;
     localparam BURST_LEN_W    = 4;
-    localparam TABLE_DEPTH    = 8;
-    localparam TABLE_PTR_W    = 3;
-    localparam TABLE_CNT_W    = 4;
+    localparam TABLE_CNT_W    = TABLE_PTR_W + 1;
     localparam TABLE_ADDR_W   = QUEUE_W + TABLE_PTR_W;
-    localparam TABLE_W        = JSEQ_W + 1 + QADDR_W;
-    localparam DATAQ_W        = JSLOT_W + LINE_ADDR_W + BURST_LEN_W;
+    localparam TABLE_W        = JSEQ_W + 2 + QADDR_W;
+    localparam DATAQ_W        = JSLOT_W + 1 + LINE_ADDR_W + BURST_LEN_W;
     localparam DATAQ_DEPTH    = 4;
     localparam DATAQ_CNT_W    = 3;
     localparam AWQ_W          = QUEUE_W + LINE_ADDR_W + BURST_LEN_W;
@@ -71,59 +84,6 @@ module emp_wr_axi (
     localparam CPLQ_W         = QUARTER_W + QUARTER_BITS;
     localparam CPLQ_DEPTH     = 4;
     localparam CPLQ_CNT_W     = 3;
-
-    input  wire                     clk;
-    input  wire                     rst_n;
-
-    // Closed data bursts
-    input  wire                     burst_push;
-    output wire                     burst_space;
-    input  wire [JSLOT_W-1:0]       burst_jslot;
-    input  wire [LINE_ADDR_W-1:0]   burst_line;
-    input  wire [BURST_LEN_W-1:0]   burst_len;
-
-    // Completion records
-    input  wire                     cpl_valid;
-    output wire                     cpl_ready;
-    input  wire [JSLOT_W-1:0]       cpl_jslot;
-    input  wire [ADDR_W-1:0]        cpl_addr;
-    input  wire [QUARTER_BITS-1:0]  cpl_data;
-
-    // Data beats in burst order
-    input  wire                     wbeat_valid;
-    output wire                     wbeat_ready;
-    input  wire [LINE_BITS-1:0]     wbeat_data;
-    input  wire [QUARTERS-1:0]      wbeat_mask;
-
-    // AXI4 write channels
-    output wire [AXI_ID_W-1:0]      axi_awid;
-    output wire [ADDR_W-1:0]        axi_awaddr;
-    output wire [AXI_LEN_W-1:0]     axi_awlen;
-    output wire [2:0]               axi_awsize;
-    output wire [1:0]               axi_awburst;
-    output wire                     axi_awlock;
-    output wire [3:0]               axi_awcache;
-    output wire [2:0]               axi_awprot;
-    output wire                     axi_awvalid;
-    input  wire                     axi_awready;
-    output wire [AXI_DATA_W-1:0]    axi_wdata;
-    output wire [AXI_STRB_W-1:0]    axi_wstrb;
-    output wire                     axi_wlast;
-    output wire                     axi_wvalid;
-    input  wire                     axi_wready;
-    input  wire [AXI_ID_W-1:0]      axi_bid;
-    input  wire [1:0]               axi_bresp;
-    input  wire                     axi_bvalid;
-    output reg                      axi_bready;
-
-    // Write responses, one cycle after B
-    output reg                      rsp_valid;
-    output wire [JSLOT_W-1:0]       rsp_jslot;
-    output wire                     rsp_cpl;
-    output reg                      rsp_err;
-    output wire [ADDR_W-1:0]        rsp_addr;
-
-    integer                         queue;
 
     // Records sit on 16-byte boundaries and every write ID has 2'b00 on top
     wire unused_inputs = &{1'b0, cpl_addr[OUT_ALIGN_W-1:0], axi_bid[AXI_ID_W-1:QUEUE_W]};
@@ -146,7 +106,7 @@ module emp_wr_axi (
         .rst_n     (rst_n),
         .in_valid  (burst_push),
         .in_ready  (unused_dataq_in_ready),
-        .in_data   ({burst_jslot, burst_line, burst_len}),
+        .in_data   ({burst_jslot, burst_bag, burst_line, burst_len}),
         .out_valid (dataq_valid),
         .out_ready (dataq_ready),
         .out_data  (dataq_out),
@@ -154,15 +114,20 @@ module emp_wr_axi (
     );
 
     wire [JSLOT_W-1:0]     data_jslot = dataq_out[DATAQ_W-1-:JSLOT_W];
+    wire                   data_bag   = dataq_out[BURST_LEN_W+LINE_ADDR_W];
     wire [LINE_ADDR_W-1:0] data_line  = dataq_out[BURST_LEN_W+:LINE_ADDR_W];
     wire [BURST_LEN_W-1:0] data_len   = dataq_out[BURST_LEN_W-1:0];
     wire [QUEUE_W-1:0]     data_queue = data_jslot[JSLOT_W-1-:QUEUE_W];
     wire [QUEUE_W-1:0]     cpl_queue  = cpl_jslot[JSLOT_W-1-:QUEUE_W];
 
-    // Outstanding burst table per queue
+    // Outstanding burst table per queue. The output room keeps the bag
+    // bursts of a queue to TABLE_DEPTH - 4 and a job has one flush or record
+    // open at most, so neither check below ever waits while emp_rob honours
+    // wr_d_room.
     reg  [TABLE_PTR_W-1:0] table_wptr [0:NUM_QUEUES-1];
     reg  [TABLE_PTR_W-1:0] table_rptr [0:NUM_QUEUES-1];
     reg  [TABLE_CNT_W-1:0] table_used [0:NUM_QUEUES-1];
+    wire [NUM_QUEUES-1:0]  table_full;
 
     wire [AWQ_CNT_W-1:0]    awq_used;
     wire [ORDERQ_CNT_W-1:0] orderq_used;
@@ -173,9 +138,9 @@ module emp_wr_axi (
                       (orderq_used != ORDERQ_DEPTH[ORDERQ_CNT_W-1:0]);
     wire take_cpl   = cpl_valid && issue_room &&
                       (cplq_used != CPLQ_DEPTH[CPLQ_CNT_W-1:0]) &&
-                      (table_used[cpl_queue] != TABLE_DEPTH[TABLE_CNT_W-1:0]);
+                      !table_full[cpl_queue];
     wire take_data  = !take_cpl && dataq_valid && issue_room &&
-                      (table_used[data_queue] != TABLE_DEPTH[TABLE_CNT_W-1:0]);
+                      !table_full[data_queue];
     wire issue      = take_cpl || take_data;
 
     assign cpl_ready   = take_cpl;
@@ -314,11 +279,12 @@ module emp_wr_axi (
         .rdata (table_rdata),
         .we    (issue),
         .waddr ({issue_queue, table_wptr[issue_queue]}),
-        .wdata ({issue_seq, take_cpl, issue_qaddr})
+        .wdata ({issue_seq, take_cpl, !take_cpl && data_bag, issue_qaddr})
     );
 
     assign rsp_jslot = {rsp_queue, table_rdata[TABLE_W-1-:JSEQ_W]};
-    assign rsp_cpl   = table_rdata[QADDR_W];
+    assign rsp_cpl   = table_rdata[QADDR_W+1];
+    assign rsp_bag   = table_rdata[QADDR_W];
     assign rsp_addr  = {table_rdata[QADDR_W-1:0], {OUT_ALIGN_W{1'b0}}};
 
     always @(posedge clk or negedge rst_n) begin
@@ -327,11 +293,6 @@ module emp_wr_axi (
             rsp_valid  <= 1'b0;
             rsp_err    <= 1'b0;
             rsp_queue  <= {QUEUE_W{1'b0}};
-            for (queue = 0; queue < NUM_QUEUES; queue = queue + 1) begin
-                table_wptr[queue] <= {TABLE_PTR_W{1'b0}};
-                table_rptr[queue] <= {TABLE_PTR_W{1'b0}};
-                table_used[queue] <= {TABLE_CNT_W{1'b0}};
-            end
         end else begin
             axi_bready <= 1'b1;
             rsp_valid  <= b_fire;
@@ -339,21 +300,39 @@ module emp_wr_axi (
                 rsp_queue <= b_queue;
                 rsp_err   <= (axi_bresp == AXI_RESP_SLVERR) || (axi_bresp == AXI_RESP_DECERR);
             end
+        end
+    end
 
-            if (issue) begin
-                table_wptr[issue_queue] <= table_wptr[issue_queue] + 1'b1;
-            end
-            if (b_fire) begin
-                table_rptr[b_queue] <= table_rptr[b_queue] + 1'b1;
-            end
-            for (queue = 0; queue < NUM_QUEUES; queue = queue + 1) begin
-                if (issue && (issue_queue == queue[QUEUE_W-1:0]) && !(b_fire && (b_queue == queue[QUEUE_W-1:0]))) begin
-                    table_used[queue] <= table_used[queue] + 1'b1;
-                end else if (b_fire && (b_queue == queue[QUEUE_W-1:0]) && !(issue && (issue_queue == queue[QUEUE_W-1:0]))) begin
-                    table_used[queue] <= table_used[queue] - 1'b1;
+    // Table pointers and fill per queue
+    genvar q;
+    generate
+        for (q = 0; q < NUM_QUEUES; q = q + 1) begin : g_queue
+            wire [QUEUE_W-1:0] queue_id = q;
+            wire               added    = issue && (issue_queue == queue_id);
+            wire               answered = b_fire && (b_queue == queue_id);
+
+            assign table_full[q] = (table_used[q] == TABLE_DEPTH[TABLE_CNT_W-1:0]);
+
+            always @(posedge clk or negedge rst_n) begin
+                if (!rst_n) begin
+                    table_wptr[q] <= {TABLE_PTR_W{1'b0}};
+                    table_rptr[q] <= {TABLE_PTR_W{1'b0}};
+                    table_used[q] <= {TABLE_CNT_W{1'b0}};
+                end else begin
+                    if (added) begin
+                        table_wptr[q] <= table_wptr[q] + 1'b1;
+                    end
+                    if (answered) begin
+                        table_rptr[q] <= table_rptr[q] + 1'b1;
+                    end
+                    if (added && !answered) begin
+                        table_used[q] <= table_used[q] + 1'b1;
+                    end else if (answered && !added) begin
+                        table_used[q] <= table_used[q] - 1'b1;
+                    end
                 end
             end
         end
-    end
+    endgenerate
 
 endmodule

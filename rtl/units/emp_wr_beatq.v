@@ -2,33 +2,24 @@
 // We read the RAM only while the prefetch has room for the read in flight, so
 // the output runs at one beat per cycle without a path from out_ready to the
 // RAM read enable.
-module emp_wr_beatq (
-    clk,
-    rst_n,
-    in_push,
-    in_space,
-    in_data,
-    out_valid,
-    out_ready,
-    out_data
+module emp_wr_beatq #(
+    parameter WIDTH = 64,
+    parameter DEPTH = 32,
+    parameter PTR_W = 5
+) (
+    input  wire             clk,
+    input  wire             rst_n,
+    input  wire             in_push,
+    output wire             in_space,
+    input  wire [WIDTH-1:0] in_data,
+    output wire             out_valid,
+    input  wire             out_ready,
+    output wire [WIDTH-1:0] out_data
 );
-
-    parameter WIDTH = 64;
-    parameter DEPTH = 32;
-    parameter PTR_W = 5;
 
     localparam CNT_W      = PTR_W + 1;
     localparam PREFETCH   = 3;
     localparam PREFETCH_W = 2;
-
-    input  wire             clk;
-    input  wire             rst_n;
-    input  wire             in_push;
-    output wire             in_space;
-    input  wire [WIDTH-1:0] in_data;
-    output wire             out_valid;
-    input  wire             out_ready;
-    output wire [WIDTH-1:0] out_data;
 
     reg  [PTR_W-1:0]        write_ptr;
     reg  [PTR_W-1:0]        read_ptr;

@@ -4,97 +4,60 @@
 // its END has passed and its count is zero, one queue per cycle in round robin,
 // and the record's own B response raises wr_cpl_valid.
 module emp_wr_jobs (
-    clk,
-    rst_n,
-    cap_valid,
-    cap_jslot,
-    cap_num_bags,
-    cap_cookie,
-    cap_cpl_addr,
-    cap_phase,
-    burst_push,
-    burst_jslot,
-    end_push,
-    end_jslot,
-    fault_push,
-    fault_ready,
-    fault_jslot,
-    fault_code,
-    fault_detail,
-    fault_bag,
-    rsp_valid,
-    rsp_jslot,
-    rsp_cpl,
-    rsp_err,
-    rsp_addr,
-    cpl_valid,
-    cpl_ready,
-    cpl_jslot,
-    cpl_addr,
-    cpl_data,
-    wr_cpl_valid,
-    wr_cpl_jslot,
-    wr_cpl_code,
-    wr_cpl_cookie,
-    wr_cpl_detail
+    input  wire         clk,
+    input  wire         rst_n,
+
+    // Job capture
+    input  wire         cap_valid,
+    input  wire [5:0]   cap_jslot,
+    input  wire [23:0]  cap_num_bags,
+    input  wire [63:0]  cap_cookie,
+    input  wire [47:0]  cap_cpl_addr,
+    input  wire         cap_phase,
+
+    // Packer events
+    input  wire         burst_push,
+    input  wire [5:0]   burst_jslot,
+    input  wire         end_push,
+    input  wire [5:0]   end_jslot,
+    input  wire         fault_push,
+    output wire         fault_ready,
+    input  wire [5:0]   fault_jslot,
+    input  wire [7:0]   fault_code,
+    input  wire [63:0]  fault_detail,
+    input  wire [23:0]  fault_bag,
+
+    // Write responses
+    input  wire         rsp_valid,
+    input  wire [5:0]   rsp_jslot,
+    input  wire         rsp_cpl,
+    input  wire         rsp_err,
+    input  wire [47:0]  rsp_addr,
+
+    // Completion record to issue
+    output wire         cpl_valid,
+    input  wire         cpl_ready,
+    output wire [5:0]   cpl_jslot,
+    output wire [47:0]  cpl_addr,
+    output wire [127:0] cpl_data,
+
+    // Completion reported
+    output reg          wr_cpl_valid,
+    output reg  [5:0]   wr_cpl_jslot,
+    output reg  [7:0]   wr_cpl_code,
+    output reg  [63:0]  wr_cpl_cookie,
+    output reg  [63:0]  wr_cpl_detail
 );
 
 `include "emp_defs.vh"
 
-    localparam QUARTER_BITS = 8 * OUT_ALIGN_BYTES;
-    localparam JOB_CNT_W    = 5;
+    localparam JOB_CNT_W    = 6;
     localparam PARAM_W      = COUNT_W + 1 + ADDR_W + COOKIE_W;
     localparam STATUS_W     = BAG_W + DETAIL_W + CODE_W;
     localparam FINAL_W      = ADDR_W + COOKIE_W + DETAIL_W + CODE_W;
     localparam CPL_STATUS_W = 32;
     localparam CPL_BAG_W    = 32;
 
-    input  wire                    clk;
-    input  wire                    rst_n;
-
-    // Job capture
-    input  wire                    cap_valid;
-    input  wire [JSLOT_W-1:0]      cap_jslot;
-    input  wire [COUNT_W-1:0]      cap_num_bags;
-    input  wire [COOKIE_W-1:0]     cap_cookie;
-    input  wire [ADDR_W-1:0]       cap_cpl_addr;
-    input  wire                    cap_phase;
-
-    // Packer events
-    input  wire                    burst_push;
-    input  wire [JSLOT_W-1:0]      burst_jslot;
-    input  wire                    end_push;
-    input  wire [JSLOT_W-1:0]      end_jslot;
-    input  wire                    fault_push;
-    output wire                    fault_ready;
-    input  wire [JSLOT_W-1:0]      fault_jslot;
-    input  wire [CODE_W-1:0]       fault_code;
-    input  wire [DETAIL_W-1:0]     fault_detail;
-    input  wire [BAG_W-1:0]        fault_bag;
-
-    // Write responses
-    input  wire                    rsp_valid;
-    input  wire [JSLOT_W-1:0]      rsp_jslot;
-    input  wire                    rsp_cpl;
-    input  wire                    rsp_err;
-    input  wire [ADDR_W-1:0]       rsp_addr;
-
-    // Completion record to issue
-    output wire                    cpl_valid;
-    input  wire                    cpl_ready;
-    output wire [JSLOT_W-1:0]      cpl_jslot;
-    output wire [ADDR_W-1:0]       cpl_addr;
-    output wire [QUARTER_BITS-1:0] cpl_data;
-
-    // Completion reported
-    output reg                     wr_cpl_valid;
-    output reg  [JSLOT_W-1:0]      wr_cpl_jslot;
-    output reg  [CODE_W-1:0]       wr_cpl_code;
-    output reg  [COOKIE_W-1:0]     wr_cpl_cookie;
-    output reg  [DETAIL_W-1:0]     wr_cpl_detail;
-
-    integer                        slot;
-    integer                        queue;
     integer                        head_queue;
     reg  [JSLOT_W-1:0]             head_slot;
     integer                        grant_index;
@@ -246,12 +209,6 @@ module emp_wr_jobs (
             job_ended     <= {NUM_JSLOTS{1'b0}};
             job_fault     <= {NUM_JSLOTS{1'b0}};
             job_werr      <= {NUM_JSLOTS{1'b0}};
-            for (slot = 0; slot < NUM_JSLOTS; slot = slot + 1) begin
-                job_count[slot] <= {JOB_CNT_W{1'b0}};
-            end
-            for (queue = 0; queue < NUM_QUEUES; queue = queue + 1) begin
-                queue_head[queue] <= {JSEQ_W{1'b0}};
-            end
             valid_c1      <= 1'b0;
             status_c1     <= 1'b0;
             fault_c1      <= 1'b0;
@@ -265,15 +222,6 @@ module emp_wr_jobs (
             wr_cpl_cookie <= {COOKIE_W{1'b0}};
             wr_cpl_detail <= {DETAIL_W{1'b0}};
         end else begin
-            // Outstanding data bursts
-            for (slot = 0; slot < NUM_JSLOTS; slot = slot + 1) begin
-                if (burst_push && (burst_jslot == slot[JSLOT_W-1:0]) && !(data_rsp && (rsp_jslot == slot[JSLOT_W-1:0]))) begin
-                    job_count[slot] <= job_count[slot] + 1'b1;
-                end else if (data_rsp && (rsp_jslot == slot[JSLOT_W-1:0]) && !(burst_push && (burst_jslot == slot[JSLOT_W-1:0]))) begin
-                    job_count[slot] <= job_count[slot] - 1'b1;
-                end
-            end
-
             // Flags
             if (end_push) begin
                 job_ended[end_jslot] <= 1'b1;
@@ -288,10 +236,9 @@ module emp_wr_jobs (
 
             // Completion pick
             if (fire_c0) begin
-                queue_head[grant_queue] <= queue_head[grant_queue] + 1'b1;
-                jslot_c1                <= jslot_c0;
-                status_c1               <= job_fault[jslot_c0] || job_werr[jslot_c0];
-                fault_c1                <= job_fault[jslot_c0];
+                jslot_c1  <= jslot_c0;
+                status_c1 <= job_fault[jslot_c0] || job_werr[jslot_c0];
+                fault_c1  <= job_fault[jslot_c0];
             end
             if (fire_c0) begin
                 valid_c1 <= 1'b1;
@@ -299,15 +246,12 @@ module emp_wr_jobs (
                 valid_c1 <= 1'b0;
             end
 
-            // Capture, after the pick so it wins on the head
+            // Capture, after the pick so it wins
             if (cap_valid) begin
                 job_live[cap_jslot]  <= 1'b1;
                 job_ended[cap_jslot] <= 1'b0;
                 job_fault[cap_jslot] <= 1'b0;
                 job_werr[cap_jslot]  <= 1'b0;
-                if (cap_others == {JOBS_PER_QUEUE{1'b0}}) begin
-                    queue_head[cap_queue] <= cap_jslot[JSEQ_W-1:0];
-                end
             end
 
             // Record responses
@@ -326,5 +270,43 @@ module emp_wr_jobs (
             end
         end
     end
+
+    // Outstanding data bursts per slot
+    genvar s;
+    generate
+        for (s = 0; s < NUM_JSLOTS; s = s + 1) begin : g_slot
+            wire [JSLOT_W-1:0] slot_id  = s;
+            wire               closed   = burst_push && (burst_jslot == slot_id);
+            wire               answered = data_rsp && (rsp_jslot == slot_id);
+
+            always @(posedge clk or negedge rst_n) begin
+                if (!rst_n) begin
+                    job_count[s] <= {JOB_CNT_W{1'b0}};
+                end else if (closed && !answered) begin
+                    job_count[s] <= job_count[s] + 1'b1;
+                end else if (answered && !closed) begin
+                    job_count[s] <= job_count[s] - 1'b1;
+                end
+            end
+        end
+    endgenerate
+
+    // Queue heads. A capture into an idle queue wins over the pick.
+    genvar q;
+    generate
+        for (q = 0; q < NUM_QUEUES; q = q + 1) begin : g_queue
+            wire [QUEUE_W-1:0] queue_id = q;
+
+            always @(posedge clk or negedge rst_n) begin
+                if (!rst_n) begin
+                    queue_head[q] <= {JSEQ_W{1'b0}};
+                end else if (cap_valid && (cap_queue == queue_id) && (cap_others == {JOBS_PER_QUEUE{1'b0}})) begin
+                    queue_head[q] <= cap_jslot[JSEQ_W-1:0];
+                end else if (fire_c0 && (grant_queue == queue_id)) begin
+                    queue_head[q] <= queue_head[q] + 1'b1;
+                end
+            end
+        end
+    endgenerate
 
 endmodule

@@ -1,41 +1,58 @@
-// Output packer of the writer. Finished groups are rounded to the job's output
-// format and merged into the job slot's partial beat, which waits in a 64-entry
-// RAM between bags, so jobs can interleave at bag boundaries. Full beats go to
-// the beat queue, and we close a burst at 16 beats, at a 4 KB boundary, at the
-// end of every bag and when a FAULT or END flushes the partial beat.
+// Output packer of the writer. Finished groups wait in a two-entry skid
+// buffer, are rounded to the job's output format and merged into the job
+// slot's partial beat, which waits in a 64-entry RAM between bags, so jobs can
+// interleave at bag boundaries. Full beats go to the beat queue, and we close a
+// burst at 16 beats, at a 4 KB boundary, at the end of every bag and when a
+// FAULT or END flushes the partial beat.
 module emp_wr_pack (
-    clk,
-    rst_n,
-    cap_valid,
-    cap_jslot,
-    cap_out_qaddr,
-    cap_out_bf16,
-    red_out_valid,
-    wr_out_ready,
-    red_out_data,
-    red_out_last,
-    red_out_kind,
-    red_out_jslot,
-    red_out_bag,
-    red_out_code,
-    red_out_detail,
-    beat_push,
-    beat_space,
-    beat_data,
-    beat_mask,
-    burst_push,
-    burst_space,
-    burst_jslot,
-    burst_line,
-    burst_len,
-    fault_push,
-    fault_ready,
-    fault_jslot,
-    fault_code,
-    fault_detail,
-    fault_bag,
-    end_push,
-    end_jslot
+    input  wire         clk,
+    input  wire         rst_n,
+
+    // Job capture
+    input  wire         cap_valid,
+    input  wire [5:0]   cap_jslot,
+    input  wire [43:0]  cap_out_qaddr,
+    input  wire         cap_out_bf16,
+
+    // Finished groups, FAULT and END
+    input  wire         red_out_valid,
+    output wire         wr_out_ready,
+    input  wire [255:0] red_out_data,
+    input  wire         red_out_last,
+    input  wire [2:0]   red_out_kind,
+    input  wire [5:0]   red_out_jslot,
+    input  wire [23:0]  red_out_bag,
+    input  wire [7:0]   red_out_code,
+    input  wire [63:0]  red_out_detail,
+
+    // Full or flushed beats
+    output wire         beat_push,
+    input  wire         beat_space,
+    output wire [511:0] beat_data,
+    output wire [3:0]   beat_mask,
+
+    // Closed bursts, bag_burst clear for a flush
+    output wire         burst_push,
+    input  wire         burst_space,
+    output wire [5:0]   burst_jslot,
+    output wire [41:0]  burst_line,
+    output wire [3:0]   burst_len,
+    output wire         burst_bag,
+
+    // Last group of a bag
+    output wire         bag_end_push,
+
+    // Job fault record
+    output wire         fault_push,
+    input  wire         fault_ready,
+    output wire [5:0]   fault_jslot,
+    output wire [7:0]   fault_code,
+    output wire [63:0]  fault_detail,
+    output wire [23:0]  fault_bag,
+
+    // Job end, all of its bursts closed
+    output wire         end_push,
+    output wire [5:0]   end_jslot
 );
 
 `include "emp_defs.vh"
@@ -50,53 +67,10 @@ module emp_wr_pack (
     localparam BURST_LEN_W     = 4;
     localparam BEAT_CNT_W      = 5;
     localparam BF16_W          = 16;
-
-    input  wire                   clk;
-    input  wire                   rst_n;
-
-    // Job capture
-    input  wire                   cap_valid;
-    input  wire [JSLOT_W-1:0]     cap_jslot;
-    input  wire [QADDR_W-1:0]     cap_out_qaddr;
-    input  wire                   cap_out_bf16;
-
-    // Finished groups, FAULT and END
-    input  wire                   red_out_valid;
-    output wire                   wr_out_ready;
-    input  wire [FIN_W-1:0]       red_out_data;
-    input  wire                   red_out_last;
-    input  wire [KIND_W-1:0]      red_out_kind;
-    input  wire [JSLOT_W-1:0]     red_out_jslot;
-    input  wire [BAG_W-1:0]       red_out_bag;
-    input  wire [CODE_W-1:0]      red_out_code;
-    input  wire [DETAIL_W-1:0]    red_out_detail;
-
-    // Full or flushed beats
-    output wire                   beat_push;
-    input  wire                   beat_space;
-    output wire [LINE_BITS-1:0]   beat_data;
-    output wire [QUARTERS-1:0]    beat_mask;
-
-    // Closed bursts
-    output wire                   burst_push;
-    input  wire                   burst_space;
-    output wire [JSLOT_W-1:0]     burst_jslot;
-    output wire [LINE_ADDR_W-1:0] burst_line;
-    output wire [BURST_LEN_W-1:0] burst_len;
-
-    // Job fault record
-    output wire                   fault_push;
-    input  wire                   fault_ready;
-    output wire [JSLOT_W-1:0]     fault_jslot;
-    output wire [CODE_W-1:0]      fault_code;
-    output wire [DETAIL_W-1:0]    fault_detail;
-    output wire [BAG_W-1:0]       fault_bag;
-
-    // Job end, all of its bursts closed
-    output wire                   end_push;
-    output wire [JSLOT_W-1:0]     end_jslot;
-
-    integer                       slot;
+    localparam FAULT_W         = BAG_W + DETAIL_W + CODE_W;
+    localparam SKID_W          = KIND_W + JSLOT_W + 1 + FIN_W;
+    localparam SKID_DEPTH      = 2;
+    localparam SKID_CNT_W      = 2;
 
     // BF16 round to nearest even, every NaN to the canonical one
     function [BF16_W-1:0] round_bf16;
@@ -126,27 +100,72 @@ module emp_wr_pack (
     reg  [QUARTER_W-1:0]          slot_low  [0:NUM_JSLOTS-1];
     reg  [NUM_JSLOTS-1:0]         slot_bf16;
 
-    // Pipeline registers
     reg                           pack_live;
-    reg                           valid_s1;
-    reg  [KIND_W-1:0]             kind_s1;
-    reg  [JSLOT_W-1:0]            jslot_s1;
-    reg                           last_s1;
-    reg  [FIN_W-1:0]              data_s1;
-    reg  [CODE_W-1:0]             code_s1;
-    reg  [DETAIL_W-1:0]           detail_s1;
-    reg  [BAG_W-1:0]              bag_s1;
-
+    wire                          fire_s2;
     reg                           valid_s2;
+    wire                          advance_s1 = !valid_s2 || fire_s2;
+
+    // Stage 1: skid buffer. A FAULT carries its code, detail and bag in the
+    // data field, because it has no data of its own.
+    wire                          valid_s1;
+    wire [SKID_W-1:0]             skid_out;
+    wire [SKID_CNT_W-1:0]         skid_used;
+    wire                          unused_skid_in_ready;
+    wire [FAULT_W-1:0]            fault_fields = {red_out_bag, red_out_detail, red_out_code};
+    wire [FIN_W-1:0]              skid_payload = (red_out_kind == KIND_FAULT) ?
+                                                 {{(FIN_W - FAULT_W) {1'b0}}, fault_fields} : red_out_data;
+
+    assign wr_out_ready = pack_live && (skid_used != SKID_DEPTH[SKID_CNT_W-1:0]);
+
+    emp_fifo #(
+        .WIDTH (SKID_W),
+        .DEPTH (SKID_DEPTH),
+        .CNT_W (SKID_CNT_W)
+    ) u_skid (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .in_valid  (red_out_valid && wr_out_ready),
+        .in_ready  (unused_skid_in_ready),
+        .in_data   ({red_out_kind, red_out_jslot, red_out_last, skid_payload}),
+        .out_valid (valid_s1),
+        .out_ready (advance_s1),
+        .out_data  (skid_out),
+        .count     (skid_used)
+    );
+
+    wire [KIND_W-1:0]             kind_s1    = skid_out[SKID_W-1-:KIND_W];
+    wire [JSLOT_W-1:0]            jslot_s1   = skid_out[FIN_W+1+:JSLOT_W];
+    wire                          last_s1    = skid_out[FIN_W];
+    wire [FIN_W-1:0]              payload_s1 = skid_out[FIN_W-1:0];
+    wire                          data_item_s1 = (kind_s1 != KIND_FAULT) && (kind_s1 != KIND_END);
+    wire                          bf16_s1    = slot_bf16[jslot_s1];
+    wire                          take_s1    = valid_s1 && advance_s1;
+
+    // Round to the output format
+    reg  [FIN_ELEMS*BF16_W-1:0]   bf16_group_s1;
+    reg  [FIN_W-1:0]              fp32_group_s1;
+    integer                       element;
+
+    always @(*) begin
+        for (element = 0; element < FIN_ELEMS; element = element + 1) begin
+            bf16_group_s1[element*BF16_W+:BF16_W] = round_bf16(payload_s1[element*FP_W+:FP_W]);
+            fp32_group_s1[element*FP_W+:FP_W]     = quiet_fp32(payload_s1[element*FP_W+:FP_W]);
+        end
+    end
+
+    wire [FIN_W-1:0] group_s1 = !data_item_s1 ? payload_s1 :
+                                bf16_s1 ? {{(FIN_W - FIN_ELEMS * BF16_W) {1'b0}}, bf16_group_s1} :
+                                          fp32_group_s1;
+
+    // Stage 2 registers
     reg                           data_item_s2;
     reg                           fault_item_s2;
     reg  [JSLOT_W-1:0]            jslot_s2;
     reg                           last_s2;
     reg                           bf16_s2;
-    reg  [2*QUARTER_BITS-1:0]     group_s2;
-    reg  [CODE_W-1:0]             code_s2;
-    reg  [DETAIL_W-1:0]           detail_s2;
-    reg  [BAG_W-1:0]              bag_s2;
+    reg  [FIN_W-1:0]              group_s2;
+    reg  [QADDR_W-1:0]            next_s2;
+    reg  [QUARTER_W-1:0]          low_s2;
 
     // Last partial beat written, for the read in the same cycle
     reg                           bypass_valid;
@@ -157,27 +176,6 @@ module emp_wr_pack (
     reg                           open_valid;
     reg  [LINE_ADDR_W-1:0]        open_line;
     reg  [BEAT_CNT_W-1:0]         open_beats;
-
-    wire                          fire_s2;
-    wire                          advance_s1 = !valid_s2 || fire_s2;
-
-    assign wr_out_ready = pack_live && (!valid_s1 || advance_s1);
-
-    // Stage 1: round to the output format
-    wire                          bf16_s1 = slot_bf16[jslot_s1];
-    reg  [FIN_ELEMS*BF16_W-1:0]   bf16_group_s1;
-    reg  [FIN_W-1:0]              fp32_group_s1;
-    integer                       element;
-
-    always @(*) begin
-        for (element = 0; element < FIN_ELEMS; element = element + 1) begin
-            bf16_group_s1[element*BF16_W+:BF16_W] = round_bf16(data_s1[element*FP_W+:FP_W]);
-            fp32_group_s1[element*FP_W+:FP_W]     = quiet_fp32(data_s1[element*FP_W+:FP_W]);
-        end
-    end
-
-    wire [FIN_W-1:0] group_s1 = bf16_s1 ? {{(FIN_W - FIN_ELEMS * BF16_W) {1'b0}}, bf16_group_s1} :
-                                          fp32_group_s1;
 
     // Partial beat store
     wire [LINE_BITS-1:0]          ram_rdata;
@@ -190,7 +188,7 @@ module emp_wr_pack (
         .ADDR_W (JSLOT_W)
     ) u_partial_ram (
         .clk   (clk),
-        .re    (valid_s1 && advance_s1),
+        .re    (take_s1),
         .raddr (jslot_s1),
         .rdata (ram_rdata),
         .we    (ram_we),
@@ -199,10 +197,8 @@ module emp_wr_pack (
     );
 
     // Stage 2: merge into the partial beat
-    wire [QADDR_W-1:0]   next_s2    = slot_next[jslot_s2];
-    wire [QUARTER_W-1:0] quarter_s2 = next_s2[QUARTER_W-1:0];
-    wire [QUARTER_W-1:0] low_s2     = slot_low[jslot_s2];
-    wire [LINE_ADDR_W-1:0] line_s2  = next_s2[QADDR_W-1:QUARTER_W];
+    wire [QUARTER_W-1:0]   quarter_s2 = next_s2[QUARTER_W-1:0];
+    wire [LINE_ADDR_W-1:0] line_s2    = next_s2[QADDR_W-1:QUARTER_W];
 
     wire [LINE_BITS-1:0] partial_s2 = (bypass_valid && (bypass_jslot == jslot_s2)) ?
                                       bypass_data : ram_rdata;
@@ -237,8 +233,8 @@ module emp_wr_pack (
                             {merged_s2[LINE_BITS-1:QUARTER_BITS], group_s2[QUARTER_BITS+:QUARTER_BITS]} :
                             merged_s2;
 
-    wire [QADDR_W-1:0]   next_new_s2 = next_s2 + (bf16_s2 ? {{(QADDR_W - 1) {1'b0}}, 1'b1} :
-                                                            {{(QADDR_W - 2) {1'b0}}, 2'd2});
+    wire [QADDR_W-1:0]   step_s2     = bf16_s2 ? {{(QADDR_W - 1) {1'b0}}, 1'b1} : {{(QADDR_W - 2) {1'b0}}, 2'd2};
+    wire [QADDR_W-1:0]   next_new_s2 = data_item_s2 ? next_s2 + step_s2 : next_s2;
     wire [QUARTER_W-1:0] low_new_s2  = !data_item_s2 ? quarter_s2 :
                                        beat_full_s2 ? {QUARTER_W{1'b0}} : low_s2;
 
@@ -267,30 +263,35 @@ module emp_wr_pack (
     assign burst_jslot  = jslot_s2;
     assign burst_line   = start_line_s2;
     assign burst_len    = beats_after_s2[BURST_LEN_W-1:0] - 1'b1;
+    assign burst_bag    = data_item_s2;
+
+    assign bag_end_push = fire_s2 && data_item_s2 && last_s2;
 
     assign fault_push   = fire_s2 && fault_item_s2;
     assign fault_jslot  = jslot_s2;
-    assign fault_code   = code_s2;
-    assign fault_detail = detail_s2;
-    assign fault_bag    = bag_s2;
+    assign fault_code   = group_s2[CODE_W-1:0];
+    assign fault_detail = group_s2[CODE_W+:DETAIL_W];
+    assign fault_bag    = group_s2[CODE_W+DETAIL_W+:BAG_W];
 
     assign end_push     = fire_s2 && !data_item_s2 && !fault_item_s2;
     assign end_jslot    = jslot_s2;
+
+    // The item behind takes its slot position from the one in stage 2 when
+    // both belong to the same slot, because the store is written only as the
+    // stage 2 item leaves.
+    wire                 chain_s1     = valid_s2 && (jslot_s2 == jslot_s1);
+    wire [QADDR_W-1:0]   next_load_s1 = chain_s1 ? next_new_s2 : slot_next[jslot_s1];
+    wire [QUARTER_W-1:0] low_load_s1  = chain_s1 ? low_new_s2 : slot_low[jslot_s1];
 
     // Pipeline control
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
             pack_live    <= 1'b0;
-            valid_s1     <= 1'b0;
             valid_s2     <= 1'b0;
             bypass_valid <= 1'b0;
             open_valid   <= 1'b0;
         end else begin
             pack_live <= 1'b1;
-
-            if (wr_out_ready) begin
-                valid_s1 <= red_out_valid;
-            end
 
             if (advance_s1) begin
                 valid_s2 <= valid_s1;
@@ -312,26 +313,15 @@ module emp_wr_pack (
 
     // Payload registers
     always @(posedge clk) begin
-        if (wr_out_ready && red_out_valid) begin
-            kind_s1   <= red_out_kind;
-            jslot_s1  <= red_out_jslot;
-            last_s1   <= red_out_last;
-            data_s1   <= red_out_data;
-            code_s1   <= red_out_code;
-            detail_s1 <= red_out_detail;
-            bag_s1    <= red_out_bag;
-        end
-
-        if (advance_s1 && valid_s1) begin
-            data_item_s2  <= (kind_s1 != KIND_FAULT) && (kind_s1 != KIND_END);
+        if (take_s1) begin
+            data_item_s2  <= data_item_s1;
             fault_item_s2 <= (kind_s1 == KIND_FAULT);
             jslot_s2      <= jslot_s1;
             last_s2       <= last_s1;
             bf16_s2       <= bf16_s1;
             group_s2      <= group_s1;
-            code_s2       <= code_s1;
-            detail_s2     <= detail_s1;
-            bag_s2        <= bag_s1;
+            next_s2       <= next_load_s1;
+            low_s2        <= low_load_s1;
         end
 
         if (ram_we) begin
@@ -346,26 +336,27 @@ module emp_wr_pack (
     end
 
     // Slot positions, a capture wins over the pipeline
-    always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-            for (slot = 0; slot < NUM_JSLOTS; slot = slot + 1) begin
-                slot_next[slot] <= {QADDR_W{1'b0}};
-                slot_low[slot]  <= {QUARTER_W{1'b0}};
-            end
-            slot_bf16 <= {NUM_JSLOTS{1'b0}};
-        end else begin
-            if (fire_s2) begin
-                if (data_item_s2) begin
-                    slot_next[jslot_s2] <= next_new_s2;
+    genvar s;
+    generate
+        for (s = 0; s < NUM_JSLOTS; s = s + 1) begin : g_slot
+            wire [JSLOT_W-1:0] slot_id = s;
+            wire               leave   = fire_s2 && (jslot_s2 == slot_id);
+
+            always @(posedge clk or negedge rst_n) begin
+                if (!rst_n) begin
+                    slot_next[s] <= {QADDR_W{1'b0}};
+                    slot_low[s]  <= {QUARTER_W{1'b0}};
+                    slot_bf16[s] <= 1'b0;
+                end else if (cap_valid && (cap_jslot == slot_id)) begin
+                    slot_next[s] <= cap_out_qaddr;
+                    slot_low[s]  <= cap_out_qaddr[QUARTER_W-1:0];
+                    slot_bf16[s] <= cap_out_bf16;
+                end else if (leave) begin
+                    slot_next[s] <= next_new_s2;
+                    slot_low[s]  <= low_new_s2;
                 end
-                slot_low[jslot_s2] <= low_new_s2;
-            end
-            if (cap_valid) begin
-                slot_next[cap_jslot] <= cap_out_qaddr;
-                slot_low[cap_jslot]  <= cap_out_qaddr[QUARTER_W-1:0];
-                slot_bf16[cap_jslot] <= cap_out_bf16;
             end
         end
-    end
+    endgenerate
 
 endmodule

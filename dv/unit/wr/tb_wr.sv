@@ -6,6 +6,9 @@ module tb_wr;
     localparam int WATCHDOG_CYCLES = 3_000_000;
     localparam int STALL_CYCLES    = 50_000;
     localparam longint unsigned CPL_REGION = 48'h7000_0000_0000;
+    localparam int SLOW_QUEUE = 3;
+    localparam int FAST_QUEUE = 12;
+    localparam int FAST_JOBS  = 16;
 
     logic clk;
     logic rst_n;
@@ -26,6 +29,11 @@ module tb_wr;
     logic [COOKIE_W-1:0]     dfetch_job_cookie;
     logic [ADDR_W-1:0]       dfetch_job_cpl_addr;
     logic                    dfetch_job_phase;
+    logic                    rob_bag_valid;
+    logic [DOMAIN_W-1:0]     rob_bag_domain;
+    logic [JSLOT_W-1:0]      rob_bag_jslot;
+    logic [DIM_W-1:0]        rob_bag_dim;
+    logic [NUM_DOMAINS-1:0]  wr_d_room;
     logic                    red_out_valid;
     logic                    wr_out_ready;
     logic [FIN_W-1:0]        red_out_data;
@@ -70,6 +78,11 @@ module tb_wr;
         .dfetch_job_cookie   (dfetch_job_cookie),
         .dfetch_job_cpl_addr (dfetch_job_cpl_addr),
         .dfetch_job_phase    (dfetch_job_phase),
+        .rob_bag_valid       (rob_bag_valid),
+        .rob_bag_domain      (rob_bag_domain),
+        .rob_bag_jslot       (rob_bag_jslot),
+        .rob_bag_dim         (rob_bag_dim),
+        .wr_d_room           (wr_d_room),
         .red_out_valid       (red_out_valid),
         .wr_out_ready        (wr_out_ready),
         .red_out_data        (red_out_data),
@@ -116,10 +129,12 @@ module tb_wr;
         int               fault_bag;      // -1 when the job has no FAULT
         int               fault_code;
         longint unsigned  fault_detail;
+        bit               fault_cuts;     // the faulting bag is released before the FAULT
         // progress
         int               jslot;
         bit               captured;
         bit               done;
+        int               released;       // bag starts pulsed on rob_bag
         int               next_bag;
         bit               fault_sent;
         bit               end_sent;
@@ -135,6 +150,8 @@ module tb_wr;
     int              queue_seq [0:NUM_QUEUES-1];
     int              queue_order [0:NUM_QUEUES-1][$];
     int              jobs_done;
+    int              queue_done [0:NUM_QUEUES-1];
+    longint unsigned first_b_cycle [0:NUM_QUEUES-1];
     longint unsigned cycle;
     longint unsigned last_progress;
     int              present_job_number;
@@ -149,6 +166,17 @@ module tb_wr;
     bit  pick_newest;
     bit  pick_alternate;
     bit  first_cycle_job;
+    int  bag_pulse_pct;
+    int  release_ahead;
+
+    // Output room: queue to domain map, fixed write latencies, room history
+    int  queue_domain [0:NUM_QUEUES-1];
+    int  b_delay_fixed [0:NUM_QUEUES-1];
+    bit  room_fell [0:NUM_DOMAINS-1];
+    int  lag_pulses;
+    int  full_lags;
+    int  pulses;
+    bit [1:0] recent_pulses [0:NUM_DOMAINS-1];
 
     // Memory images and error regions
     byte unsigned    mem [longint unsigned];
@@ -302,6 +330,8 @@ module tb_wr;
             default: j.fault_code = CODE_BAD_SLOT;
         endcase
         j.fault_detail = {$urandom, $urandom};
+        j.fault_cuts = $urandom_range(0, 1);
+        j.released = 0;
         j.jslot = -1;
         j.captured = 0;
         j.done = 0;
@@ -414,8 +444,31 @@ module tb_wr;
         present_job_number  = j;
     endtask
 
+    // Bags a job releases: all of them, or up to its FAULT
+    function automatic int release_limit(int j);
+        if (jobs[j].fault_bag < 0) return jobs[j].num_bags;
+        return jobs[j].fault_bag + int'(jobs[j].fault_cuts);
+    endfunction
+
+    // The next bag, FAULT or END may go out once emp_rob would have released it
     function automatic bit job_has_work(int j);
-        return jobs[j].captured && !jobs[j].end_sent;
+        if (!jobs[j].captured || jobs[j].end_sent) return 0;
+        if (jobs[j].fault_bag >= 0 && jobs[j].next_bag == jobs[j].fault_bag && !jobs[j].fault_sent) begin
+            return jobs[j].released == release_limit(j);
+        end
+        if (!jobs[j].fault_sent && jobs[j].next_bag < jobs[j].num_bags) return jobs[j].next_bag < jobs[j].released;
+        return 1;
+    endfunction
+
+    // Bags released and not yet sent on red_out, per domain
+    function automatic int released_ahead(int domain);
+        int ahead;
+        ahead = 0;
+        for (int j = 0; j < jobs.size(); j++) begin
+            if (!jobs[j].captured || jobs[j].fault_sent || jobs[j].end_sent) continue;
+            if (queue_domain[jobs[j].queue] == domain) ahead += jobs[j].released - jobs[j].next_bag;
+        end
+        return ahead;
     endfunction
 
     // Pick the job whose next bag, FAULT or END goes out
@@ -544,7 +597,8 @@ module tb_wr;
                     end
                 end
             end
-            b_queue[aw.id].push_back('{resp: resp, due: cycle + $urandom_range(0, b_delay_max)});
+            b_queue[aw.id].push_back('{resp: resp, due: cycle + ((b_delay_fixed[aw.id] >= 0) ? b_delay_fixed[aw.id] :
+                                                                   $urandom_range(0, b_delay_max))});
             if (trace) $display("%0d commit id %0d addr %h", cycle, aw.id, aw.addr);
         end
     endtask
@@ -554,10 +608,15 @@ module tb_wr;
                  aw_queue.size(), w_queue.size());
         for (int j = 0; j < jobs.size(); j++) begin
             if (jobs[j].done) continue;
-            $display("job %0d queue %0d slot %0d captured %0d bag %0d of %0d fault %0d end %0d",
-                     j, jobs[j].queue, jobs[j].jslot, jobs[j].captured, jobs[j].next_bag,
+            $display("job %0d queue %0d slot %0d captured %0d released %0d bag %0d of %0d fault %0d end %0d",
+                     j, jobs[j].queue, jobs[j].jslot, jobs[j].captured, jobs[j].released, jobs[j].next_bag,
                      jobs[j].num_bags, jobs[j].fault_sent, jobs[j].end_sent);
         end
+        for (int q = 0; q < NUM_QUEUES; q++) begin
+            $display("queue %0d domain %0d load %0d bags %0d", q, queue_domain[q], dut.u_room.queue_load[q],
+                     dut.u_room.queue_bags[q]);
+        end
+        $display("room %b", wr_d_room);
     endfunction
 
     // Expected completion of a job
@@ -638,6 +697,7 @@ module tb_wr;
                 void'(queue_order[q].pop_front());
                 check_completion(j);
                 jobs[j].done = 1;
+                queue_done[q]++;
                 slot_job[wr_cpl_jslot] = -1;
                 queue_used[q]--;
                 jobs_done++;
@@ -692,6 +752,7 @@ module tb_wr;
             // B, random order between IDs
             if (axi_bvalid && axi_bready) begin
                 if (trace) $display("%0d B id %0d resp %0d", cycle, axi_bid, axi_bresp);
+                if (first_b_cycle[axi_bid[QUEUE_W-1:0]] == 0) first_b_cycle[axi_bid[QUEUE_W-1:0]] = cycle;
                 axi_bvalid <= 1'b0;
             end
             if (!axi_bvalid || axi_bready) begin
@@ -720,6 +781,70 @@ module tb_wr;
         end
     end
 
+    // emp_rob as seen by the writer: at most one bag start per cycle, and only
+    // for a domain whose room bit is set in that same cycle, so the registered
+    // room bit lags the pulses by the full two cycles.
+    bit [NUM_DOMAINS-1:0] room_before;
+
+    always @(negedge clk) begin
+        rob_bag_valid = 1'b0;
+        if (rst_n) begin
+            int ahead [0:NUM_DOMAINS-1];
+            int candidates[$];
+            int j;
+            int d;
+
+            // Room history
+            for (int dom = 0; dom < NUM_DOMAINS; dom++) begin
+                if (!wr_d_room[dom]) room_fell[dom] = 1'b1;
+                if (room_before[dom] && !wr_d_room[dom]) begin
+                    int late;
+                    late = int'(recent_pulses[dom][0]) + int'(recent_pulses[dom][1]);
+                    lag_pulses += late;
+                    if (late == 2) full_lags++;
+                end
+            end
+            room_before = wr_d_room;
+
+            candidates.delete();
+            for (int dom = 0; dom < NUM_DOMAINS; dom++) ahead[dom] = released_ahead(dom);
+            for (int k = 0; k < jobs.size(); k++) begin
+                if (!jobs[k].captured || jobs[k].done || jobs[k].fault_sent || jobs[k].end_sent) continue;
+                if (jobs[k].released >= release_limit(k)) continue;
+                d = queue_domain[jobs[k].queue];
+                if (wr_d_room[d] && ahead[d] < release_ahead) candidates.push_back(k);
+            end
+            for (int dom = 0; dom < NUM_DOMAINS; dom++) recent_pulses[dom] = {recent_pulses[dom][0], 1'b0};
+            if (candidates.size() > 0 && $urandom_range(0, 99) < bag_pulse_pct) begin
+                j = candidates[$urandom_range(0, candidates.size() - 1)];
+                d = queue_domain[jobs[j].queue];
+                rob_bag_valid  = 1'b1;
+                rob_bag_domain = d[DOMAIN_W-1:0];
+                rob_bag_jslot  = jobs[j].jslot[JSLOT_W-1:0];
+                rob_bag_dim    = jobs[j].dim[DIM_W-1:0];
+                jobs[j].released++;
+                pulses++;
+                recent_pulses[d][0] = 1'b1;
+            end
+        end else begin
+            room_before = '0;
+            for (int dom = 0; dom < NUM_DOMAINS; dom++) recent_pulses[dom] = 2'b00;
+        end
+    end
+
+    task automatic clear_room_stats();
+        for (int d = 0; d < NUM_DOMAINS; d++) begin
+            room_fell[d] = 1'b0;
+        end
+        for (int q = 0; q < NUM_QUEUES; q++) begin
+            queue_done[q] = 0;
+            first_b_cycle[q] = 0;
+        end
+        lag_pulses = 0;
+        full_lags = 0;
+        pulses = 0;
+    endtask
+
     // Nothing is offered or accepted in reset
     int reset_age;
 
@@ -729,7 +854,7 @@ module tb_wr;
 
     always @(negedge clk) begin
         if (!rst_n && reset_age > 0) begin
-            if (wr_out_ready || axi_awvalid || axi_wvalid || axi_bready || wr_cpl_valid) begin
+            if (wr_out_ready || axi_awvalid || axi_wvalid || axi_bready || wr_cpl_valid || wr_d_room != '0) begin
                 $fatal(1, "handshake signal high in reset");
             end
         end
@@ -752,6 +877,7 @@ module tb_wr;
         while (jobs_done < total) @(posedge clk);
         repeat (20) @(posedge clk);
         check_memory(name);
+        if (dut.u_emp_wr_chk.ungated != '0) $fatal(1, "%s: a bag reached the writer that emp_rob never released", name);
         $display("phase %s: %0d jobs, %0d cycles so far", name, total, cycle);
     endtask
 
@@ -804,6 +930,7 @@ module tb_wr;
     initial begin
         int seed;
         int j;
+        longint unsigned fast_done_cycle;
         if (!$value$plusargs("seed=%d", seed)) seed = 1;
         trace = $test$plusargs("trace");
         void'($urandom(seed));
@@ -816,8 +943,15 @@ module tb_wr;
         pick_alternate = 0;
         first_cycle_job = 0;
         alternate_last = -1;
-        for (int q = 0; q < NUM_QUEUES; q++) queue_seq[q] = 0;
+        for (int q = 0; q < NUM_QUEUES; q++) begin
+            queue_seq[q] = 0;
+            queue_domain[q] = q % NUM_DOMAINS;
+            b_delay_fixed[q] = -1;
+        end
+        bag_pulse_pct = 80;
+        release_ahead = 6;
         clear_model();
+        clear_room_stats();
         set_knobs(100, 100, 0, 100, 100);
         repeat (4) @(negedge clk);
         release_reset();
@@ -884,6 +1018,56 @@ module tb_wr;
         set_knobs(60, 60, 80, 85, 70);
         random_jobs(300, 10, 20);
         wait_done("random");
+
+        // One queue answers after 2,000 cycles while a queue of another domain
+        // writes short bags. The fast queue must finish every job before the
+        // slow one sees its first response, and only the slow domain loses room.
+        set_knobs(90, 90, 6, 70, 100);
+        bag_pulse_pct = 100;
+        release_ahead = 4;
+        b_delay_fixed[SLOW_QUEUE] = 2000;
+        clear_room_stats();
+        for (int n = 0; n < 4; n++) void'(add_job(SLOW_QUEUE, 512, 8, n, 0, -1));
+        for (int n = 0; n < FAST_JOBS; n++) begin
+            void'(add_job(FAST_QUEUE, 8 * $urandom_range(1, 4), 12, $urandom_range(0, 3), $urandom_range(0, 1), -1));
+        end
+        while (queue_done[FAST_QUEUE] < FAST_JOBS) @(posedge clk);
+        fast_done_cycle = cycle;
+        if (first_b_cycle[SLOW_QUEUE] != 0) begin
+            $fatal(1, "slow responses: fast queue done at %0d, after the first slow response at %0d", cycle,
+                   first_b_cycle[SLOW_QUEUE]);
+        end
+        wait (first_b_cycle[SLOW_QUEUE] != 0);
+        $display("slow responses: %0d fast jobs done by cycle %0d, first slow response at %0d", FAST_JOBS,
+                 fast_done_cycle, first_b_cycle[SLOW_QUEUE]);
+        wait_done("slow responses");
+        for (int d = 0; d < NUM_DOMAINS; d++) begin
+            if (room_fell[d] != (d == queue_domain[SLOW_QUEUE])) begin
+                $fatal(1, "slow responses: room of domain %0d fell %0d", d, room_fell[d]);
+            end
+        end
+        b_delay_fixed[SLOW_QUEUE] = -1;
+
+        // A bag start every cycle into one domain with long bags and slow
+        // responses, so the room bit falls with two pulses still in flight
+        set_knobs(90, 90, 400, 100, 100);
+        release_ahead = 64;
+        clear_room_stats();
+        for (int n = 0; n < 24; n++) begin
+            void'(add_job((n % 2 == 0) ? 5 : 13, ($urandom_range(0, 1) == 0) ? 512 : 8 * $urandom_range(35, 64), $urandom_range(4, 8),
+                          $urandom_range(0, 255), $urandom_range(0, 1), ($urandom_range(0, 4) == 0) ? $urandom_range(0, 3) : -1));
+        end
+        wait_done("lag");
+        $display("lag: %0d pulses, %0d in the two cycles before a fall, %0d falls after two", pulses, lag_pulses, full_lags);
+        if (full_lags == 0) $fatal(1, "lag: the room bit never fell after two back-to-back bag starts");
+
+        // Queues move to other domains
+        set_knobs(60, 60, 80, 85, 70);
+        bag_pulse_pct = 80;
+        release_ahead = 6;
+        for (int q = 0; q < NUM_QUEUES; q++) queue_domain[q] = (q * 5 + 3) % NUM_DOMAINS;
+        random_jobs(80, 10, 20);
+        wait_done("remap");
 
         // Heavy backpressure
         set_knobs(15, 20, 300, 95, 50);
