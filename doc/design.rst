@@ -323,10 +323,11 @@ emp_red
    finisher.
 
 emp_wr
-   Output rounding, beat packing per job, AW/W/B, per-job write counts and
-   the completion records in ring order per queue. A burst closes at 16 beats,
-   at a 4 KB boundary and at the end of every bag. Each queue can have eight
-   bursts waiting for their responses.
+   Output rounding, beat packing per job behind a two-entry skid buffer,
+   AW/W/B, per-job write counts, the completion records in ring order per
+   queue and the output room per domain. A burst closes at 16 beats, at a 4 KB
+   boundary and at the end of every bag. Each queue can have 32 bursts waiting
+   for their responses.
 
 RAMs
 ----
@@ -392,6 +393,10 @@ between reads. That must be checked against the real macros before tape-out.
      - emp_cache
    * - Job parameters, status, record results
      - 64 x 137, 64 x 96, 64 x 184
+     - 1R1W
+     - emp_wr
+   * - Outstanding writes
+     - 512 x 48
      - 1R1W
      - emp_wr
 
@@ -490,15 +495,77 @@ Output room
 -----------
 
 A domain whose write responses come back slowly must hold back only its own
-output. emp_wr keeps, per queue, the bursts it has issued that wait for their
-B response. Before emp_rob releases a domain's next item it checks
-``wr_d_room`` for the domain, and each time it releases a bag's first line it
-tells emp_wr with ``rob_bag_*``. emp_wr clears the domain's bit while its
-queues could not issue every burst of the bags already released, plus one
-more bag, without waiting for a B response. A bag that has left emp_rob can
-therefore always be written, and the shared lanes, finisher and writer never
-wait on one domain's responses. ``wr_d_room`` is registered and may lag the
-pulses by two cycles, and emp_wr keeps enough margin for two bags in that time.
+output. Before emp_rob releases a domain's next item it checks ``wr_d_room``
+for the domain, and each time it releases a bag's first line it tells emp_wr
+with ``rob_bag_*``. emp_wr clears the domain's bit while its queues could not
+issue every burst of the bags already released, plus one more bag, without
+waiting for a B response. A bag that has left emp_rob can therefore always be
+written, and the shared lanes, finisher and writer never wait on one domain's
+responses.
+
+Every write of a queue takes an entry of the queue's table of bursts waiting
+for B, 32 entries per queue. Four of them are kept for flush bursts and
+completion records. A job has at most one of the two open at a time, because
+its record goes out only after the B of its last burst, so four job slots
+need four entries. The other 28 entries belong to bags.
+
+Burst bound. A bag closes bursts only for the beats it completes. Its last,
+partly filled beat goes out with the job's next bag, or as the flush when the
+job's FAULT or END arrives. A bag of ``b`` bytes that starts 48 bytes into a
+beat completes the most beats, ``n = floor((b + 48) / 64)``. A run of ``n``
+beats splits at 16 beats and at most once at a 4 KB boundary, so it needs at
+most ``1 + ceil((n - 1) / 16)`` bursts. emp_wr works out this bound per job
+slot from the dimension and output format of the job broadcast.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Dimension
+     - Bursts per bag
+   * - BF16
+     - 8 to 32
+     - 1
+   * - BF16
+     - 40 to 512
+     - 2
+   * - FP32
+     - 8 to 16
+     - 1
+   * - FP32
+     - 24 to 272
+     - 2
+   * - FP32
+     - 280 to 512
+     - 3
+
+For example, an FP32 bag at dimension 512 that starts 16 bytes into a beat
+touches 33 beats and completes 32. If the first of them is the last beat of a
+4 KB page, it closes bursts of 1, 16 and 15 beats, and the 33rd beat leaves
+with the next bag.
+
+Load. The load of a queue is the bound of every bag that emp_rob has released
+and the packer has not finished, plus every closed bag burst still waiting
+for its B response. A pulse adds the bag's bound, and the bag gives it back
+when its last group leaves the packer, so a bag in the packer is counted
+twice for a while, once by its bound and once by the bursts it has closed. A
+released bag that a FAULT or an abort cuts is never written, and it gives its
+bound back when the job's FAULT or END reaches the packer. Bags of one slot
+reach the packer in release order and a FAULT or END cuts at most one of
+them, so a bag is still charged exactly when the slot has seen an odd number
+of pulses and finished bags, and one bit per slot tracks it.
+
+Room. A domain has room while every one of its queues has a load of at most
+``28 - 3 * 3 = 19``: three bags of the largest bound, one for the next release
+and two for the pulses that emp_rob can send while the registered bit still
+shows the old load. The bit for a pulse in cycle ``t`` reflects the loads up
+to cycle ``t - 2``. Then a load is at most 19 two cycles before a pulse, the
+pulses of those two cycles add at most 6, and the bag in the packer at most 3
+more, so a queue never holds more than 28 bag entries. With its four kept
+entries, no burst and no completion record ever waits for a free entry. Queues
+join domains through the pulses themselves, which carry the domain and the
+job slot. A queue moves to another domain only while idle, when its load is
+zero.
 
 Mean pooling. emp_idx computes ``RN(1/len)`` when the offsets give a bag's
 length and sends it in the ``RM_WEIGHT`` field of every item of a mean bag.

@@ -93,6 +93,14 @@ bag bit-exactly in the stated order and covers -0 rows, a bag of one after a
 bag of 32, one-chunk rows back to back with no stall, and three domains
 interleaved row by row (``red_domains``).
 
+The writer bench holds every write response of one queue for 2,000 cycles
+while a queue of another domain writes short bags. The fast queue must finish
+all its jobs before the slow queue's first response, and only the slow
+domain's room bit may fall. A second phase releases a bag start every cycle
+into one domain, so the room bit falls with two pulses still in flight, and
+the checker asserts that no queue's load passes 28 and that no burst or
+record waits for a free entry.
+
 Cover points
 ------------
 

@@ -8,7 +8,7 @@ module tb_wr;
     localparam longint unsigned CPL_REGION = 48'h7000_0000_0000;
     localparam int SLOW_QUEUE = 3;
     localparam int FAST_QUEUE = 12;
-    localparam int FAST_JOBS  = 16;
+    localparam int FAST_JOBS  = 12;
 
     logic clk;
     logic rst_n;
