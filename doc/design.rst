@@ -326,8 +326,9 @@ emp_wr
    Output rounding, beat packing per job behind a two-entry skid buffer,
    AW/W/B, per-job write counts, the completion records in ring order per
    queue and the output room per domain. A burst closes at 16 beats, at a 4 KB
-   boundary and at the end of every bag. Each queue can have 32 bursts waiting
-   for their responses.
+   boundary and at the end of every bag. Each queue can have 16 bag bursts
+   waiting for their responses, and each job slot one more write for its flush
+   or its record.
 
 RAMs
 ----
@@ -396,7 +397,7 @@ between reads. That must be checked against the real macros before tape-out.
      - 1R1W
      - emp_wr
    * - Outstanding writes
-     - 512 x 48
+     - 320 x 48
      - 1R1W
      - emp_wr
 
@@ -503,11 +504,12 @@ waiting for a B response. A bag that has left emp_rob can therefore always be
 written, and the shared lanes, finisher and writer never wait on one domain's
 responses.
 
-Every write of a queue takes an entry of the queue's table of bursts waiting
-for B, 32 entries per queue. Four of them are kept for flush bursts and
-completion records. A job has at most one of the two open at a time, because
-its record goes out only after the B of its last burst, so four job slots
-need four entries. The other 28 entries belong to bags.
+Every write of a queue takes an entry of the queue's table of writes waiting
+for B, which has 20 entries. Each queue may have 16 bag bursts waiting, and
+each job slot has a place of its own outside that budget for its flush burst
+and then its completion record. A job never has both open at once, because
+its record goes out only after the B of its last burst, so the four job slots
+need four places.
 
 Burst bound. A bag closes bursts only for the beats it completes. Its last,
 partly filled beat goes out with the job's next bag, or as the flush when the
@@ -556,13 +558,15 @@ them, so a bag is still charged exactly when the slot has seen an odd number
 of pulses and finished bags, and one bit per slot tracks it.
 
 Room. A domain has room while every one of its queues has a load of at most
-``28 - 3 * 3 = 19``: three bags of the largest bound, one for the next release
-and two for the pulses that emp_rob can send while the registered bit still
-shows the old load. The bit for a pulse in cycle ``t`` reflects the loads up
-to cycle ``t - 2``. Then a load is at most 19 two cycles before a pulse, the
-pulses of those two cycles add at most 6, and the bag in the packer at most 3
-more, so a queue never holds more than 28 bag entries. With its four kept
-entries, no burst and no completion record ever waits for a free entry. Queues
+``16 - 3 * 3 = 7``, which leaves room for three bags of the largest bound. Two
+of them cover the pulses that emp_rob can send while the registered bit still
+shows the old load, and the third covers the bag in the packer, whose closed
+bursts are counted on top of its bound. The bit seen with a pulse in cycle
+``t`` reflects the loads up to cycle ``t - 2``. So a load is at most 7 two
+cycles before a pulse, the pulses of cycles ``t - 1`` and ``t`` add at most 6,
+and the bag in the packer at most 3 more, and a queue never holds more than 16
+bag entries. With the job slots' own places, no burst and no completion
+record ever waits for a free entry. Queues
 join domains through the pulses themselves, which carry the domain and the
 job slot. A queue moves to another domain only while idle, when its load is
 zero.

@@ -98,7 +98,7 @@ while a queue of another domain writes short bags. The fast queue must finish
 all its jobs before the slow queue's first response, and only the slow
 domain's room bit may fall. A second phase releases a bag start every cycle
 into one domain, so the room bit falls with two pulses still in flight, and
-the checker asserts that no queue's load passes 28 and that no burst or
+the checker asserts that no queue's load passes 16 and that no burst or
 record waits for a free entry.
 
 Cover points

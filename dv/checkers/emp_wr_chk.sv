@@ -113,7 +113,7 @@ module emp_wr_chk (
 
     localparam MAX_BURST_BEATS = 16;
     localparam PAGE_LINE_W     = PAGE_OFS_W - LINE_OFS_W;
-    localparam TABLE_DEPTH     = 32;
+    localparam TABLE_DEPTH     = 20;
     localparam LOAD_LIMIT      = TABLE_DEPTH - JOBS_PER_QUEUE;
 
     wire [KIND_W-1:0]  item_kind  = red_out_meta[RM_KIND_LSB+:KIND_W];

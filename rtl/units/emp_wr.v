@@ -5,63 +5,53 @@
 // of its queue has had its record issued. emp_wr_room tells emp_rob which
 // domains may release more bags, so no burst ever waits for a B response.
 module emp_wr (
-    input  wire         clk,
-    input  wire         rst_n,
-
-    // Job broadcast
-    input  wire         dfetch_job_valid,
-    input  wire         idx_job_ready,
-    input  wire [5:0]   dfetch_job_jslot,
-    input  wire [9:0]   dfetch_job_dim,
-    input  wire [23:0]  dfetch_job_num_bags,
-    input  wire [47:0]  dfetch_job_out_addr,
-    input  wire         dfetch_job_out_bf16,
-    input  wire [63:0]  dfetch_job_cookie,
-    input  wire [47:0]  dfetch_job_cpl_addr,
-    input  wire         dfetch_job_phase,
-
-    // Bag starts released by emp_rob, and room per domain
-    input  wire         rob_bag_valid,
-    input  wire [2:0]   rob_bag_domain,
-    input  wire [5:0]   rob_bag_jslot,
-    input  wire [9:0]   rob_bag_dim,
-    output wire [7:0]   wr_d_room,
-
-    // Finished groups from emp_red
-    input  wire         red_out_valid,
-    output wire         wr_out_ready,
-    input  wire [255:0] red_out_data,
-    input  wire [5:0]   red_out_group,
-    input  wire         red_out_last,
-    input  wire [194:0] red_out_meta,
-
-    // AXI4 write channels
-    output wire [5:0]   axi_awid,
-    output wire [47:0]  axi_awaddr,
-    output wire [7:0]   axi_awlen,
-    output wire [2:0]   axi_awsize,
-    output wire [1:0]   axi_awburst,
-    output wire         axi_awlock,
-    output wire [3:0]   axi_awcache,
-    output wire [2:0]   axi_awprot,
-    output wire         axi_awvalid,
-    input  wire         axi_awready,
-    output wire [511:0] axi_wdata,
-    output wire [63:0]  axi_wstrb,
-    output wire         axi_wlast,
-    output wire         axi_wvalid,
-    input  wire         axi_wready,
-    input  wire [5:0]   axi_bid,
-    input  wire [1:0]   axi_bresp,
-    input  wire         axi_bvalid,
-    output wire         axi_bready,
-
-    // Completions
-    output wire         wr_cpl_valid,
-    output wire [5:0]   wr_cpl_jslot,
-    output wire [7:0]   wr_cpl_code,
-    output wire [63:0]  wr_cpl_cookie,
-    output wire [63:0]  wr_cpl_detail
+    clk,
+    rst_n,
+    dfetch_job_valid,
+    idx_job_ready,
+    dfetch_job_jslot,
+    dfetch_job_dim,
+    dfetch_job_num_bags,
+    dfetch_job_out_addr,
+    dfetch_job_out_bf16,
+    dfetch_job_cookie,
+    dfetch_job_cpl_addr,
+    dfetch_job_phase,
+    rob_bag_valid,
+    rob_bag_domain,
+    rob_bag_jslot,
+    rob_bag_dim,
+    wr_d_room,
+    red_out_valid,
+    wr_out_ready,
+    red_out_data,
+    red_out_group,
+    red_out_last,
+    red_out_meta,
+    axi_awid,
+    axi_awaddr,
+    axi_awlen,
+    axi_awsize,
+    axi_awburst,
+    axi_awlock,
+    axi_awcache,
+    axi_awprot,
+    axi_awvalid,
+    axi_awready,
+    axi_wdata,
+    axi_wstrb,
+    axi_wlast,
+    axi_wvalid,
+    axi_wready,
+    axi_bid,
+    axi_bresp,
+    axi_bvalid,
+    axi_bready,
+    wr_cpl_valid,
+    wr_cpl_jslot,
+    wr_cpl_code,
+    wr_cpl_cookie,
+    wr_cpl_detail
 );
 
 `include "emp_defs.vh"
@@ -73,8 +63,66 @@ module emp_wr (
     localparam BEATQ_W      = LINE_BITS + QUARTERS;
     localparam BEATQ_DEPTH  = 32;
     localparam BEATQ_PTR_W  = 5;
-    localparam TABLE_DEPTH  = 32;
+    localparam TABLE_DEPTH  = 20;
     localparam TABLE_PTR_W  = 5;
+
+    input  wire                   clk;
+    input  wire                   rst_n;
+
+    // Job broadcast
+    input  wire                   dfetch_job_valid;
+    input  wire                   idx_job_ready;
+    input  wire [JSLOT_W-1:0]     dfetch_job_jslot;
+    input  wire [DIM_W-1:0]       dfetch_job_dim;
+    input  wire [COUNT_W-1:0]     dfetch_job_num_bags;
+    input  wire [ADDR_W-1:0]      dfetch_job_out_addr;
+    input  wire                   dfetch_job_out_bf16;
+    input  wire [COOKIE_W-1:0]    dfetch_job_cookie;
+    input  wire [ADDR_W-1:0]      dfetch_job_cpl_addr;
+    input  wire                   dfetch_job_phase;
+
+    // Bag starts released by emp_rob, and room per domain
+    input  wire                   rob_bag_valid;
+    input  wire [DOMAIN_W-1:0]    rob_bag_domain;
+    input  wire [JSLOT_W-1:0]     rob_bag_jslot;
+    input  wire [DIM_W-1:0]       rob_bag_dim;
+    output wire [NUM_DOMAINS-1:0] wr_d_room;
+
+    // Finished groups from emp_red
+    input  wire                   red_out_valid;
+    output wire                   wr_out_ready;
+    input  wire [FIN_W-1:0]       red_out_data;
+    input  wire [FIN_GROUP_W-1:0] red_out_group;
+    input  wire                   red_out_last;
+    input  wire [RM_W-1:0]        red_out_meta;
+
+    // AXI4 write channels
+    output wire [AXI_ID_W-1:0]    axi_awid;
+    output wire [ADDR_W-1:0]      axi_awaddr;
+    output wire [AXI_LEN_W-1:0]   axi_awlen;
+    output wire [2:0]             axi_awsize;
+    output wire [1:0]             axi_awburst;
+    output wire                   axi_awlock;
+    output wire [3:0]             axi_awcache;
+    output wire [2:0]             axi_awprot;
+    output wire                   axi_awvalid;
+    input  wire                   axi_awready;
+    output wire [AXI_DATA_W-1:0]  axi_wdata;
+    output wire [AXI_STRB_W-1:0]  axi_wstrb;
+    output wire                   axi_wlast;
+    output wire                   axi_wvalid;
+    input  wire                   axi_wready;
+    input  wire [AXI_ID_W-1:0]    axi_bid;
+    input  wire [1:0]             axi_bresp;
+    input  wire                   axi_bvalid;
+    output wire                   axi_bready;
+
+    // Completions
+    output wire                   wr_cpl_valid;
+    output wire [JSLOT_W-1:0]     wr_cpl_jslot;
+    output wire [CODE_W-1:0]      wr_cpl_code;
+    output wire [COOKIE_W-1:0]    wr_cpl_cookie;
+    output wire [DETAIL_W-1:0]    wr_cpl_detail;
 
     wire job_capture = dfetch_job_valid && idx_job_ready;
 

@@ -4,61 +4,51 @@
 // write of a queue shares its AWID. W beats follow the W order queue, so W may
 // run ahead of AW but never out of AW order.
 module emp_wr_axi #(
-    parameter TABLE_DEPTH = 32,
+    parameter TABLE_DEPTH = 20,
     parameter TABLE_PTR_W = 5
 ) (
-    input  wire         clk,
-    input  wire         rst_n,
-
-    // Closed data bursts
-    input  wire         burst_push,
-    output wire         burst_space,
-    input  wire [5:0]   burst_jslot,
-    input  wire [41:0]  burst_line,
-    input  wire [3:0]   burst_len,
-    input  wire         burst_bag,
-
-    // Completion records
-    input  wire         cpl_valid,
-    output wire         cpl_ready,
-    input  wire [5:0]   cpl_jslot,
-    input  wire [47:0]  cpl_addr,
-    input  wire [127:0] cpl_data,
-
-    // Data beats in burst order
-    input  wire         wbeat_valid,
-    output wire         wbeat_ready,
-    input  wire [511:0] wbeat_data,
-    input  wire [3:0]   wbeat_mask,
-
-    // AXI4 write channels
-    output wire [5:0]   axi_awid,
-    output wire [47:0]  axi_awaddr,
-    output wire [7:0]   axi_awlen,
-    output wire [2:0]   axi_awsize,
-    output wire [1:0]   axi_awburst,
-    output wire         axi_awlock,
-    output wire [3:0]   axi_awcache,
-    output wire [2:0]   axi_awprot,
-    output wire         axi_awvalid,
-    input  wire         axi_awready,
-    output wire [511:0] axi_wdata,
-    output wire [63:0]  axi_wstrb,
-    output wire         axi_wlast,
-    output wire         axi_wvalid,
-    input  wire         axi_wready,
-    input  wire [5:0]   axi_bid,
-    input  wire [1:0]   axi_bresp,
-    input  wire         axi_bvalid,
-    output reg          axi_bready,
-
-    // Write responses, one cycle after B
-    output reg          rsp_valid,
-    output wire [5:0]   rsp_jslot,
-    output wire         rsp_cpl,
-    output wire         rsp_bag,
-    output reg          rsp_err,
-    output wire [47:0]  rsp_addr
+    clk,
+    rst_n,
+    burst_push,
+    burst_space,
+    burst_jslot,
+    burst_line,
+    burst_len,
+    burst_bag,
+    cpl_valid,
+    cpl_ready,
+    cpl_jslot,
+    cpl_addr,
+    cpl_data,
+    wbeat_valid,
+    wbeat_ready,
+    wbeat_data,
+    wbeat_mask,
+    axi_awid,
+    axi_awaddr,
+    axi_awlen,
+    axi_awsize,
+    axi_awburst,
+    axi_awlock,
+    axi_awcache,
+    axi_awprot,
+    axi_awvalid,
+    axi_awready,
+    axi_wdata,
+    axi_wstrb,
+    axi_wlast,
+    axi_wvalid,
+    axi_wready,
+    axi_bid,
+    axi_bresp,
+    axi_bvalid,
+    axi_bready,
+    rsp_valid,
+    rsp_jslot,
+    rsp_cpl,
+    rsp_bag,
+    rsp_err,
+    rsp_addr
 );
 
 `include "emp_defs.vh"
@@ -70,7 +60,10 @@ module emp_wr_axi #(
     localparam QADDR_W        = ADDR_W - OUT_ALIGN_W;
     localparam BURST_LEN_W    = 4;
     localparam TABLE_CNT_W    = TABLE_PTR_W + 1;
-    localparam TABLE_ADDR_W   = QUEUE_W + TABLE_PTR_W;
+    localparam [TABLE_PTR_W-1:0] TABLE_LAST = TABLE_DEPTH - 1;
+    localparam TABLE_WORDS    = NUM_QUEUES * TABLE_DEPTH;
+    localparam TABLE_ADDR_W   = $clog2(TABLE_WORDS);
+    localparam [TABLE_ADDR_W-1:0] TABLE_STRIDE = TABLE_DEPTH;
     localparam TABLE_W        = JSEQ_W + 2 + QADDR_W;
     localparam DATAQ_W        = JSLOT_W + 1 + LINE_ADDR_W + BURST_LEN_W;
     localparam DATAQ_DEPTH    = 4;
@@ -84,6 +77,59 @@ module emp_wr_axi #(
     localparam CPLQ_W         = QUARTER_W + QUARTER_BITS;
     localparam CPLQ_DEPTH     = 4;
     localparam CPLQ_CNT_W     = 3;
+
+    input  wire                    clk;
+    input  wire                    rst_n;
+
+    // Closed data bursts
+    input  wire                    burst_push;
+    output wire                    burst_space;
+    input  wire [JSLOT_W-1:0]      burst_jslot;
+    input  wire [LINE_ADDR_W-1:0]  burst_line;
+    input  wire [BURST_LEN_W-1:0]  burst_len;
+    input  wire                    burst_bag;
+
+    // Completion records
+    input  wire                    cpl_valid;
+    output wire                    cpl_ready;
+    input  wire [JSLOT_W-1:0]      cpl_jslot;
+    input  wire [ADDR_W-1:0]       cpl_addr;
+    input  wire [QUARTER_BITS-1:0] cpl_data;
+
+    // Data beats in burst order
+    input  wire                    wbeat_valid;
+    output wire                    wbeat_ready;
+    input  wire [LINE_BITS-1:0]    wbeat_data;
+    input  wire [QUARTERS-1:0]     wbeat_mask;
+
+    // AXI4 write channels
+    output wire [AXI_ID_W-1:0]     axi_awid;
+    output wire [ADDR_W-1:0]       axi_awaddr;
+    output wire [AXI_LEN_W-1:0]    axi_awlen;
+    output wire [2:0]              axi_awsize;
+    output wire [1:0]              axi_awburst;
+    output wire                    axi_awlock;
+    output wire [3:0]              axi_awcache;
+    output wire [2:0]              axi_awprot;
+    output wire                    axi_awvalid;
+    input  wire                    axi_awready;
+    output wire [AXI_DATA_W-1:0]   axi_wdata;
+    output wire [AXI_STRB_W-1:0]   axi_wstrb;
+    output wire                    axi_wlast;
+    output wire                    axi_wvalid;
+    input  wire                    axi_wready;
+    input  wire [AXI_ID_W-1:0]     axi_bid;
+    input  wire [1:0]              axi_bresp;
+    input  wire                    axi_bvalid;
+    output reg                     axi_bready;
+
+    // Write responses, one cycle after B
+    output reg                     rsp_valid;
+    output wire [JSLOT_W-1:0]      rsp_jslot;
+    output wire                    rsp_cpl;
+    output wire                    rsp_bag;
+    output reg                     rsp_err;
+    output wire [ADDR_W-1:0]       rsp_addr;
 
     // Records sit on 16-byte boundaries and every write ID has 2'b00 on top
     wire unused_inputs = &{1'b0, cpl_addr[OUT_ALIGN_W-1:0], axi_bid[AXI_ID_W-1:QUEUE_W]};
@@ -123,7 +169,7 @@ module emp_wr_axi #(
     // Outstanding burst table per queue. The output room keeps the bag
     // bursts of a queue to TABLE_DEPTH - 4 and a job has one flush or record
     // open at most, so neither check below ever waits while emp_rob honours
-    // wr_d_room.
+    // wr_d_room. Each queue owns TABLE_DEPTH consecutive words of the RAM.
     reg  [TABLE_PTR_W-1:0] table_wptr [0:NUM_QUEUES-1];
     reg  [TABLE_PTR_W-1:0] table_rptr [0:NUM_QUEUES-1];
     reg  [TABLE_CNT_W-1:0] table_used [0:NUM_QUEUES-1];
@@ -268,17 +314,22 @@ module emp_wr_axi #(
     wire [TABLE_W-1:0]      table_rdata;
     reg  [QUEUE_W-1:0]      rsp_queue;
 
+    wire [TABLE_ADDR_W-1:0] table_raddr = {{(TABLE_ADDR_W - QUEUE_W) {1'b0}}, b_queue} * TABLE_STRIDE +
+                                          {{(TABLE_ADDR_W - TABLE_PTR_W) {1'b0}}, table_rptr[b_queue]};
+    wire [TABLE_ADDR_W-1:0] table_waddr = {{(TABLE_ADDR_W - QUEUE_W) {1'b0}}, issue_queue} * TABLE_STRIDE +
+                                          {{(TABLE_ADDR_W - TABLE_PTR_W) {1'b0}}, table_wptr[issue_queue]};
+
     emp_ram_1r1w #(
         .WIDTH  (TABLE_W),
-        .DEPTH  (NUM_QUEUES * TABLE_DEPTH),
+        .DEPTH  (TABLE_WORDS),
         .ADDR_W (TABLE_ADDR_W)
     ) u_table (
         .clk   (clk),
         .re    (b_fire),
-        .raddr ({b_queue, table_rptr[b_queue]}),
+        .raddr (table_raddr),
         .rdata (table_rdata),
         .we    (issue),
-        .waddr ({issue_queue, table_wptr[issue_queue]}),
+        .waddr (table_waddr),
         .wdata ({issue_seq, take_cpl, !take_cpl && data_bag, issue_qaddr})
     );
 
@@ -310,6 +361,8 @@ module emp_wr_axi #(
             wire [QUEUE_W-1:0] queue_id = q;
             wire               added    = issue && (issue_queue == queue_id);
             wire               answered = b_fire && (b_queue == queue_id);
+            wire               wrap_w   = (table_wptr[q] == TABLE_LAST);
+            wire               wrap_r   = (table_rptr[q] == TABLE_LAST);
 
             assign table_full[q] = (table_used[q] == TABLE_DEPTH[TABLE_CNT_W-1:0]);
 
@@ -320,10 +373,10 @@ module emp_wr_axi #(
                     table_used[q] <= {TABLE_CNT_W{1'b0}};
                 end else begin
                     if (added) begin
-                        table_wptr[q] <= table_wptr[q] + 1'b1;
+                        table_wptr[q] <= wrap_w ? {TABLE_PTR_W{1'b0}} : table_wptr[q] + 1'b1;
                     end
                     if (answered) begin
-                        table_rptr[q] <= table_rptr[q] + 1'b1;
+                        table_rptr[q] <= wrap_r ? {TABLE_PTR_W{1'b0}} : table_rptr[q] + 1'b1;
                     end
                     if (added && !answered) begin
                         table_used[q] <= table_used[q] + 1'b1;

@@ -4,59 +4,94 @@
 // its END has passed and its count is zero, one queue per cycle in round robin,
 // and the record's own B response raises wr_cpl_valid.
 module emp_wr_jobs (
-    input  wire         clk,
-    input  wire         rst_n,
-
-    // Job capture
-    input  wire         cap_valid,
-    input  wire [5:0]   cap_jslot,
-    input  wire [23:0]  cap_num_bags,
-    input  wire [63:0]  cap_cookie,
-    input  wire [47:0]  cap_cpl_addr,
-    input  wire         cap_phase,
-
-    // Packer events
-    input  wire         burst_push,
-    input  wire [5:0]   burst_jslot,
-    input  wire         end_push,
-    input  wire [5:0]   end_jslot,
-    input  wire         fault_push,
-    output wire         fault_ready,
-    input  wire [5:0]   fault_jslot,
-    input  wire [7:0]   fault_code,
-    input  wire [63:0]  fault_detail,
-    input  wire [23:0]  fault_bag,
-
-    // Write responses
-    input  wire         rsp_valid,
-    input  wire [5:0]   rsp_jslot,
-    input  wire         rsp_cpl,
-    input  wire         rsp_err,
-    input  wire [47:0]  rsp_addr,
-
-    // Completion record to issue
-    output wire         cpl_valid,
-    input  wire         cpl_ready,
-    output wire [5:0]   cpl_jslot,
-    output wire [47:0]  cpl_addr,
-    output wire [127:0] cpl_data,
-
-    // Completion reported
-    output reg          wr_cpl_valid,
-    output reg  [5:0]   wr_cpl_jslot,
-    output reg  [7:0]   wr_cpl_code,
-    output reg  [63:0]  wr_cpl_cookie,
-    output reg  [63:0]  wr_cpl_detail
+    clk,
+    rst_n,
+    cap_valid,
+    cap_jslot,
+    cap_num_bags,
+    cap_cookie,
+    cap_cpl_addr,
+    cap_phase,
+    burst_push,
+    burst_jslot,
+    end_push,
+    end_jslot,
+    fault_push,
+    fault_ready,
+    fault_jslot,
+    fault_code,
+    fault_detail,
+    fault_bag,
+    rsp_valid,
+    rsp_jslot,
+    rsp_cpl,
+    rsp_err,
+    rsp_addr,
+    cpl_valid,
+    cpl_ready,
+    cpl_jslot,
+    cpl_addr,
+    cpl_data,
+    wr_cpl_valid,
+    wr_cpl_jslot,
+    wr_cpl_code,
+    wr_cpl_cookie,
+    wr_cpl_detail
 );
 
 `include "emp_defs.vh"
 
+    localparam QUARTER_BITS = 8 * OUT_ALIGN_BYTES;
     localparam JOB_CNT_W    = 6;
     localparam PARAM_W      = COUNT_W + 1 + ADDR_W + COOKIE_W;
     localparam STATUS_W     = BAG_W + DETAIL_W + CODE_W;
     localparam FINAL_W      = ADDR_W + COOKIE_W + DETAIL_W + CODE_W;
     localparam CPL_STATUS_W = 32;
     localparam CPL_BAG_W    = 32;
+
+    input  wire                    clk;
+    input  wire                    rst_n;
+
+    // Job capture
+    input  wire                    cap_valid;
+    input  wire [JSLOT_W-1:0]      cap_jslot;
+    input  wire [COUNT_W-1:0]      cap_num_bags;
+    input  wire [COOKIE_W-1:0]     cap_cookie;
+    input  wire [ADDR_W-1:0]       cap_cpl_addr;
+    input  wire                    cap_phase;
+
+    // Packer events
+    input  wire                    burst_push;
+    input  wire [JSLOT_W-1:0]      burst_jslot;
+    input  wire                    end_push;
+    input  wire [JSLOT_W-1:0]      end_jslot;
+    input  wire                    fault_push;
+    output wire                    fault_ready;
+    input  wire [JSLOT_W-1:0]      fault_jslot;
+    input  wire [CODE_W-1:0]       fault_code;
+    input  wire [DETAIL_W-1:0]     fault_detail;
+    input  wire [BAG_W-1:0]        fault_bag;
+
+    // Write responses
+    input  wire                    rsp_valid;
+    input  wire [JSLOT_W-1:0]      rsp_jslot;
+    input  wire                    rsp_cpl;
+    input  wire                    rsp_err;
+    input  wire [ADDR_W-1:0]       rsp_addr;
+
+    // Completion record to issue
+    output wire                    cpl_valid;
+    input  wire                    cpl_ready;
+    output wire [JSLOT_W-1:0]      cpl_jslot;
+    output wire [ADDR_W-1:0]       cpl_addr;
+    output wire [QUARTER_BITS-1:0] cpl_data;
+
+    // Completion reported
+    output reg                     wr_cpl_valid;
+    output reg  [JSLOT_W-1:0]      wr_cpl_jslot;
+    output reg  [CODE_W-1:0]       wr_cpl_code;
+    output reg  [COOKIE_W-1:0]     wr_cpl_cookie;
+    output reg  [DETAIL_W-1:0]     wr_cpl_detail;
 
     integer                        head_queue;
     reg  [JSLOT_W-1:0]             head_slot;

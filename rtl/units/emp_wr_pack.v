@@ -5,54 +5,40 @@
 // burst at 16 beats, at a 4 KB boundary, at the end of every bag and when a
 // FAULT or END flushes the partial beat.
 module emp_wr_pack (
-    input  wire         clk,
-    input  wire         rst_n,
-
-    // Job capture
-    input  wire         cap_valid,
-    input  wire [5:0]   cap_jslot,
-    input  wire [43:0]  cap_out_qaddr,
-    input  wire         cap_out_bf16,
-
-    // Finished groups, FAULT and END
-    input  wire         red_out_valid,
-    output wire         wr_out_ready,
-    input  wire [255:0] red_out_data,
-    input  wire         red_out_last,
-    input  wire [2:0]   red_out_kind,
-    input  wire [5:0]   red_out_jslot,
-    input  wire [23:0]  red_out_bag,
-    input  wire [7:0]   red_out_code,
-    input  wire [63:0]  red_out_detail,
-
-    // Full or flushed beats
-    output wire         beat_push,
-    input  wire         beat_space,
-    output wire [511:0] beat_data,
-    output wire [3:0]   beat_mask,
-
-    // Closed bursts, bag_burst clear for a flush
-    output wire         burst_push,
-    input  wire         burst_space,
-    output wire [5:0]   burst_jslot,
-    output wire [41:0]  burst_line,
-    output wire [3:0]   burst_len,
-    output wire         burst_bag,
-
-    // Last group of a bag
-    output wire         bag_end_push,
-
-    // Job fault record
-    output wire         fault_push,
-    input  wire         fault_ready,
-    output wire [5:0]   fault_jslot,
-    output wire [7:0]   fault_code,
-    output wire [63:0]  fault_detail,
-    output wire [23:0]  fault_bag,
-
-    // Job end, all of its bursts closed
-    output wire         end_push,
-    output wire [5:0]   end_jslot
+    clk,
+    rst_n,
+    cap_valid,
+    cap_jslot,
+    cap_out_qaddr,
+    cap_out_bf16,
+    red_out_valid,
+    wr_out_ready,
+    red_out_data,
+    red_out_last,
+    red_out_kind,
+    red_out_jslot,
+    red_out_bag,
+    red_out_code,
+    red_out_detail,
+    beat_push,
+    beat_space,
+    beat_data,
+    beat_mask,
+    burst_push,
+    burst_space,
+    burst_jslot,
+    burst_line,
+    burst_len,
+    burst_bag,
+    bag_end_push,
+    fault_push,
+    fault_ready,
+    fault_jslot,
+    fault_code,
+    fault_detail,
+    fault_bag,
+    end_push,
+    end_jslot
 );
 
 `include "emp_defs.vh"
@@ -71,6 +57,55 @@ module emp_wr_pack (
     localparam SKID_W          = KIND_W + JSLOT_W + 1 + FIN_W;
     localparam SKID_DEPTH      = 2;
     localparam SKID_CNT_W      = 2;
+
+    input  wire                   clk;
+    input  wire                   rst_n;
+
+    // Job capture
+    input  wire                   cap_valid;
+    input  wire [JSLOT_W-1:0]     cap_jslot;
+    input  wire [QADDR_W-1:0]     cap_out_qaddr;
+    input  wire                   cap_out_bf16;
+
+    // Finished groups, FAULT and END
+    input  wire                   red_out_valid;
+    output wire                   wr_out_ready;
+    input  wire [FIN_W-1:0]       red_out_data;
+    input  wire                   red_out_last;
+    input  wire [KIND_W-1:0]      red_out_kind;
+    input  wire [JSLOT_W-1:0]     red_out_jslot;
+    input  wire [BAG_W-1:0]       red_out_bag;
+    input  wire [CODE_W-1:0]      red_out_code;
+    input  wire [DETAIL_W-1:0]    red_out_detail;
+
+    // Full or flushed beats
+    output wire                   beat_push;
+    input  wire                   beat_space;
+    output wire [LINE_BITS-1:0]   beat_data;
+    output wire [QUARTERS-1:0]    beat_mask;
+
+    // Closed bursts, bag_burst clear for a flush
+    output wire                   burst_push;
+    input  wire                   burst_space;
+    output wire [JSLOT_W-1:0]     burst_jslot;
+    output wire [LINE_ADDR_W-1:0] burst_line;
+    output wire [BURST_LEN_W-1:0] burst_len;
+    output wire                   burst_bag;
+
+    // Last group of a bag
+    output wire                   bag_end_push;
+
+    // Job fault record
+    output wire                   fault_push;
+    input  wire                   fault_ready;
+    output wire [JSLOT_W-1:0]     fault_jslot;
+    output wire [CODE_W-1:0]      fault_code;
+    output wire [DETAIL_W-1:0]    fault_detail;
+    output wire [BAG_W-1:0]       fault_bag;
+
+    // Job end, all of its bursts closed
+    output wire                   end_push;
+    output wire [JSLOT_W-1:0]     end_jslot;
 
     // BF16 round to nearest even, every NaN to the canonical one
     function [BF16_W-1:0] round_bf16;

@@ -6,34 +6,25 @@
 // bound, one for the next release and two for the pulses the registered bit
 // can miss.
 module emp_wr_room #(
-    parameter TABLE_DEPTH = 32
+    parameter TABLE_DEPTH = 20
 ) (
-    input  wire       clk,
-    input  wire       rst_n,
-
-    // Job capture
-    input  wire       cap_valid,
-    input  wire [5:0] cap_jslot,
-    input  wire [9:0] cap_dim,
-    input  wire       cap_bf16,
-
-    // Bag starts released by emp_rob
-    input  wire       rob_bag_valid,
-    input  wire [2:0] rob_bag_domain,
-    input  wire [5:0] rob_bag_jslot,
-
-    // Packer events
-    input  wire       pack_burst,
-    input  wire       pack_bag_end,
-    input  wire       pack_fault,
-    input  wire       pack_end,
-    input  wire [5:0] pack_jslot,
-
-    // Bag burst answered
-    input  wire       rsp_bag,
-    input  wire [3:0] rsp_queue,
-
-    output reg  [7:0] wr_d_room
+    clk,
+    rst_n,
+    cap_valid,
+    cap_jslot,
+    cap_dim,
+    cap_bf16,
+    rob_bag_valid,
+    rob_bag_domain,
+    rob_bag_jslot,
+    pack_burst,
+    pack_bag_end,
+    pack_fault,
+    pack_end,
+    pack_jslot,
+    rsp_bag,
+    rsp_queue,
+    wr_d_room
 );
 
 `include "emp_defs.vh"
@@ -48,6 +39,33 @@ module emp_wr_room #(
     localparam LOAD_LIMIT   = TABLE_DEPTH - JOBS_PER_QUEUE;
     localparam LATE_START   = LINE_BYTES - OUT_ALIGN_BYTES;
     localparam [LOAD_W-1:0] ROOM_LOAD = LOAD_LIMIT - ROOM_BAGS * MAX_BOUND;
+
+    input  wire                   clk;
+    input  wire                   rst_n;
+
+    // Job capture
+    input  wire                   cap_valid;
+    input  wire [JSLOT_W-1:0]     cap_jslot;
+    input  wire [DIM_W-1:0]       cap_dim;
+    input  wire                   cap_bf16;
+
+    // Bag starts released by emp_rob
+    input  wire                   rob_bag_valid;
+    input  wire [DOMAIN_W-1:0]    rob_bag_domain;
+    input  wire [JSLOT_W-1:0]     rob_bag_jslot;
+
+    // Packer events
+    input  wire                   pack_burst;
+    input  wire                   pack_bag_end;
+    input  wire                   pack_fault;
+    input  wire                   pack_end;
+    input  wire [JSLOT_W-1:0]     pack_jslot;
+
+    // Bag burst answered
+    input  wire                   rsp_bag;
+    input  wire [QUEUE_W-1:0]     rsp_queue;
+
+    output reg  [NUM_DOMAINS-1:0] wr_d_room;
 
     // Bag bound of each job slot. A bag starting 48 bytes into a line finishes
     // the most lines, (bytes + 48) / 64. A run of n lines splits at 16 beats

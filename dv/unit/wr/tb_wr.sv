@@ -9,6 +9,8 @@ module tb_wr;
     localparam int SLOW_QUEUE = 3;
     localparam int FAST_QUEUE = 12;
     localparam int FAST_JOBS  = 12;
+    localparam int SLOW_ROOM_LOW = 1000;   // the slow domain's room waits on its responses
+    localparam int FAST_ROOM_LOW = 100;    // every other wait is far shorter
 
     logic clk;
     logic rst_n;
@@ -141,6 +143,8 @@ module tb_wr;
         bit               werr_seen;
         longint unsigned  werr_addr;
         bit               cpl_err;
+        int               open_writes;    // data bursts past AW without their B
+        bit               record_sent;
     } job_t;
 
     job_t            jobs[$];
@@ -173,6 +177,10 @@ module tb_wr;
     int  queue_domain [0:NUM_QUEUES-1];
     int  b_delay_fixed [0:NUM_QUEUES-1];
     bit  room_fell [0:NUM_DOMAINS-1];
+    int  room_low_run [0:NUM_DOMAINS-1];
+    int  room_low_max [0:NUM_DOMAINS-1];
+    int  red_stall_run;
+    int  red_stall_max;
     int  lag_pulses;
     int  full_lags;
     int  pulses;
@@ -341,6 +349,8 @@ module tb_wr;
         j.werr_seen = 0;
         j.werr_addr = 0;
         j.cpl_err = 0;
+        j.open_writes = 0;
+        j.record_sent = 0;
         jobs.push_back(j);
         expect_job_output(jobs.size() - 1);
         pending.push_back(jobs.size() - 1);
@@ -386,6 +396,7 @@ module tb_wr;
     aw_t aw_queue[$];
     w_t  w_queue[$];
     b_t  b_queue [0:NUM_QUEUES-1][$];
+    int  aw_owner [0:NUM_QUEUES-1][$];    // job of each write per ID, -1 for a record
 
     // red_out driver state
     int  red_job;
@@ -402,6 +413,7 @@ module tb_wr;
             queue_used[q] = 0;
             queue_order[q].delete();
             b_queue[q].delete();
+            aw_owner[q].delete();
         end
         jobs_done = 0;
         aw_queue.delete();
@@ -677,7 +689,10 @@ module tb_wr;
             axi_bresp        <= '0;
             aw_queue.delete();
             w_queue.delete();
-            for (int q = 0; q < NUM_QUEUES; q++) b_queue[q].delete();
+            for (int q = 0; q < NUM_QUEUES; q++) begin
+                b_queue[q].delete();
+                aw_owner[q].delete();
+            end
             red_job = -1;
             if (first_cycle_job && pending.size() > 0) begin
                 present_job();
@@ -739,6 +754,31 @@ module tb_wr;
 
             // AW and W
             if (axi_awvalid && axi_awready) begin
+                int owner;
+                owner = -1;
+                if (axi_awaddr >= CPL_REGION) begin
+                    // Records leave in ring order, so this one is the queue's
+                    // oldest job without a record.
+                    int k;
+                    k = -1;
+                    foreach (queue_order[axi_awid[QUEUE_W-1:0]][n]) begin
+                        if (!jobs[queue_order[axi_awid[QUEUE_W-1:0]][n]].record_sent) begin
+                            k = queue_order[axi_awid[QUEUE_W-1:0]][n];
+                            break;
+                        end
+                    end
+                    if (k < 0 || (jobs[k].cpl_addr & ~64'h3F) != axi_awaddr) $fatal(1, "record at %h out of ring order", axi_awaddr);
+                    if (jobs[k].open_writes != 0) begin
+                        $fatal(1, "record of job %0d issued with %0d data bursts still waiting for B", k, jobs[k].open_writes);
+                    end
+                    jobs[k].record_sent = 1'b1;
+                end else begin
+                    owner = owner_of(axi_awaddr + 63, axi_awid);
+                    if (owner < 0) owner = owner_of(axi_awaddr, axi_awid);
+                    if (owner < 0) $fatal(1, "burst at %h belongs to no job", axi_awaddr);
+                    jobs[owner].open_writes++;
+                end
+                aw_owner[axi_awid[QUEUE_W-1:0]].push_back(owner);
                 aw_queue.push_back('{id: axi_awid, addr: axi_awaddr, len: axi_awlen});
                 if (trace) $display("%0d AW id %0d addr %h len %0d", cycle, axi_awid, axi_awaddr, axi_awlen);
             end
@@ -753,6 +793,11 @@ module tb_wr;
             if (axi_bvalid && axi_bready) begin
                 if (trace) $display("%0d B id %0d resp %0d", cycle, axi_bid, axi_bresp);
                 if (first_b_cycle[axi_bid[QUEUE_W-1:0]] == 0) first_b_cycle[axi_bid[QUEUE_W-1:0]] = cycle;
+                begin
+                    int owner;
+                    owner = aw_owner[axi_bid[QUEUE_W-1:0]].pop_front();
+                    if (owner >= 0) jobs[owner].open_writes--;
+                end
                 axi_bvalid <= 1'b0;
             end
             if (!axi_bvalid || axi_bready) begin
@@ -795,7 +840,11 @@ module tb_wr;
             int d;
 
             // Room history
+            red_stall_run = (red_out_valid && !wr_out_ready) ? red_stall_run + 1 : 0;
+            if (red_stall_run > red_stall_max) red_stall_max = red_stall_run;
             for (int dom = 0; dom < NUM_DOMAINS; dom++) begin
+                room_low_run[dom] = wr_d_room[dom] ? 0 : room_low_run[dom] + 1;
+                if (room_low_run[dom] > room_low_max[dom]) room_low_max[dom] = room_low_run[dom];
                 if (!wr_d_room[dom]) room_fell[dom] = 1'b1;
                 if (room_before[dom] && !wr_d_room[dom]) begin
                     int late;
@@ -835,7 +884,11 @@ module tb_wr;
     task automatic clear_room_stats();
         for (int d = 0; d < NUM_DOMAINS; d++) begin
             room_fell[d] = 1'b0;
+            room_low_run[d] = 0;
+            room_low_max[d] = 0;
         end
+        red_stall_run = 0;
+        red_stall_max = 0;
         for (int q = 0; q < NUM_QUEUES; q++) begin
             queue_done[q] = 0;
             first_b_cycle[q] = 0;
@@ -878,6 +931,13 @@ module tb_wr;
         repeat (20) @(posedge clk);
         check_memory(name);
         if (dut.u_emp_wr_chk.ungated != '0) $fatal(1, "%s: a bag reached the writer that emp_rob never released", name);
+        if (wr_d_room != '1) $fatal(1, "%s: room %b with every job done", name, wr_d_room);
+        for (int q = 0; q < NUM_QUEUES; q++) begin
+            if (dut.u_room.queue_load[q] != 0 || dut.u_room.queue_bags[q] != 0) begin
+                $fatal(1, "%s: queue %0d keeps load %0d and %0d bags with every job done", name, q,
+                       dut.u_room.queue_load[q], dut.u_room.queue_bags[q]);
+            end
+        end
         $display("phase %s: %0d jobs, %0d cycles so far", name, total, cycle);
     endtask
 
@@ -991,6 +1051,21 @@ module tb_wr;
         void'(add_job(7, 8, 1, 2, 0, 0));
         wait_done("faults");
 
+        // Every job of one queue is cut by a FAULT or an abort after its
+        // faulting bag was released, so each leaves a bag bound to give back.
+        // Without the refund the room would stay low after a few jobs.
+        set_knobs(80, 80, 20, 80, 100);
+        clear_room_stats();
+        for (int n = 0; n < 24; n++) begin
+            int bags;
+            bags = $urandom_range(1, 5);
+            j = add_job(6, ($urandom_range(0, 1) == 0) ? 512 : 8 * $urandom_range(1, 63), bags,
+                        $urandom_range(0, 255), $urandom_range(0, 1), $urandom_range(0, bags - 1));
+            jobs[j].fault_cuts = 1'b1;
+            if (n % 2 == 1) jobs[j].fault_code = CODE_ABORTED;
+        end
+        wait_done("cut bags");
+
         // Ring order: the second job of a queue is done long before the first
         set_knobs(30, 30, 200, 100, 100);
         pick_newest = 1;
@@ -1041,11 +1116,17 @@ module tb_wr;
         $display("slow responses: %0d fast jobs done by cycle %0d, first slow response at %0d", FAST_JOBS,
                  fast_done_cycle, first_b_cycle[SLOW_QUEUE]);
         wait_done("slow responses");
+        $display("slow responses: room low for up to %0d cycles in the slow domain, %0d in the fast one, red_out stalled up to %0d",
+                 room_low_max[queue_domain[SLOW_QUEUE]], room_low_max[queue_domain[FAST_QUEUE]], red_stall_max);
+        if (room_low_max[queue_domain[SLOW_QUEUE]] < SLOW_ROOM_LOW) begin
+            $fatal(1, "slow responses: the slow domain's room was never held low");
+        end
         for (int d = 0; d < NUM_DOMAINS; d++) begin
-            if (room_fell[d] != (d == queue_domain[SLOW_QUEUE])) begin
-                $fatal(1, "slow responses: room of domain %0d fell %0d", d, room_fell[d]);
+            if (d != queue_domain[SLOW_QUEUE] && room_low_max[d] > FAST_ROOM_LOW) begin
+                $fatal(1, "slow responses: room of domain %0d low for %0d cycles", d, room_low_max[d]);
             end
         end
+        if (red_stall_max > FAST_ROOM_LOW) $fatal(1, "slow responses: red_out waited %0d cycles", red_stall_max);
         b_delay_fixed[SLOW_QUEUE] = -1;
 
         // A bag start every cycle into one domain with long bags and slow

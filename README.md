@@ -112,8 +112,7 @@ cells with +1,129 ps. The whole design has not finished synthesis yet.
   (see the design document) have no RTL yet.
 - Synthesis of the whole design has not finished (its technology mapping runs
   well over half an hour) and layout has not been run, so timing at 400 MHz
-  is unverified. The scheduler's selection path and the writer's packing
-  stage each do a lot in one cycle.
+  is unverified. The scheduler's selection path does a lot in one cycle.
 - The RAM macro models hold their read data between reads, which the design
   relies on. The kit's macros come without models, so this is unchecked.
 - The formal proof of emp_rdq's per-ID order is bounded at 10 cycles, which is
@@ -124,7 +123,7 @@ cells with +1,129 ps. The whole design has not finished synthesis yet.
   END, which costs about two memory latencies per job boundary.
 - One queue alone issues at most one row item every two cycles.
 - emp_rob does not release by output room yet (the bag pulse is held low at the
-  top), so a queue with 32 write bursts waiting for responses stalls the writer
+  top), so a queue with 20 writes waiting for responses stalls the writer
   for every domain.
 - emp_sched holds four control reads per domain and source; a fifth read of a
   blocked domain stalls that source for every domain.
