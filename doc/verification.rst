@@ -95,11 +95,17 @@ interleaved row by row (``red_domains``).
 
 The writer bench holds every write response of one queue for 2,000 cycles
 while a queue of another domain writes short bags. The fast queue must finish
-all its jobs before the slow queue's first response, and only the slow
-domain's room bit may fall. A second phase releases a bag start every cycle
-into one domain, so the room bit falls with two pulses still in flight, and
-the checker asserts that no queue's load passes 16 and that no burst or
-record waits for a free entry.
+all its jobs before the slow queue's first response. The slow domain's room
+bit must stay low for at least 1,000 cycles, while no other domain's bit and
+no ``red_out`` transfer may wait more than 100 cycles. A second phase releases
+a bag start every cycle into one domain, so the room bit falls with two pulses
+still in flight, and the checker asserts that no queue's load passes 16 and
+that no burst or record waits for a free entry. In a third phase every job of
+one queue is cut by a FAULT or an abort after its faulting bag was released.
+After every phase the bench checks that each room bit is set and each queue's
+load has come back to zero. At the AXI ports it checks that a completion
+record is issued only after every data burst of its job has had its B
+response.
 
 Cover points
 ------------
