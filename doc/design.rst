@@ -561,12 +561,18 @@ Room. A domain has room while every one of its queues has a load of at most
 ``16 - 3 * 3 = 7``, which leaves room for three bags of the largest bound. Two
 of them cover the pulses that emp_rob can send while the registered bit still
 shows the old load, and the third covers the bag in the packer, whose closed
-bursts are counted on top of its bound. The bit seen with a pulse in cycle
-``t`` reflects the loads up to cycle ``t - 2``. So a load is at most 7 two
-cycles before a pulse, the pulses of cycles ``t - 1`` and ``t`` add at most 6,
-and the bag in the packer at most 3 more, and a queue never holds more than 16
-bag entries. With the job slots' own places, no burst and no completion
-record ever waits for a free entry. Queues
+bursts are counted on top of its bound. The bit in cycle ``t`` reflects the
+loads up to cycle ``t - 2``. emp_rob checks the bit when it picks an item and
+sends the pulse one cycle later, and a domain sits out the cycle after its
+pick, so its pulses are at least two cycles apart. A pulse in cycle ``t``
+therefore follows a bit that reflects the loads up to ``t - 3``, and of the
+cycles ``t - 2`` to ``t`` at most two carry a pulse of the domain. So a load
+is at most 7 before the pulses that the bit cannot see, these add at most 6,
+and the bag in the packer at most 3 more, and a queue never holds more than
+16 bag entries. With the job slots' own places, no burst and no completion
+record ever waits for a free entry. The bound checker accepts a pulse when
+the domain's bit is set in the same cycle, or in the cycle before with no
+pulse of the domain in that cycle. Queues
 join domains through the pulses themselves, which carry the domain and the
 job slot. A queue moves to another domain only while idle, when its load is
 zero.

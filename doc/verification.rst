@@ -100,7 +100,9 @@ bit must stay low for at least 1,000 cycles, while no other domain's bit and
 no ``red_out`` transfer may wait more than 100 cycles. A second phase releases
 a bag start every cycle into one domain, so the room bit falls with two pulses
 still in flight, and the checker asserts that no queue's load passes 16 and
-that no burst or record waits for a free entry. In a third phase every job of
+that no burst or record waits for a free entry. The phase is repeated with
+emp_rob's own timing, where the pulse follows the pick by a cycle and can
+arrive after the bit has fallen. In a third phase every job of
 one queue is cut by a FAULT or an abort after its faulting bag was released.
 After every phase the bench checks that each room bit is set and each queue's
 load has come back to zero. At the AXI ports it checks that a completion

@@ -155,9 +155,25 @@ module emp_wr_chk (
 
     // Output room. emp_rob releases a bag start only while its domain has
     // room, and then no burst of a released bag and no completion record ever
-    // waits for a free entry of its queue's outstanding table.
+    // waits for a free entry of its queue's outstanding table. A pulse may
+    // follow the cycle that saw the bit, if the domain sent no pulse in that
+    // cycle, which still leaves at most two pulses outside the registered load.
+    logic [NUM_DOMAINS-1:0] room_last;
+    logic [NUM_DOMAINS-1:0] pulse_last;
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            room_last  <= '0;
+            pulse_last <= '0;
+        end else begin
+            room_last  <= wr_d_room;
+            pulse_last <= rob_bag_valid ? (NUM_DOMAINS'(1) << rob_bag_domain) : '0;
+        end
+    end
+
     a_room_release: assert property (@(posedge clk) disable iff (!rst_n)
-        rob_bag_valid |-> wr_d_room[rob_bag_domain]);
+        rob_bag_valid |-> wr_d_room[rob_bag_domain] ||
+                          (room_last[rob_bag_domain] && !pulse_last[rob_bag_domain]));
 
     a_data_no_wait: assert property (@(posedge clk) disable iff (!rst_n)
         dataq_valid && !ungated[data_queue] |-> !table_full[data_queue]);

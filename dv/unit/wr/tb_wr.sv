@@ -831,6 +831,14 @@ module tb_wr;
     // room bit lags the pulses by the full two cycles.
     bit [NUM_DOMAINS-1:0] room_before;
 
+    // With late_pulse set we follow emp_rob's own timing instead: the bit is
+    // seen at the pick, the pulse goes out in the next cycle, and a domain
+    // sits out the cycle after its pick.
+    bit  late_pulse;
+    int  late_job;
+    int  late_domain;
+    int  pulses_after_fall;
+
     always @(negedge clk) begin
         rob_bag_valid = 1'b0;
         if (rst_n) begin
@@ -838,6 +846,7 @@ module tb_wr;
             int candidates[$];
             int j;
             int d;
+            int last_pick;
 
             // Room history
             red_stall_run = (red_out_valid && !wr_out_ready) ? red_stall_run + 1 : 0;
@@ -854,19 +863,13 @@ module tb_wr;
                 end
             end
             room_before = wr_d_room;
-
-            candidates.delete();
-            for (int dom = 0; dom < NUM_DOMAINS; dom++) ahead[dom] = released_ahead(dom);
-            for (int k = 0; k < jobs.size(); k++) begin
-                if (!jobs[k].captured || jobs[k].done || jobs[k].fault_sent || jobs[k].end_sent) continue;
-                if (jobs[k].released >= release_limit(k)) continue;
-                d = queue_domain[jobs[k].queue];
-                if (wr_d_room[d] && ahead[d] < release_ahead) candidates.push_back(k);
-            end
             for (int dom = 0; dom < NUM_DOMAINS; dom++) recent_pulses[dom] = {recent_pulses[dom][0], 1'b0};
-            if (candidates.size() > 0 && $urandom_range(0, 99) < bag_pulse_pct) begin
-                j = candidates[$urandom_range(0, candidates.size() - 1)];
-                d = queue_domain[jobs[j].queue];
+
+            // Pulse of the previous pick
+            last_pick = -1;
+            if (late_job >= 0) begin
+                j = late_job;
+                d = late_domain;
                 rob_bag_valid  = 1'b1;
                 rob_bag_domain = d[DOMAIN_W-1:0];
                 rob_bag_jslot  = jobs[j].jslot[JSLOT_W-1:0];
@@ -874,9 +877,39 @@ module tb_wr;
                 jobs[j].released++;
                 pulses++;
                 recent_pulses[d][0] = 1'b1;
+                if (!wr_d_room[d]) pulses_after_fall++;
+                last_pick = d;
+                late_job = -1;
+            end
+
+            candidates.delete();
+            for (int dom = 0; dom < NUM_DOMAINS; dom++) ahead[dom] = released_ahead(dom);
+            for (int k = 0; k < jobs.size(); k++) begin
+                if (!jobs[k].captured || jobs[k].done || jobs[k].fault_sent || jobs[k].end_sent) continue;
+                if (jobs[k].released >= release_limit(k)) continue;
+                d = queue_domain[jobs[k].queue];
+                if (late_pulse && d == last_pick) continue;
+                if (wr_d_room[d] && ahead[d] < release_ahead) candidates.push_back(k);
+            end
+            if (candidates.size() > 0 && $urandom_range(0, 99) < bag_pulse_pct) begin
+                j = candidates[$urandom_range(0, candidates.size() - 1)];
+                d = queue_domain[jobs[j].queue];
+                if (late_pulse) begin
+                    late_job = j;
+                    late_domain = d;
+                end else begin
+                    rob_bag_valid  = 1'b1;
+                    rob_bag_domain = d[DOMAIN_W-1:0];
+                    rob_bag_jslot  = jobs[j].jslot[JSLOT_W-1:0];
+                    rob_bag_dim    = jobs[j].dim[DIM_W-1:0];
+                    jobs[j].released++;
+                    pulses++;
+                    recent_pulses[d][0] = 1'b1;
+                end
             end
         end else begin
             room_before = '0;
+            late_job = -1;
             for (int dom = 0; dom < NUM_DOMAINS; dom++) recent_pulses[dom] = 2'b00;
         end
     end
@@ -896,6 +929,7 @@ module tb_wr;
         lag_pulses = 0;
         full_lags = 0;
         pulses = 0;
+        pulses_after_fall = 0;
     endtask
 
     // Nothing is offered or accepted in reset
@@ -1002,6 +1036,8 @@ module tb_wr;
         pick_newest = 0;
         pick_alternate = 0;
         first_cycle_job = 0;
+        late_pulse = 0;
+        late_job = -1;
         alternate_last = -1;
         for (int q = 0; q < NUM_QUEUES; q++) begin
             queue_seq[q] = 0;
@@ -1141,6 +1177,18 @@ module tb_wr;
         wait_done("lag");
         $display("lag: %0d pulses, %0d in the two cycles before a fall, %0d falls after two", pulses, lag_pulses, full_lags);
         if (full_lags == 0) $fatal(1, "lag: the room bit never fell after two back-to-back bag starts");
+
+        // The same with emp_rob's timing, where a pulse can follow the fall
+        late_pulse = 1'b1;
+        clear_room_stats();
+        for (int n = 0; n < 24; n++) begin
+            void'(add_job((n % 2 == 0) ? 5 : 13, ($urandom_range(0, 1) == 0) ? 512 : 8 * $urandom_range(35, 64), $urandom_range(4, 8),
+                          $urandom_range(0, 255), $urandom_range(0, 1), ($urandom_range(0, 4) == 0) ? $urandom_range(0, 3) : -1));
+        end
+        wait_done("late lag");
+        late_pulse = 1'b0;
+        $display("late lag: %0d pulses, %0d of them after the room bit fell", pulses, pulses_after_fall);
+        if (pulses_after_fall == 0) $fatal(1, "late lag: no pulse followed a fall of the room bit");
 
         // Queues move to other domains
         set_knobs(60, 60, 80, 85, 70);
