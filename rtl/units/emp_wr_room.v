@@ -3,8 +3,8 @@
 // emp_rob has released and the packer has not finished, plus every closed bag
 // burst that has no B response yet. A domain keeps its room bit while each of
 // its queues has space below the bag limit for three more bags of the largest
-// bound, one for the next release and two for the pulses the registered bit
-// can miss.
+// bound: two for the pulses the registered bit cannot see yet, and one for the
+// bag in the packer, whose closed bursts count on top of its bound.
 module emp_wr_room #(
     parameter TABLE_DEPTH = 20
 ) (
