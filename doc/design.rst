@@ -253,8 +253,9 @@ Resource accounting
 -------------------
 
 emp_sched charges a grant at selection: a control read takes one tag; a ROW
-takes ``nlines`` lines and one tag, or two tags when ``split < nlines``; every
-marker takes one line and no tag. In DWRR a ROW is charged 64 bytes a line, a
+takes ``nlines`` lines and one tag, or two tags when ``split < nlines``, or
+``nlines`` tags when it is cacheable (``RM_CACHE``); every marker takes one
+line and no tag. In DWRR a ROW is charged 64 bytes a line, a
 control read 64 bytes a beat and a marker 64 bytes, so a stream of markers
 cannot hold a domain's turn for free.
 
@@ -420,28 +421,35 @@ one of four outcomes:
      - What happens
    * - Hit
      - The data RAM of the hitting way is read and the line is written into
-       the requester's reorder line. The line's tag is returned at once.
+       the requester's reorder line.
    * - Allocate
      - A free MSHR takes the line, the requester becomes its first waiter and
        a one-beat fill read goes out through emp_rob on the requester's own
        tag, so the fill is charged to the allocating domain.
    * - Merge
-     - The line has an MSHR that accepts waiters and its list has room. The
-       requester joins it and keeps its reserved tag until the fill resolves.
+     - The line has an MSHR whose fill has not arrived, which is not marked,
+       and whose list has room. The requester joins it and keeps its reserved
+       tag until the fill resolves. A merge in the cycle the fill arrives
+       joins that fill.
    * - Uncached
-     - No MSHR is free, the matching MSHR is full, marked or has failed, the
-       domain's way mask is empty, or the slot has an invalidation pending.
+     - No MSHR is free, the matching MSHR is full, marked or already has its
+       fill, the domain's way mask is empty, or the slot has an invalidation
+       pending.
        A one-beat read goes out on the requester's tag into its own line and
        is never installed.
 
 The lookup pipeline never waits for memory. It stalls only when the buffers
-of hits, replays and outgoing reads are full.
+of hits, replays and outgoing reads are full, and for one cycle when an
+install takes the data RAM of the way that a hit must read.
 
 Fills. The fill's R beat lands in the first waiter's reorder line through the
 ordinary R path, and emp_rob copies it to the cache one cycle later
 (``rob_fill_*``). The cache writes it into the MSHR's fill buffer (32 x 512,
 1R1W), replays it to the other waiters one at a time and installs it. Each
-replay returns the waiter's tag. The install picks a way allowed by the
+replay returns the waiter's tag. Once the fill has arrived the MSHR takes no
+new waiter, because it may be freed before a late waiter could be replayed,
+and a lookup that matches it goes uncached until the installed line is
+visible in the tags. The install picks a way allowed by the
 allocating domain's WAY_MASK: the lowest-numbered invalid allowed way, else
 the least recently used allowed way. LRU order is kept per set in flops and
 updated by hits and installs. The MSHR is freed when its replays are done and
@@ -473,15 +481,18 @@ when software writes its bit to CACHE_INVAL. ``regs_s_inval`` sets the slot's
 pending bit. The sweep takes one pending slot at a time, computes its extent
 from the slot registers as they are at the start, marks every MSHR whose line
 lies in the extent, and then walks the 256 sets in lookup cycles that are
-otherwise idle, clearing every valid line in the extent. A marked MSHR
+otherwise idle, clearing every valid line in the extent. While a sweep is
+running, one lookup cycle in four is kept for it, so a sweep takes at most
+1,024 cycles even when lookups arrive every cycle. A marked MSHR
 delivers its fill to its waiters but never installs it and takes no new
 waiter. While a slot's pending bit is set, lookups of that slot go uncached.
 A new request for a slot whose sweep is running keeps its pending bit set and
 runs the sweep again, so the last sweep always sees the final registers.
 
-Tags. The scheduler charges a cacheable ROW ``nlines`` tags at grant. A line
-that hits or whose merged fill is replayed returns its tag through
-``cache_tag_free_*``. An allocating line's fill, an uncached line and a
+Tags. The scheduler charges a cacheable ROW ``nlines`` tags at grant. Every
+write that emp_rob takes on ``cache_wr_*`` (a hit, a replay or an error for a
+waiter) returns that line's tag through ``cache_tag_free_*`` in the next
+cycle, so the cache returns at most one tag per cycle. An allocating line's fill, an uncached line and a
 re-issued waiter each hold a physical emp_rdq tag, returned by emp_rdq when the
 beat has been routed. So the scheduler's counts always cover the physical tags
 in use, and the quota proofs hold as before.
@@ -495,7 +506,12 @@ B response. Before emp_rob releases a domain's next item it checks
 ``wr_d_room`` for the domain, and each time it releases a bag's first line it
 tells emp_wr with ``rob_bag_*``. emp_wr clears the domain's bit while its
 queues could not issue every burst of the bags already released, plus one
-more bag, without waiting for a B response. A bag that has left emp_rob can
+more bag, without waiting for a B response. A bag of FP32 output at dimension
+512 that starts 16 bytes into a beat spans 33 beats and four bursts when it
+crosses 4 KB, so each queue may have 16 bursts waiting for responses, and a
+completion record has a place of its own per job slot outside that budget. A
+released bag that is never written, because a FAULT or an abort cuts it,
+gives its bursts back when the FAULT or END reaches emp_wr. A bag that has left emp_rob can
 therefore always be written, and the shared lanes, finisher and writer never
 wait on one domain's responses. ``wr_d_room`` is registered and may lag the
 pulses by two cycles, and emp_wr keeps enough margin for two bags in that time.

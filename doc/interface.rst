@@ -413,8 +413,9 @@ maximum before raising the reservation.
 
 Other refusals. Bits that must be zero in a base or size, a window whose end
 ``base + size`` exceeds 2\ :sup:`48`, a stride that is not a multiple of 4, and
-a SLOT_CFG write with VALID set whose DIM is not a multiple of 8 in 8 to 512
-or whose slot has a row count of zero or a stride of zero are refused. The
+a SLOT_CFG write with VALID set whose DIM is not a multiple of 8 in 8 to 512,
+whose slot has a row count of zero or a stride of zero, or whose extent
+(from the new DIM and FORMAT) ends above 2\ :sup:`48` are refused. The
 rows and stride checks are made only on that SLOT_CFG write, so software sets
 VALID last. Reserved
 bits are ignored on write and read as zero.
