@@ -3,7 +3,9 @@ Design review
 
 The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. A second reading of the plan later found six more
-cases. Every finding below came with a concrete failing case, and each row says
+cases. The row cache, the output room per domain and the control-read room
+were reviewed the same way before their RTL, from the requirements and the
+changed specification, and that reading found eleven more (DR-17 to DR-27). Every finding below came with a concrete failing case, and each row says
 how the design answers it and which test or run covers it. Tests are named as
 ``make run-NAME`` runs them. A test marked *planned* does not exist yet.
 
@@ -145,3 +147,83 @@ how the design answers it and which test or run covers it. Tests are named as
        counters, which already include the previous selection.
      - ``unit-sched`` (maximum 33 against a saturating neighbour, and a
        domain at its tag maximum holding control reads)
+   * - DR-17
+     - MSHR m has waiters of domains 0 and 1 and its fill has arrived. While
+       the replays wait behind R, a lookup of domain 2 merges in the cycle m
+       is freed, and its line is never written.
+     - high
+     - An MSHR takes no waiter once its fill has arrived. A lookup that
+       matches it goes uncached until the installed line is visible.
+     - *planned*
+   * - DR-18
+     - FP32 output at dimension 512, 16 bytes into a beat: a bag is 33 beats
+       and up to four bursts, so the room rule needs more bursts than a queue
+       with eight may have, and the job hangs.
+     - high
+     - Each queue may have 16 bursts waiting for responses.
+     - *planned*
+   * - DR-19
+     - A bag released to the writer is cut by a later SLVERR, so its bursts
+       stay counted and after two such jobs the domain never gets room again.
+     - medium
+     - A cut bag gives its bursts back when the job's FAULT or END reaches
+       emp_wr.
+     - *planned*
+   * - DR-20
+     - Three malformed descriptors and a slow queue: the completion records
+       take burst places that the room rule gave to bags, and the shared
+       writer waits on B responses.
+     - medium
+     - Completion records have a place of their own per job slot, outside
+       the bag budget.
+     - *planned*
+   * - DR-21
+     - Two domains share a cacheable table and the aggressor has 2,000-cycle
+       responses. The victim merges into the aggressor's fill and waits on the
+       aggressor's read ID.
+     - medium
+     - No change. The requirements ask for merges across domains. Domains
+       that share cached table memory share its fill latency, which the
+       interface specification states.
+     - Listed in the known issues.
+   * - DR-22
+     - R beats write one reorder bank in successive cycles while one domain's
+       cache write waits for that bank, so the cache writes of every other
+       domain wait behind it.
+     - medium
+     - No change. The cache offers one write at a time. The wait ends when R
+       leaves the bank.
+     - Listed in the known issues.
+   * - DR-23
+     - Hits arrive every cycle, so a sweep never finds an idle lookup cycle
+       and the slot stays pending.
+     - medium
+     - One lookup cycle in four is kept for a running sweep, so a sweep ends
+       within 1,024 cycles.
+     - *planned*
+   * - DR-24
+     - An install and a hit need the same way's one-port data RAM in one
+       cycle.
+     - low
+     - The install wins and the hit read waits one cycle.
+     - *planned*
+   * - DR-25
+     - The accounting paragraph still charged a cacheable row one or two
+       tags, against a physical use of one per line.
+     - low
+     - A cacheable ROW is charged ``nlines`` tags.
+     - *planned*
+   * - DR-26
+     - A hit and a replay return tags in the same cycle over a port that
+       carries one.
+     - low
+     - A tag is returned with each write that emp_rob takes from the cache,
+       so at most one per cycle.
+     - *planned*
+   * - DR-27
+     - A slot whose extent ends past 2\ :sup:`48` wraps, so a row read goes to
+       address 0 and the sweep clears nothing.
+     - medium
+     - A SLOT_CFG write with VALID set is refused when the extent ends above
+       2\ :sup:`48`.
+     - *planned*

@@ -223,7 +223,9 @@ memory in step with it:
 Lines read for a domain are installed only into the ways of its WAY_MASK, so a
 domain that streams through the cache never evicts lines from ways that
 another domain has to itself. Lines may be shared by domains whose slots cover
-the same memory. An error response is seen only by a job whose own read got
+the same memory. A request that finds a line already being read for another
+domain waits for that read, so domains whose slots share cached memory also
+share its latency. An error response is seen only by a job whose own read got
 it: when a line read for one job fails, the other jobs waiting for that line
 read it again. The cache holds no dirty data, and a reset empties it.
 
