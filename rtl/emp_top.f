@@ -22,6 +22,9 @@ rtl/units/emp_idx_fetch.v
 rtl/units/emp_idx_fill.v
 rtl/units/emp_idx_out.v
 rtl/units/emp_rdq.v
+rtl/units/emp_rob_alloc.v
+rtl/units/emp_rob_lines.v
+rtl/units/emp_rob_release.v
 rtl/units/emp_rob.v
 rtl/units/emp_deq.v
 rtl/units/emp_red.v

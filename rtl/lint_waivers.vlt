@@ -8,10 +8,13 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/units/emp_regs.v" -match "*'wr_cpl_jslot
 
 // emp_rob: the line address drops the byte offset, because skip in the meta
 // already gives the row start inside the first line
-lint_off -rule UNUSEDSIGNAL -file "*/emp_rob.v" -match "*'sched_row_addr'[5:0]*"
-// emp_rob: every push into the burst, row and output queues has its room
-// reserved a cycle ahead, so the queues' in_ready is not needed
-lint_off -rule UNUSEDSIGNAL -file "*/emp_rob.v" -match "*_in_ready'*"
+lint_off -rule UNUSEDSIGNAL -file "*/emp_rob_alloc.v" -match "*'sched_row_addr'[5:0]*"
+// emp_rob: every push into the burst, cache read, row and output queues has
+// its room reserved a cycle ahead, so the queues' in_ready is not needed
+lint_off -rule UNUSEDSIGNAL -file "*/emp_rob_alloc.v" -match "*_in_ready'*"
+lint_off -rule UNUSEDSIGNAL -file "*/emp_rob_release.v" -match "*_in_ready'*"
+// emp_rob: the release pick is brought out for the bound checker and proof
+lint_off -rule UNUSEDSIGNAL -file "*/emp_rob.v" -match "*'sel_*'*"
 
 // emp_idx_out: product bits at and above 2^48 fall outside the row address
 lint_off -rule UNUSEDSIGNAL -file "*/emp_idx_out.v" -match "*'s1_prod_hi'[35:32]*"
@@ -30,3 +33,9 @@ lint_off -rule UNUSEDPARAM -file "*/emp_regmap.vh" -match "*"
 // The row cache is not built yet, so way masks and cacheable bits have no consumer
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/emp_top.v" -match "*'regs_d_way_mask'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/emp_top.v" -match "*'regs_s_cacheable'*"
+// Until the row cache and the output room of emp_wr are in, the cache side
+// of emp_rob is tied idle and its outputs and bag starts have no consumer
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/emp_top.v" -match "*'rob_lookup_*'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/emp_top.v" -match "*'rob_fill_*'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/emp_top.v" -match "*'rob_cache_*_ready'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/emp_top.v" -match "*'rob_bag_*'*"

@@ -208,6 +208,27 @@ module emp_top (
     wire                              rob_line_last;
     wire                              rob_line_sb;
 
+    // Cache lookups, fills and write room, emp_rob to the row cache
+    wire                              rob_lookup_valid;
+    wire [DOMAIN_W-1:0]               rob_lookup_domain;
+    wire [JSLOT_W-1:0]                rob_lookup_jslot;
+    wire [SLOT_W-1:0]                 rob_lookup_slot;
+    wire [LINE_ADDR_W-1:0]            rob_lookup_laddr;
+    wire [LINE_ID_W-1:0]              rob_lookup_line;
+    wire [LINE_ID_W-1:0]              rob_lookup_row;
+    wire                              rob_cache_rd_ready;
+    wire                              rob_fill_valid;
+    wire [MSHR_W-1:0]                 rob_fill_mshr;
+    wire                              rob_fill_err;
+    wire [LINE_BITS-1:0]              rob_fill_data;
+    wire                              rob_cache_wr_ready;
+
+    // Bag starts, emp_rob to emp_wr
+    wire                              rob_bag_valid;
+    wire [DOMAIN_W-1:0]               rob_bag_domain;
+    wire [JSLOT_W-1:0]                rob_bag_jslot;
+    wire [DIM_W-1:0]                  rob_bag_dim;
+
     // FP32 chunks, emp_deq to emp_red
     wire                              deq_chunk_valid;
     wire                              red_chunk_ready;
@@ -508,10 +529,41 @@ module emp_top (
         .rdq_rob_valid        (rdq_rob_valid),
         .rdq_rob_tag          (rdq_rob_tag),
         .rdq_rob_last         (rdq_rob_last),
+        .rob_lookup_valid     (rob_lookup_valid),
+        .cache_lookup_ready   (1'b1),
+        .rob_lookup_domain    (rob_lookup_domain),
+        .rob_lookup_jslot     (rob_lookup_jslot),
+        .rob_lookup_slot      (rob_lookup_slot),
+        .rob_lookup_laddr     (rob_lookup_laddr),
+        .rob_lookup_line      (rob_lookup_line),
+        .rob_lookup_row       (rob_lookup_row),
+        .cache_rd_valid       (1'b0),
+        .rob_cache_rd_ready   (rob_cache_rd_ready),
+        .cache_rd_domain      ({DOMAIN_W{1'b0}}),
+        .cache_rd_laddr       ({LINE_ADDR_W{1'b0}}),
+        .cache_rd_line        ({LINE_ID_W{1'b0}}),
+        .cache_rd_row         ({LINE_ID_W{1'b0}}),
+        .cache_rd_fill        (1'b0),
+        .cache_rd_mshr        ({MSHR_W{1'b0}}),
+        .rob_fill_valid       (rob_fill_valid),
+        .rob_fill_mshr        (rob_fill_mshr),
+        .rob_fill_err         (rob_fill_err),
+        .rob_fill_data        (rob_fill_data),
+        .cache_wr_valid       (1'b0),
+        .rob_cache_wr_ready   (rob_cache_wr_ready),
+        .cache_wr_line        ({LINE_ID_W{1'b0}}),
+        .cache_wr_row         ({LINE_ID_W{1'b0}}),
+        .cache_wr_err         (1'b0),
+        .cache_wr_data        ({LINE_BITS{1'b0}}),
         .rob_line_free_valid  (rob_line_free_valid),
         .rob_line_free_domain (rob_line_free_domain),
         .rob_stop_valid       (rob_stop_valid),
         .rob_stop_jslot       (rob_stop_jslot),
+        .rob_bag_valid        (rob_bag_valid),
+        .rob_bag_domain       (rob_bag_domain),
+        .rob_bag_jslot        (rob_bag_jslot),
+        .rob_bag_dim          (rob_bag_dim),
+        .wr_d_room            ({NUM_DOMAINS{1'b1}}),
         .rob_line_valid       (rob_line_valid),
         .deq_line_ready       (deq_line_ready),
         .rob_line_data        (rob_line_data),

@@ -30,6 +30,37 @@ module tb_rob;
   logic                     rdq_rob_valid;
   logic [TAG_W-1:0]         rdq_rob_tag;
   logic                     rdq_rob_last;
+  logic                     rob_lookup_valid;
+  logic                     cache_lookup_ready;
+  logic [DOMAIN_W-1:0]      rob_lookup_domain;
+  logic [JSLOT_W-1:0]       rob_lookup_jslot;
+  logic [SLOT_W-1:0]        rob_lookup_slot;
+  logic [LINE_ADDR_W-1:0]   rob_lookup_laddr;
+  logic [LINE_ID_W-1:0]     rob_lookup_line;
+  logic [LINE_ID_W-1:0]     rob_lookup_row;
+  logic                     cache_rd_valid;
+  logic                     rob_cache_rd_ready;
+  logic [DOMAIN_W-1:0]      cache_rd_domain;
+  logic [LINE_ADDR_W-1:0]   cache_rd_laddr;
+  logic [LINE_ID_W-1:0]     cache_rd_line;
+  logic [LINE_ID_W-1:0]     cache_rd_row;
+  logic                     cache_rd_fill;
+  logic [MSHR_W-1:0]        cache_rd_mshr;
+  logic                     rob_fill_valid;
+  logic [MSHR_W-1:0]        rob_fill_mshr;
+  logic                     rob_fill_err;
+  logic [LINE_BITS-1:0]     rob_fill_data;
+  logic                     cache_wr_valid;
+  logic                     rob_cache_wr_ready;
+  logic [LINE_ID_W-1:0]     cache_wr_line;
+  logic [LINE_ID_W-1:0]     cache_wr_row;
+  logic                     cache_wr_err;
+  logic [LINE_BITS-1:0]     cache_wr_data;
+  logic                     rob_bag_valid;
+  logic [DOMAIN_W-1:0]      rob_bag_domain;
+  logic [JSLOT_W-1:0]       rob_bag_jslot;
+  logic [DIM_W-1:0]         rob_bag_dim;
+  logic [NUM_DOMAINS-1:0]   wr_d_room;
   logic                     rob_line_free_valid;
   logic [DOMAIN_W-1:0]      rob_line_free_domain;
   logic                     rob_stop_valid;
@@ -61,10 +92,41 @@ module tb_rob;
       .rdq_rob_valid        (rdq_rob_valid),
       .rdq_rob_tag          (rdq_rob_tag),
       .rdq_rob_last         (rdq_rob_last),
+      .rob_lookup_valid     (rob_lookup_valid),
+      .cache_lookup_ready   (cache_lookup_ready),
+      .rob_lookup_domain    (rob_lookup_domain),
+      .rob_lookup_jslot     (rob_lookup_jslot),
+      .rob_lookup_slot      (rob_lookup_slot),
+      .rob_lookup_laddr     (rob_lookup_laddr),
+      .rob_lookup_line      (rob_lookup_line),
+      .rob_lookup_row       (rob_lookup_row),
+      .cache_rd_valid       (cache_rd_valid),
+      .rob_cache_rd_ready   (rob_cache_rd_ready),
+      .cache_rd_domain      (cache_rd_domain),
+      .cache_rd_laddr       (cache_rd_laddr),
+      .cache_rd_line        (cache_rd_line),
+      .cache_rd_row         (cache_rd_row),
+      .cache_rd_fill        (cache_rd_fill),
+      .cache_rd_mshr        (cache_rd_mshr),
+      .rob_fill_valid       (rob_fill_valid),
+      .rob_fill_mshr        (rob_fill_mshr),
+      .rob_fill_err         (rob_fill_err),
+      .rob_fill_data        (rob_fill_data),
+      .cache_wr_valid       (cache_wr_valid),
+      .rob_cache_wr_ready   (rob_cache_wr_ready),
+      .cache_wr_line        (cache_wr_line),
+      .cache_wr_row         (cache_wr_row),
+      .cache_wr_err         (cache_wr_err),
+      .cache_wr_data        (cache_wr_data),
       .rob_line_free_valid  (rob_line_free_valid),
       .rob_line_free_domain (rob_line_free_domain),
       .rob_stop_valid       (rob_stop_valid),
       .rob_stop_jslot       (rob_stop_jslot),
+      .rob_bag_valid        (rob_bag_valid),
+      .rob_bag_domain       (rob_bag_domain),
+      .rob_bag_jslot        (rob_bag_jslot),
+      .rob_bag_dim          (rob_bag_dim),
+      .wr_d_room            (wr_d_room),
       .rob_line_valid       (rob_line_valid),
       .deq_line_ready       (deq_line_ready),
       .rob_line_data        (rob_line_data),
@@ -111,6 +173,7 @@ module tb_rob;
     m[RM_NLINES_LSB +: ROW_LINES_W] = nlines[ROW_LINES_W-1:0];
     m[RM_CODE_LSB +: CODE_W]        = code[CODE_W-1:0];
     m[RM_DETAIL_LSB +: DETAIL_W]    = detail;
+    m[RM_SLOT_LSB +: SLOT_W]        = $urandom_range(0, SLOTS_PER_DOMAIN - 1);
     return m;
   endfunction
 
@@ -140,8 +203,14 @@ module tb_rob;
     int                   err_beat;
   } burst_t;
 
+  typedef struct {
+    int                   jslot;
+    int                   dim;
+  } bag_t;
+
   grant_t grant_q[$];
   burst_t burst_exp_q[$];
+  bag_t   bag_exp_q[NUM_DOMAINS][$];
   line_t  line_exp_q[NUM_DOMAINS][$];
   bit     model_cancel[NUM_JSLOTS];
   int     stop_exp[NUM_JSLOTS];
@@ -155,7 +224,7 @@ module tb_rob;
   int     sb_lines_seen;
 
   // Expected lines of one granted item, in the domain's own order
-  task automatic model_item(input logic [RM_W-1:0] meta, input longint unsigned addr, input int err_beat);
+  task automatic model_item(input logic [RM_W-1:0] meta, input longint unsigned addr, input bit row_err);
     int kind;
     int jslot;
     int domain;
@@ -186,6 +255,13 @@ module tb_rob;
       drops_modelled++;
       return;
     end
+    if (kind == KIND_EMPTY ||
+        ((kind == KIND_ROW || kind == KIND_ZERO) && meta[RM_FIRST_BIT] && meta[RM_PART_LSB +: 2] == 0)) begin
+      bag_t b;
+      b.jslot = jslot;
+      b.dim = dim;
+      bag_exp_q[domain].push_back(b);
+    end
     if (kind == KIND_END) begin
       model_cancel[jslot] = 1'b0;
       line_exp_q[domain].push_back(l);
@@ -193,7 +269,7 @@ module tb_rob;
       model_cancel[jslot] = 1'b1;
       stop_exp[jslot]++;
       line_exp_q[domain].push_back(l);
-    end else if (kind == KIND_ROW && err_beat >= 0) begin
+    end else if (kind == KIND_ROW && row_err) begin
       model_cancel[jslot] = 1'b1;
       stop_exp[jslot]++;
       l.meta[RM_KIND_LSB +: KIND_W] = KIND_FAULT;
@@ -269,8 +345,80 @@ module tb_rob;
       b.err_beat = err_beat - split;
       burst_exp_q.push_back(b);
     end
-    model_item(gr.meta, addr, err_beat);
+    model_item(gr.meta, addr, err_beat >= 0);
   endtask
+
+  // Cacheable row: one planned cache answer per line, in lookup order
+  localparam int ANS_HIT      = 0;
+  localparam int ANS_UNCACHED = 1;
+  localparam int ANS_FILL     = 2;
+  localparam int ANS_ERR_WRITE = 3;
+
+  typedef struct {
+    int              answer;
+    bit              err;
+    longint unsigned laddr;
+    int              domain;
+    int              jslot;
+    int              slot;
+    int              index;
+  } plan_t;
+
+  plan_t plan_q[$];
+  int    answer_pct[4];
+  int    cache_err_pct;
+
+  task automatic add_cached_row(input int domain, input int jslot, input int fmt, input int dim,
+                                input longint unsigned addr);
+    int row_bytes;
+    int skip;
+    int nlines;
+    bit row_err;
+    longint unsigned laddr;
+    grant_t gr;
+    case (fmt)
+      FMT_FP32: row_bytes = 4 * dim;
+      FMT_INT8: row_bytes = dim + 8;
+      default:  row_bytes = 2 * dim;
+    endcase
+    skip = (addr >> 2) & 15;
+    nlines = (skip * 4 + row_bytes + LINE_BYTES - 1) / LINE_BYTES;
+    laddr = addr & ~64'h3F;
+    gr.meta = make_meta(KIND_ROW, jslot, domain, $urandom_range(0, 1000), dim, fmt, skip, nlines,
+                        0, addr);
+    gr.meta[RM_CACHE_BIT] = 1'b1;
+    // The split is ignored on the cache path
+    gr.addr = addr;
+    gr.split = $urandom_range(1, nlines);
+    gr.lines = nlines;
+    gr.domain = domain;
+    grant_q.push_back(gr);
+    row_err = 1'b0;
+    for (int k = 0; k < nlines; k++) begin
+      plan_t p;
+      int r;
+      r = $urandom_range(0, 99);
+      if (r < answer_pct[ANS_HIT]) p.answer = ANS_HIT;
+      else if (r < answer_pct[ANS_HIT] + answer_pct[ANS_UNCACHED]) p.answer = ANS_UNCACHED;
+      else if (r < answer_pct[ANS_HIT] + answer_pct[ANS_UNCACHED] + answer_pct[ANS_FILL]) p.answer = ANS_FILL;
+      else p.answer = ANS_ERR_WRITE;
+      p.err = (p.answer == ANS_ERR_WRITE) ||
+              (p.answer != ANS_HIT && $urandom_range(0, 99) < cache_err_pct);
+      p.laddr = laddr + k * LINE_BYTES;
+      p.domain = domain;
+      p.jslot = jslot;
+      p.slot = gr.meta[RM_SLOT_LSB +: SLOT_W];
+      p.index = k;
+      plan_q.push_back(p);
+      row_err |= p.err;
+    end
+    model_item(gr.meta, addr, row_err);
+  endtask
+
+  // Addresses of cacheable rows come from a small table, so lines repeat and merge
+  function automatic longint unsigned random_cached_addr();
+    return 64'h0000_7700_0000 + 64'd76 * $urandom_range(0, 95);
+  endfunction
 
   task automatic add_marker(input int domain, input int jslot, input int kind);
     grant_t gr;
@@ -282,7 +430,7 @@ module tb_rob;
     gr.lines = 1;
     gr.domain = domain;
     grant_q.push_back(gr);
-    model_item(gr.meta, gr.addr, -1);
+    model_item(gr.meta, gr.addr, 1'b0);
   endtask
 
   function automatic longint unsigned random_row_addr();
@@ -320,6 +468,175 @@ module tb_rob;
     end
   end
 
+  // Cache responder: lookups get their planned answer after a delay
+
+  typedef struct {
+    longint unsigned laddr;
+    int              domain;
+    int              line;
+    int              row;
+    bit              fill;
+    int              mshr;
+    bit              err;
+    int              due;
+  } cache_op_t;
+
+  typedef struct {
+    bit              busy;
+    bit              err;
+    longint unsigned laddr;
+    int              waiter_line[$];
+    int              waiter_row[$];
+  } mshr_t;
+
+  cache_op_t cache_rd_q[$];
+  cache_op_t cache_wr_q[$];
+  cache_op_t read_exp_q[$];
+  mshr_t     mshrs[NUM_MSHRS];
+  int        lookup_ready_pct;
+  int        answer_delay_max;
+  int        row_first_line;
+  int        lookups_seen;
+  int        fills_seen;
+  int        merges_seen;
+  int        cache_writes_seen;
+  int        cache_wr_stalls;
+  int        answers[4];
+
+  function automatic int find_mshr(input longint unsigned laddr, input bit merge);
+    for (int m = 0; m < NUM_MSHRS; m++) begin
+      if (merge && mshrs[m].busy && !mshrs[m].err && mshrs[m].laddr == laddr &&
+          mshrs[m].waiter_line.size() < MSHR_WAITERS - 1) return m;
+      if (!merge && !mshrs[m].busy) return m;
+    end
+    return -1;
+  endfunction
+
+  task automatic take_lookup();
+    plan_t p;
+    cache_op_t op;
+    int m;
+    if (plan_q.size() == 0) $fatal(1, "lookup without a cacheable row");
+    p = plan_q.pop_front();
+    if (rob_lookup_laddr != p.laddr[ADDR_W-1:LINE_OFS_W] || rob_lookup_domain != p.domain ||
+        rob_lookup_jslot != p.jslot || rob_lookup_slot != p.slot)
+      $fatal(1, "lookup mismatch: laddr %h domain %0d jslot %0d slot %0d, expected %h %0d %0d %0d",
+             rob_lookup_laddr, rob_lookup_domain, rob_lookup_jslot, rob_lookup_slot,
+             p.laddr[ADDR_W-1:LINE_OFS_W], p.domain, p.jslot, p.slot);
+    if (p.index == 0) begin
+      if (rob_lookup_row != rob_lookup_line) $fatal(1, "first lookup of a row names another row line");
+      row_first_line = rob_lookup_line;
+    end else if (rob_lookup_row != row_first_line) begin
+      $fatal(1, "lookup %0d of a row names row line %0d, expected %0d", p.index, rob_lookup_row, row_first_line);
+    end
+    lookups_seen++;
+    answers[p.answer]++;
+    op.laddr = p.laddr;
+    op.domain = p.domain;
+    op.line = rob_lookup_line;
+    op.row = rob_lookup_row;
+    op.fill = 1'b0;
+    op.mshr = 0;
+    op.err = p.err;
+    op.due = cycle + $urandom_range(1, answer_delay_max);
+    case (p.answer)
+      ANS_HIT, ANS_ERR_WRITE: cache_wr_q.push_back(op);
+      ANS_UNCACHED: cache_rd_q.push_back(op);
+      default: begin
+        // Join a fill of the same line, else allocate, else read uncached
+        m = p.err ? -1 : find_mshr(p.laddr, 1'b1);
+        if (m >= 0) begin
+          mshrs[m].waiter_line.push_back(op.line);
+          mshrs[m].waiter_row.push_back(op.row);
+          merges_seen++;
+        end else begin
+          m = find_mshr(p.laddr, 1'b0);
+          if (m >= 0) begin
+            mshrs[m].busy = 1'b1;
+            mshrs[m].err = p.err;
+            mshrs[m].laddr = p.laddr;
+            mshrs[m].waiter_line.delete();
+            mshrs[m].waiter_row.delete();
+            op.fill = 1'b1;
+            op.mshr = m;
+          end
+          cache_rd_q.push_back(op);
+        end
+      end
+    endcase
+  endtask
+
+  // Oldest due entry, taken out of the queue
+  function automatic int due_index(ref cache_op_t q[$]);
+    for (int k = 0; k < q.size(); k++) if (q[k].due <= cycle) return k;
+    return -1;
+  endfunction
+
+  cache_op_t rd_cur;
+  cache_op_t wr_cur;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      cache_lookup_ready <= 1'b0;
+      cache_rd_valid     <= 1'b0;
+      cache_wr_valid     <= 1'b0;
+      cache_rd_domain    <= '0;
+      cache_rd_laddr     <= '0;
+      cache_rd_line      <= '0;
+      cache_rd_row       <= '0;
+      cache_rd_fill      <= 1'b0;
+      cache_rd_mshr      <= '0;
+      cache_wr_line      <= '0;
+      cache_wr_row       <= '0;
+      cache_wr_err       <= 1'b0;
+      cache_wr_data      <= '0;
+    end else begin
+      if (rob_lookup_valid && cache_lookup_ready) take_lookup();
+      cache_lookup_ready <= ($urandom_range(0, 99) < lookup_ready_pct);
+
+      // One-beat reads
+      if (cache_rd_valid && rob_cache_rd_ready) begin
+        read_exp_q.push_back(rd_cur);
+        cache_rd_valid <= 1'b0;
+      end
+      if (!cache_rd_valid || rob_cache_rd_ready) begin
+        int k;
+        k = due_index(cache_rd_q);
+        if (k >= 0 && $urandom_range(0, 3) != 0) begin
+          rd_cur = cache_rd_q[k];
+          cache_rd_q.delete(k);
+          cache_rd_valid  <= 1'b1;
+          cache_rd_domain <= rd_cur.domain[DOMAIN_W-1:0];
+          cache_rd_laddr  <= rd_cur.laddr[ADDR_W-1:LINE_OFS_W];
+          cache_rd_line   <= rd_cur.line[LINE_ID_W-1:0];
+          cache_rd_row    <= rd_cur.row[LINE_ID_W-1:0];
+          cache_rd_fill   <= rd_cur.fill;
+          cache_rd_mshr   <= rd_cur.mshr[MSHR_W-1:0];
+        end
+      end
+
+      // Hits, replays and error writes
+      if (cache_wr_valid && !rob_cache_wr_ready) cache_wr_stalls++;
+      if (cache_wr_valid && rob_cache_wr_ready) begin
+        cache_writes_seen++;
+        cache_wr_valid <= 1'b0;
+      end
+      if (!cache_wr_valid || rob_cache_wr_ready) begin
+        int k;
+        k = due_index(cache_wr_q);
+        if (k >= 0 && $urandom_range(0, 3) != 0) begin
+          wr_cur = cache_wr_q[k];
+          cache_wr_q.delete(k);
+          cache_wr_valid <= 1'b1;
+          cache_wr_line  <= wr_cur.line[LINE_ID_W-1:0];
+          cache_wr_row   <= wr_cur.row[LINE_ID_W-1:0];
+          cache_wr_err   <= wr_cur.err;
+          cache_wr_data  <= wr_cur.err ? {LINE_BITS{1'b1}} : mem_line(wr_cur.laddr);
+        end
+      end
+    end
+  end
+
   // Read queue model: tags, out-of-order beats, error injection
 
   typedef struct {
@@ -328,6 +645,10 @@ module tb_rob;
     int              sent;
     int              err_beat;
     int              age;
+    bit              cache;
+    bit              fill;
+    int              mshr;
+    int              line;
   } tag_t;
 
   tag_t tags[NUM_TAGS];
@@ -337,6 +658,13 @@ module tb_rob;
   int   burst_ready_pct;
   int   beat_pct;
   int   pick_tag;
+  int   beat_line;
+  bit   beat_fill;
+  int   beat_mshr;
+  bit   fill_due;
+  int   fill_mshr_exp;
+  bit   fill_err_exp;
+  logic [LINE_BITS-1:0] fill_data_exp;
 
   function automatic int find_free_tag();
     int start;
@@ -358,27 +686,85 @@ module tb_rob;
       rdq_rob_last    <= 1'b0;
       rdq_r_err       <= 1'b0;
       rdq_r_data      <= '0;
+      fill_due = 1'b0;
       for (int t = 0; t < NUM_TAGS; t++) begin
         tag_busy[t] = 1'b0;
         tag_free_cycle[t] = 0;
       end
     end else begin
+      // Fill copy, one cycle after its beat
+      if (rob_fill_valid !== fill_due) $fatal(1, "fill copy %b, expected %b", rob_fill_valid, fill_due);
+      if (fill_due) begin
+        int m;
+        if (rob_fill_mshr != fill_mshr_exp || rob_fill_err != fill_err_exp ||
+            (!fill_err_exp && rob_fill_data != fill_data_exp))
+          $fatal(1, "fill copy mismatch: mshr %0d err %b, expected %0d %b", rob_fill_mshr, rob_fill_err,
+                 fill_mshr_exp, fill_err_exp);
+        m = fill_mshr_exp;
+        fills_seen++;
+        // Replays to the merged waiters
+        for (int w = 0; w < mshrs[m].waiter_line.size(); w++) begin
+          cache_op_t op;
+          op.laddr = mshrs[m].laddr;
+          op.domain = 0;
+          op.line = mshrs[m].waiter_line[w];
+          op.row = mshrs[m].waiter_row[w];
+          op.fill = 1'b0;
+          op.mshr = 0;
+          op.err = 1'b0;
+          op.due = cycle + $urandom_range(0, 4);
+          cache_wr_q.push_back(op);
+        end
+        mshrs[m].busy = 1'b0;
+      end
+      fill_due = rdq_rob_valid && beat_fill;
+      fill_mshr_exp = beat_mshr;
+      fill_err_exp = rdq_r_err;
+      fill_data_exp = rdq_r_data;
+
+      // A cache write waits only for an R beat into its bank
+      if (cache_wr_valid) begin
+        if (!rdq_rob_valid && !rob_cache_wr_ready) $fatal(1, "cache write refused without an R beat");
+        if (rdq_rob_valid && beat_line >= 0 &&
+            rob_cache_wr_ready != (beat_line[0] != cache_wr_line[0]))
+          $fatal(1, "cache write ready %b with an R beat into line %0d and a write into line %0d",
+                 rob_cache_wr_ready, beat_line, cache_wr_line);
+      end
+
       // Burst handshake
       if (rob_burst_valid && rdq_burst_ready) begin
         burst_t e;
         int t;
         t = rdq_burst_tag;
-        if (burst_exp_q.size() == 0) $fatal(1, "unexpected burst at %h", rob_burst_addr);
-        e = burst_exp_q.pop_front();
-        if (rob_burst_addr != e.addr[ADDR_W-1:0] || rob_burst_beats != e.beats || rob_burst_domain != e.domain)
-          $fatal(1, "burst mismatch: got addr %h beats %0d domain %0d, expected %h %0d %0d",
-                 rob_burst_addr, rob_burst_beats, rob_burst_domain, e.addr, e.beats, e.domain);
         tag_busy[t] = 1'b1;
-        tags[t].addr = e.addr;
-        tags[t].beats = e.beats;
         tags[t].sent = 0;
-        tags[t].err_beat = e.err_beat;
         tags[t].age = 0;
+        if (read_exp_q.size() > 0 && rob_burst_beats == 1 &&
+            rob_burst_addr == {read_exp_q[0].laddr[ADDR_W-1:LINE_OFS_W], {LINE_OFS_W{1'b0}}} &&
+            rob_burst_domain == read_exp_q[0].domain) begin
+          cache_op_t op;
+          op = read_exp_q.pop_front();
+          tags[t].addr = op.laddr;
+          tags[t].beats = 1;
+          tags[t].err_beat = op.err ? 0 : -1;
+          tags[t].cache = 1'b1;
+          tags[t].fill = op.fill;
+          tags[t].mshr = op.mshr;
+          tags[t].line = op.line;
+        end else begin
+          if (burst_exp_q.size() == 0) $fatal(1, "unexpected burst at %h", rob_burst_addr);
+          e = burst_exp_q.pop_front();
+          if (rob_burst_addr != e.addr[ADDR_W-1:0] || rob_burst_beats != e.beats || rob_burst_domain != e.domain)
+            $fatal(1, "burst mismatch: got addr %h beats %0d domain %0d, expected %h %0d %0d",
+                   rob_burst_addr, rob_burst_beats, rob_burst_domain, e.addr, e.beats, e.domain);
+          tags[t].addr = e.addr;
+          tags[t].beats = e.beats;
+          tags[t].err_beat = e.err_beat;
+          tags[t].cache = 1'b0;
+          tags[t].fill = 1'b0;
+          tags[t].mshr = 0;
+          tags[t].line = -1;
+        end
       end
       for (int t = 0; t < NUM_TAGS; t++) if (tag_busy[t]) tags[t].age++;
 
@@ -389,6 +775,8 @@ module tb_rob;
 
       // One beat of a random busy tag
       rdq_rob_valid <= 1'b0;
+      beat_line = -1;
+      beat_fill = 1'b0;
       if ($urandom_range(0, 99) < beat_pct) begin
         int start;
         start = $urandom_range(0, NUM_TAGS - 1);
@@ -401,6 +789,9 @@ module tb_rob;
             rdq_r_data    <= mem_line(tags[t].addr + tags[t].sent * LINE_BYTES);
             rdq_r_err     <= (tags[t].sent == tags[t].err_beat);
             rdq_rob_last  <= (tags[t].sent == tags[t].beats - 1);
+            beat_line = tags[t].line;
+            beat_fill = tags[t].fill;
+            beat_mshr = tags[t].mshr;
             tags[t].sent++;
             if (tags[t].sent == tags[t].beats) begin
               tag_busy[t] = 1'b0;
@@ -409,6 +800,38 @@ module tb_rob;
             break;
           end
         end
+      end
+    end
+  end
+
+  // Output room: random per domain, and a bag start only where the domain had room
+
+  int  room_pct;
+  bit  room_hold[NUM_DOMAINS];
+  logic [NUM_DOMAINS-1:0] room_seen;
+  int  bags_seen;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wr_d_room <= '1;
+      room_seen = '1;
+    end else begin
+      if (rob_bag_valid) begin
+        bag_t e;
+        int d;
+        d = rob_bag_domain;
+        if (!room_seen[d]) $fatal(1, "bag start of domain %0d released without room", d);
+        if (bag_exp_q[d].size() == 0) $fatal(1, "unexpected bag start for domain %0d", d);
+        e = bag_exp_q[d].pop_front();
+        if (rob_bag_jslot != e.jslot || rob_bag_dim != e.dim)
+          $fatal(1, "bag start of domain %0d: jslot %0d dim %0d, expected %0d %0d", d, rob_bag_jslot,
+                 rob_bag_dim, e.jslot, e.dim);
+        bags_seen++;
+      end
+      room_seen = wr_d_room;
+      for (int d = 0; d < NUM_DOMAINS; d++) begin
+        if (room_hold[d]) wr_d_room[d] <= 1'b0;
+        else wr_d_room[d] <= ($urandom_range(0, 99) < room_pct);
       end
     end
   end
@@ -471,7 +894,8 @@ module tb_rob;
 
   // Nothing moves while in reset
   always @(posedge clk) begin
-    if (!rst_n && (rob_row_ready || rob_burst_valid || rob_line_valid || rob_line_free_valid || rob_stop_valid))
+    if (!rst_n && (rob_row_ready || rob_burst_valid || rob_line_valid || rob_line_free_valid || rob_stop_valid ||
+                   rob_lookup_valid || rob_cache_rd_ready || rob_cache_wr_ready || rob_fill_valid || rob_bag_valid))
       $fatal(1, "handshake offered in reset");
   end
 
@@ -488,7 +912,11 @@ module tb_rob;
     for (int d = 0; d < NUM_DOMAINS; d++) begin
       if (line_exp_q[d].size() != 0 || lines_held[d] != 0) return 1'b0;
     end
+    for (int d = 0; d < NUM_DOMAINS; d++) if (bag_exp_q[d].size() != 0) return 1'b0;
     for (int t = 0; t < NUM_TAGS; t++) if (tag_busy[t]) return 1'b0;
+    for (int m = 0; m < NUM_MSHRS; m++) if (mshrs[m].busy) return 1'b0;
+    if (plan_q.size() != 0 || cache_rd_q.size() != 0 || cache_wr_q.size() != 0 || read_exp_q.size() != 0 ||
+        cache_rd_valid || cache_wr_valid || rob_lookup_valid) return 1'b0;
     return 1'b1;
   endfunction
 
@@ -506,7 +934,17 @@ module tb_rob;
     burst_exp_q.delete();
     for (int d = 0; d < NUM_DOMAINS; d++) begin
       line_exp_q[d].delete();
+      bag_exp_q[d].delete();
       lines_held[d] = 0;
+    end
+    plan_q.delete();
+    cache_rd_q.delete();
+    cache_wr_q.delete();
+    read_exp_q.delete();
+    for (int m = 0; m < NUM_MSHRS; m++) begin
+      mshrs[m].busy = 1'b0;
+      mshrs[m].waiter_line.delete();
+      mshrs[m].waiter_row.delete();
     end
     for (int j = 0; j < NUM_JSLOTS; j++) begin
       model_cancel[j] = 1'b0;
@@ -531,6 +969,7 @@ module tb_rob;
 
   int job_seq[NUM_QUEUES];
   int job_items_left[NUM_QUEUES];
+  int cache_pct;
 
   // One random item of a random queue; every job closes with END
   task automatic random_item(input int err_pct, input int fault_pct);
@@ -560,8 +999,11 @@ module tb_rob;
     end else begin
       fmt = $urandom_range(0, 3);
       dim = 8 * $urandom_range(1, (fmt == FMT_FP32 || $urandom_range(0, 3) == 0) ? 64 : 20);
-      add_row(d, js, fmt, dim, random_row_addr(),
-              ($urandom_range(0, 99) < err_pct) ? $urandom_range(0, 32) : -1);
+      if ($urandom_range(0, 99) < cache_pct)
+        add_cached_row(d, js, fmt, dim, random_cached_addr());
+      else
+        add_row(d, js, fmt, dim, random_row_addr(),
+                ($urandom_range(0, 99) < err_pct) ? $urandom_range(0, 32) : -1);
     end
   endtask
 
@@ -580,6 +1022,19 @@ module tb_rob;
     line_ready_pct = line_ready;
   endtask
 
+  // Share of cacheable rows, lookup ready rate, answer delay and answer mix
+  task automatic set_cache(input int cached, input int lookup_ready, input int delay_max, input int hit,
+                           input int uncached, input int fill, input int err_write, input int err);
+    cache_pct = cached;
+    lookup_ready_pct = lookup_ready;
+    answer_delay_max = delay_max;
+    answer_pct[ANS_HIT] = hit;
+    answer_pct[ANS_UNCACHED] = uncached;
+    answer_pct[ANS_FILL] = fill;
+    answer_pct[ANS_ERR_WRITE] = err_write;
+    cache_err_pct = err;
+  endtask
+
   initial begin
     longint unsigned base;
     int first_log;
@@ -593,6 +1048,9 @@ module tb_rob;
       job_items_left[q] = $urandom_range(1, 30);
     end
     set_rates(0, 100, 100, 100);
+    set_cache(0, 100, 20, 25, 25, 40, 10, 3);
+    room_pct = 100;
+    for (int d = 0; d < NUM_DOMAINS; d++) room_hold[d] = 1'b0;
     clear_model();
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -630,8 +1088,10 @@ module tb_rob;
     wait_done();
     if (faults_seen != 3) $fatal(1, "expected 3 FAULT items, saw %0d", faults_seen);
 
-    // Directed: round robin between ready domains while the sink is stalled
+    // Directed: round robin between ready domains while the sink is stalled. Domains 1
+    // to 4 get their room only once all their items wait, so domain 0 fills the queues.
     set_rates(0, 100, 100, 0);
+    for (int d = 1; d <= 4; d++) room_hold[d] = 1'b1;
     for (int k = 0; k < 12; k++) add_marker(0, jslot_of(0, 1), KIND_EMPTY);
     for (int d = 4; d >= 1; d--) begin
       for (int k = 0; k < 3; k++) add_marker(d, jslot_of(d, 1), KIND_EMPTY);
@@ -639,6 +1099,7 @@ module tb_rob;
     while (grant_q.size() != 0 || sched_row_valid) @(posedge clk);
     repeat (20) @(posedge clk);
     first_log = release_log.size();
+    for (int d = 1; d <= 4; d++) room_hold[d] = 1'b0;
     set_rates(0, 100, 100, 100);
     for (int d = 0; d <= 4; d++) add_marker(d, jslot_of(d, 1), KIND_END);
     wait_done();
@@ -668,6 +1129,51 @@ module tb_rob;
     close_jobs();
     wait_done();
 
+    // Cacheable rows: hits, uncached reads, fills with merged waiters and error writes
+    set_rates(10, 80, 70, 70);
+    set_cache(100, 70, 30, 30, 25, 42, 3, 1);
+    for (int k = 0; k < 1500; k++) random_item(0, 1);
+    close_jobs();
+    wait_done();
+    for (int a = 0; a < 4; a++) if (answers[a] == 0) $fatal(1, "cache answer %0d never used", a);
+    if (merges_seen == 0 || fills_seen == 0) $fatal(1, "no fill with merged waiters (%0d fills, %0d merges)",
+                                                    fills_seen, merges_seen);
+
+    // R beats in every cycle while hits wait for their bank
+    set_rates(0, 100, 100, 100);
+    set_cache(100, 100, 2, 50, 50, 0, 0, 0);
+    for (int k = 0; k < 600; k++) random_item(0, 0);
+    close_jobs();
+    wait_done();
+    if (cache_wr_stalls == 0) $fatal(1, "no cache write waited for an R beat in its bank");
+
+    // Domain 0 without output room holds back only its own items
+    set_cache(40, 100, 10, 30, 25, 42, 3, 0);
+    room_hold[0] = 1'b1;
+    repeat (3) @(posedge clk);
+    for (int k = 0; k < 20; k++) begin
+      add_row(0, jslot_of(0, 2), FMT_BF16, 128, random_row_addr(), -1);
+      add_cached_row(1, jslot_of(1, 2), FMT_BF16, 128, random_cached_addr());
+      add_marker(0, jslot_of(0, 2), KIND_EMPTY);
+      add_row(1, jslot_of(1, 2), FMT_FP32, 64, random_row_addr(), -1);
+    end
+    first_log = line_exp_q[0].size();
+    while (line_exp_q[1].size() != 0) @(posedge clk);
+    repeat (100) @(posedge clk);
+    if (line_exp_q[0].size() != first_log) $fatal(1, "domain 0 released lines without output room");
+    room_hold[0] = 1'b0;
+    add_marker(0, jslot_of(0, 2), KIND_END);
+    add_marker(1, jslot_of(1, 2), KIND_END);
+    wait_done();
+
+    // Everything at once: cache traffic, room toggling per domain and backpressure
+    set_rates(20, 70, 80, 60);
+    set_cache(30, 70, 30, 30, 25, 42, 3, 1);
+    room_pct = 60;
+    for (int k = 0; k < NUM_RANDOM_ITEMS; k++) random_item(4, 2);
+    close_jobs();
+    wait_done();
+
     // Reset in the middle of traffic, then an item in the first cycle after reset
     set_rates(10, 80, 70, 70);
     for (int k = 0; k < NUM_RANDOM_ITEMS; k++) random_item(4, 2);
@@ -684,6 +1190,11 @@ module tb_rob;
 
     $display("released %0d items, %0d lines, %0d faults, %0d items dropped in the model",
              items_released, lines_released, faults_seen, drops_modelled);
+    $display("%0d lookups (%0d hits, %0d uncached, %0d fill or merge, %0d error writes), %0d fills, %0d merges",
+             lookups_seen, answers[ANS_HIT], answers[ANS_UNCACHED], answers[ANS_FILL], answers[ANS_ERR_WRITE],
+             fills_seen, merges_seen);
+    $display("%0d cache writes, %0d cycles a cache write waited for its bank, %0d bag starts",
+             cache_writes_seen, cache_wr_stalls, bags_seen);
     $display("TEST PASSED");
     $finish;
   end

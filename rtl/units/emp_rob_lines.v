@@ -1,0 +1,269 @@
+// Line state of the reorder buffer: the line links, the tag table and the data
+// banks. An R beat is written into the line its tag points at, and the tag
+// then moves one line along the row. The row's arrival count at its first line
+// drops one cycle later, when the tag's row comes out of the tag RAM. Cache
+// writes go to the other data bank in the same cycle.
+module emp_rob_lines (
+    clk,
+    rst_n,
+    running,
+    alloc_step,
+    alloc_at_first,
+    alloc_line,
+    alloc_prev_line,
+    alloc_is_row,
+    alloc_lines,
+    free_head_next,
+    free_link,
+    free_tail,
+    free_push_line,
+    issue_valid,
+    rdq_burst_tag,
+    issue_line,
+    issue_row,
+    issue_fill,
+    issue_mshr,
+    rdq_r_data,
+    rdq_r_err,
+    rdq_rob_valid,
+    rdq_rob_tag,
+    rdq_rob_last,
+    cache_wr_valid,
+    rob_cache_wr_ready,
+    cache_wr_line,
+    cache_wr_row,
+    cache_wr_err,
+    cache_wr_data,
+    rob_fill_valid,
+    rob_fill_mshr,
+    rob_fill_err,
+    rob_fill_data,
+    arrived,
+    row_err,
+    walk_line,
+    walk_next_line,
+    data_re,
+    data_raddr,
+    data_rdata
+);
+
+`include "emp_defs.vh"
+
+    localparam BANK_LINES  = ROB_LINES / 2;
+    localparam BANK_ADDR_W = LINE_ID_W - 1;
+
+    input  wire                   clk;
+    input  wire                   rst_n;
+    input  wire                   running;
+    input  wire                   alloc_step;
+    input  wire                   alloc_at_first;
+    input  wire [LINE_ID_W-1:0]   alloc_line;
+    input  wire [LINE_ID_W-1:0]   alloc_prev_line;
+    input  wire                   alloc_is_row;
+    input  wire [ROW_LINES_W-1:0] alloc_lines;
+    output wire [LINE_ID_W-1:0]   free_head_next;
+    input  wire                   free_link;
+    input  wire [LINE_ID_W-1:0]   free_tail;
+    input  wire [LINE_ID_W-1:0]   free_push_line;
+    input  wire                   issue_valid;
+    input  wire [TAG_W-1:0]       rdq_burst_tag;
+    input  wire [LINE_ID_W-1:0]   issue_line;
+    input  wire [LINE_ID_W-1:0]   issue_row;
+    input  wire                   issue_fill;
+    input  wire [MSHR_W-1:0]      issue_mshr;
+    input  wire [LINE_BITS-1:0]   rdq_r_data;
+    input  wire                   rdq_r_err;
+    input  wire                   rdq_rob_valid;
+    input  wire [TAG_W-1:0]       rdq_rob_tag;
+    input  wire                   rdq_rob_last;
+    input  wire                   cache_wr_valid;
+    output wire                   rob_cache_wr_ready;
+    input  wire [LINE_ID_W-1:0]   cache_wr_line;
+    input  wire [LINE_ID_W-1:0]   cache_wr_row;
+    input  wire                   cache_wr_err;
+    input  wire [LINE_BITS-1:0]   cache_wr_data;
+    output reg                    rob_fill_valid;
+    output reg  [MSHR_W-1:0]      rob_fill_mshr;
+    output reg                    rob_fill_err;
+    output reg  [LINE_BITS-1:0]   rob_fill_data;
+    output reg  [ROB_LINES-1:0]   arrived;
+    output reg  [ROB_LINES-1:0]   row_err;
+    input  wire [LINE_ID_W-1:0]   walk_line;
+    output wire [LINE_ID_W-1:0]   walk_next_line;
+    input  wire                   data_re;
+    input  wire [LINE_ID_W-1:0]   data_raddr;
+    output wire [LINE_BITS-1:0]   data_rdata;
+
+    genvar g;
+
+    // Per-line and per-tag arrays
+    // Line links are read at three lines per cycle (free head, R beat and
+    // release walk), and arrival counts change at two rows per cycle, so both
+    // stay in flops. The tag's row is read once per beat and sits in a RAM.
+    reg  [ROB_LINES*LINE_ID_W-1:0]   next_line;
+    reg  [ROB_LINES*ROW_LINES_W-1:0] pending;
+    reg  [NUM_TAGS*LINE_ID_W-1:0]    tag_line;
+    reg  [NUM_TAGS-1:0]              tag_fill;
+    reg  [NUM_TAGS*MSHR_W-1:0]       tag_mshr;
+
+    assign free_head_next = next_line[alloc_line*LINE_ID_W +: LINE_ID_W];
+    assign walk_next_line = next_line[walk_line*LINE_ID_W +: LINE_ID_W];
+
+    // R beat
+    wire [LINE_ID_W-1:0]  beat_line = tag_line[rdq_rob_tag*LINE_ID_W +: LINE_ID_W];
+    wire [LINE_ID_W-1:0]  beat_line_next = next_line[beat_line*LINE_ID_W +: LINE_ID_W];
+    wire                  beat_fill = tag_fill[rdq_rob_tag];
+    wire [MSHR_W-1:0]     beat_mshr = tag_mshr[rdq_rob_tag*MSHR_W +: MSHR_W];
+
+    // The R beat always takes its bank
+    wire                  cache_wr_fire = cache_wr_valid && rob_cache_wr_ready;
+
+    assign rob_cache_wr_ready = running && !(rdq_rob_valid && (beat_line[0] == cache_wr_line[0]));
+
+    // Tag row, read with the beat and used a cycle later
+    reg                   count_valid;
+    reg                   count_err;
+    wire [LINE_ID_W-1:0]  count_row;
+
+    emp_ram_1r1w #(
+        .WIDTH  (LINE_ID_W),
+        .DEPTH  (NUM_TAGS),
+        .ADDR_W (TAG_W)
+    ) u_tag_row_ram (
+        .clk   (clk),
+        .re    (rdq_rob_valid),
+        .raddr (rdq_rob_tag),
+        .rdata (count_row),
+        .we    (issue_valid),
+        .waddr (rdq_burst_tag),
+        .wdata (issue_row)
+    );
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            count_valid <= 1'b0;
+        end else begin
+            count_valid <= rdq_rob_valid;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (rdq_rob_valid) begin
+            count_err <= rdq_r_err;
+        end
+    end
+
+    // Tag table
+    // A new burst on a tag overrides the advance of its previous burst.
+    generate
+        for (g = 0; g < NUM_TAGS; g = g + 1) begin : g_tag
+            localparam [TAG_W-1:0] TAG = g;
+
+            always @(posedge clk) begin
+                if (issue_valid && (rdq_burst_tag == TAG)) begin
+                    tag_line[g*LINE_ID_W +: LINE_ID_W] <= issue_line;
+                    tag_fill[g]                        <= issue_fill;
+                    tag_mshr[g*MSHR_W +: MSHR_W]       <= issue_mshr;
+                end else if (rdq_rob_valid && !rdq_rob_last && (rdq_rob_tag == TAG)) begin
+                    tag_line[g*LINE_ID_W +: LINE_ID_W] <= beat_line_next;
+                end
+            end
+        end
+    endgenerate
+
+    // Fill copy for the cache
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            rob_fill_valid <= 1'b0;
+        end else begin
+            rob_fill_valid <= rdq_rob_valid && beat_fill;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (rdq_rob_valid && beat_fill) begin
+            rob_fill_mshr <= beat_mshr;
+            rob_fill_err  <= rdq_r_err;
+            rob_fill_data <= rdq_r_data;
+        end
+    end
+
+    // Line links
+    // At reset every line is free and linked to the next one.
+    generate
+        for (g = 0; g < ROB_LINES; g = g + 1) begin : g_line
+            localparam [LINE_ID_W-1:0] LINE = g;
+
+            wire start = alloc_step && alloc_at_first && (alloc_line == LINE);
+            wire dec_r = count_valid && (count_row == LINE);
+            wire dec_c = cache_wr_fire && (cache_wr_row == LINE);
+            wire [ROW_LINES_W-1:0] dec = {{(ROW_LINES_W-1){1'b0}}, dec_r} + {{(ROW_LINES_W-1){1'b0}}, dec_c};
+            wire [ROW_LINES_W-1:0] left = pending[g*ROW_LINES_W +: ROW_LINES_W];
+
+            always @(posedge clk or negedge rst_n) begin
+                if (!rst_n) begin
+                    next_line[g*LINE_ID_W +: LINE_ID_W] <= LINE + 1'b1;
+                end else if (alloc_step && !alloc_at_first && (alloc_prev_line == LINE)) begin
+                    next_line[g*LINE_ID_W +: LINE_ID_W] <= alloc_line;
+                end else if (free_link && (free_tail == LINE)) begin
+                    next_line[g*LINE_ID_W +: LINE_ID_W] <= free_push_line;
+                end
+            end
+
+            // Arrival count and error flag, kept at the row's first line
+            always @(posedge clk) begin
+                if (start) begin
+                    pending[g*ROW_LINES_W +: ROW_LINES_W] <= alloc_is_row ? alloc_lines : {ROW_LINES_W{1'b0}};
+                    row_err[g] <= 1'b0;
+                end else if (dec_r || dec_c) begin
+                    pending[g*ROW_LINES_W +: ROW_LINES_W] <= left - dec;
+                    row_err[g] <= row_err[g] || (dec_r && count_err) || (dec_c && cache_wr_err);
+                end
+            end
+
+            always @(posedge clk or negedge rst_n) begin
+                if (!rst_n) begin
+                    arrived[g] <= 1'b0;
+                end else if (start) begin
+                    arrived[g] <= !alloc_is_row;
+                end else if (dec_r || dec_c) begin
+                    arrived[g] <= (left == dec);
+                end
+            end
+        end
+    endgenerate
+
+    // Data banks by line bit 0
+    reg                   read_bank;
+    wire [LINE_BITS-1:0]  bank_rdata [0:1];
+
+    generate
+        for (g = 0; g < 2; g = g + 1) begin : g_bank
+            wire r_we = rdq_rob_valid && (beat_line[0] == g[0]);
+            wire c_we = cache_wr_fire && (cache_wr_line[0] == g[0]);
+
+            emp_ram_1r1w #(
+                .WIDTH  (LINE_BITS),
+                .DEPTH  (BANK_LINES),
+                .ADDR_W (BANK_ADDR_W)
+            ) u_data_ram (
+                .clk   (clk),
+                .re    (data_re && (data_raddr[0] == g[0])),
+                .raddr (data_raddr[LINE_ID_W-1:1]),
+                .rdata (bank_rdata[g]),
+                .we    (r_we || c_we),
+                .waddr (r_we ? beat_line[LINE_ID_W-1:1] : cache_wr_line[LINE_ID_W-1:1]),
+                .wdata (r_we ? rdq_r_data : cache_wr_data)
+            );
+        end
+    endgenerate
+
+    always @(posedge clk) begin
+        if (data_re) begin
+            read_bank <= data_raddr[0];
+        end
+    end
+
+    assign data_rdata = bank_rdata[read_bank];
+
+endmodule
