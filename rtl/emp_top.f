@@ -8,12 +8,14 @@ rtl/common/emp_fp32_add.v
 rtl/common/emp_fp32_mul.v
 rtl/common/emp_fp32_recip.v
 rtl/units/emp_regs_log.v
+rtl/units/emp_regs_apb.v
 rtl/units/emp_regs.v
 rtl/units/emp_abort.v
 rtl/units/emp_dfetch_check.v
 rtl/units/emp_dfetch.v
 rtl/units/emp_sched.v
 rtl/units/emp_sched_acct.v
+rtl/units/emp_sched_ctl.v
 rtl/units/emp_idx.v
 rtl/units/emp_idx_buf.v
 rtl/units/emp_idx_walk.v

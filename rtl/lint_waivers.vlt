@@ -2,7 +2,7 @@
 // Each waiver names the file and the reason.
 
 // PPROT bits 2:1 are ignored by the register block
-lint_off -rule UNUSEDSIGNAL -file "*rtl/units/emp_regs.v" -match "*'apb_pprot'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/units/emp_regs_apb.v" -match "*'apb_pprot'*"
 // The register block takes only the queue from a completion's job slot
 lint_off -rule UNUSEDSIGNAL -file "*rtl/units/emp_regs.v" -match "*'wr_cpl_jslot'*"
 
@@ -27,6 +27,10 @@ lint_off -rule UNUSEDSIGNAL -file "*/emp_idx_setup.v" -match "*'s1_last'[47:29,5
 lint_off -rule UNUSEDPARAM -file "*/emp_defs.vh" -match "*"
 lint_off -rule UNUSEDPARAM -file "*/emp_regmap.vh" -match "*"
 
-// The row cache is not built yet, so way masks and cacheable bits have no consumer
+// The row cache is not built yet, so way masks, invalidation pulses, array
+// read room and the job's slot fields have no consumer
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/emp_top.v" -match "*'regs_d_way_mask'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/emp_top.v" -match "*'regs_s_cacheable'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/emp_top.v" -match "*'regs_s_inval'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/emp_top.v" -match "*'sched_idx_room'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/emp_top.v" -match "*'dfetch_job_slot'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/emp_top.v" -match "*'dfetch_job_cacheable'*"

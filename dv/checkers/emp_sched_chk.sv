@@ -6,8 +6,12 @@ module emp_sched_chk #(
     input logic             rst_n,
     input logic             dfetch_rd_valid,
     input logic             sched_dfetch_rd_ready,
+    input logic [2:0]       dfetch_rd_domain,
+    input logic [7:0]       sched_dfetch_room,
     input logic             idx_rd_valid,
     input logic             sched_idx_rd_ready,
+    input logic [2:0]       idx_rd_domain,
+    input logic [7:0]       sched_idx_room,
     input logic [15:0]      idx_row_valid,
     input logic [15:0]      sched_row_pop,
     input logic             sched_ctl_valid,
@@ -26,12 +30,6 @@ module emp_sched_chk #(
     input logic             turn_fit,
     input logic             claim,
     input logic             grant_ctl,
-    input logic             grant_desc,
-    input logic             grant_idx,
-    input logic [7:0]       desc_waiting,
-    input logic [7:0]       desc_pop,
-    input logic [7:0]       idx_waiting,
-    input logic [7:0]       idx_pop,
     input logic [7:0]       grant_row_dom,
     input logic [7:0]       grant_ctl_dom,
     input logic [7:0]       line_fit_all,
@@ -39,26 +37,18 @@ module emp_sched_chk #(
     input logic [7:0]       ctl_fit_all
 );
 
-  // One grant per cycle, only to a waiting request
+  // One grant per cycle
   a_one_grant: assert property (@(posedge clk) disable iff (!rst_n)
-      $onehot0({(sched_row_pop != 16'd0), grant_desc, grant_idx}));
-  a_ctl_source: assert property (@(posedge clk) disable iff (!rst_n) grant_ctl == (grant_desc || grant_idx));
-  a_desc_pop: assert property (@(posedge clk) disable iff (!rst_n)
-      (grant_desc && desc_waiting != 8'd0) |-> ($onehot(desc_pop) && (desc_pop & ~desc_waiting) == 8'd0));
-  a_desc_pop_grant: assert property (@(posedge clk) disable iff (!rst_n) (desc_pop != 8'd0) |-> grant_desc);
-  a_idx_pop: assert property (@(posedge clk) disable iff (!rst_n)
-      (grant_idx && idx_waiting != 8'd0) |-> ($onehot(idx_pop) && (idx_pop & ~idx_waiting) == 8'd0));
-  a_idx_pop_grant: assert property (@(posedge clk) disable iff (!rst_n) (idx_pop != 8'd0) |-> grant_idx);
+      $onehot0({(sched_row_pop != 16'd0), grant_ctl}));
 
-  // With nothing held, only the request on offer can be granted
-  a_desc_live: assert property (@(posedge clk) disable iff (!rst_n)
-      (grant_desc && desc_waiting == 8'd0) |-> sched_dfetch_rd_ready);
-  a_idx_live: assert property (@(posedge clk) disable iff (!rst_n)
-      (grant_idx && idx_waiting == 8'd0) |-> sched_idx_rd_ready);
+  // An offer made while its domain has room is taken in that cycle
+  a_dfetch_room: assert property (@(posedge clk) disable iff (!rst_n)
+      (dfetch_rd_valid && sched_dfetch_room[dfetch_rd_domain]) |-> sched_dfetch_rd_ready);
+  a_idx_room: assert property (@(posedge clk) disable iff (!rst_n)
+      (idx_rd_valid && sched_idx_room[idx_rd_domain]) |-> sched_idx_rd_ready);
+
   a_pop_onehot: assert property (@(posedge clk) disable iff (!rst_n) $onehot0(sched_row_pop));
   a_pop_valid: assert property (@(posedge clk) disable iff (!rst_n) (sched_row_pop & ~idx_row_valid) == 16'd0);
-  a_dfetch_valid: assert property (@(posedge clk) disable iff (!rst_n) sched_dfetch_rd_ready |-> dfetch_rd_valid);
-  a_idx_valid: assert property (@(posedge clk) disable iff (!rst_n) sched_idx_rd_ready |-> idx_rd_valid);
 
   // Outputs hold under backpressure
   a_ctl_hold: assert property (@(posedge clk) disable iff (!rst_n)
@@ -79,7 +69,47 @@ module emp_sched_chk #(
 
   a_no_x: assert property (@(posedge clk) disable iff (!rst_n)
       !$isunknown({sched_row_pop, sched_dfetch_rd_ready, sched_idx_rd_ready, sched_ctl_valid, sched_row_valid,
-                   grant_ctl, desc_waiting, idx_waiting}));
+                   grant_ctl, sched_dfetch_room, sched_idx_room}));
+
+endmodule
+
+module emp_sched_ctl_chk (
+    input logic       clk,
+    input logic       rst_n,
+    input logic       dfetch_rd_valid,
+    input logic       sched_dfetch_rd_ready,
+    input logic       idx_rd_valid,
+    input logic       sched_idx_rd_ready,
+    input logic       grant_ctl,
+    input logic       ctl_any,
+    input logic       grant_desc,
+    input logic       grant_idx,
+    input logic [7:0] desc_waiting,
+    input logic [7:0] desc_pop,
+    input logic [7:0] idx_waiting,
+    input logic [7:0] idx_pop
+);
+
+  // One source per grant, only to a waiting read
+  a_ctl_any: assert property (@(posedge clk) disable iff (!rst_n) grant_ctl |-> ctl_any);
+  a_ctl_source: assert property (@(posedge clk) disable iff (!rst_n) grant_ctl == (grant_desc || grant_idx));
+  a_desc_idx: assert property (@(posedge clk) disable iff (!rst_n) !(grant_desc && grant_idx));
+  a_desc_pop: assert property (@(posedge clk) disable iff (!rst_n)
+      (grant_desc && desc_waiting != 8'd0) |-> ($onehot(desc_pop) && (desc_pop & ~desc_waiting) == 8'd0));
+  a_desc_pop_grant: assert property (@(posedge clk) disable iff (!rst_n) (desc_pop != 8'd0) |-> grant_desc);
+  a_idx_pop: assert property (@(posedge clk) disable iff (!rst_n)
+      (grant_idx && idx_waiting != 8'd0) |-> ($onehot(idx_pop) && (idx_pop & ~idx_waiting) == 8'd0));
+  a_idx_pop_grant: assert property (@(posedge clk) disable iff (!rst_n) (idx_pop != 8'd0) |-> grant_idx);
+
+  // With nothing held, only the read on offer can be granted
+  a_desc_live: assert property (@(posedge clk) disable iff (!rst_n)
+      (grant_desc && desc_waiting == 8'd0) |-> sched_dfetch_rd_ready);
+  a_idx_live: assert property (@(posedge clk) disable iff (!rst_n)
+      (grant_idx && idx_waiting == 8'd0) |-> sched_idx_rd_ready);
+  a_dfetch_valid: assert property (@(posedge clk) disable iff (!rst_n) sched_dfetch_rd_ready |-> dfetch_rd_valid);
+  a_idx_valid: assert property (@(posedge clk) disable iff (!rst_n) sched_idx_rd_ready |-> idx_rd_valid);
+
+  a_no_x: assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({ctl_any, desc_waiting, idx_waiting}));
 
 endmodule
 
@@ -95,6 +125,8 @@ module emp_sched_acct_chk #(
     input logic [ND*CNT_W-1:0]     cfg_max,
     input logic                    free_valid,
     input logic [2:0]              free_domain,
+    input logic                    free2_valid,
+    input logic [2:0]              free2_domain,
     input logic [ND-1:0]           grant_row,
     input logic [ND-1:0]           grant_ctl,
     input logic [ND*6-1:0]         row_need,
@@ -109,6 +141,12 @@ module emp_sched_acct_chk #(
   int claim_sum;
   int rsv_sum;
   bit over_max;
+  bit underflow;
+
+  // Returns per domain this cycle, both ports may name the same one
+  function automatic int returns(int d);
+    return ((free_valid && free_domain == d) ? 1 : 0) + ((free2_valid && free2_domain == d) ? 1 : 0);
+  endfunction
 
   always_comb begin
     used_sum  = 0;
@@ -116,7 +154,9 @@ module emp_sched_acct_chk #(
     claim_sum = 0;
     rsv_sum   = 0;
     over_max  = 1'b0;
+    underflow = 1'b0;
     for (int d = 0; d < ND; d++) begin
+      if (returns(d) > int'(used[d])) underflow = 1'b1;
       used_sum  += int'(used[d]);
       left_sum  += int'(left[d]);
       rsv_sum   += int'(cfg_rsv[d*CNT_W+:CNT_W]);
@@ -127,7 +167,7 @@ module emp_sched_acct_chk #(
 
   // Exact counts
   a_one_grant: assert property (@(posedge clk) disable iff (!rst_n) $onehot0({grant_row, grant_ctl}));
-  a_no_underflow: assert property (@(posedge clk) disable iff (!rst_n) free_valid |-> (used[free_domain] != 0));
+  a_no_underflow: assert property (@(posedge clk) disable iff (!rst_n) !underflow);
   a_total: assert property (@(posedge clk) disable iff (!rst_n) used_sum + int'(free_count) == TOTAL);
   a_pool: assert property (@(posedge clk) disable iff (!rst_n)
       $past(rst_n) |-> (int'(pool) == int'(free_count) - left_sum));
@@ -149,7 +189,7 @@ module emp_sched_acct_chk #(
     end else begin
       for (int d = 0; d < ND; d++) begin
         held[d] <= held[d] + (grant_row[d] ? CNT_W'(row_need[d*6+:6]) : '0) + (grant_ctl[d] ? CNT_W'(CTL_NEED) : '0)
-                 - ((free_valid && free_domain == d) ? CNT_W'(1) : '0);
+                 - CNT_W'(returns(d));
       end
     end
   end
@@ -171,8 +211,12 @@ bind emp_sched emp_sched_chk #(
     .rst_n                (rst_n),
     .dfetch_rd_valid      (dfetch_rd_valid),
     .sched_dfetch_rd_ready(sched_dfetch_rd_ready),
+    .dfetch_rd_domain     (dfetch_rd_domain),
+    .sched_dfetch_room    (sched_dfetch_room),
     .idx_rd_valid         (idx_rd_valid),
     .sched_idx_rd_ready   (sched_idx_rd_ready),
+    .idx_rd_domain        (idx_rd_domain),
+    .sched_idx_room       (sched_idx_room),
     .idx_row_valid        (idx_row_valid),
     .sched_row_pop        (sched_row_pop),
     .sched_ctl_valid      (sched_ctl_valid),
@@ -191,12 +235,6 @@ bind emp_sched emp_sched_chk #(
     .turn_fit             (turn_fit),
     .claim                (claim),
     .grant_ctl            (grant_ctl),
-    .grant_desc           (grant_desc),
-    .grant_idx            (grant_idx),
-    .desc_waiting         (desc_waiting),
-    .desc_pop             (desc_pop),
-    .idx_waiting          (idx_waiting),
-    .idx_pop              (idx_pop),
     .grant_row_dom        (grant_row_dom),
     .grant_ctl_dom        (grant_ctl_dom),
     .line_fit_all         (line_fit_all),
@@ -204,23 +242,42 @@ bind emp_sched emp_sched_chk #(
     .ctl_fit_all          (ctl_fit_all)
 );
 
+bind emp_sched_ctl emp_sched_ctl_chk u_ctl_chk (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .dfetch_rd_valid      (dfetch_rd_valid),
+    .sched_dfetch_rd_ready(sched_dfetch_rd_ready),
+    .idx_rd_valid         (idx_rd_valid),
+    .sched_idx_rd_ready   (sched_idx_rd_ready),
+    .grant_ctl            (grant_ctl),
+    .ctl_any              (ctl_any),
+    .grant_desc           (grant_desc),
+    .grant_idx            (grant_idx),
+    .desc_waiting         (desc_waiting),
+    .desc_pop             (desc_pop),
+    .idx_waiting          (idx_waiting),
+    .idx_pop              (idx_pop)
+);
+
 bind emp_sched_acct emp_sched_acct_chk #(
-    .CNT_W(CNT_W),
-    .TOTAL(TOTAL),
-    .ND   (NUM_DOMAINS),
+    .CNT_W   (CNT_W),
+    .TOTAL   (TOTAL),
+    .ND      (DOMAINS),
     .CTL_NEED(CTL_NEED)
 ) u_acct_chk (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .cfg_rsv    (cfg_rsv),
-    .cfg_max    (cfg_max),
-    .free_valid (free_valid),
-    .free_domain(free_domain),
-    .grant_row  (grant_row),
-    .grant_ctl  (grant_ctl),
-    .row_need   (row_need),
-    .used       (used),
-    .left       (left),
-    .free_count (free_count),
-    .pool       (pool)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .cfg_rsv     (cfg_rsv),
+    .cfg_max     (cfg_max),
+    .free_valid  (free_valid),
+    .free_domain (free_domain),
+    .free2_valid (free2_valid),
+    .free2_domain(free2_domain),
+    .grant_row   (grant_row),
+    .grant_ctl   (grant_ctl),
+    .row_need    (row_need),
+    .used        (used),
+    .left        (left),
+    .free_count  (free_count),
+    .pool        (pool)
 );

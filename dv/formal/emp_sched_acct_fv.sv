@@ -6,6 +6,8 @@ module emp_sched_acct_fv (
     cfg_max,
     free_valid,
     free_domain,
+    free2_valid,
+    free2_domain,
     row_need,
     grant_row,
     grant_ctl,
@@ -29,6 +31,8 @@ module emp_sched_acct_fv (
     input logic [NUM_DOMAINS*CNT_W-1:0]  cfg_max;
     input logic                          free_valid;
     input logic [DOMAIN_W-1:0]           free_domain;
+    input logic                          free2_valid;
+    input logic [DOMAIN_W-1:0]           free2_domain;
     input logic [NUM_DOMAINS*NEED_W-1:0] row_need;
     input logic [NUM_DOMAINS-1:0]        grant_row;
     input logic [NUM_DOMAINS-1:0]        grant_ctl;
@@ -73,9 +77,17 @@ module emp_sched_acct_fv (
         end
     end
 
-    // emp_rdq and emp_rob return only what the domain was granted
+    // emp_rdq, emp_cache and emp_rob return only what the domain was
+    // granted, and both ports may return to one domain in the same cycle
     logic [CNT_W-1:0] held [NUM_DOMAINS];
+    logic [1:0]       returns [NUM_DOMAINS];
     logic             return_ok;
+
+    always_comb begin
+        for (int d = 0; d < NUM_DOMAINS; d++) begin
+            returns[d] = {1'b0, free_valid && free_domain == d} + {1'b0, free2_valid && free2_domain == d};
+        end
+    end
 
     always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -85,17 +97,17 @@ module emp_sched_acct_fv (
                 held[d] <= held[d]
                          + (grant_row[d] ? row_need[d*NEED_W+:NEED_W] : '0)
                          + (grant_ctl[d] ? CTL_NEED[CNT_W-1:0] : '0)
-                         - ((free_valid && free_domain == d) ? 1'b1 : 1'b0);
+                         - returns[d];
             end
         end
     end
 
     always_comb begin
-        return_ok = 1'b0;
+        return_ok = 1'b1;
         for (int d = 0; d < NUM_DOMAINS; d++) begin
-            if (free_domain == d && held[d] != 0) return_ok = 1'b1;
+            if (returns[d] > held[d]) return_ok = 1'b0;
         end
-        if (free_valid) assume (return_ok);
+        assume (return_ok);
     end
 
     // Counts in use against the maxima, the total and the grants
@@ -109,7 +121,7 @@ module emp_sched_acct_fv (
         inexact   = 1'b0;
         for (int d = 0; d < NUM_DOMAINS; d++) begin
             if (used_flat[d*CNT_W+:CNT_W] > cfg_max[d*CNT_W+:CNT_W]) over_max = 1'b1;
-            if (free_valid && free_domain == d && used_flat[d*CNT_W+:CNT_W] == 0) underflow = 1'b1;
+            if (returns[d] > used_flat[d*CNT_W+:CNT_W]) underflow = 1'b1;
             if (used_flat[d*CNT_W+:CNT_W] != held[d]) inexact = 1'b1;
         end
     end
@@ -126,17 +138,19 @@ bind emp_sched_acct emp_sched_acct_fv #(
     .TOTAL   (TOTAL),
     .CTL_NEED(CTL_NEED)
 ) u_acct_fv (
-    .clk        (clk),
-    .rst_n      (rst_n),
-    .cfg_rsv    (cfg_rsv),
-    .cfg_max    (cfg_max),
-    .free_valid (free_valid),
-    .free_domain(free_domain),
-    .row_need   (row_need),
-    .grant_row  (grant_row),
-    .grant_ctl  (grant_ctl),
-    .row_fit_all(row_fit_all),
-    .ctl_fit_all(ctl_fit_all),
-    .used_flat  ({used[7], used[6], used[5], used[4], used[3], used[2], used[1], used[0]}),
-    .free_count (free_count)
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .cfg_rsv     (cfg_rsv),
+    .cfg_max     (cfg_max),
+    .free_valid  (free_valid),
+    .free_domain (free_domain),
+    .free2_valid (free2_valid),
+    .free2_domain(free2_domain),
+    .row_need    (row_need),
+    .grant_row   (grant_row),
+    .grant_ctl   (grant_ctl),
+    .row_fit_all (row_fit_all),
+    .ctl_fit_all (ctl_fit_all),
+    .used_flat   ({used[7], used[6], used[5], used[4], used[3], used[2], used[1], used[0]}),
+    .free_count  (free_count)
 );

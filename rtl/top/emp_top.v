@@ -96,6 +96,7 @@ module emp_top (
     wire [NUM_SLOTS*FMT_W-1:0]        regs_s_fmt;
     wire [NUM_SLOTS-1:0]              regs_s_cacheable;
     wire [NUM_SLOTS-1:0]              regs_s_valid;
+    wire [NUM_SLOTS-1:0]              regs_s_inval;
 
     // Queue state from emp_dfetch and emp_abort
     wire [NUM_QUEUES*RING_PTR_W-1:0]  dfetch_q_head;
@@ -110,12 +111,15 @@ module emp_top (
     wire [DOMAIN_W-1:0]               dfetch_rd_domain;
     wire [ADDR_W-1:0]                 dfetch_rd_addr;
     wire [DSLOT_W-1:0]                dfetch_rd_dslot;
+    wire [NUM_DOMAINS-1:0]            sched_dfetch_room;
 
     // Jobs, emp_dfetch to emp_idx and emp_wr
     wire                              dfetch_job_valid;
     wire                              idx_job_ready;
     wire [JSLOT_W-1:0]                dfetch_job_jslot;
     wire [DOMAIN_W-1:0]               dfetch_job_domain;
+    wire [SLOT_W-1:0]                 dfetch_job_slot;
+    wire                              dfetch_job_cacheable;
     wire [CODE_W-1:0]                 dfetch_job_code;
     wire [DETAIL_W-1:0]               dfetch_job_detail;
     wire [ADDR_W-1:0]                 dfetch_job_row_base;
@@ -146,6 +150,7 @@ module emp_top (
     wire [ADDR_W-1:0]                 idx_rd_addr;
     wire [CTL_BEATS_W-1:0]            idx_rd_beats;
     wire [STAGE_ID_W-1:0]             idx_rd_sline;
+    wire [NUM_DOMAINS-1:0]            sched_idx_room;
 
     // Row request heads, emp_idx to emp_sched
     wire [NUM_QUEUES-1:0]             idx_row_valid;
@@ -274,6 +279,8 @@ module emp_top (
         .regs_s_fmt       (regs_s_fmt),
         .regs_s_cacheable (regs_s_cacheable),
         .regs_s_valid     (regs_s_valid),
+        .regs_s_inval     (regs_s_inval),
+        .cache_s_inval_pending({NUM_SLOTS{1'b0}}),
         .dfetch_q_head    (dfetch_q_head),
         .dfetch_q_busy    (dfetch_q_busy),
         .abort_q_stop     (abort_q_stop),
@@ -312,6 +319,7 @@ module emp_top (
         .regs_s_stride          (regs_s_stride),
         .regs_s_dim             (regs_s_dim),
         .regs_s_fmt             (regs_s_fmt),
+        .regs_s_cacheable       (regs_s_cacheable),
         .regs_s_valid           (regs_s_valid),
         .abort_q_stop           (abort_q_stop),
         .dfetch_q_head          (dfetch_q_head),
@@ -322,6 +330,7 @@ module emp_top (
         .dfetch_rd_domain       (dfetch_rd_domain),
         .dfetch_rd_addr         (dfetch_rd_addr),
         .dfetch_rd_dslot        (dfetch_rd_dslot),
+        .sched_dfetch_room      (sched_dfetch_room),
         .rdq_r_data             (rdq_r_data),
         .rdq_r_err              (rdq_r_err),
         .rdq_desc_valid         (rdq_desc_valid),
@@ -330,6 +339,8 @@ module emp_top (
         .idx_job_ready          (idx_job_ready),
         .dfetch_job_jslot       (dfetch_job_jslot),
         .dfetch_job_domain      (dfetch_job_domain),
+        .dfetch_job_slot        (dfetch_job_slot),
+        .dfetch_job_cacheable   (dfetch_job_cacheable),
         .dfetch_job_code        (dfetch_job_code),
         .dfetch_job_detail      (dfetch_job_detail),
         .dfetch_job_row_base    (dfetch_job_row_base),
@@ -370,6 +381,7 @@ module emp_top (
         .dfetch_rd_domain      (dfetch_rd_domain),
         .dfetch_rd_addr        (dfetch_rd_addr),
         .dfetch_rd_dslot       (dfetch_rd_dslot),
+        .sched_dfetch_room     (sched_dfetch_room),
         .idx_rd_valid          (idx_rd_valid),
         .sched_idx_rd_ready    (sched_idx_rd_ready),
         .idx_rd_queue          (idx_rd_queue),
@@ -377,6 +389,7 @@ module emp_top (
         .idx_rd_addr           (idx_rd_addr),
         .idx_rd_beats          (idx_rd_beats),
         .idx_rd_sline          (idx_rd_sline),
+        .sched_idx_room        (sched_idx_room),
         .idx_row_valid         (idx_row_valid),
         .idx_row_meta          (idx_row_meta),
         .idx_row_addr          (idx_row_addr),
@@ -396,6 +409,8 @@ module emp_top (
         .sched_row_split       (sched_row_split),
         .rdq_tag_free_valid    (rdq_tag_free_valid),
         .rdq_tag_free_domain   (rdq_tag_free_domain),
+        .cache_tag_free_valid  (1'b0),
+        .cache_tag_free_domain ({DOMAIN_W{1'b0}}),
         .rob_line_free_valid   (rob_line_free_valid),
         .rob_line_free_domain  (rob_line_free_domain)
     );

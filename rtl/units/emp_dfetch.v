@@ -20,6 +20,7 @@ module emp_dfetch (
     regs_s_stride,
     regs_s_dim,
     regs_s_fmt,
+    regs_s_cacheable,
     regs_s_valid,
     abort_q_stop,
     dfetch_q_head,
@@ -30,6 +31,7 @@ module emp_dfetch (
     dfetch_rd_domain,
     dfetch_rd_addr,
     dfetch_rd_dslot,
+    sched_dfetch_room,
     rdq_r_data,
     rdq_r_err,
     rdq_desc_valid,
@@ -38,6 +40,8 @@ module emp_dfetch (
     idx_job_ready,
     dfetch_job_jslot,
     dfetch_job_domain,
+    dfetch_job_slot,
+    dfetch_job_cacheable,
     dfetch_job_code,
     dfetch_job_detail,
     dfetch_job_row_base,
@@ -86,6 +90,7 @@ module emp_dfetch (
     input  wire [NUM_SLOTS*STRIDE_W-1:0]     regs_s_stride;
     input  wire [NUM_SLOTS*DIM_W-1:0]        regs_s_dim;
     input  wire [NUM_SLOTS*FMT_W-1:0]        regs_s_fmt;
+    input  wire [NUM_SLOTS-1:0]              regs_s_cacheable;
     input  wire [NUM_SLOTS-1:0]              regs_s_valid;
     input  wire [NUM_QUEUES-1:0]             abort_q_stop;
     output reg  [NUM_QUEUES*RING_PTR_W-1:0]  dfetch_q_head;
@@ -96,6 +101,7 @@ module emp_dfetch (
     output reg  [DOMAIN_W-1:0]               dfetch_rd_domain;
     output reg  [ADDR_W-1:0]                 dfetch_rd_addr;
     output reg  [DSLOT_W-1:0]                dfetch_rd_dslot;
+    input  wire [NUM_DOMAINS-1:0]            sched_dfetch_room;
     input  wire [LINE_BITS-1:0]              rdq_r_data;
     input  wire                              rdq_r_err;
     input  wire                              rdq_desc_valid;
@@ -104,6 +110,8 @@ module emp_dfetch (
     input  wire                              idx_job_ready;
     output wire [JSLOT_W-1:0]                dfetch_job_jslot;
     output wire [DOMAIN_W-1:0]               dfetch_job_domain;
+    output wire [SLOT_W-1:0]                 dfetch_job_slot;
+    output wire                              dfetch_job_cacheable;
     output wire [CODE_W-1:0]                 dfetch_job_code;
     output wire [DETAIL_W-1:0]               dfetch_job_detail;
     output wire [ADDR_W-1:0]                 dfetch_job_row_base;
@@ -150,6 +158,20 @@ module emp_dfetch (
     wire advance = !dfetch_job_valid || idx_job_ready;
 
     // ------------------------------------------------------------------
+    // Room for descriptor reads per domain
+
+    // A pick reaches emp_sched two cycles later, and the scheduler's room bit
+    // already allows for the one read on offer now. We therefore also hold
+    // back the domain of the pick waiting in the request stage, so every offer
+    // finds room and is taken in the cycle it is made.
+    reg                    pick_valid;
+    reg  [QUEUE_W-1:0]     pick_queue;
+    wire [DOMAIN_W-1:0]    pick_domain = regs_q_domain[pick_queue*DOMAIN_W +: DOMAIN_W];
+    wire [NUM_DOMAINS-1:0] pick_onehot = pick_valid ? ({{(NUM_DOMAINS-1){1'b0}}, 1'b1} << pick_domain) :
+                                         {NUM_DOMAINS{1'b0}};
+    wire [NUM_DOMAINS-1:0] fetch_room = sched_dfetch_room & ~pick_onehot;
+
+    // ------------------------------------------------------------------
     // Queue conditions
 
     reg  [NUM_QUEUES-1:0]            q_rise;
@@ -175,7 +197,8 @@ module emp_dfetch (
             q_run[i]  = regs_q_enable[i] && enable_seen[i] && !abort_q_stop[i];
             q_drop[i] = !regs_q_enable[i] || abort_q_stop[i];
 
-            fetch_req[i] = q_run[i] && (q_count != PREFETCH_MAX) &&
+            fetch_req[i] = q_run[i] && fetch_room[regs_q_domain[i*DOMAIN_W +: DOMAIN_W]] &&
+                           (q_count != PREFETCH_MAX) &&
                            (next_fetch[i*RING_PTR_W +: RING_PTR_W] != q_tail) &&
                            !ds_busy[{i[QUEUE_W-1:0], fetch_sel[i*DSEL_W +: DSEL_W]}] &&
                            !ds_full[{i[QUEUE_W-1:0], fetch_sel[i*DSEL_W +: DSEL_W]}];
@@ -193,8 +216,6 @@ module emp_dfetch (
     // ------------------------------------------------------------------
     // Descriptor reads: arbitration stage, then the request register
 
-    reg                    pick_valid;
-    reg  [QUEUE_W-1:0]     pick_queue;
     reg  [DSLOT_W-1:0]     pick_dslot;
     reg  [RING_PTR_W-1:0]  pick_index;
 
@@ -477,10 +498,13 @@ module emp_dfetch (
         .regs_s_stride          (regs_s_stride),
         .regs_s_dim             (regs_s_dim),
         .regs_s_fmt             (regs_s_fmt),
+        .regs_s_cacheable       (regs_s_cacheable),
         .regs_s_valid           (regs_s_valid),
         .dfetch_job_valid       (dfetch_job_valid),
         .dfetch_job_jslot       (dfetch_job_jslot),
         .dfetch_job_domain      (dfetch_job_domain),
+        .dfetch_job_slot        (dfetch_job_slot),
+        .dfetch_job_cacheable   (dfetch_job_cacheable),
         .dfetch_job_code        (dfetch_job_code),
         .dfetch_job_detail      (dfetch_job_detail),
         .dfetch_job_row_base    (dfetch_job_row_base),

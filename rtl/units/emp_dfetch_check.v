@@ -24,10 +24,13 @@ module emp_dfetch_check (
     regs_s_stride,
     regs_s_dim,
     regs_s_fmt,
+    regs_s_cacheable,
     regs_s_valid,
     dfetch_job_valid,
     dfetch_job_jslot,
     dfetch_job_domain,
+    dfetch_job_slot,
+    dfetch_job_cacheable,
     dfetch_job_code,
     dfetch_job_detail,
     dfetch_job_row_base,
@@ -87,10 +90,13 @@ module emp_dfetch_check (
     input  wire [NUM_SLOTS*STRIDE_W-1:0] regs_s_stride;
     input  wire [NUM_SLOTS*DIM_W-1:0]    regs_s_dim;
     input  wire [NUM_SLOTS*FMT_W-1:0]    regs_s_fmt;
+    input  wire [NUM_SLOTS-1:0]          regs_s_cacheable;
     input  wire [NUM_SLOTS-1:0]          regs_s_valid;
     output reg                           dfetch_job_valid;
     output reg  [JSLOT_W-1:0]            dfetch_job_jslot;
     output reg  [DOMAIN_W-1:0]           dfetch_job_domain;
+    output reg  [SLOT_W-1:0]             dfetch_job_slot;
+    output reg                           dfetch_job_cacheable;
     output reg  [CODE_W-1:0]             dfetch_job_code;
     output reg  [DETAIL_W-1:0]           dfetch_job_detail;
     output reg  [ADDR_W-1:0]             dfetch_job_row_base;
@@ -135,7 +141,8 @@ module emp_dfetch_check (
     wire                 off64    = ctrl[DESC_CTRL_OFF64_BIT];
     wire                 out_bf16 = ctrl[DESC_CTRL_OUTBF_BIT];
     wire                 weighted = mode == MODE_WSUM;
-    wire [SLOT_ID_W-1:0] slot     = {domain_s1, ctrl[DESC_CTRL_SLOT_LSB +: SLOT_W]};
+    wire [SLOT_W-1:0]    slot_field = ctrl[DESC_CTRL_SLOT_LSB +: SLOT_W];
+    wire [SLOT_ID_W-1:0] slot     = {domain_s1, slot_field};
     wire [DIM_W-1:0]     dim      = regs_s_dim[slot*DIM_W +: DIM_W];
 
     wire bad_slot  = !regs_s_valid[slot];
@@ -168,6 +175,8 @@ module emp_dfetch_check (
     reg                  valid_s2;
     reg  [JSLOT_W-1:0]   jslot_s2;
     reg  [DOMAIN_W-1:0]  domain_s2;
+    reg  [SLOT_W-1:0]    slot_s2;
+    reg                  cacheable_s2;
     reg                  phase_s2;
     reg                  oob_fault_s2;
     reg                  err_s2;
@@ -210,6 +219,8 @@ module emp_dfetch_check (
         if (advance) begin
             jslot_s2       <= jslot_s1;
             domain_s2      <= domain_s1;
+            slot_s2        <= slot_field;
+            cacheable_s2   <= regs_s_cacheable[slot];
             phase_s2       <= phase_s1;
             oob_fault_s2   <= oob_fault_s1;
             err_s2         <= err_s1;
@@ -254,6 +265,8 @@ module emp_dfetch_check (
     reg                  valid_s3;
     reg  [JSLOT_W-1:0]   jslot_s3;
     reg  [DOMAIN_W-1:0]  domain_s3;
+    reg  [SLOT_W-1:0]    slot_s3;
+    reg                  cacheable_s3;
     reg                  phase_s3;
     reg                  oob_fault_s3;
     reg                  err_s3;
@@ -300,6 +313,8 @@ module emp_dfetch_check (
         if (advance) begin
             jslot_s3       <= jslot_s2;
             domain_s3      <= domain_s2;
+            slot_s3        <= slot_s2;
+            cacheable_s3   <= cacheable_s2;
             phase_s3       <= phase_s2;
             oob_fault_s3   <= oob_fault_s2;
             err_s3         <= err_s2;
@@ -389,6 +404,8 @@ module emp_dfetch_check (
         if (advance) begin
             dfetch_job_jslot       <= jslot_s3;
             dfetch_job_domain      <= domain_s3;
+            dfetch_job_slot        <= slot_s3;
+            dfetch_job_cacheable   <= cacheable_s3 && (code == CODE_OK);
             dfetch_job_code        <= code;
             dfetch_job_detail      <= (code == CODE_OK) ? {DETAIL_W{1'b0}}
                                                         : {{(DETAIL_W-ADDR_W){1'b0}}, desc_addr_s3};

@@ -1,8 +1,9 @@
 // APB4 register block: configuration, doorbells, interrupts and the error log.
-// We decode an access in its setup phase and capture the read data, the merged
-// write value and the operands of the refusal rules, so the access phase only
-// evaluates the rules against current queue and domain activity and commits.
-// PREADY is high in every access phase outside reset, so there are no wait states.
+// emp_regs_apb decodes an access in its setup phase and captures the read
+// data, the merged write value and the operands of the refusal rules. Here the
+// access phase evaluates the rules against current queue and domain activity
+// and commits. PREADY is high in every access phase outside reset, so there
+// are no wait states.
 module emp_regs (
     clk,
     rst_n,
@@ -39,6 +40,8 @@ module emp_regs (
     regs_s_fmt,
     regs_s_cacheable,
     regs_s_valid,
+    regs_s_inval,
+    cache_s_inval_pending,
     dfetch_q_head,
     dfetch_q_busy,
     abort_q_stop,
@@ -53,13 +56,12 @@ module emp_regs (
 
 `include "emp_defs.vh"
 `include "emp_regmap.vh"
+`include "emp_regs_sel.vh"
 
     localparam STRB_W       = APB_DATA_W / 8;
     localparam PROT_W       = 3;
     localparam WAY_MASK_W   = 4;
     localparam IRQ_W        = 3;
-    localparam HALF_W       = 16;
-    localparam OFS_W        = 8;
     localparam WIN_ID_W     = DOMAIN_W + 1;
     localparam CPL_COUNT_W  = 32;
     localparam LOG_COUNT_W  = $clog2(LOG_DEPTH + 1);
@@ -68,9 +70,7 @@ module emp_regs (
     localparam TAG_SUM_W    = TAG_CNT_W + DOMAIN_W;
     localparam LINE_SUM_W   = LINE_CNT_W + DOMAIN_W;
 
-    // Field positions not in the register map include
-    localparam LOG_INFO_QUEUE_LSB      = 8;
-    localparam LOG_STATUS_OVERFLOW_LSB = 16;
+    // Rule operands
     localparam BASE_ALIGN_W            = LINE_OFS_W;
     localparam STRIDE_ALIGN_W          = 2;
     localparam DIM_ALIGN_W             = 3;
@@ -79,69 +79,16 @@ module emp_regs (
     localparam CPL_SHIFT_INT = $clog2(CPL_BYTES);
     localparam [SHIFT_W-1:0] CPL_SHIFT  = CPL_SHIFT_INT[SHIFT_W-1:0];
 
-    // A maximum must cover the largest single request, 33 lines and 33 tags
+    // A maximum must cover the largest single request, 33 lines and 33 tags,
+    // and the reservations together leave one such request in the pool
     localparam [TAG_CNT_W-1:0]  TAG_MAX_LOW  = MAX_ROW_LINES;
     localparam [LINE_CNT_W-1:0] LINE_MAX_LOW = MAX_ROW_LINES;
-    localparam [TAG_SUM_W-1:0]  TAG_TOTAL    = NUM_TAGS;
-    localparam [LINE_SUM_W-1:0] LINE_TOTAL   = ROB_LINES;
+    localparam [TAG_SUM_W-1:0]  TAG_RSV_TOP  = NUM_TAGS - MAX_ROW_LINES;
+    localparam [LINE_SUM_W-1:0] LINE_RSV_TOP = ROB_LINES - MAX_ROW_LINES;
     localparam [TAG_CNT_W-1:0]  TAG_TOP      = NUM_TAGS;
     localparam [LINE_CNT_W-1:0] LINE_TOP     = ROB_LINES;
     localparam [DIM_W-1:0]      DIM_LOW      = MIN_DIM;
     localparam [DIM_W-1:0]      DIM_TOP      = MAX_DIM;
-
-    // Address decode
-    localparam DOMAIN_SHIFT = $clog2(DOMAIN_STRIDE);
-    localparam QUEUE_SHIFT  = $clog2(QUEUE_STRIDE);
-    localparam WIN_SHIFT    = $clog2(DREG_WIN_STRIDE);
-    localparam SLOT_SHIFT   = $clog2(DREG_SLOT_STRIDE);
-    localparam DOMAIN_REL_W = DOMAIN_SHIFT + DOMAIN_W;
-    localparam QUEUE_REL_W  = QUEUE_SHIFT + QUEUE_W;
-    localparam [APB_ADDR_W-1:0] DOMAIN_END = DOMAIN_BASE + NUM_DOMAINS * DOMAIN_STRIDE;
-    localparam [APB_ADDR_W-1:0] QUEUE_END  = QUEUE_BASE + NUM_QUEUES * QUEUE_STRIDE;
-    localparam [OFS_W-1:0] WIN_END  = DREG_WIN_BASE + WINDOWS_PER_DOMAIN * DREG_WIN_STRIDE;
-    localparam [OFS_W-1:0] SLOT_END = DREG_SLOT_BASE + SLOTS_PER_DOMAIN * DREG_SLOT_STRIDE;
-    localparam [OFS_W-1:0] WIN_REG_MASK  = DREG_WIN_STRIDE - 8'd1;
-    localparam [OFS_W-1:0] SLOT_REG_MASK = DREG_SLOT_STRIDE - 8'd1;
-
-    // Register selects
-    localparam SEL_W            = 6;
-    localparam [SEL_W-1:0] SEL_NONE         = 6'd0;
-    localparam [SEL_W-1:0] SEL_ID           = 6'd1;
-    localparam [SEL_W-1:0] SEL_IRQ_PENDING  = 6'd2;
-    localparam [SEL_W-1:0] SEL_LOG_STATUS   = 6'd3;
-    localparam [SEL_W-1:0] SEL_LOG_INFO     = 6'd4;
-    localparam [SEL_W-1:0] SEL_LOG_COOKIE_LO = 6'd5;
-    localparam [SEL_W-1:0] SEL_LOG_COOKIE_HI = 6'd6;
-    localparam [SEL_W-1:0] SEL_LOG_DETAIL_LO = 6'd7;
-    localparam [SEL_W-1:0] SEL_LOG_DETAIL_HI = 6'd8;
-    localparam [SEL_W-1:0] SEL_LOG_CTRL     = 6'd9;
-    localparam [SEL_W-1:0] SEL_WEIGHT       = 6'd10;
-    localparam [SEL_W-1:0] SEL_TAG_RSV      = 6'd11;
-    localparam [SEL_W-1:0] SEL_TAG_MAX      = 6'd12;
-    localparam [SEL_W-1:0] SEL_LINE_RSV     = 6'd13;
-    localparam [SEL_W-1:0] SEL_LINE_MAX     = 6'd14;
-    localparam [SEL_W-1:0] SEL_WAY_MASK     = 6'd15;
-    localparam [SEL_W-1:0] SEL_WIN_BASE_LO  = 6'd16;
-    localparam [SEL_W-1:0] SEL_WIN_BASE_HI  = 6'd17;
-    localparam [SEL_W-1:0] SEL_WIN_SIZE_LO  = 6'd18;
-    localparam [SEL_W-1:0] SEL_WIN_SIZE_HI  = 6'd19;
-    localparam [SEL_W-1:0] SEL_SLOT_BASE_LO = 6'd20;
-    localparam [SEL_W-1:0] SEL_SLOT_BASE_HI = 6'd21;
-    localparam [SEL_W-1:0] SEL_SLOT_ROWS    = 6'd22;
-    localparam [SEL_W-1:0] SEL_SLOT_STRIDE  = 6'd23;
-    localparam [SEL_W-1:0] SEL_SLOT_CFG     = 6'd24;
-    localparam [SEL_W-1:0] SEL_RING_LO      = 6'd25;
-    localparam [SEL_W-1:0] SEL_RING_HI      = 6'd26;
-    localparam [SEL_W-1:0] SEL_CPL_LO       = 6'd27;
-    localparam [SEL_W-1:0] SEL_CPL_HI       = 6'd28;
-    localparam [SEL_W-1:0] SEL_QCFG         = 6'd29;
-    localparam [SEL_W-1:0] SEL_QCTRL        = 6'd30;
-    localparam [SEL_W-1:0] SEL_QSTATUS      = 6'd31;
-    localparam [SEL_W-1:0] SEL_HEAD         = 6'd32;
-    localparam [SEL_W-1:0] SEL_TAIL         = 6'd33;
-    localparam [SEL_W-1:0] SEL_CPL_COUNT    = 6'd34;
-    localparam [SEL_W-1:0] SEL_IRQ_STATUS   = 6'd35;
-    localparam [SEL_W-1:0] SEL_IRQ_ENABLE   = 6'd36;
 
     input  wire                               clk;
     input  wire                               rst_n;
@@ -178,6 +125,8 @@ module emp_regs (
     output reg  [NUM_SLOTS*FMT_W-1:0]         regs_s_fmt;
     output reg  [NUM_SLOTS-1:0]               regs_s_cacheable;
     output reg  [NUM_SLOTS-1:0]               regs_s_valid;
+    output reg  [NUM_SLOTS-1:0]               regs_s_inval;
+    input  wire [NUM_SLOTS-1:0]               cache_s_inval_pending;
     input  wire [NUM_QUEUES*RING_PTR_W-1:0]   dfetch_q_head;
     input  wire [NUM_QUEUES-1:0]              dfetch_q_busy;
     input  wire [NUM_QUEUES-1:0]              abort_q_stop;
@@ -201,10 +150,6 @@ module emp_regs (
     wire [LOG_ENTRY_W-1:0] log_head;
     wire [LOG_COUNT_W-1:0] log_count;
     wire [OVERFLOW_W-1:0]  log_overflow;
-    wire [CODE_W-1:0]      log_code   = log_head_valid ? log_head[LOG_ENTRY_W-1 -: CODE_W] : {CODE_W{1'b0}};
-    wire [QUEUE_W-1:0]     log_queue  = log_head_valid ? log_head[COOKIE_W+DETAIL_W +: QUEUE_W] : {QUEUE_W{1'b0}};
-    wire [COOKIE_W-1:0]    log_cookie = log_head_valid ? log_head[DETAIL_W +: COOKIE_W] : {COOKIE_W{1'b0}};
-    wire [DETAIL_W-1:0]    log_detail = log_head_valid ? log_head[DETAIL_W-1:0] : {DETAIL_W{1'b0}};
 
     // Queue and domain activity
     reg [NUM_QUEUES-1:0]  queue_aborting;
@@ -223,232 +168,87 @@ module emp_regs (
     end
 
     // ------------------------------------------------------------------
-    // Setup phase decode
+    // Setup phase
 
-    wire [DOMAIN_REL_W-1:0] domain_rel = apb_paddr[DOMAIN_REL_W-1:0] - DOMAIN_BASE[DOMAIN_REL_W-1:0];
-    wire [QUEUE_REL_W-1:0]  queue_rel  = apb_paddr[QUEUE_REL_W-1:0] - QUEUE_BASE[QUEUE_REL_W-1:0];
-    wire [OFS_W-1:0]      domain_ofs = domain_rel[OFS_W-1:0];
-    wire [OFS_W-1:0]      queue_ofs  = {{(OFS_W-QUEUE_SHIFT){1'b0}}, queue_rel[QUEUE_SHIFT-1:0]};
-    wire [OFS_W-1:0]      win_rel    = domain_ofs - DREG_WIN_BASE;
-    wire [OFS_W-1:0]      slot_rel   = domain_ofs - DREG_SLOT_BASE;
-    wire                  domain_hit = (apb_paddr >= DOMAIN_BASE) && (apb_paddr < DOMAIN_END);
-    wire                  queue_hit  = (apb_paddr >= QUEUE_BASE) && (apb_paddr < QUEUE_END);
+    wire [SEL_W-1:0]       sel_s1;
+    wire [DOMAIN_W-1:0]    dom_s1;
+    wire [WIN_ID_W-1:0]    win_s1;
+    wire [SLOT_ID_W-1:0]   slot_s1;
+    wire [QUEUE_W-1:0]     queue_s1;
+    wire                   write_s1;
+    wire                   priv_s1;
+    wire [APB_DATA_W-1:0]  read_s1;
+    wire [APB_DATA_W-1:0]  merged_s1;
+    wire [APB_DATA_W-1:0]  strobed_s1;
+    wire [ADDR_W-1:0]      wide_new_s1;
+    wire [ADDR_W-1:0]      win_base_new_s1;
+    wire [ADDR_W-1:0]      win_size_new_s1;
+    wire [ADDR_W-1:0]      ring_s1;
+    wire [ADDR_W-1:0]      cpl_s1;
+    wire [RING_LOG2_W-1:0] log2_s1;
+    wire [2*ADDR_W-1:0]    qwin_base_s1;
+    wire [2*ADDR_W-1:0]    qwin_size_s1;
 
-    wire [DOMAIN_W-1:0]  dom_s0   = domain_rel[DOMAIN_SHIFT +: DOMAIN_W];
-    wire [WIN_ID_W-1:0]  win_s0   = {dom_s0, win_rel[WIN_SHIFT]};
-    wire [SLOT_ID_W-1:0] slot_s0  = {dom_s0, slot_rel[SLOT_SHIFT +: SLOT_W]};
-    wire [QUEUE_W-1:0]   queue_s0 = queue_rel[QUEUE_SHIFT +: QUEUE_W];
-    reg  [SEL_W-1:0]     sel_s0;
-
-    always @* begin
-        sel_s0 = SEL_NONE;
-        if (domain_hit) begin
-            if (domain_ofs < DREG_WIN_BASE) begin
-                case (domain_ofs)
-                    DREG_WEIGHT:   sel_s0 = SEL_WEIGHT;
-                    DREG_TAG_RSV:  sel_s0 = SEL_TAG_RSV;
-                    DREG_TAG_MAX:  sel_s0 = SEL_TAG_MAX;
-                    DREG_LINE_RSV: sel_s0 = SEL_LINE_RSV;
-                    DREG_LINE_MAX: sel_s0 = SEL_LINE_MAX;
-                    DREG_WAY_MASK: sel_s0 = SEL_WAY_MASK;
-                    default:       sel_s0 = SEL_NONE;
-                endcase
-            end else if (domain_ofs < WIN_END) begin
-                case (win_rel & WIN_REG_MASK)
-                    WREG_BASE_LO: sel_s0 = SEL_WIN_BASE_LO;
-                    WREG_BASE_HI: sel_s0 = SEL_WIN_BASE_HI;
-                    WREG_SIZE_LO: sel_s0 = SEL_WIN_SIZE_LO;
-                    WREG_SIZE_HI: sel_s0 = SEL_WIN_SIZE_HI;
-                    default:      sel_s0 = SEL_NONE;
-                endcase
-            end else if (domain_ofs < SLOT_END) begin
-                case (slot_rel & SLOT_REG_MASK)
-                    SREG_BASE_LO: sel_s0 = SEL_SLOT_BASE_LO;
-                    SREG_BASE_HI: sel_s0 = SEL_SLOT_BASE_HI;
-                    SREG_ROWS:    sel_s0 = SEL_SLOT_ROWS;
-                    SREG_STRIDE:  sel_s0 = SEL_SLOT_STRIDE;
-                    SREG_CFG:     sel_s0 = SEL_SLOT_CFG;
-                    default:      sel_s0 = SEL_NONE;
-                endcase
-            end
-        end else if (queue_hit) begin
-            case (queue_ofs)
-                QREG_RING_LO:    sel_s0 = SEL_RING_LO;
-                QREG_RING_HI:    sel_s0 = SEL_RING_HI;
-                QREG_CPL_LO:     sel_s0 = SEL_CPL_LO;
-                QREG_CPL_HI:     sel_s0 = SEL_CPL_HI;
-                QREG_CFG:        sel_s0 = SEL_QCFG;
-                QREG_CTRL:       sel_s0 = SEL_QCTRL;
-                QREG_STATUS:     sel_s0 = SEL_QSTATUS;
-                QREG_HEAD:       sel_s0 = SEL_HEAD;
-                QREG_TAIL:       sel_s0 = SEL_TAIL;
-                QREG_CPL_COUNT:  sel_s0 = SEL_CPL_COUNT;
-                QREG_IRQ_STATUS: sel_s0 = SEL_IRQ_STATUS;
-                QREG_IRQ_ENABLE: sel_s0 = SEL_IRQ_ENABLE;
-                default:         sel_s0 = SEL_NONE;
-            endcase
-        end else begin
-            case (apb_paddr)
-                REG_ID:            sel_s0 = SEL_ID;
-                REG_IRQ_PENDING:   sel_s0 = SEL_IRQ_PENDING;
-                REG_LOG_STATUS:    sel_s0 = SEL_LOG_STATUS;
-                REG_LOG_INFO:      sel_s0 = SEL_LOG_INFO;
-                REG_LOG_COOKIE_LO: sel_s0 = SEL_LOG_COOKIE_LO;
-                REG_LOG_COOKIE_HI: sel_s0 = SEL_LOG_COOKIE_HI;
-                REG_LOG_DETAIL_LO: sel_s0 = SEL_LOG_DETAIL_LO;
-                REG_LOG_DETAIL_HI: sel_s0 = SEL_LOG_DETAIL_HI;
-                REG_LOG_CTRL:      sel_s0 = SEL_LOG_CTRL;
-                default:           sel_s0 = SEL_NONE;
-            endcase
-        end
-    end
-
-    // Current values of the addressed registers
-    wire [ADDR_W-1:0]      cur_win_base  = regs_w_base[win_s0*ADDR_W +: ADDR_W];
-    wire [ADDR_W-1:0]      cur_win_size  = regs_w_size[win_s0*ADDR_W +: ADDR_W];
-    wire [ADDR_W-1:0]      cur_slot_base = regs_s_base[slot_s0*ADDR_W +: ADDR_W];
-    wire [ADDR_W-1:0]      cur_ring      = regs_q_ring_base[queue_s0*ADDR_W +: ADDR_W];
-    wire [ADDR_W-1:0]      cur_cpl       = regs_q_cpl_base[queue_s0*ADDR_W +: ADDR_W];
-    wire [RING_LOG2_W-1:0] cur_log2      = regs_q_log2size[queue_s0*RING_LOG2_W +: RING_LOG2_W];
-    wire [DOMAIN_W-1:0]    cur_domain    = regs_q_domain[queue_s0*DOMAIN_W +: DOMAIN_W];
-    wire [IRQ_W-1:0]       cur_status    = irq_status[queue_s0*IRQ_W +: IRQ_W];
-    wire [IRQ_W-1:0]       cur_irq_en    = irq_enable[queue_s0*IRQ_W +: IRQ_W];
-
-    // Read data
-    reg [APB_DATA_W-1:0] read_s0;
-
-    always @* begin
-        read_s0 = {APB_DATA_W{1'b0}};
-        case (sel_s0)
-            SEL_ID:            read_s0 = ID_VALUE;
-            SEL_IRQ_PENDING:   read_s0[NUM_QUEUES-1:0] = irq;
-            SEL_LOG_STATUS: begin
-                read_s0[LOG_COUNT_W-1:0] = log_count;
-                read_s0[LOG_STATUS_OVERFLOW_LSB +: OVERFLOW_W] = log_overflow;
-            end
-            SEL_LOG_INFO: begin
-                read_s0[CODE_W-1:0] = log_code;
-                read_s0[LOG_INFO_QUEUE_LSB +: QUEUE_W] = log_queue;
-            end
-            SEL_LOG_COOKIE_LO: read_s0 = log_cookie[APB_DATA_W-1:0];
-            SEL_LOG_COOKIE_HI: read_s0 = log_cookie[COOKIE_W-1:APB_DATA_W];
-            SEL_LOG_DETAIL_LO: read_s0 = log_detail[APB_DATA_W-1:0];
-            SEL_LOG_DETAIL_HI: read_s0 = log_detail[DETAIL_W-1:APB_DATA_W];
-            SEL_WEIGHT:        read_s0[WEIGHT_W-1:0] = regs_d_weight[dom_s0*WEIGHT_W +: WEIGHT_W];
-            SEL_TAG_RSV:       read_s0[TAG_CNT_W-1:0] = regs_d_tag_rsv[dom_s0*TAG_CNT_W +: TAG_CNT_W];
-            SEL_TAG_MAX:       read_s0[TAG_CNT_W-1:0] = regs_d_tag_max[dom_s0*TAG_CNT_W +: TAG_CNT_W];
-            SEL_LINE_RSV:      read_s0[LINE_CNT_W-1:0] = regs_d_line_rsv[dom_s0*LINE_CNT_W +: LINE_CNT_W];
-            SEL_LINE_MAX:      read_s0[LINE_CNT_W-1:0] = regs_d_line_max[dom_s0*LINE_CNT_W +: LINE_CNT_W];
-            SEL_WAY_MASK:      read_s0[WAY_MASK_W-1:0] = regs_d_way_mask[dom_s0*WAY_MASK_W +: WAY_MASK_W];
-            SEL_WIN_BASE_LO:   read_s0 = cur_win_base[APB_DATA_W-1:0];
-            SEL_WIN_BASE_HI:   read_s0[HALF_W-1:0] = cur_win_base[ADDR_W-1:APB_DATA_W];
-            SEL_WIN_SIZE_LO:   read_s0 = cur_win_size[APB_DATA_W-1:0];
-            SEL_WIN_SIZE_HI:   read_s0[HALF_W-1:0] = cur_win_size[ADDR_W-1:APB_DATA_W];
-            SEL_SLOT_BASE_LO:  read_s0 = cur_slot_base[APB_DATA_W-1:0];
-            SEL_SLOT_BASE_HI:  read_s0[HALF_W-1:0] = cur_slot_base[ADDR_W-1:APB_DATA_W];
-            SEL_SLOT_ROWS:     read_s0 = regs_s_rows[slot_s0*ROWS_W +: ROWS_W];
-            SEL_SLOT_STRIDE:   read_s0[STRIDE_W-1:0] = regs_s_stride[slot_s0*STRIDE_W +: STRIDE_W];
-            SEL_SLOT_CFG: begin
-                read_s0[SLOT_CFG_DIM_LSB +: DIM_W] = regs_s_dim[slot_s0*DIM_W +: DIM_W];
-                read_s0[SLOT_CFG_FMT_LSB +: FMT_W] = regs_s_fmt[slot_s0*FMT_W +: FMT_W];
-                read_s0[SLOT_CFG_CACHE_BIT]        = regs_s_cacheable[slot_s0];
-                read_s0[SLOT_CFG_VALID_BIT]        = regs_s_valid[slot_s0];
-            end
-            SEL_RING_LO:       read_s0 = cur_ring[APB_DATA_W-1:0];
-            SEL_RING_HI:       read_s0[HALF_W-1:0] = cur_ring[ADDR_W-1:APB_DATA_W];
-            SEL_CPL_LO:        read_s0 = cur_cpl[APB_DATA_W-1:0];
-            SEL_CPL_HI:        read_s0[HALF_W-1:0] = cur_cpl[ADDR_W-1:APB_DATA_W];
-            SEL_QCFG: begin
-                read_s0[QCFG_LOG2_LSB +: RING_LOG2_W] = cur_log2;
-                read_s0[QCFG_DOMAIN_LSB +: DOMAIN_W]  = cur_domain;
-                read_s0[QCFG_OOB_FAULT_BIT]           = regs_q_oob_fault[queue_s0];
-            end
-            SEL_QCTRL:         read_s0[QCTRL_ENABLE_BIT] = regs_q_enable[queue_s0];
-            SEL_QSTATUS: begin
-                read_s0[QSTATUS_BUSY_BIT]     = dfetch_q_busy[queue_s0];
-                read_s0[QSTATUS_ABORTING_BIT] = queue_aborting[queue_s0];
-            end
-            SEL_HEAD:          read_s0[RING_PTR_W-1:0] = dfetch_q_head[queue_s0*RING_PTR_W +: RING_PTR_W];
-            SEL_TAIL:          read_s0[RING_PTR_W-1:0] = regs_q_tail[queue_s0*RING_PTR_W +: RING_PTR_W];
-            SEL_CPL_COUNT:     read_s0 = cpl_count[queue_s0*CPL_COUNT_W +: CPL_COUNT_W];
-            SEL_IRQ_STATUS:    read_s0[IRQ_W-1:0] = cur_status;
-            SEL_IRQ_ENABLE:    read_s0[IRQ_W-1:0] = cur_irq_en;
-            default:           read_s0 = {APB_DATA_W{1'b0}};
-        endcase
-    end
-
-    // PSTRB merge against the current value
-    reg  [APB_DATA_W-1:0] strb_mask_s0;
-
-    always @* begin
-        for (i = 0; i < STRB_W; i = i + 1) begin
-            strb_mask_s0[i*8 +: 8] = {8{apb_pstrb[i]}};
-        end
-    end
-
-    wire [APB_DATA_W-1:0] merged_s0 = (read_s0 & ~strb_mask_s0) | (apb_pwdata & strb_mask_s0);
-    wire                  lo_half_s0 = (sel_s0 == SEL_WIN_BASE_LO) || (sel_s0 == SEL_WIN_SIZE_LO) ||
-                                       (sel_s0 == SEL_SLOT_BASE_LO) || (sel_s0 == SEL_RING_LO) ||
-                                       (sel_s0 == SEL_CPL_LO);
-
-    // New value of a 48-bit register pair
-    reg [ADDR_W-1:0] wide_cur_s0;
-
-    always @* begin
-        case (sel_s0)
-            SEL_WIN_BASE_LO, SEL_WIN_BASE_HI:   wide_cur_s0 = cur_win_base;
-            SEL_WIN_SIZE_LO, SEL_WIN_SIZE_HI:   wide_cur_s0 = cur_win_size;
-            SEL_SLOT_BASE_LO, SEL_SLOT_BASE_HI: wide_cur_s0 = cur_slot_base;
-            SEL_RING_LO, SEL_RING_HI:           wide_cur_s0 = cur_ring;
-            default:                            wide_cur_s0 = cur_cpl;
-        endcase
-    end
-
-    wire [ADDR_W-1:0] wide_new_s0 = lo_half_s0 ? {wide_cur_s0[ADDR_W-1:APB_DATA_W], merged_s0}
-                                               : {merged_s0[HALF_W-1:0], wide_cur_s0[APB_DATA_W-1:0]};
-    wire              win_base_sel_s0 = (sel_s0 == SEL_WIN_BASE_LO) || (sel_s0 == SEL_WIN_BASE_HI);
-
-    // Captured every cycle, so an access whose setup phase fell in reset
-    // still sees the reset values of the registers.
-    reg  [SEL_W-1:0]       sel_s1;
-    reg  [DOMAIN_W-1:0]    dom_s1;
-    reg  [WIN_ID_W-1:0]    win_s1;
-    reg  [SLOT_ID_W-1:0]   slot_s1;
-    reg  [QUEUE_W-1:0]     queue_s1;
-    reg                    write_s1;
-    reg                    priv_s1;
-    reg  [APB_DATA_W-1:0]  read_s1;
-    reg  [APB_DATA_W-1:0]  merged_s1;
-    reg  [IRQ_W-1:0]       clear_s1;
-    reg  [ADDR_W-1:0]      wide_new_s1;
-    reg  [ADDR_W-1:0]      win_base_new_s1;
-    reg  [ADDR_W-1:0]      win_size_new_s1;
-    reg  [ADDR_W-1:0]      ring_s1;
-    reg  [ADDR_W-1:0]      cpl_s1;
-    reg  [RING_LOG2_W-1:0] log2_s1;
-    reg  [2*ADDR_W-1:0]    qwin_base_s1;
-    reg  [2*ADDR_W-1:0]    qwin_size_s1;
-
-    always @(posedge clk) begin
-        sel_s1          <= sel_s0;
-        dom_s1          <= dom_s0;
-        win_s1          <= win_s0;
-        slot_s1         <= slot_s0;
-        queue_s1        <= queue_s0;
-        write_s1        <= apb_pwrite;
-        priv_s1         <= apb_pprot[0];
-        read_s1         <= read_s0;
-        merged_s1       <= merged_s0;
-        clear_s1        <= apb_pwdata[IRQ_W-1:0] & strb_mask_s0[IRQ_W-1:0];
-        wide_new_s1     <= wide_new_s0;
-        win_base_new_s1 <= win_base_sel_s0 ? wide_new_s0 : cur_win_base;
-        win_size_new_s1 <= win_base_sel_s0 ? cur_win_size : wide_new_s0;
-        ring_s1         <= cur_ring;
-        cpl_s1          <= cur_cpl;
-        log2_s1         <= cur_log2;
-        qwin_base_s1    <= regs_w_base[cur_domain*2*ADDR_W +: 2*ADDR_W];
-        qwin_size_s1    <= regs_w_size[cur_domain*2*ADDR_W +: 2*ADDR_W];
-    end
+    emp_regs_apb u_apb (
+        .clk                  (clk),
+        .apb_pwrite           (apb_pwrite),
+        .apb_paddr            (apb_paddr),
+        .apb_pwdata           (apb_pwdata),
+        .apb_pstrb            (apb_pstrb),
+        .apb_pprot            (apb_pprot),
+        .regs_q_ring_base     (regs_q_ring_base),
+        .regs_q_cpl_base      (regs_q_cpl_base),
+        .regs_q_log2size      (regs_q_log2size),
+        .regs_q_domain        (regs_q_domain),
+        .regs_q_oob_fault     (regs_q_oob_fault),
+        .regs_q_enable        (regs_q_enable),
+        .regs_q_tail          (regs_q_tail),
+        .regs_d_weight        (regs_d_weight),
+        .regs_d_tag_rsv       (regs_d_tag_rsv),
+        .regs_d_tag_max       (regs_d_tag_max),
+        .regs_d_line_rsv      (regs_d_line_rsv),
+        .regs_d_line_max      (regs_d_line_max),
+        .regs_d_way_mask      (regs_d_way_mask),
+        .regs_w_base          (regs_w_base),
+        .regs_w_size          (regs_w_size),
+        .regs_s_base          (regs_s_base),
+        .regs_s_rows          (regs_s_rows),
+        .regs_s_stride        (regs_s_stride),
+        .regs_s_dim           (regs_s_dim),
+        .regs_s_fmt           (regs_s_fmt),
+        .regs_s_cacheable     (regs_s_cacheable),
+        .regs_s_valid         (regs_s_valid),
+        .dfetch_q_head        (dfetch_q_head),
+        .dfetch_q_busy        (dfetch_q_busy),
+        .queue_aborting       (queue_aborting),
+        .irq                  (irq),
+        .irq_status           (irq_status),
+        .irq_enable           (irq_enable),
+        .cpl_count            (cpl_count),
+        .log_head_valid       (log_head_valid),
+        .log_head             (log_head),
+        .log_count            (log_count),
+        .log_overflow         (log_overflow),
+        .cache_s_inval_pending(cache_s_inval_pending),
+        .sel_s1               (sel_s1),
+        .dom_s1               (dom_s1),
+        .win_s1               (win_s1),
+        .slot_s1              (slot_s1),
+        .queue_s1             (queue_s1),
+        .write_s1             (write_s1),
+        .priv_s1              (priv_s1),
+        .read_s1              (read_s1),
+        .merged_s1            (merged_s1),
+        .strobed_s1           (strobed_s1),
+        .wide_new_s1          (wide_new_s1),
+        .win_base_new_s1      (win_base_new_s1),
+        .win_size_new_s1      (win_size_new_s1),
+        .ring_s1              (ring_s1),
+        .cpl_s1               (cpl_s1),
+        .log2_s1              (log2_s1),
+        .qwin_base_s1         (qwin_base_s1),
+        .qwin_size_s1         (qwin_size_s1)
+    );
 
     // ------------------------------------------------------------------
     // Access phase: refusal rules
@@ -564,9 +364,9 @@ module emp_regs (
     always @* begin
         case (sel_s1)
             SEL_WEIGHT:       rule_bad = merged_s1[WEIGHT_W-1:0] == {WEIGHT_W{1'b0}};
-            SEL_TAG_RSV:      rule_bad = (new_tag > cur_tag_max) || (tag_rsv_sum > TAG_TOTAL);
+            SEL_TAG_RSV:      rule_bad = (new_tag > cur_tag_max) || (tag_rsv_sum > TAG_RSV_TOP);
             SEL_TAG_MAX:      rule_bad = (new_tag < TAG_MAX_LOW) || (new_tag > TAG_TOP) || (cur_tag_rsv > new_tag);
-            SEL_LINE_RSV:     rule_bad = (new_line > cur_line_max) || (line_rsv_sum > LINE_TOTAL);
+            SEL_LINE_RSV:     rule_bad = (new_line > cur_line_max) || (line_rsv_sum > LINE_RSV_TOP);
             SEL_LINE_MAX:     rule_bad = (new_line < LINE_MAX_LOW) || (new_line > LINE_TOP) || (cur_line_rsv > new_line);
             SEL_WIN_BASE_LO,
             SEL_WIN_SIZE_LO:  rule_bad = (merged_s1[BASE_ALIGN_W-1:0] != {BASE_ALIGN_W{1'b0}}) || win_end_bad;
@@ -638,6 +438,26 @@ module emp_regs (
                 end
                 default: ;
             endcase
+        end
+    end
+
+    // ------------------------------------------------------------------
+    // Cache invalidation
+
+    // The pulse is registered like the slot registers, so it is asserted in
+    // the first cycle the new value is visible. Only strobed bytes of a
+    // CACHE_INVAL write start an invalidation.
+    wire slot_write  = write_go && ((sel_s1 == SEL_SLOT_BASE_LO) || (sel_s1 == SEL_SLOT_BASE_HI) ||
+                                    (sel_s1 == SEL_SLOT_ROWS) || (sel_s1 == SEL_SLOT_STRIDE) ||
+                                    (sel_s1 == SEL_SLOT_CFG));
+    wire inval_write = write_go && (sel_s1 == SEL_CACHE_INVAL);
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            regs_s_inval <= {NUM_SLOTS{1'b0}};
+        end else begin
+            regs_s_inval <= (inval_write ? strobed_s1[NUM_SLOTS-1:0] : {NUM_SLOTS{1'b0}}) |
+                            (slot_write ? ({{(NUM_SLOTS-1){1'b0}}, 1'b1} << slot_s1) : {NUM_SLOTS{1'b0}});
         end
     end
 
@@ -714,7 +534,7 @@ module emp_regs (
                 cpl_count_next[i*CPL_COUNT_W +: CPL_COUNT_W] = cpl_count[i*CPL_COUNT_W +: CPL_COUNT_W] + 1'b1;
             end
             status_event[QIRQ_ABORT_BIT] = abort_q_done[i];
-            status_clear = (w1c_write && (queue_s1 == i[QUEUE_W-1:0])) ? clear_s1 : {IRQ_W{1'b0}};
+            status_clear = (w1c_write && (queue_s1 == i[QUEUE_W-1:0])) ? strobed_s1[IRQ_W-1:0] : {IRQ_W{1'b0}};
             irq_status_next[i*IRQ_W +: IRQ_W] = (irq_status[i*IRQ_W +: IRQ_W] & ~status_clear) | status_event;
         end
     end

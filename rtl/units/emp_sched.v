@@ -19,6 +19,7 @@ module emp_sched (
     dfetch_rd_domain,
     dfetch_rd_addr,
     dfetch_rd_dslot,
+    sched_dfetch_room,
     idx_rd_valid,
     sched_idx_rd_ready,
     idx_rd_queue,
@@ -26,6 +27,7 @@ module emp_sched (
     idx_rd_addr,
     idx_rd_beats,
     idx_rd_sline,
+    sched_idx_room,
     idx_row_valid,
     idx_row_meta,
     idx_row_addr,
@@ -45,6 +47,8 @@ module emp_sched (
     sched_row_split,
     rdq_tag_free_valid,
     rdq_tag_free_domain,
+    cache_tag_free_valid,
+    cache_tag_free_domain,
     rob_line_free_valid,
     rob_line_free_domain
 );
@@ -69,6 +73,7 @@ module emp_sched (
     input  wire [DOMAIN_W-1:0]               dfetch_rd_domain;
     input  wire [ADDR_W-1:0]                 dfetch_rd_addr;
     input  wire [DSLOT_W-1:0]                dfetch_rd_dslot;
+    output wire [NUM_DOMAINS-1:0]            sched_dfetch_room;
 
     // Array reads
     input  wire                              idx_rd_valid;
@@ -78,6 +83,7 @@ module emp_sched (
     input  wire [ADDR_W-1:0]                 idx_rd_addr;
     input  wire [CTL_BEATS_W-1:0]            idx_rd_beats;
     input  wire [STAGE_ID_W-1:0]             idx_rd_sline;
+    output wire [NUM_DOMAINS-1:0]            sched_idx_room;
 
     // Row stream heads
     input  wire [NUM_QUEUES-1:0]             idx_row_valid;
@@ -105,6 +111,8 @@ module emp_sched (
     // Resource returns
     input  wire                              rdq_tag_free_valid;
     input  wire [DOMAIN_W-1:0]               rdq_tag_free_domain;
+    input  wire                              cache_tag_free_valid;
+    input  wire [DOMAIN_W-1:0]               cache_tag_free_domain;
     input  wire                              rob_line_free_valid;
     input  wire [DOMAIN_W-1:0]               rob_line_free_domain;
 
@@ -122,23 +130,34 @@ module emp_sched (
     localparam [NEED_W-1:0] TWO_TAGS = 2;
 
     // Queue membership per domain, registered from the queue registers
-    reg [NUM_QUEUES-1:0] member [0:NUM_DOMAINS-1];
-    integer m;
-    integer n;
+    wire [NUM_QUEUES-1:0] member [0:NUM_DOMAINS-1];
 
-    always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-            for (m = 0; m < NUM_DOMAINS; m = m + 1) begin
-                member[m] <= {NUM_QUEUES{1'b0}};
-            end
-        end else begin
-            for (m = 0; m < NUM_DOMAINS; m = m + 1) begin
+    genvar gm;
+    generate
+        for (gm = 0; gm < NUM_DOMAINS; gm = gm + 1) begin : g_member
+            localparam [DOMAIN_W-1:0] DOMAIN_ID = gm;
+
+            reg [NUM_QUEUES-1:0] in_domain;
+            reg [NUM_QUEUES-1:0] member_q;
+            integer              n;
+
+            always @(*) begin
                 for (n = 0; n < NUM_QUEUES; n = n + 1) begin
-                    member[m][n] <= (regs_q_domain[n*DOMAIN_W+:DOMAIN_W] == m[DOMAIN_W-1:0]);
+                    in_domain[n] = (regs_q_domain[n*DOMAIN_W+:DOMAIN_W] == DOMAIN_ID);
                 end
             end
+
+            always @(posedge clk or negedge rst_n) begin
+                if (!rst_n) begin
+                    member_q <= {NUM_QUEUES{1'b0}};
+                end else begin
+                    member_q <= in_domain;
+                end
+            end
+
+            assign member[gm] = member_q;
         end
-    end
+    endgenerate
 
     // Per-queue head decode
     wire [NUM_QUEUES*NEED_W-1:0]  queue_lines;
@@ -155,18 +174,20 @@ module emp_sched (
             wire [ROW_LINES_W-1:0] split = idx_row_split[q*ROW_LINES_W+:ROW_LINES_W];
             wire                   is_row = (kind == KIND_ROW);
             wire                   in_bag = is_row || (kind == KIND_ZERO);
+            wire [NEED_W-1:0]      burst_tags = (split < nlines) ? TWO_TAGS : ONE_TAG;
 
+            // A cacheable row looks up every line on its own tag
             assign queue_lines[q*NEED_W+:NEED_W] = is_row ? nlines : ONE_LINE;
             assign queue_tags[q*NEED_W+:NEED_W] = !is_row ? {NEED_W{1'b0}} :
-                                                  (split < nlines) ? TWO_TAGS : ONE_TAG;
+                                                  meta[RM_CACHE_BIT] ? nlines : burst_tags;
             assign queue_bytes[q*BYTES_W+:BYTES_W] = {queue_lines[q*NEED_W+:NEED_W], {LINE_OFS_W{1'b0}}};
             assign queue_cont[q] = in_bag && !meta[RM_LAST_BIT];
         end
     endgenerate
 
     // Bag turn and queue choice per domain
-    reg  [NUM_DOMAINS-1:0]         hold_valid;
-    reg  [QUEUE_W-1:0]             hold_queue [0:NUM_DOMAINS-1];
+    wire [NUM_DOMAINS-1:0]         hold_valid;
+    wire [QUEUE_W-1:0]             hold_queue [0:NUM_DOMAINS-1];
     wire [NUM_DOMAINS*NUM_QUEUES-1:0] dom_pick;
     wire [NUM_DOMAINS-1:0]         dom_any;
     wire [NUM_DOMAINS*NEED_W-1:0]  dom_lines;
@@ -176,6 +197,7 @@ module emp_sched (
     wire [NUM_DOMAINS-1:0]         dom_cont;
     wire [NUM_DOMAINS-1:0]         grant_row_dom;
     wire                           grant_row;
+    wire                           grant_ctl;
 
     genvar gd;
     generate
@@ -244,43 +266,53 @@ module emp_sched (
     emp_sched_acct #(
         .CNT_W   (LINE_CNT_W),
         .TOTAL   (ROB_LINES),
-        .CTL_NEED(0)
+        .CTL_NEED(0),
+        .DOMAINS (NUM_DOMAINS),
+        .DOMAIN_W(DOMAIN_W),
+        .NEED_W  (NEED_W)
     ) u_line_acct (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .cfg_rsv    (regs_d_line_rsv),
-        .cfg_max    (regs_d_line_max),
-        .free_valid (rob_line_free_valid),
-        .free_domain(rob_line_free_domain),
-        .row_need   (dom_lines),
-        .grant_row  (grant_row_dom),
-        .grant_ctl  (grant_ctl_dom),
-        .row_in_max (line_in_max),
-        .row_fit_all(line_fit_all),
-        .row_fit_rsv(line_fit_rsv),
-        .ctl_fit_all(line_ctl_all),
-        .ctl_fit_rsv(line_ctl_rsv)
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .cfg_rsv     (regs_d_line_rsv),
+        .cfg_max     (regs_d_line_max),
+        .free_valid  (rob_line_free_valid),
+        .free_domain (rob_line_free_domain),
+        .free2_valid (1'b0),
+        .free2_domain({DOMAIN_W{1'b0}}),
+        .row_need    (dom_lines),
+        .grant_row   (grant_row_dom),
+        .grant_ctl   (grant_ctl_dom),
+        .row_in_max  (line_in_max),
+        .row_fit_all (line_fit_all),
+        .row_fit_rsv (line_fit_rsv),
+        .ctl_fit_all (line_ctl_all),
+        .ctl_fit_rsv (line_ctl_rsv)
     );
 
     emp_sched_acct #(
         .CNT_W   (TAG_CNT_W),
         .TOTAL   (NUM_TAGS),
-        .CTL_NEED(1)
+        .CTL_NEED(1),
+        .DOMAINS (NUM_DOMAINS),
+        .DOMAIN_W(DOMAIN_W),
+        .NEED_W  (NEED_W)
     ) u_tag_acct (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .cfg_rsv    (regs_d_tag_rsv),
-        .cfg_max    (regs_d_tag_max),
-        .free_valid (rdq_tag_free_valid),
-        .free_domain(rdq_tag_free_domain),
-        .row_need   (dom_tags),
-        .grant_row  (grant_row_dom),
-        .grant_ctl  (grant_ctl_dom),
-        .row_in_max (tag_in_max),
-        .row_fit_all(tag_fit_all),
-        .row_fit_rsv(tag_fit_rsv),
-        .ctl_fit_all(ctl_fit_all),
-        .ctl_fit_rsv(ctl_fit_rsv)
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .cfg_rsv     (regs_d_tag_rsv),
+        .cfg_max     (regs_d_tag_max),
+        .free_valid  (rdq_tag_free_valid),
+        .free_domain (rdq_tag_free_domain),
+        .free2_valid (cache_tag_free_valid),
+        .free2_domain(cache_tag_free_domain),
+        .row_need    (dom_tags),
+        .grant_row   (grant_row_dom),
+        .grant_ctl   (grant_ctl_dom),
+        .row_in_max  (tag_in_max),
+        .row_fit_all (tag_fit_all),
+        .row_fit_rsv (tag_fit_rsv),
+        .ctl_fit_all (ctl_fit_all),
+        .ctl_fit_rsv (ctl_fit_rsv)
     );
 
     wire [NUM_DOMAINS-1:0] row_in_max  = line_in_max & tag_in_max;
@@ -288,7 +320,7 @@ module emp_sched (
     wire [NUM_DOMAINS-1:0] row_fit_rsv = line_fit_rsv & tag_fit_rsv;
 
     // Deficits
-    reg signed [DEF_SW-1:0] deficit [0:NUM_DOMAINS-1];
+    wire signed [DEF_SW-1:0] deficit [0:NUM_DOMAINS-1];
     wire [NUM_DOMAINS-1:0]  deficit_ok;
 
     generate
@@ -348,178 +380,60 @@ module emp_sched (
         .any     (spare_any)
     );
 
-    // Control reads wait in a small FIFO per source and domain, so a request of
-    // a domain that cannot be granted never stops another domain's request from
-    // being accepted. While a source has nothing held, its offer can also be
-    // granted in the cycle it arrives. Control reads take priority over rows
-    // for two grants after each row grant, so neither class starves the other
-    // and a burst of small control reads drains quickly. Each takes one tag of
-    // its domain and is charged 64 bytes a beat, and while a turn holder claims
-    // the pool they may only use their domain's own tag reservation.
-    reg                    accept_en;
+    // Control reads wait in a small FIFO per source and domain. They take
+    // priority over rows for two grants after each row grant, so neither class
+    // starves the other and a burst of small control reads drains quickly.
+    // Each takes one tag of its domain and is charged 64 bytes a beat, and
+    // while a turn holder claims the pool they may only use their domain's own
+    // tag reservation.
     reg  [1:0]             ctl_streak;
-    reg                    idx_first;
     wire                   ctl_free = !sched_ctl_valid || rdq_ctl_ready;
     wire                   row_free = !sched_row_valid || rob_row_ready;
     wire [NUM_DOMAINS-1:0] ctl_fit = claim ? ctl_fit_rsv : ctl_fit_all;
+    wire                   ctl_any;
+    wire [NUM_DOMAINS-1:0] ctl_dom_pick;
+    wire [DOMAIN_W-1:0]    ctl_domain;
+    wire                   ctl_is_idx;
+    wire [CTL_BEATS_W-1:0] ctl_beats;
+    wire [LADDR_W-1:0]     ctl_laddr;
+    wire [STAGE_ID_W-1:0]  ctl_dest_id;
 
-    // Holding FIFOs
-    localparam HOLD_DEPTH = 4;
-    localparam HOLD_CNT_W = 3;
-    localparam DESC_HOLD_W = LADDR_W + DSLOT_W;
-    localparam IDX_HOLD_W = LADDR_W + CTL_BEATS_W + STAGE_ID_W;
-
-    wire [NUM_DOMAINS-1:0]             desc_room;
-    wire [NUM_DOMAINS-1:0]             desc_waiting;
-    wire [NUM_DOMAINS-1:0]             desc_pop;
-    wire [NUM_DOMAINS-1:0]             desc_in_ready;
-    wire [NUM_DOMAINS*DESC_HOLD_W-1:0] desc_head;
-    wire [NUM_DOMAINS-1:0]             idx_room;
-    wire [NUM_DOMAINS-1:0]             idx_waiting;
-    wire [NUM_DOMAINS-1:0]             idx_pop;
-    wire [NUM_DOMAINS-1:0]             idx_in_ready;
-    wire [NUM_DOMAINS*IDX_HOLD_W-1:0]  idx_head;
-    wire                               desc_take = dfetch_rd_valid && accept_en && desc_room[dfetch_rd_domain];
-    wire                               idx_take = idx_rd_valid && accept_en && idx_room[idx_rd_domain];
-    wire [DESC_HOLD_W-1:0]             desc_entry = {dfetch_rd_addr[ADDR_W-1:LINE_OFS_W], dfetch_rd_dslot};
-    wire [IDX_HOLD_W-1:0]              idx_entry = {idx_rd_addr[ADDR_W-1:LINE_OFS_W], idx_rd_beats, idx_rd_sline};
-    wire                               grant_desc;
-    wire                               grant_idx;
-    wire                               desc_live_grant;
-    wire                               idx_live_grant;
-
-    generate
-        for (gd = 0; gd < NUM_DOMAINS; gd = gd + 1) begin : g_hold
-            wire [HOLD_CNT_W-1:0] desc_count;
-            wire [HOLD_CNT_W-1:0] idx_count;
-
-            emp_fifo #(
-                .WIDTH(DESC_HOLD_W),
-                .DEPTH(HOLD_DEPTH),
-                .CNT_W(HOLD_CNT_W)
-            ) u_desc_hold (
-                .clk      (clk),
-                .rst_n    (rst_n),
-                .in_valid (desc_take && !desc_live_grant && (dfetch_rd_domain == gd)),
-                .in_ready (desc_in_ready[gd]),
-                .in_data  (desc_entry),
-                .out_valid(desc_waiting[gd]),
-                .out_ready(desc_pop[gd]),
-                .out_data (desc_head[gd*DESC_HOLD_W+:DESC_HOLD_W]),
-                .count    (desc_count)
-            );
-
-            emp_fifo #(
-                .WIDTH(IDX_HOLD_W),
-                .DEPTH(HOLD_DEPTH),
-                .CNT_W(HOLD_CNT_W)
-            ) u_idx_hold (
-                .clk      (clk),
-                .rst_n    (rst_n),
-                .in_valid (idx_take && !idx_live_grant && (idx_rd_domain == gd)),
-                .in_ready (idx_in_ready[gd]),
-                .in_data  (idx_entry),
-                .out_valid(idx_waiting[gd]),
-                .out_ready(idx_pop[gd]),
-                .out_data (idx_head[gd*IDX_HOLD_W+:IDX_HOLD_W]),
-                .count    (idx_count)
-            );
-
-            // Room comes from the count alone, which keeps the grant off the
-            // ready paths back to emp_dfetch and emp_idx
-            assign desc_room[gd] = (desc_count != HOLD_DEPTH);
-            assign idx_room[gd]  = (idx_count != HOLD_DEPTH);
-        end
-    endgenerate
-
-    // Domain choice per source, a held request first
-    wire [NUM_DOMAINS-1:0] desc_req = desc_waiting & ctl_fit;
-    wire [NUM_DOMAINS-1:0] idx_req = idx_waiting & ctl_fit;
-    wire [NUM_DOMAINS-1:0] desc_dom_pick;
-    wire [NUM_DOMAINS-1:0] idx_dom_pick;
-    wire                   desc_held_any;
-    wire                   idx_held_any;
-    wire                   desc_from_held = |desc_waiting;
-    wire                   idx_from_held = |idx_waiting;
-    wire [NUM_DOMAINS-1:0] desc_live_dom = {{(NUM_DOMAINS-1){1'b0}}, 1'b1} << dfetch_rd_domain;
-    wire [NUM_DOMAINS-1:0] idx_live_dom = {{(NUM_DOMAINS-1){1'b0}}, 1'b1} << idx_rd_domain;
-    wire                   desc_live = desc_take && !desc_from_held && ctl_fit[dfetch_rd_domain];
-    wire                   idx_live = idx_take && !idx_from_held && ctl_fit[idx_rd_domain];
-    wire                   desc_any = desc_held_any || desc_live;
-    wire                   idx_any = idx_held_any || idx_live;
-
-    emp_rr_arb #(
-        .N(NUM_DOMAINS)
-    ) u_desc_dom_arb (
-        .clk     (clk),
-        .rst_n   (rst_n),
-        .req     (desc_req),
-        .advance (grant_desc),
-        .grant   (desc_dom_pick),
-        .any     (desc_held_any)
+    emp_sched_ctl u_ctl (
+        .clk                  (clk),
+        .rst_n                (rst_n),
+        .dfetch_rd_valid      (dfetch_rd_valid),
+        .sched_dfetch_rd_ready(sched_dfetch_rd_ready),
+        .dfetch_rd_domain     (dfetch_rd_domain),
+        .dfetch_rd_addr       (dfetch_rd_addr),
+        .dfetch_rd_dslot      (dfetch_rd_dslot),
+        .sched_dfetch_room    (sched_dfetch_room),
+        .idx_rd_valid         (idx_rd_valid),
+        .sched_idx_rd_ready   (sched_idx_rd_ready),
+        .idx_rd_domain        (idx_rd_domain),
+        .idx_rd_addr          (idx_rd_addr),
+        .idx_rd_beats         (idx_rd_beats),
+        .idx_rd_sline         (idx_rd_sline),
+        .sched_idx_room       (sched_idx_room),
+        .ctl_fit              (ctl_fit),
+        .grant_ctl            (grant_ctl),
+        .ctl_any              (ctl_any),
+        .ctl_dom_pick         (ctl_dom_pick),
+        .ctl_domain           (ctl_domain),
+        .ctl_is_idx           (ctl_is_idx),
+        .ctl_beats            (ctl_beats),
+        .ctl_laddr            (ctl_laddr),
+        .ctl_dest_id          (ctl_dest_id)
     );
 
-    emp_rr_arb #(
-        .N(NUM_DOMAINS)
-    ) u_idx_dom_arb (
-        .clk     (clk),
-        .rst_n   (rst_n),
-        .req     (idx_req),
-        .advance (grant_idx),
-        .grant   (idx_dom_pick),
-        .any     (idx_held_any)
-    );
+    // Class choice
+    wire ctl_first = (ctl_streak != CTL_STREAK_MAX);
+    wire ctl_cand  = ctl_free && ctl_any;
+    wire row_cand  = row_free && (turn_fit || spare_any);
 
-    // Source and class choice
-    wire                   ctl_first = (ctl_streak != CTL_STREAK_MAX);
-    wire                   ctl_cand = ctl_free && (desc_any || idx_any);
-    wire                   ctl_is_idx = idx_any && (!desc_any || idx_first);
-    wire                   row_cand = row_free && (turn_fit || spare_any);
-    wire                   grant_ctl = ctl_cand && (ctl_first || !row_cand);
-
-    assign grant_row       = row_cand && !grant_ctl;
-    assign grant_desc      = grant_ctl && !ctl_is_idx;
-    assign grant_idx       = grant_ctl && ctl_is_idx;
-    assign desc_live_grant = grant_desc && !desc_from_held;
-    assign idx_live_grant  = grant_idx && !idx_from_held;
-    assign desc_pop        = (grant_desc && desc_from_held) ? desc_dom_pick : {NUM_DOMAINS{1'b0}};
-    assign idx_pop         = (grant_idx && idx_from_held) ? idx_dom_pick : {NUM_DOMAINS{1'b0}};
-
-    // Granted control read
-    wire [NUM_DOMAINS-1:0] ctl_dom_pick = ctl_is_idx ? (idx_from_held ? idx_dom_pick : idx_live_dom) :
-                                          (desc_from_held ? desc_dom_pick : desc_live_dom);
-    reg  [DOMAIN_W-1:0]    ctl_domain;
-    reg  [DESC_HOLD_W-1:0] desc_held_entry;
-    reg  [IDX_HOLD_W-1:0]  idx_held_entry;
-    integer                s;
-
-    always @(*) begin
-        ctl_domain      = {DOMAIN_W{1'b0}};
-        desc_held_entry = {DESC_HOLD_W{1'b0}};
-        idx_held_entry  = {IDX_HOLD_W{1'b0}};
-        for (s = 0; s < NUM_DOMAINS; s = s + 1) begin
-            if (ctl_dom_pick[s]) begin
-                ctl_domain = ctl_domain | s[DOMAIN_W-1:0];
-            end
-            if (desc_dom_pick[s]) begin
-                desc_held_entry = desc_held_entry | desc_head[s*DESC_HOLD_W+:DESC_HOLD_W];
-            end
-            if (idx_dom_pick[s]) begin
-                idx_held_entry = idx_held_entry | idx_head[s*IDX_HOLD_W+:IDX_HOLD_W];
-            end
-        end
-    end
-
-    wire [DESC_HOLD_W-1:0] desc_grant = desc_from_held ? desc_held_entry : desc_entry;
-    wire [IDX_HOLD_W-1:0]  idx_grant = idx_from_held ? idx_held_entry : idx_entry;
-    wire [CTL_BEATS_W-1:0] idx_grant_beats = idx_grant[STAGE_ID_W+:CTL_BEATS_W];
-    wire [CTL_BEATS_W-1:0] ctl_beats = ctl_is_idx ? idx_grant_beats : {{(CTL_BEATS_W-1){1'b0}}, 1'b1};
-
+    assign grant_ctl     = ctl_cand && (ctl_first || !row_cand);
+    assign grant_row     = row_cand && !grant_ctl;
     assign grant_row_dom = !grant_row ? {NUM_DOMAINS{1'b0}} : turn_fit ? turn_onehot : spare_pick;
     assign grant_ctl_dom = grant_ctl ? ctl_dom_pick : {NUM_DOMAINS{1'b0}};
-
-    assign sched_dfetch_rd_ready = desc_take;
-    assign sched_idx_rd_ready    = idx_take;
 
     // Granted queue
     reg [NUM_QUEUES-1:0] pop;
@@ -545,10 +459,7 @@ module emp_sched (
             turn_valid  <= 1'b0;
             turn_domain <= {DOMAIN_W{1'b0}};
             ctl_streak  <= CTL_STREAK_MAX;
-            idx_first   <= 1'b0;
-            accept_en   <= 1'b0;
         end else begin
-            accept_en <= 1'b1;
             if (turn_pass) begin
                 turn_valid <= |dom_ready;
                 if (|dom_ready) begin
@@ -557,7 +468,6 @@ module emp_sched (
             end
             if (grant_ctl) begin
                 ctl_streak <= ctl_streak + {1'b0, ctl_first};
-                idx_first  <= !ctl_is_idx;
             end else if (grant_row) begin
                 ctl_streak <= 2'd0;
             end
@@ -595,36 +505,36 @@ module emp_sched (
         end
     end
 
-    integer r;
-    always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-            for (r = 0; r < NUM_DOMAINS; r = r + 1) begin
-                deficit[r] <= {DEF_SW{1'b0}};
-            end
-        end else begin
-            for (r = 0; r < NUM_DOMAINS; r = r + 1) begin
-                deficit[r] <= def_next[r];
-            end
-        end
-    end
+    generate
+        for (gd = 0; gd < NUM_DOMAINS; gd = gd + 1) begin : g_state
+            reg signed [DEF_SW-1:0] deficit_q;
+            reg                     hold_valid_q;
+            reg        [QUEUE_W-1:0] hold_queue_q;
 
-    // Bag turns follow the granted item
-    integer h;
-    always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-            hold_valid <= {NUM_DOMAINS{1'b0}};
-            for (h = 0; h < NUM_DOMAINS; h = h + 1) begin
-                hold_queue[h] <= {QUEUE_W{1'b0}};
-            end
-        end else begin
-            for (h = 0; h < NUM_DOMAINS; h = h + 1) begin
-                if (grant_row_dom[h]) begin
-                    hold_valid[h] <= dom_cont[h];
-                    hold_queue[h] <= dom_queue[h*QUEUE_W+:QUEUE_W];
+            always @(posedge clk or negedge rst_n) begin
+                if (!rst_n) begin
+                    deficit_q <= {DEF_SW{1'b0}};
+                end else begin
+                    deficit_q <= def_next[gd];
                 end
             end
+
+            // Bag turns follow the granted item
+            always @(posedge clk or negedge rst_n) begin
+                if (!rst_n) begin
+                    hold_valid_q <= 1'b0;
+                    hold_queue_q <= {QUEUE_W{1'b0}};
+                end else if (grant_row_dom[gd]) begin
+                    hold_valid_q <= dom_cont[gd];
+                    hold_queue_q <= dom_queue[gd*QUEUE_W+:QUEUE_W];
+                end
+            end
+
+            assign deficit[gd]    = deficit_q;
+            assign hold_valid[gd] = hold_valid_q;
+            assign hold_queue[gd] = hold_queue_q;
         end
-    end
+    endgenerate
 
     // Output stage
     always @(posedge clk or negedge rst_n) begin
@@ -647,17 +557,11 @@ module emp_sched (
 
     always @(posedge clk) begin
         if (grant_ctl) begin
-            sched_ctl_domain <= ctl_domain;
-            sched_ctl_beats  <= ctl_beats;
-            if (ctl_is_idx) begin
-                sched_ctl_addr    <= {idx_grant[IDX_HOLD_W-1:CTL_BEATS_W+STAGE_ID_W], {LINE_OFS_W{1'b0}}};
-                sched_ctl_dest    <= DEST_STAGE;
-                sched_ctl_dest_id <= idx_grant[STAGE_ID_W-1:0];
-            end else begin
-                sched_ctl_addr    <= {desc_grant[DESC_HOLD_W-1:DSLOT_W], {LINE_OFS_W{1'b0}}};
-                sched_ctl_dest    <= DEST_DESC;
-                sched_ctl_dest_id <= {{(STAGE_ID_W-DSLOT_W){1'b0}}, desc_grant[DSLOT_W-1:0]};
-            end
+            sched_ctl_domain  <= ctl_domain;
+            sched_ctl_beats   <= ctl_beats;
+            sched_ctl_addr    <= {ctl_laddr, {LINE_OFS_W{1'b0}}};
+            sched_ctl_dest    <= ctl_is_idx ? DEST_STAGE : DEST_DESC;
+            sched_ctl_dest_id <= ctl_dest_id;
         end
         if (grant_row) begin
             sched_row_meta  <= idx_row_meta[pop_queue*RM_W+:RM_W];
@@ -666,9 +570,7 @@ module emp_sched (
         end
     end
 
-    // Control reads are line aligned, and the queue is part of the slot and line ids
-    wire unused_inputs = |{dfetch_rd_queue, idx_rd_queue, dfetch_rd_addr[LINE_OFS_W-1:0],
-                           idx_rd_addr[LINE_OFS_W-1:0], line_ctl_all, line_ctl_rsv, desc_in_ready,
-                           idx_in_ready};
+    // The queue is part of the slot and line ids
+    wire unused_inputs = |{dfetch_rd_queue, idx_rd_queue, line_ctl_all, line_ctl_rsv};
 
 endmodule

@@ -2,67 +2,54 @@
 // The exact in-use count of each domain is kept, and the headroom to the
 // maximum, the unused reservation and the shared pool are recomputed from it
 // every cycle, so the selection in the next cycle already sees this cycle's
-// grant and return. The pool may go negative when a reservation is raised
+// grant and returns. The pool may go negative when a reservation is raised
 // while other domains hold the lines, and it then blocks pool draws until the
 // lines come back.
-module emp_sched_acct (
-    clk,
-    rst_n,
-    cfg_rsv,
-    cfg_max,
-    free_valid,
-    free_domain,
-    row_need,
-    grant_row,
-    grant_ctl,
-    row_in_max,
-    row_fit_all,
-    row_fit_rsv,
-    ctl_fit_all,
-    ctl_fit_rsv
+module emp_sched_acct #(
+    parameter CNT_W    = 10,
+    parameter TOTAL    = 512,
+    parameter CTL_NEED = 0,
+    parameter DOMAINS  = 8,
+    parameter DOMAIN_W = 3,
+    parameter NEED_W   = 6
+) (
+    input  wire                        clk,
+    input  wire                        rst_n,
+    input  wire [DOMAINS*CNT_W-1:0]    cfg_rsv,
+    input  wire [DOMAINS*CNT_W-1:0]    cfg_max,
+    input  wire                        free_valid,
+    input  wire [DOMAIN_W-1:0]         free_domain,
+    input  wire                        free2_valid,
+    input  wire [DOMAIN_W-1:0]         free2_domain,
+    input  wire [DOMAINS*NEED_W-1:0]   row_need,
+    input  wire [DOMAINS-1:0]          grant_row,
+    input  wire [DOMAINS-1:0]          grant_ctl,
+    output wire [DOMAINS-1:0]          row_in_max,
+    output wire [DOMAINS-1:0]          row_fit_all,
+    output wire [DOMAINS-1:0]          row_fit_rsv,
+    output wire [DOMAINS-1:0]          ctl_fit_all,
+    output wire [DOMAINS-1:0]          ctl_fit_rsv
 );
 
-`include "emp_defs.vh"
-
-    parameter CNT_W    = LINE_CNT_W;
-    parameter TOTAL    = ROB_LINES;
-    parameter CTL_NEED = 0;
-
-    localparam NEED_W = ROW_LINES_W;
-    localparam SUM_W  = CNT_W + 2;
-
-    input  wire                              clk;
-    input  wire                              rst_n;
-    input  wire [NUM_DOMAINS*CNT_W-1:0]      cfg_rsv;
-    input  wire [NUM_DOMAINS*CNT_W-1:0]      cfg_max;
-    input  wire                              free_valid;
-    input  wire [DOMAIN_W-1:0]               free_domain;
-    input  wire [NUM_DOMAINS*NEED_W-1:0]     row_need;
-    input  wire [NUM_DOMAINS-1:0]            grant_row;
-    input  wire [NUM_DOMAINS-1:0]            grant_ctl;
-    output wire [NUM_DOMAINS-1:0]            row_in_max;
-    output wire [NUM_DOMAINS-1:0]            row_fit_all;
-    output wire [NUM_DOMAINS-1:0]            row_fit_rsv;
-    output wire [NUM_DOMAINS-1:0]            ctl_fit_all;
-    output wire [NUM_DOMAINS-1:0]            ctl_fit_rsv;
+    localparam SUM_W = CNT_W + 2;
 
     localparam [SUM_W-1:0] TOTAL_COUNT = TOTAL;
     localparam [SUM_W-1:0] CTL_COUNT   = CTL_NEED;
 
     // Registered counts
-    reg        [CNT_W-1:0]           used      [0:NUM_DOMAINS-1];
-    reg signed [SUM_W-1:0]           room      [0:NUM_DOMAINS-1];
-    reg        [CNT_W-1:0]           left      [0:NUM_DOMAINS-1];
+    wire       [CNT_W-1:0]           used      [0:DOMAINS-1];
+    wire signed [SUM_W-1:0]          room      [0:DOMAINS-1];
+    wire       [CNT_W-1:0]           left      [0:DOMAINS-1];
     reg        [CNT_W-1:0]           free_count;
     reg signed [SUM_W-1:0]           pool;
 
     // Next-state candidates per domain
-    reg        [CNT_W-1:0]           used_base [0:NUM_DOMAINS-1];
-    reg        [CNT_W-1:0]           used_next [0:NUM_DOMAINS-1];
-    reg signed [SUM_W-1:0]           room_next [0:NUM_DOMAINS-1];
-    reg        [CNT_W-1:0]           left_next [0:NUM_DOMAINS-1];
-    reg        [SUM_W-1:0]           left_base [0:NUM_DOMAINS-1];
-    reg        [SUM_W-1:0]           cost      [0:NUM_DOMAINS-1];
+    reg        [CNT_W-1:0]           used_base [0:DOMAINS-1];
+    reg        [CNT_W-1:0]           used_next [0:DOMAINS-1];
+    reg signed [SUM_W-1:0]           room_next [0:DOMAINS-1];
+    reg        [CNT_W-1:0]           left_next [0:DOMAINS-1];
+    reg        [SUM_W-1:0]           left_base [0:DOMAINS-1];
+    reg        [SUM_W-1:0]           cost      [0:DOMAINS-1];
     reg        [SUM_W-1:0]           left_base_sum;
     reg        [SUM_W-1:0]           grant_amount;
     reg        [SUM_W-1:0]           grant_cost;
@@ -79,7 +66,10 @@ module emp_sched_acct (
     reg signed [SUM_W-1:0]           left_ng_s;
     reg        [SUM_W-1:0]           left_row;
     reg        [SUM_W-1:0]           left_ctl;
-    reg        [NUM_DOMAINS-1:0]     returned;
+    reg        [1:0]                 returned;
+
+    // Both return ports may name the same domain in one cycle
+    wire [1:0] return_count = {1'b0, free_valid} + {1'b0, free2_valid};
 
     integer d;
 
@@ -89,9 +79,10 @@ module emp_sched_acct (
         grant_amount  = {SUM_W{1'b0}};
         grant_cost    = {SUM_W{1'b0}};
         ctl_s         = $signed(CTL_COUNT);
-        for (d = 0; d < NUM_DOMAINS; d = d + 1) begin
-            returned[d]  = free_valid && (free_domain == d[DOMAIN_W-1:0]);
-            used_base[d] = used[d] - {{(CNT_W-1){1'b0}}, returned[d]};
+        for (d = 0; d < DOMAINS; d = d + 1) begin
+            returned     = {1'b0, free_valid && (free_domain == d[DOMAIN_W-1:0])} +
+                           {1'b0, free2_valid && (free2_domain == d[DOMAIN_W-1:0])};
+            used_base[d] = used[d] - {{(CNT_W-2){1'b0}}, returned};
             rsv_s        = $signed({2'b00, cfg_rsv[d*CNT_W+:CNT_W]});
             max_s        = $signed({2'b00, cfg_max[d*CNT_W+:CNT_W]});
             base_s       = $signed({2'b00, used_base[d]});
@@ -131,37 +122,50 @@ module emp_sched_acct (
             grant_cost = grant_cost | cost[d];
         end
 
-        free_next = free_count + {{(CNT_W-1){1'b0}}, free_valid} - grant_amount[CNT_W-1:0];
-        pool_next = $signed({2'b00, free_count}) + $signed({{(SUM_W-1){1'b0}}, free_valid})
+        free_next = free_count + {{(CNT_W-2){1'b0}}, return_count} - grant_amount[CNT_W-1:0];
+        pool_next = $signed({2'b00, free_count}) + $signed({{(SUM_W-2){1'b0}}, return_count})
                   - $signed(left_base_sum) - $signed(grant_cost);
     end
 
     // Counter registers
-    integer r;
+    genvar g;
+    generate
+        for (g = 0; g < DOMAINS; g = g + 1) begin : g_count
+            reg        [CNT_W-1:0] used_q;
+            reg signed [SUM_W-1:0] room_q;
+            reg        [CNT_W-1:0] left_q;
+
+            always @(posedge clk or negedge rst_n) begin
+                if (!rst_n) begin
+                    used_q <= {CNT_W{1'b0}};
+                    room_q <= {SUM_W{1'b0}};
+                    left_q <= {CNT_W{1'b0}};
+                end else begin
+                    used_q <= used_next[g];
+                    room_q <= room_next[g];
+                    left_q <= left_next[g];
+                end
+            end
+
+            assign used[g] = used_q;
+            assign room[g] = room_q;
+            assign left[g] = left_q;
+        end
+    endgenerate
+
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            for (r = 0; r < NUM_DOMAINS; r = r + 1) begin
-                used[r] <= {CNT_W{1'b0}};
-                room[r] <= {SUM_W{1'b0}};
-                left[r] <= {CNT_W{1'b0}};
-            end
             free_count <= TOTAL_COUNT[CNT_W-1:0];
             pool       <= {SUM_W{1'b0}};
         end else begin
-            for (r = 0; r < NUM_DOMAINS; r = r + 1) begin
-                used[r] <= used_next[r];
-                room[r] <= room_next[r];
-                left[r] <= left_next[r];
-            end
             free_count <= free_next;
             pool       <= pool_next;
         end
     end
 
     // Fit checks against the registered counts
-    genvar g;
     generate
-        for (g = 0; g < NUM_DOMAINS; g = g + 1) begin : g_fit
+        for (g = 0; g < DOMAINS; g = g + 1) begin : g_fit
             wire        [NEED_W-1:0] need = row_need[g*NEED_W+:NEED_W];
             wire signed [SUM_W-1:0]  need_w = $signed({{(SUM_W-NEED_W){1'b0}}, need});
             wire signed [SUM_W-1:0]  left_w = $signed({2'b00, left[g]});

@@ -29,6 +29,7 @@ module tb_dfetch;
   logic [NS*STRIDE_W-1:0]    regs_s_stride;
   logic [NS*DIM_W-1:0]       regs_s_dim;
   logic [NS*FMT_W-1:0]       regs_s_fmt;
+  logic [NS-1:0]             regs_s_cacheable;
   logic [NS-1:0]             regs_s_valid;
   logic [NQ-1:0]             abort_q_stop;
   wire  [NQ*RING_PTR_W-1:0]  dfetch_q_head;
@@ -39,6 +40,7 @@ module tb_dfetch;
   wire  [DOMAIN_W-1:0]       dfetch_rd_domain;
   wire  [ADDR_W-1:0]         dfetch_rd_addr;
   wire  [DSLOT_W-1:0]        dfetch_rd_dslot;
+  logic [ND-1:0]             sched_dfetch_room;
   logic [LINE_BITS-1:0]      rdq_r_data;
   logic                      rdq_r_err;
   logic                      rdq_desc_valid;
@@ -47,6 +49,8 @@ module tb_dfetch;
   logic                      idx_job_ready;
   wire  [JSLOT_W-1:0]        dfetch_job_jslot;
   wire  [DOMAIN_W-1:0]       dfetch_job_domain;
+  wire  [SLOT_W-1:0]         dfetch_job_slot;
+  wire                       dfetch_job_cacheable;
   wire  [CODE_W-1:0]         dfetch_job_code;
   wire  [DETAIL_W-1:0]       dfetch_job_detail;
   wire  [ADDR_W-1:0]         dfetch_job_row_base;
@@ -88,6 +92,7 @@ module tb_dfetch;
     .regs_s_stride          (regs_s_stride),
     .regs_s_dim             (regs_s_dim),
     .regs_s_fmt             (regs_s_fmt),
+    .regs_s_cacheable       (regs_s_cacheable),
     .regs_s_valid           (regs_s_valid),
     .abort_q_stop           (abort_q_stop),
     .dfetch_q_head          (dfetch_q_head),
@@ -98,6 +103,7 @@ module tb_dfetch;
     .dfetch_rd_domain       (dfetch_rd_domain),
     .dfetch_rd_addr         (dfetch_rd_addr),
     .dfetch_rd_dslot        (dfetch_rd_dslot),
+    .sched_dfetch_room      (sched_dfetch_room),
     .rdq_r_data             (rdq_r_data),
     .rdq_r_err              (rdq_r_err),
     .rdq_desc_valid         (rdq_desc_valid),
@@ -106,6 +112,8 @@ module tb_dfetch;
     .idx_job_ready          (idx_job_ready),
     .dfetch_job_jslot       (dfetch_job_jslot),
     .dfetch_job_domain      (dfetch_job_domain),
+    .dfetch_job_slot        (dfetch_job_slot),
+    .dfetch_job_cacheable   (dfetch_job_cacheable),
     .dfetch_job_code        (dfetch_job_code),
     .dfetch_job_detail      (dfetch_job_detail),
     .dfetch_job_row_base    (dfetch_job_row_base),
@@ -137,7 +145,18 @@ module tb_dfetch;
   // Configuration
   longint unsigned c_ring[NQ], c_cpl[NQ], c_wbase[NW], c_wsize[NW], c_sbase[NS];
   int unsigned     c_log2[NQ], c_dom[NQ], c_tail[NQ], c_srows[NS], c_sstride[NS], c_sdim[NS], c_sfmt[NS];
-  bit              c_oob[NQ], c_en[NQ], c_stop[NQ], c_svalid[NS];
+  bit              c_oob[NQ], c_en[NQ], c_stop[NQ], c_svalid[NS], c_scache[NS];
+
+  // Scheduler model: a four-entry holding FIFO per domain that takes a read
+  // whenever it has space and reports room while two entries are free. A
+  // blocked domain drains nothing for a while.
+  localparam int HOLD_DEPTH = 4;
+  int              hold_count[ND];
+  bit              hold_pop[ND];
+  int              hold_blocked[ND];
+  int              blocked_reads;
+  int              other_reads;
+  int              block_episodes;
 
   // Memory model
   bit [511:0]      mem[longint unsigned];
@@ -169,6 +188,7 @@ module tb_dfetch;
   bit              enable_rise_cycle[NQ];
   int              code_hits[256];
   int              jobs_total;
+  int              cacheable_jobs;
   int              reads_total;
   int              drops_total;
   int              cycle;
@@ -210,6 +230,7 @@ module tb_dfetch;
       regs_s_stride[s*STRIDE_W +: STRIDE_W] = c_sstride[s];
       regs_s_dim[s*DIM_W +: DIM_W] = c_sdim[s];
       regs_s_fmt[s*FMT_W +: FMT_W] = c_sfmt[s];
+      regs_s_cacheable[s] = c_scache[s];
       regs_s_valid[s] = c_svalid[s];
     end
   endfunction
@@ -230,6 +251,7 @@ module tb_dfetch;
         c_svalid[s] = $urandom_range(4) != 0;
         c_sdim[s] = 8 * $urandom_range(64, 1);
         c_sfmt[s] = $urandom_range(3);
+        c_scache[s] = $urandom_range(1);
         c_sbase[s] = (longint'($urandom) << 6) & 64'hFFFF_FFFF_FFC0;
         c_srows[s] = $urandom_range(100000, 1);
         c_sstride[s] = 4 * $urandom_range(1000, 1);
@@ -381,6 +403,11 @@ module tb_dfetch;
 
   task automatic clear_tracking();
     reads.delete();
+    for (int d = 0; d < ND; d++) begin
+      hold_count[d] = 0;
+      hold_pop[d] = 0;
+      hold_blocked[d] = 0;
+    end
     for (int q = 0; q < NQ; q++) begin
       exp_idx[q] = 0;
       exp_phase[q] = 1;
@@ -421,19 +448,48 @@ module tb_dfetch;
     rdq_desc_dslot = $urandom;
     for (int q = 0; q < NQ; q++) enable_rise_cycle[q] = 0;
     if (!rst_n) begin
-      sched_dfetch_rd_ready = $urandom_range(1);
+      sched_dfetch_rd_ready = 0;
+      sched_dfetch_room = '0;
       idx_job_ready = $urandom_range(1);
       drive_cfg();
       return;
     end
 
-    // Backpressure modes change now and then
+    // Scheduler model: the pops of the cycle just ended, then room and space
+    // for this cycle's offer
+    for (int d = 0; d < ND; d++) begin
+      if (hold_pop[d]) hold_count[d]--;
+      sched_dfetch_room[d] = hold_count[d] <= HOLD_DEPTH - 2;
+    end
+    sched_dfetch_rd_ready = dfetch_rd_valid && hold_count[dfetch_rd_domain] < HOLD_DEPTH;
+
+    // Backpressure modes change now and then. A domain is blocked at times,
+    // as one at its tag maximum would be.
     if ($urandom_range(499) == 0) ready_mode = $urandom_range(3);
+    if (posting && $urandom_range(1999) == 0) begin
+      int d = $urandom_range(ND - 1);
+      if (hold_blocked[d] == 0) block_episodes++;
+      hold_blocked[d] = $urandom_range(3000, 500);
+    end
+    for (int d = 0; d < ND; d++) begin
+      int drain_pct;
+      case (ready_mode)
+        0: drain_pct = 100;
+        1: drain_pct = 50;
+        2: drain_pct = 10;
+        default: drain_pct = 70;
+      endcase
+      if (hold_blocked[d] > 0) begin
+        hold_blocked[d]--;
+        drain_pct = 0;
+      end
+      hold_pop[d] = hold_count[d] > 0 && $urandom_range(99) < drain_pct;
+    end
     case (ready_mode)
-      0: begin sched_dfetch_rd_ready = 1; idx_job_ready = 1; end
-      1: begin sched_dfetch_rd_ready = $urandom_range(1); idx_job_ready = $urandom_range(1); end
-      2: begin sched_dfetch_rd_ready = $urandom_range(9) == 0; idx_job_ready = $urandom_range(3) != 0; end
-      default: begin sched_dfetch_rd_ready = $urandom_range(3) != 0; idx_job_ready = $urandom_range(9) == 0; end
+      0: idx_job_ready = 1;
+      1: idx_job_ready = $urandom_range(1);
+      2: idx_job_ready = $urandom_range(3) != 0;
+      default: idx_job_ready = $urandom_range(9) == 0;
     endcase
 
     // Descriptor beats, any due read in any order
@@ -517,12 +573,19 @@ module tb_dfetch;
         fail($sformatf("queue %0d idle with HEAD %0d after %0d jobs", q, head, exp_idx[q]));
     end
 
+    // Every offer finds room in the scheduler and is taken at once
+    if (dfetch_rd_valid && !sched_dfetch_rd_ready)
+      fail($sformatf("descriptor read of domain %0d offered without room", dfetch_rd_domain));
+
     // Descriptor read accepted
     if (dfetch_rd_valid && sched_dfetch_rd_ready) begin
       read_t r;
       int q = dfetch_rd_queue;
       int n = 0;
       longint unsigned ofs = dfetch_rd_addr - c_ring[q];
+      hold_count[dfetch_rd_domain]++;
+      if (hold_blocked[dfetch_rd_domain] > 0) blocked_reads++;
+      else if (hold_blocked.sum() > 0) other_reads++;
       r.dslot = dfetch_rd_dslot;
       r.queue = q;
       r.addr = dfetch_rd_addr;
@@ -554,6 +617,11 @@ module tb_dfetch;
       if (dfetch_job_detail != e.detail) fail($sformatf("%s: detail %h expected %h", where, dfetch_job_detail, e.detail));
       if (dfetch_job_cookie != e.cookie) fail($sformatf("%s: cookie %h expected %h code %h", where, dfetch_job_cookie, e.cookie, e.code));
       if (dfetch_job_domain != c_dom[q]) fail({where, ": domain"});
+      if (e.code != CODE_DESC_READ && dfetch_job_slot != e.slot % 4) fail({where, ": slot"});
+      if (dfetch_job_cacheable != (e.code == CODE_OK && c_scache[e.slot]))
+        fail($sformatf("%s: cacheable %b, slot cacheable %b, code %h", where, dfetch_job_cacheable, c_scache[e.slot],
+                       e.code));
+      if (e.code == CODE_OK && c_scache[e.slot]) cacheable_jobs++;
       if (dfetch_job_cpl_addr != cpl_addr[47:0]) fail({where, ": cpl_addr"});
       if (dfetch_job_phase != exp_phase[q]) fail({where, ": phase"});
       if (dfetch_job_oob_fault != c_oob[q]) fail({where, ": oob_fault"});
@@ -660,6 +728,10 @@ module tb_dfetch;
       if (code_hits[code] == 0) fail($sformatf("code %02h never produced", code));
     end
     $display("%0d jobs, %0d reads, %0d disables or aborts", jobs_total, reads_total, drops_total);
+    $display("%0d cacheable jobs, %0d domain blocks, %0d reads beside a blocked domain, %0d reads taken for it",
+             cacheable_jobs, block_episodes, other_reads, blocked_reads);
+    if (cacheable_jobs < 100 || block_episodes < 10 || other_reads < 500)
+      fail("cacheable jobs or blocked domains not exercised");
     $display("TEST PASSED");
     $finish;
   end

@@ -50,6 +50,8 @@ module tb_regs;
   wire [NS*FMT_W-1:0]       regs_s_fmt;
   wire [NS-1:0]             regs_s_cacheable;
   wire [NS-1:0]             regs_s_valid;
+  wire [NS-1:0]             regs_s_inval;
+  logic [NS-1:0]            cache_s_inval_pending = '0;
   logic [NQ*RING_PTR_W-1:0] dfetch_q_head = '0;
   logic [NQ-1:0]            dfetch_q_busy = '0;
   logic [NQ-1:0]            abort_q_stop = '0;
@@ -97,6 +99,8 @@ module tb_regs;
     .regs_s_fmt       (regs_s_fmt),
     .regs_s_cacheable (regs_s_cacheable),
     .regs_s_valid     (regs_s_valid),
+    .regs_s_inval     (regs_s_inval),
+    .cache_s_inval_pending(cache_s_inval_pending),
     .dfetch_q_head    (dfetch_q_head),
     .dfetch_q_busy    (dfetch_q_busy),
     .abort_q_stop     (abort_q_stop),
@@ -114,7 +118,7 @@ module tb_regs;
 
   typedef enum int {
     K_NONE, K_ID, K_IRQ_PENDING, K_LOG_STATUS, K_LOG_INFO, K_LOG_COOKIE_LO, K_LOG_COOKIE_HI,
-    K_LOG_DETAIL_LO, K_LOG_DETAIL_HI, K_LOG_CTRL,
+    K_LOG_DETAIL_LO, K_LOG_DETAIL_HI, K_LOG_CTRL, K_CACHE_INVAL,
     K_WEIGHT, K_TAG_RSV, K_TAG_MAX, K_LINE_RSV, K_LINE_MAX, K_WAY_MASK,
     K_WIN_BASE_LO, K_WIN_BASE_HI, K_WIN_SIZE_LO, K_WIN_SIZE_HI,
     K_SLOT_BASE_LO, K_SLOT_BASE_HI, K_SLOT_ROWS, K_SLOT_STRIDE, K_SLOT_CFG,
@@ -156,6 +160,10 @@ module tb_regs;
   int unsigned      m_count[NQ];
   log_t             m_log[$];
   int unsigned      m_overflow;
+  bit [NS-1:0]      m_inval;
+  int unsigned      inval_writes;
+  int unsigned      inval_slot_writes;
+  int unsigned      inval_refused;
   int unsigned      reason_hits[R_COUNT];
 
   function automatic void model_reset();
@@ -172,6 +180,7 @@ module tb_regs;
     end
     m_log.delete();
     m_overflow = 0;
+    m_inval = '0;
   endfunction
 
   function automatic dec_t decode(bit [15:0] a);
@@ -190,6 +199,7 @@ module tb_regs;
         16'h0030: r.kind = K_LOG_DETAIL_LO;
         16'h0034: r.kind = K_LOG_DETAIL_HI;
         16'h0038: r.kind = K_LOG_CTRL;
+        16'h0040: r.kind = K_CACHE_INVAL;
         default: ;
       endcase
     end else if (a < 16'h1800) begin
@@ -278,6 +288,7 @@ module tb_regs;
       K_LOG_COOKIE_HI: if (m_log.size() > 0) v = m_log[0].cookie[63:32];
       K_LOG_DETAIL_LO: if (m_log.size() > 0) v = m_log[0].detail[31:0];
       K_LOG_DETAIL_HI: if (m_log.size() > 0) v = m_log[0].detail[63:32];
+      K_CACHE_INVAL:   v = cache_s_inval_pending;
       K_WEIGHT:        v = m_weight[r.d];
       K_TAG_RSV:       v = m_tag_rsv[r.d];
       K_TAG_MAX:       v = m_tag_max[r.d];
@@ -351,7 +362,7 @@ module tb_regs;
         if (merged[8:0] > m_tag_max[r.d]) return R_TAG_RSV_MAX;
         sum = merged[8:0];
         for (int d = 0; d < ND; d++) if (d != r.d) sum += m_tag_rsv[d];
-        if (sum > 256) return R_TAG_RSV_SUM;
+        if (sum > 256 - 33) return R_TAG_RSV_SUM;
       end
       K_TAG_MAX: begin
         if (merged[8:0] < 33 || merged[8:0] > 256) return R_TAG_MAX_RANGE;
@@ -361,7 +372,7 @@ module tb_regs;
         if (merged[9:0] > m_line_max[r.d]) return R_LINE_RSV_MAX;
         sum = merged[9:0];
         for (int d = 0; d < ND; d++) if (d != r.d) sum += m_line_rsv[d];
-        if (sum > 512) return R_LINE_RSV_SUM;
+        if (sum > 512 - 33) return R_LINE_RSV_SUM;
       end
       K_LINE_MAX: begin
         if (merged[9:0] < 33 || merged[9:0] > 512) return R_LINE_MAX_RANGE;
@@ -409,6 +420,16 @@ module tb_regs;
 
   function automatic void model_commit(bit [15:0] a, bit [31:0] merged, bit [31:0] data, bit [3:0] strb);
     dec_t r = decode(a);
+    bit [31:0] mask;
+    for (int b = 0; b < 4; b++) mask[8*b +: 8] = strb[b] ? 8'hFF : 8'h00;
+    if (r.kind inside {K_SLOT_BASE_LO, K_SLOT_BASE_HI, K_SLOT_ROWS, K_SLOT_STRIDE, K_SLOT_CFG}) begin
+      m_inval[r.s] = 1;
+      inval_slot_writes++;
+    end
+    if (r.kind == K_CACHE_INVAL) begin
+      m_inval |= data & mask;
+      if ((data & mask) != 0) inval_writes++;
+    end
     case (r.kind)
       K_WEIGHT:        m_weight[r.d] = merged[7:0];
       K_TAG_RSV:       m_tag_rsv[r.d] = merged[8:0];
@@ -507,7 +528,7 @@ module tb_regs;
       if (regs_q_abort[q] != m_abort[q]) fail($sformatf("abort pulse q%0d", q));
     end
     for (int d = 0; d < ND; d++) begin
-      if (regs_d_weight[d*8 +: 8] != m_weight[d]) fail($sformatf("weight d%0d", d));
+      if (regs_d_weight[d*8 +: 8] != m_weight[d]) fail($sformatf("weight d%0d: %h expected %h", d, regs_d_weight[d*8 +: 8], m_weight[d]));
       if (regs_d_tag_rsv[d*9 +: 9] != m_tag_rsv[d]) fail($sformatf("tag rsv d%0d", d));
       if (regs_d_tag_max[d*9 +: 9] != m_tag_max[d]) fail($sformatf("tag max d%0d", d));
       if (regs_d_line_rsv[d*10 +: 10] != m_line_rsv[d]) fail($sformatf("line rsv d%0d", d));
@@ -528,6 +549,7 @@ module tb_regs;
       if (regs_s_valid[s] != m_svalid[s]) fail($sformatf("slot valid %0d", s));
     end
     if (irq !== model_irq()) fail($sformatf("irq %h expected %h", irq, model_irq()));
+    if (regs_s_inval !== m_inval) fail($sformatf("invalidation pulses %h expected %h", regs_s_inval, m_inval));
   endtask
 
   // Drive inputs for the cycle that starts now
@@ -556,6 +578,7 @@ module tb_regs;
         if ($urandom_range(999) < 2 && !abort_q_stop[q]) abort_q_done[q] = 1;
       end
     end
+    if ($urandom_range(99) < 5) cache_s_inval_pending = $urandom;
     if (events_on && $urandom_range(99) < cpl_rate) begin
       wr_cpl_valid = 1;
       wr_cpl_jslot = $urandom;
@@ -588,12 +611,14 @@ module tb_regs;
     if (!rst_n) begin
       if (apb_pready !== 1'b0) fail("PREADY high in reset");
       if (irq !== '0) fail("irq high in reset");
+      if (regs_s_inval !== '0) fail("invalidation pulse in reset");
       snap_data = model_read(apb_paddr);
       last_done = 0;
       return;
     end
     if (apb_pready !== 1'b1) fail("PREADY low outside reset");
     check_outputs();
+    m_inval = '0;
 
     last_done = 0;
     if (apb_psel && apb_penable && apb_pready) begin
@@ -609,6 +634,7 @@ module tb_regs;
         if (apb_pslverr !== (why != R_OK))
           fail($sformatf("write %h data %h strb %h prot %0d: PSLVERR %b, model reason %s",
                          apb_paddr, apb_pwdata, apb_pstrb, apb_pprot, apb_pslverr, why.name()));
+        if (why != R_OK && decode(apb_paddr).kind == K_CACHE_INVAL) inval_refused++;
         if (why != R_OK) refused++;
         else model_commit(apb_paddr, merged, apb_pwdata, apb_pstrb);
       end
@@ -708,6 +734,7 @@ module tb_regs;
       K_LOG_DETAIL_LO: return 16'h0030;
       K_LOG_DETAIL_HI: return 16'h0034;
       K_LOG_CTRL:      return 16'h0038;
+      K_CACHE_INVAL:   return 16'h0040;
       K_WEIGHT:        return 16'h1000 + d * 256 + 'h00;
       K_TAG_RSV:       return 16'h1000 + d * 256 + 'h04;
       K_TAG_MAX:       return 16'h1000 + d * 256 + 'h08;
@@ -886,9 +913,13 @@ module tb_regs;
     wr(addr_of(K_TAG_RSV, 0), 38);
     wr(addr_of(K_TAG_MAX, 0), 36);
     wr(addr_of(K_TAG_RSV, 0), 33);
-    for (int d = 1; d < ND; d++) wr(addr_of(K_TAG_RSV, d), 33);
-    wr(addr_of(K_TAG_RSV, 7), 256 - 33 * 7 + 1);
-    wr(addr_of(K_TAG_RSV, 7), 256 - 33 * 7);
+    // Reservations may sum to 256 - 33 = 223 tags and 512 - 33 = 479 lines
+    for (int d = 1; d < ND - 1; d++) wr(addr_of(K_TAG_RSV, d), 33);
+    wr(addr_of(K_TAG_RSV, 7), 223 - 33 * 6 + 1);
+    wr(addr_of(K_TAG_RSV, 7), 223 - 33 * 6);
+    wr(addr_of(K_TAG_RSV, 6), 34);
+    wr(addr_of(K_TAG_RSV, 6), 32);
+    wr(addr_of(K_TAG_RSV, 7), 223 - 33 * 6 + 1);
     wr(addr_of(K_LINE_MAX, 1), 32);
     wr(addr_of(K_LINE_MAX, 1), 513);
     wr(addr_of(K_LINE_MAX, 1), 33);
@@ -899,9 +930,12 @@ module tb_regs;
     wr(addr_of(K_LINE_RSV, 1), 50);
     wr(addr_of(K_LINE_MAX, 1), 40);
     wr(addr_of(K_LINE_RSV, 1), 33);
-    for (int d = 2; d < ND; d++) wr(addr_of(K_LINE_RSV, d), 79);
-    wr(addr_of(K_LINE_RSV, 0), 512 - 33 - 79 * 6 + 1);
-    wr(addr_of(K_LINE_RSV, 0), 512 - 33 - 79 * 6);
+    for (int d = 2; d < ND - 1; d++) wr(addr_of(K_LINE_RSV, d), 79);
+    wr(addr_of(K_LINE_RSV, 0), 479 - 33 - 79 * 5 + 1);
+    wr(addr_of(K_LINE_RSV, 0), 479 - 33 - 79 * 5);
+    wr(addr_of(K_LINE_RSV, 7), 1);
+    wr(addr_of(K_LINE_RSV, 0), 479 - 33 - 79 * 5 - 1);
+    wr(addr_of(K_LINE_RSV, 7), 1);
     wr(addr_of(K_WEIGHT, 2), 0);
     wr(addr_of(K_WEIGHT, 2), 32'h0000_0100);
     wr(addr_of(K_WEIGHT, 2), 32'h0000_0300, 4'b0010);
@@ -929,6 +963,24 @@ module tb_regs;
     wr(addr_of(K_SLOT_CFG, 9), 32'h8103_0008);
     wr(addr_of(K_SLOT_BASE_LO, 9), 32'h0000_0004);
     wr(addr_of(K_SLOT_BASE_LO, 9), 32'h0000_1000);
+    drain();
+
+    // CACHE_INVAL: strobed bytes only, privileged, reads the pending inputs
+    wr(addr_of(K_CACHE_INVAL, 0), 32'h8000_0001);
+    wr(addr_of(K_CACHE_INVAL, 0), 32'hFFFF_FFFF, 4'b0100);
+    wr(addr_of(K_CACHE_INVAL, 0), 32'h0000_FF00, 4'b0001);
+    wr(addr_of(K_CACHE_INVAL, 0), 32'hFFFF_FFFF, 4'hF, 3'b000);
+    wr(addr_of(K_CACHE_INVAL, 0), 32'h0000_0000);
+    wr(addr_of(K_CACHE_INVAL, 0), 32'h0000_0010, 4'hF, 3'b011);
+    cache_s_inval_pending = 32'h1234_5678;
+    rd(addr_of(K_CACHE_INVAL, 0));
+    wr(addr_of(K_SLOT_ROWS, 31), 7);
+    wr(addr_of(K_SLOT_STRIDE, 31), 6);
+    wr(addr_of(K_SLOT_BASE_HI, 0), 1, 4'b0001);
+    wr(addr_of(K_SLOT_CFG, 17), 0);
+    drain();
+    cache_s_inval_pending = 32'h8000_0001;
+    rd(addr_of(K_CACHE_INVAL, 0));
     drain();
 
     // Queue enables, tail rules, freezing and aborts with the model's busy inputs
@@ -1047,6 +1099,9 @@ module tb_regs;
       if (reason_hits[r] == 0) fail($sformatf("refusal rule %s never exercised", rr.name()));
     end
     $display("%0d accesses, %0d refused, %0d accepted writes", accesses, refused, reason_hits[R_OK]);
+    $display("%0d CACHE_INVAL writes with pulses, %0d refused, %0d slot writes with pulses", inval_writes,
+             inval_refused, inval_slot_writes);
+    if (inval_writes < 20 || inval_refused < 5 || inval_slot_writes < 100) fail("invalidation pulses not exercised");
     $display("TEST PASSED");
     $finish;
   end

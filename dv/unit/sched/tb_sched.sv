@@ -21,6 +21,7 @@ module tb_sched;
   logic [DOMAIN_W-1:0]               dfetch_rd_domain;
   logic [ADDR_W-1:0]                 dfetch_rd_addr;
   logic [DSLOT_W-1:0]                dfetch_rd_dslot;
+  logic [NUM_DOMAINS-1:0]            sched_dfetch_room;
   logic                              idx_rd_valid;
   logic                              sched_idx_rd_ready;
   logic [QUEUE_W-1:0]                idx_rd_queue;
@@ -28,6 +29,7 @@ module tb_sched;
   logic [ADDR_W-1:0]                 idx_rd_addr;
   logic [CTL_BEATS_W-1:0]            idx_rd_beats;
   logic [STAGE_ID_W-1:0]             idx_rd_sline;
+  logic [NUM_DOMAINS-1:0]            sched_idx_room;
   logic [NUM_QUEUES-1:0]             idx_row_valid;
   logic [NUM_QUEUES*RM_W-1:0]        idx_row_meta;
   logic [NUM_QUEUES*ADDR_W-1:0]      idx_row_addr;
@@ -47,6 +49,8 @@ module tb_sched;
   logic [ROW_LINES_W-1:0]            sched_row_split;
   logic                              rdq_tag_free_valid;
   logic [DOMAIN_W-1:0]               rdq_tag_free_domain;
+  logic                              cache_tag_free_valid;
+  logic [DOMAIN_W-1:0]               cache_tag_free_domain;
   logic                              rob_line_free_valid;
   logic [DOMAIN_W-1:0]               rob_line_free_domain;
 
@@ -65,6 +69,7 @@ module tb_sched;
       .dfetch_rd_domain     (dfetch_rd_domain),
       .dfetch_rd_addr       (dfetch_rd_addr),
       .dfetch_rd_dslot      (dfetch_rd_dslot),
+      .sched_dfetch_room    (sched_dfetch_room),
       .idx_rd_valid         (idx_rd_valid),
       .sched_idx_rd_ready   (sched_idx_rd_ready),
       .idx_rd_queue         (idx_rd_queue),
@@ -72,6 +77,7 @@ module tb_sched;
       .idx_rd_addr          (idx_rd_addr),
       .idx_rd_beats         (idx_rd_beats),
       .idx_rd_sline         (idx_rd_sline),
+      .sched_idx_room       (sched_idx_room),
       .idx_row_valid        (idx_row_valid),
       .idx_row_meta         (idx_row_meta),
       .idx_row_addr         (idx_row_addr),
@@ -91,6 +97,8 @@ module tb_sched;
       .sched_row_split      (sched_row_split),
       .rdq_tag_free_valid   (rdq_tag_free_valid),
       .rdq_tag_free_domain  (rdq_tag_free_domain),
+      .cache_tag_free_valid (cache_tag_free_valid),
+      .cache_tag_free_domain(cache_tag_free_domain),
       .rob_line_free_valid  (rob_line_free_valid),
       .rob_line_free_domain (rob_line_free_domain)
   );
@@ -112,6 +120,7 @@ module tb_sched;
     bit [MODE_W-1:0]      mode;
     bit [ROW_LINES_W-1:0] nlines;
     bit [ROW_LINES_W-1:0] split;
+    bit                   cache;
     bit [CODE_W-1:0]      code;
     bit [DETAIL_W-1:0]    detail;
     bit [ADDR_W-1:0]      addr;
@@ -134,6 +143,8 @@ module tb_sched;
       m[RM_NLINES_LSB+:ROW_LINES_W] = nlines;
       m[RM_CODE_LSB+:CODE_W] = code;
       m[RM_DETAIL_LSB+:DETAIL_W] = detail;
+      m[RM_CACHE_BIT] = cache;
+      m[RM_SLOT_LSB+:SLOT_W] = SLOT_W'(jslot);
       return m;
     endfunction
 
@@ -141,8 +152,10 @@ module tb_sched;
       return (kind == KIND_ROW) ? int'(nlines) : 1;
     endfunction
 
+    // A cacheable row looks up each line on a tag of its own
     function int tags();
       if (kind != KIND_ROW) return 0;
+      if (cache) return int'(nlines);
       return (split < nlines) ? 2 : 1;
     endfunction
 
@@ -177,6 +190,7 @@ module tb_sched;
   int     q_marker_pct[NUM_QUEUES];
   int     q_bubble_pct[NUM_QUEUES];
   int     q_split_pct[NUM_QUEUES];
+  int     q_cache_pct[NUM_QUEUES];
   bit     drain;
 
   // Per-domain configuration and return latency
@@ -197,6 +211,7 @@ module tb_sched;
   int     ctl_dom_wait[NUM_DOMAINS];
   int     ctl_dom_limit;
   bit     ctl_dom_wait_on[NUM_DOMAINS];
+  int     dual_pct;
 
   // Models
   Item    pending[NUM_QUEUES][$];
@@ -211,7 +226,6 @@ module tb_sched;
   Ctl     idx_held[NUM_DOMAINS][$];
   bit     ctl_was_free;
   longint blocked_cycles;
-  longint offer_wait_max;
   bit [DOMAIN_W-1:0] tag_ring[RING][$];
   bit [DOMAIN_W-1:0] line_ring[RING][$];
   bit [DOMAIN_W-1:0] tag_ready[$];
@@ -234,6 +248,14 @@ module tb_sched;
   longint total_ctl;
   longint total_markers;
   longint n_claim;
+  longint n_dual;
+  longint n_dual_same;
+  longint n_cache_rows;
+  longint room_low[NUM_DOMAINS];
+  int     tag_peak[NUM_DOMAINS];
+  int     line_peak[NUM_DOMAINS];
+  int     since_reset;
+  bit     in_reset;
 
   function automatic int rand_range(int lo, int hi);
     return lo + int'($urandom % (hi - lo + 1));
@@ -294,6 +316,7 @@ module tb_sched;
       it.split = it.nlines;
       if (it.nlines > 1 && int'($urandom % 100) < q_split_pct[q])
         it.split = ROW_LINES_W'(rand_range(1, int'(it.nlines) - 1));
+      it.cache = int'($urandom % 100) < q_cache_pct[q];
     end else begin
       it.nlines = 1;
       it.split = 1;
@@ -310,14 +333,19 @@ module tb_sched;
     return n;
   endfunction
 
-  // A new request, or null when every masked domain is at its limit. A
-  // descriptor slot is offered again only after its read was granted.
+  // A new request, or null when every masked domain is at its limit or has no
+  // room. Room is sampled in the cycle before the offer shows, as a source
+  // that registers its offer sees it. A descriptor slot is offered again only
+  // after its read was granted.
   function automatic Ctl new_ctl(bit is_idx);
     Ctl c = new();
     int doms[$];
     int slots[$];
+    if (in_reset) return null;
     for (int d = 0; d < NUM_DOMAINS; d++)
-      if (ctl_dom_mask[d] && ctl_waiting(is_idx, d) < ctl_dom_limit) doms.push_back(d);
+      if (ctl_dom_mask[d] && ctl_waiting(is_idx, d) < ctl_dom_limit &&
+          (is_idx ? sched_idx_room[d] : sched_dfetch_room[d]))
+        doms.push_back(d);
     for (int i = 0; i < NUM_DSLOTS; i++) if (desc_held[i] == null) slots.push_back(i);
     if (doms.size() == 0 || (!is_idx && slots.size() == 0)) return null;
     c.is_idx = is_idx;
@@ -397,8 +425,38 @@ module tb_sched;
     return int'((cycle + longint'(lat)) % RING);
   endfunction
 
+  // Quota counters against the scoreboard. A control read granted in the
+  // cycle just ended is charged already but shows at the output only now.
+  task automatic check_counts();
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      int pending = (ctl_was_free && sched_ctl_valid && sched_ctl_domain == d) ? 1 : 0;
+      if (int'(dut.u_tag_acct.used[d]) != tags_used[d] + pending)
+        $fatal(1, "cycle %0d: domain %0d charged %0d tags, expected %0d", cycle, d, dut.u_tag_acct.used[d],
+               tags_used[d] + pending);
+      if (int'(dut.u_line_acct.used[d]) != lines_used[d])
+        $fatal(1, "cycle %0d: domain %0d charged %0d lines, expected %0d", cycle, d, dut.u_line_acct.used[d],
+               lines_used[d]);
+    end
+  endtask
+
+  // Room is withheld only while a domain's FIFO may hold three reads, and
+  // never in the first cycle the scheduler can take an offer
+  task automatic check_room();
+    if (since_reset < 2) return;
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      if (!sched_dfetch_room[d] && ctl_waiting(0, d) < 3)
+        $fatal(1, "cycle %0d: descriptor room of domain %0d low with %0d reads held", cycle, d, ctl_waiting(0, d));
+      if (!sched_idx_room[d] && ctl_waiting(1, d) < 3)
+        $fatal(1, "cycle %0d: array room of domain %0d low with %0d reads held", cycle, d, ctl_waiting(1, d));
+      if (measure && !(sched_dfetch_room[d] && sched_idx_room[d])) room_low[d]++;
+    end
+  endtask
+
   // Grants seen in the selection cycle
   task automatic take_grants();
+    since_reset++;
+    check_counts();
+    check_room();
     for (int q = 0; q < NUM_QUEUES; q++) begin
       if (sched_row_pop[q]) begin
         Item it;
@@ -413,6 +471,9 @@ module tb_sched;
         else if (open_queue[d] == q) open_queue[d] = -1;
         tags_used[d] += it.tags();
         lines_used[d] += it.lines();
+        if (measure && tags_used[d] > tag_peak[d]) tag_peak[d] = tags_used[d];
+        if (measure && lines_used[d] > line_peak[d]) line_peak[d] = lines_used[d];
+        if (it.kind == KIND_ROW && it.cache) n_cache_rows++;
         row_expect.push_back(it);
         note_grant(d, it.bytes());
         if (it.kind == KIND_ROW) total_rows++;
@@ -434,10 +495,12 @@ module tb_sched;
       idx_cur = null;
     end
 
-    // Offers still waiting to be taken
-    if (measure && dfetch_cur != null && cycle - dfetch_cur.since > offer_wait_max)
-      offer_wait_max = cycle - dfetch_cur.since;
-    if (measure && idx_cur != null && cycle - idx_cur.since > offer_wait_max) offer_wait_max = cycle - idx_cur.since;
+    // Every offer was made for a domain with room, so none may wait
+    if (dfetch_cur != null && cycle > dfetch_cur.since)
+      $fatal(1, "cycle %0d: descriptor read of domain %0d offered with room and not taken", cycle,
+             dfetch_cur.domain);
+    if (idx_cur != null && cycle > idx_cur.since)
+      $fatal(1, "cycle %0d: array read of domain %0d offered with room and not taken", cycle, idx_cur.domain);
 
     // A control grant loads the output register, so it shows one cycle later
     if (ctl_was_free && sched_ctl_valid) take_ctl_grant();
@@ -509,14 +572,28 @@ module tb_sched;
 
   // Returns that the scheduler saw in the cycle just ended
   task automatic apply_returns();
+    bit rdq_go;
+    bit cache_go;
     if (rdq_tag_free_valid) tags_used[rdq_tag_free_domain]--;
+    if (cache_tag_free_valid) tags_used[cache_tag_free_domain]--;
     if (rob_line_free_valid) lines_used[rob_line_free_domain]--;
+    if (measure && rdq_tag_free_valid && cache_tag_free_valid) begin
+      n_dual++;
+      if (rdq_tag_free_domain == cache_tag_free_domain) n_dual_same++;
+    end
     while (tag_ring[cycle % RING].size() != 0) tag_ready.push_back(tag_ring[cycle % RING].pop_front());
     while (line_ring[cycle % RING].size() != 0) line_ready.push_back(line_ring[cycle % RING].pop_front());
-    rdq_tag_free_valid <= (tag_ready.size() != 0);
-    rob_line_free_valid <= (line_ready.size() != 0);
-    if (tag_ready.size() != 0) rdq_tag_free_domain <= tag_ready.pop_front();
+
+    // Tags come back on either port, on both in one cycle when two are due
+    rdq_go = (tag_ready.size() != 0) && (tag_ready.size() > 1 || int'($urandom % 100) >= dual_pct / 2);
+    cache_go = (tag_ready.size() > (rdq_go ? 1 : 0)) && (!rdq_go || int'($urandom % 100) < dual_pct);
+    rdq_tag_free_valid <= rdq_go;
+    cache_tag_free_valid <= cache_go;
+    if (rdq_go) rdq_tag_free_domain <= tag_ready.pop_front();
     else rdq_tag_free_domain <= DOMAIN_W'($urandom);
+    if (cache_go) cache_tag_free_domain <= tag_ready.pop_front();
+    else cache_tag_free_domain <= DOMAIN_W'($urandom);
+    rob_line_free_valid <= (line_ready.size() != 0);
     if (line_ready.size() != 0) rob_line_free_domain <= line_ready.pop_front();
     else rob_line_free_domain <= DOMAIN_W'($urandom);
   endtask
@@ -579,13 +656,16 @@ module tb_sched;
   always @(posedge clk) begin
     cycle++;
     if (cycle > WATCHDOG) $fatal(1, "watchdog at cycle %0d", cycle);
+    in_reset = (reset_req > 0) || (reset_left > 0);
     if (reset_req > 0) begin
       rst_n <= 1'b0;
       reset_left = reset_req;
       reset_req = 0;
       clear_state();
       n_resets++;
+      since_reset = 0;
       rdq_tag_free_valid <= 1'b0;
+      cache_tag_free_valid <= 1'b0;
       rob_line_free_valid <= 1'b0;
       drive_config();
       drive_inputs();
@@ -619,7 +699,11 @@ module tb_sched;
     ctl_wait_max = 0;
     for (int d = 0; d < NUM_DOMAINS; d++) ctl_dom_wait[d] = 0;
     blocked_cycles = 0;
-    offer_wait_max = 0;
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      room_low[d] = 0;
+      tag_peak[d] = 0;
+      line_peak[d] = 0;
+    end
     measure = 1;
   endtask
 
@@ -641,6 +725,7 @@ module tb_sched;
       q_marker_pct[q] = 0;
       q_bubble_pct[q] = 0;
       q_split_pct[q] = 0;
+      q_cache_pct[q] = 0;
     end
     for (int d = 0; d < NUM_DOMAINS; d++) begin
       d_weight[d] = 1;
@@ -657,6 +742,7 @@ module tb_sched;
     idx_beats_min = 1;
     for (int d = 0; d < NUM_DOMAINS; d++) ctl_dom_wait_on[d] = 1;
     ready_pct = 90;
+    dual_pct = 30;
     drain = 0;
   endtask
 
@@ -705,6 +791,7 @@ module tb_sched;
     rdq_ctl_ready = 0;
     rob_row_ready = 0;
     rdq_tag_free_valid = 0;
+    cache_tag_free_valid = 0;
     rob_line_free_valid = 0;
     default_config();
     clear_state();
@@ -789,9 +876,9 @@ module tb_sched;
     start_measure();
     repeat (20000) @(posedge clk);
     stop_measure();
-    $display("domain at maximum: grants %0d / %0d / %0d, gaps %0d / %0d, control wait %0d", grants[6], grants[7],
-             grants[0], max_gap[7], max_gap[0], ctl_wait_max);
-    if (lines_used[6] < 37 || max_gap[7] > 200 || max_gap[0] > 200 || ctl_wait_max > 200)
+    $display("domain at maximum: grants %0d / %0d / %0d, gaps %0d / %0d, control wait %0d, domain 6 peak %0d lines, %0d tags", grants[6], grants[7],
+             grants[0], max_gap[7], max_gap[0], ctl_wait_max, line_peak[6], tags_used[6]);
+    if (line_peak[6] < 37 || max_gap[7] > 200 || max_gap[0] > 200 || ctl_wait_max > 200)
       $fatal(1, "a domain at its maximum held up the others");
 
     // Control reads of a domain at its tag maximum wait without holding up
@@ -813,13 +900,38 @@ module tb_sched;
     start_measure();
     repeat (20000) @(posedge clk);
     stop_measure();
-    $display("control beside a domain at its tag maximum: blocked %0d cycles, offer wait %0d, control wait %0d / %0d",
-             blocked_cycles, offer_wait_max, ctl_dom_wait[7], ctl_dom_wait[0]);
-    if (offer_wait_max > 4) $fatal(1, "an offer waited %0d cycles behind a domain at its maximum", offer_wait_max);
+    $display("control beside a domain at its tag maximum: blocked %0d cycles, room low %0d / %0d / %0d cycles, control wait %0d / %0d",
+             blocked_cycles, room_low[6], room_low[7], room_low[0], ctl_dom_wait[7], ctl_dom_wait[0]);
+    if (room_low[6] < 15000) $fatal(1, "domain 6 kept its room while held at its tag maximum");
     if (tags_used[6] < MAX_ROW_LINES || blocked_cycles < 15000)
       $fatal(1, "domain 6 was not held at its tag maximum with control reads waiting");
     if (ctl_dom_wait[7] > 100 || ctl_dom_wait[0] > 100 || max_gap[7] > 200 || max_gap[0] > 200)
       $fatal(1, "control reads of a domain at its maximum held up the others");
+
+    // Cacheable rows take a tag per line. Domain 2 runs cacheable rows of 8
+    // to 16 lines under a tag maximum of 40 and a long latency, so its tags
+    // bind before its lines, while domain 3 keeps its one-tag rows going.
+    default_config();
+    d_tag_max[2] = 40;
+    d_lat_min[2] = 2000;
+    d_lat_max[2] = 3000;
+    set_queue(4, 2, 8, 16, 16);
+    set_queue(5, 2, 8, 16, 16);
+    set_queue(6, 3, 8, 16, 16);
+    q_cache_pct[4] = 100;
+    q_cache_pct[5] = 100;
+    ctl_pct = 5;
+    ctl_dom_mask = 8'b0000_1100;
+    dual_pct = 80;
+    apply_reset(2);
+    repeat (2000) @(posedge clk);
+    start_measure();
+    repeat (20000) @(posedge clk);
+    stop_measure();
+    $display("cacheable rows: domain 2 peak %0d tags, %0d / %0d grants, gap %0d, dual returns %0d (%0d same domain)",
+             tag_peak[2], grants[2], grants[3], max_gap[3], n_dual, n_dual_same);
+    if (tag_peak[2] < 25 || grants[2] < 20 || max_gap[3] > 200)
+      $fatal(1, "cacheable rows were not charged a tag per line beside a free domain");
 
     // A queue of markers only against rows, weighted 1:3, shares bytes by
     // weight with each marker charged one line
@@ -862,8 +974,8 @@ module tb_sched;
     // Random configurations with markers, faults, bubbles, splits and control
     // reads, reset in mid-traffic, then a full drain
     for (int round = 0; round < 4; round++) begin
-      int tag_left = NUM_TAGS;
-      int line_left = ROB_LINES;
+      int tag_left = NUM_TAGS - MAX_ROW_LINES;
+      int line_left = ROB_LINES - MAX_ROW_LINES;
       default_config();
       for (int d = 0; d < NUM_DOMAINS; d++) begin
         d_weight[d] = rand_range(1, 255);
@@ -882,7 +994,9 @@ module tb_sched;
         q_marker_pct[q] = rand_range(0, 30);
         q_bubble_pct[q] = rand_range(0, 30);
         q_split_pct[q] = rand_range(0, 30);
+        q_cache_pct[q] = rand_range(0, 50);
       end
+      dual_pct = rand_range(0, 100);
       ctl_pct = rand_range(5, 40);
       ctl_dom_mask = 8'hFF;
       ready_pct = rand_range(30, 100);
@@ -900,9 +1014,10 @@ module tb_sched;
       if (ctl_wait_max > 5000) $fatal(1, "control reads starved for %0d cycles", ctl_wait_max);
     end
 
-    if (total_markers < 1000 || total_ctl < 1000 || n_claim < 100 || n_resets < 8)
-      $fatal(1, "coverage short: markers %0d control %0d claims %0d resets %0d", total_markers, total_ctl, n_claim,
-             n_resets);
+    if (total_markers < 1000 || total_ctl < 1000 || n_claim < 100 || n_resets < 8 || n_cache_rows < 1000 ||
+        n_dual_same < 100)
+      $fatal(1, "coverage short: markers %0d control %0d claims %0d resets %0d cacheable rows %0d same-domain pairs %0d",
+             total_markers, total_ctl, n_claim, n_resets, n_cache_rows, n_dual_same);
     $display("TEST PASSED");
     $finish;
   end

@@ -1,0 +1,42 @@
+// Register selects of the APB register block, decoded in the setup phase.
+// Included inside module bodies, so there is no include guard.
+
+localparam SEL_W            = 6;
+localparam [SEL_W-1:0] SEL_NONE         = 6'd0;
+localparam [SEL_W-1:0] SEL_ID           = 6'd1;
+localparam [SEL_W-1:0] SEL_IRQ_PENDING  = 6'd2;
+localparam [SEL_W-1:0] SEL_LOG_STATUS   = 6'd3;
+localparam [SEL_W-1:0] SEL_LOG_INFO     = 6'd4;
+localparam [SEL_W-1:0] SEL_LOG_COOKIE_LO = 6'd5;
+localparam [SEL_W-1:0] SEL_LOG_COOKIE_HI = 6'd6;
+localparam [SEL_W-1:0] SEL_LOG_DETAIL_LO = 6'd7;
+localparam [SEL_W-1:0] SEL_LOG_DETAIL_HI = 6'd8;
+localparam [SEL_W-1:0] SEL_LOG_CTRL     = 6'd9;
+localparam [SEL_W-1:0] SEL_WEIGHT       = 6'd10;
+localparam [SEL_W-1:0] SEL_TAG_RSV      = 6'd11;
+localparam [SEL_W-1:0] SEL_TAG_MAX      = 6'd12;
+localparam [SEL_W-1:0] SEL_LINE_RSV     = 6'd13;
+localparam [SEL_W-1:0] SEL_LINE_MAX     = 6'd14;
+localparam [SEL_W-1:0] SEL_WAY_MASK     = 6'd15;
+localparam [SEL_W-1:0] SEL_WIN_BASE_LO  = 6'd16;
+localparam [SEL_W-1:0] SEL_WIN_BASE_HI  = 6'd17;
+localparam [SEL_W-1:0] SEL_WIN_SIZE_LO  = 6'd18;
+localparam [SEL_W-1:0] SEL_WIN_SIZE_HI  = 6'd19;
+localparam [SEL_W-1:0] SEL_SLOT_BASE_LO = 6'd20;
+localparam [SEL_W-1:0] SEL_SLOT_BASE_HI = 6'd21;
+localparam [SEL_W-1:0] SEL_SLOT_ROWS    = 6'd22;
+localparam [SEL_W-1:0] SEL_SLOT_STRIDE  = 6'd23;
+localparam [SEL_W-1:0] SEL_SLOT_CFG     = 6'd24;
+localparam [SEL_W-1:0] SEL_RING_LO      = 6'd25;
+localparam [SEL_W-1:0] SEL_RING_HI      = 6'd26;
+localparam [SEL_W-1:0] SEL_CPL_LO       = 6'd27;
+localparam [SEL_W-1:0] SEL_CPL_HI       = 6'd28;
+localparam [SEL_W-1:0] SEL_QCFG         = 6'd29;
+localparam [SEL_W-1:0] SEL_QCTRL        = 6'd30;
+localparam [SEL_W-1:0] SEL_QSTATUS      = 6'd31;
+localparam [SEL_W-1:0] SEL_HEAD         = 6'd32;
+localparam [SEL_W-1:0] SEL_TAIL         = 6'd33;
+localparam [SEL_W-1:0] SEL_CPL_COUNT    = 6'd34;
+localparam [SEL_W-1:0] SEL_IRQ_STATUS   = 6'd35;
+localparam [SEL_W-1:0] SEL_IRQ_ENABLE   = 6'd36;
+localparam [SEL_W-1:0] SEL_CACHE_INVAL  = 6'd37;

@@ -1,0 +1,380 @@
+// Setup phase of the APB register block. We decode the address, read the
+// addressed register, merge the write data under PSTRB and capture the
+// operands of the refusal rules, so the access phase in emp_regs only checks
+// the rules against current activity and commits.
+module emp_regs_apb (
+    clk,
+    apb_pwrite,
+    apb_paddr,
+    apb_pwdata,
+    apb_pstrb,
+    apb_pprot,
+    regs_q_ring_base,
+    regs_q_cpl_base,
+    regs_q_log2size,
+    regs_q_domain,
+    regs_q_oob_fault,
+    regs_q_enable,
+    regs_q_tail,
+    regs_d_weight,
+    regs_d_tag_rsv,
+    regs_d_tag_max,
+    regs_d_line_rsv,
+    regs_d_line_max,
+    regs_d_way_mask,
+    regs_w_base,
+    regs_w_size,
+    regs_s_base,
+    regs_s_rows,
+    regs_s_stride,
+    regs_s_dim,
+    regs_s_fmt,
+    regs_s_cacheable,
+    regs_s_valid,
+    dfetch_q_head,
+    dfetch_q_busy,
+    queue_aborting,
+    irq,
+    irq_status,
+    irq_enable,
+    cpl_count,
+    log_head_valid,
+    log_head,
+    log_count,
+    log_overflow,
+    cache_s_inval_pending,
+    sel_s1,
+    dom_s1,
+    win_s1,
+    slot_s1,
+    queue_s1,
+    write_s1,
+    priv_s1,
+    read_s1,
+    merged_s1,
+    strobed_s1,
+    wide_new_s1,
+    win_base_new_s1,
+    win_size_new_s1,
+    ring_s1,
+    cpl_s1,
+    log2_s1,
+    qwin_base_s1,
+    qwin_size_s1
+);
+
+`include "emp_defs.vh"
+`include "emp_regmap.vh"
+`include "emp_regs_sel.vh"
+
+    localparam STRB_W       = APB_DATA_W / 8;
+    localparam PROT_W       = 3;
+    localparam WAY_MASK_W   = 4;
+    localparam IRQ_W        = 3;
+    localparam HALF_W       = 16;
+    localparam OFS_W        = 8;
+    localparam WIN_ID_W     = DOMAIN_W + 1;
+    localparam CPL_COUNT_W  = 32;
+    localparam LOG_COUNT_W  = $clog2(LOG_DEPTH + 1);
+    localparam OVERFLOW_W   = 16;
+    localparam LOG_ENTRY_W  = CODE_W + QUEUE_W + COOKIE_W + DETAIL_W;
+
+    // Field positions not in the register map include
+    localparam LOG_INFO_QUEUE_LSB      = 8;
+    localparam LOG_STATUS_OVERFLOW_LSB = 16;
+
+    // Address decode
+    localparam DOMAIN_SHIFT = $clog2(DOMAIN_STRIDE);
+    localparam QUEUE_SHIFT  = $clog2(QUEUE_STRIDE);
+    localparam WIN_SHIFT    = $clog2(DREG_WIN_STRIDE);
+    localparam SLOT_SHIFT   = $clog2(DREG_SLOT_STRIDE);
+    localparam DOMAIN_REL_W = DOMAIN_SHIFT + DOMAIN_W;
+    localparam QUEUE_REL_W  = QUEUE_SHIFT + QUEUE_W;
+    localparam [APB_ADDR_W-1:0] DOMAIN_END = DOMAIN_BASE + NUM_DOMAINS * DOMAIN_STRIDE;
+    localparam [APB_ADDR_W-1:0] QUEUE_END  = QUEUE_BASE + NUM_QUEUES * QUEUE_STRIDE;
+    localparam [OFS_W-1:0] WIN_END  = DREG_WIN_BASE + WINDOWS_PER_DOMAIN * DREG_WIN_STRIDE;
+    localparam [OFS_W-1:0] SLOT_END = DREG_SLOT_BASE + SLOTS_PER_DOMAIN * DREG_SLOT_STRIDE;
+    localparam [OFS_W-1:0] WIN_REG_MASK  = DREG_WIN_STRIDE - 8'd1;
+    localparam [OFS_W-1:0] SLOT_REG_MASK = DREG_SLOT_STRIDE - 8'd1;
+
+    input  wire                               clk;
+    input  wire                               apb_pwrite;
+    input  wire [APB_ADDR_W-1:0]              apb_paddr;
+    input  wire [APB_DATA_W-1:0]              apb_pwdata;
+    input  wire [STRB_W-1:0]                  apb_pstrb;
+    input  wire [PROT_W-1:0]                  apb_pprot;
+
+    // Register values
+    input  wire [NUM_QUEUES*ADDR_W-1:0]       regs_q_ring_base;
+    input  wire [NUM_QUEUES*ADDR_W-1:0]       regs_q_cpl_base;
+    input  wire [NUM_QUEUES*RING_LOG2_W-1:0]  regs_q_log2size;
+    input  wire [NUM_QUEUES*DOMAIN_W-1:0]     regs_q_domain;
+    input  wire [NUM_QUEUES-1:0]              regs_q_oob_fault;
+    input  wire [NUM_QUEUES-1:0]              regs_q_enable;
+    input  wire [NUM_QUEUES*RING_PTR_W-1:0]   regs_q_tail;
+    input  wire [NUM_DOMAINS*WEIGHT_W-1:0]    regs_d_weight;
+    input  wire [NUM_DOMAINS*TAG_CNT_W-1:0]   regs_d_tag_rsv;
+    input  wire [NUM_DOMAINS*TAG_CNT_W-1:0]   regs_d_tag_max;
+    input  wire [NUM_DOMAINS*LINE_CNT_W-1:0]  regs_d_line_rsv;
+    input  wire [NUM_DOMAINS*LINE_CNT_W-1:0]  regs_d_line_max;
+    input  wire [NUM_DOMAINS*WAY_MASK_W-1:0]  regs_d_way_mask;
+    input  wire [NUM_WINDOWS*ADDR_W-1:0]      regs_w_base;
+    input  wire [NUM_WINDOWS*ADDR_W-1:0]      regs_w_size;
+    input  wire [NUM_SLOTS*ADDR_W-1:0]        regs_s_base;
+    input  wire [NUM_SLOTS*ROWS_W-1:0]        regs_s_rows;
+    input  wire [NUM_SLOTS*STRIDE_W-1:0]      regs_s_stride;
+    input  wire [NUM_SLOTS*DIM_W-1:0]         regs_s_dim;
+    input  wire [NUM_SLOTS*FMT_W-1:0]         regs_s_fmt;
+    input  wire [NUM_SLOTS-1:0]               regs_s_cacheable;
+    input  wire [NUM_SLOTS-1:0]               regs_s_valid;
+
+    // Status
+    input  wire [NUM_QUEUES*RING_PTR_W-1:0]   dfetch_q_head;
+    input  wire [NUM_QUEUES-1:0]              dfetch_q_busy;
+    input  wire [NUM_QUEUES-1:0]              queue_aborting;
+    input  wire [NUM_QUEUES-1:0]              irq;
+    input  wire [NUM_QUEUES*IRQ_W-1:0]        irq_status;
+    input  wire [NUM_QUEUES*IRQ_W-1:0]        irq_enable;
+    input  wire [NUM_QUEUES*CPL_COUNT_W-1:0]  cpl_count;
+    input  wire                               log_head_valid;
+    input  wire [LOG_ENTRY_W-1:0]             log_head;
+    input  wire [LOG_COUNT_W-1:0]             log_count;
+    input  wire [OVERFLOW_W-1:0]              log_overflow;
+    input  wire [NUM_SLOTS-1:0]               cache_s_inval_pending;
+
+    // Captured access
+    output reg  [SEL_W-1:0]                   sel_s1;
+    output reg  [DOMAIN_W-1:0]                dom_s1;
+    output reg  [WIN_ID_W-1:0]                win_s1;
+    output reg  [SLOT_ID_W-1:0]               slot_s1;
+    output reg  [QUEUE_W-1:0]                 queue_s1;
+    output reg                                write_s1;
+    output reg                                priv_s1;
+    output reg  [APB_DATA_W-1:0]              read_s1;
+    output reg  [APB_DATA_W-1:0]              merged_s1;
+    output reg  [APB_DATA_W-1:0]              strobed_s1;
+    output reg  [ADDR_W-1:0]                  wide_new_s1;
+    output reg  [ADDR_W-1:0]                  win_base_new_s1;
+    output reg  [ADDR_W-1:0]                  win_size_new_s1;
+    output reg  [ADDR_W-1:0]                  ring_s1;
+    output reg  [ADDR_W-1:0]                  cpl_s1;
+    output reg  [RING_LOG2_W-1:0]             log2_s1;
+    output reg  [2*ADDR_W-1:0]                qwin_base_s1;
+    output reg  [2*ADDR_W-1:0]                qwin_size_s1;
+
+    integer i;
+
+    // Oldest log entry
+    wire [CODE_W-1:0]      log_code   = log_head_valid ? log_head[LOG_ENTRY_W-1 -: CODE_W] : {CODE_W{1'b0}};
+    wire [QUEUE_W-1:0]     log_queue  = log_head_valid ? log_head[COOKIE_W+DETAIL_W +: QUEUE_W] : {QUEUE_W{1'b0}};
+    wire [COOKIE_W-1:0]    log_cookie = log_head_valid ? log_head[DETAIL_W +: COOKIE_W] : {COOKIE_W{1'b0}};
+    wire [DETAIL_W-1:0]    log_detail = log_head_valid ? log_head[DETAIL_W-1:0] : {DETAIL_W{1'b0}};
+
+    wire [DOMAIN_REL_W-1:0] domain_rel = apb_paddr[DOMAIN_REL_W-1:0] - DOMAIN_BASE[DOMAIN_REL_W-1:0];
+    wire [QUEUE_REL_W-1:0]  queue_rel  = apb_paddr[QUEUE_REL_W-1:0] - QUEUE_BASE[QUEUE_REL_W-1:0];
+    wire [OFS_W-1:0]      domain_ofs = domain_rel[OFS_W-1:0];
+    wire [OFS_W-1:0]      queue_ofs  = {{(OFS_W-QUEUE_SHIFT){1'b0}}, queue_rel[QUEUE_SHIFT-1:0]};
+    wire [OFS_W-1:0]      win_rel    = domain_ofs - DREG_WIN_BASE;
+    wire [OFS_W-1:0]      slot_rel   = domain_ofs - DREG_SLOT_BASE;
+    wire                  domain_hit = (apb_paddr >= DOMAIN_BASE) && (apb_paddr < DOMAIN_END);
+    wire                  queue_hit  = (apb_paddr >= QUEUE_BASE) && (apb_paddr < QUEUE_END);
+
+    wire [DOMAIN_W-1:0]  dom_s0   = domain_rel[DOMAIN_SHIFT +: DOMAIN_W];
+    wire [WIN_ID_W-1:0]  win_s0   = {dom_s0, win_rel[WIN_SHIFT]};
+    wire [SLOT_ID_W-1:0] slot_s0  = {dom_s0, slot_rel[SLOT_SHIFT +: SLOT_W]};
+    wire [QUEUE_W-1:0]   queue_s0 = queue_rel[QUEUE_SHIFT +: QUEUE_W];
+    reg  [SEL_W-1:0]     sel_s0;
+
+    always @* begin
+        sel_s0 = SEL_NONE;
+        if (domain_hit) begin
+            if (domain_ofs < DREG_WIN_BASE) begin
+                case (domain_ofs)
+                    DREG_WEIGHT:   sel_s0 = SEL_WEIGHT;
+                    DREG_TAG_RSV:  sel_s0 = SEL_TAG_RSV;
+                    DREG_TAG_MAX:  sel_s0 = SEL_TAG_MAX;
+                    DREG_LINE_RSV: sel_s0 = SEL_LINE_RSV;
+                    DREG_LINE_MAX: sel_s0 = SEL_LINE_MAX;
+                    DREG_WAY_MASK: sel_s0 = SEL_WAY_MASK;
+                    default:       sel_s0 = SEL_NONE;
+                endcase
+            end else if (domain_ofs < WIN_END) begin
+                case (win_rel & WIN_REG_MASK)
+                    WREG_BASE_LO: sel_s0 = SEL_WIN_BASE_LO;
+                    WREG_BASE_HI: sel_s0 = SEL_WIN_BASE_HI;
+                    WREG_SIZE_LO: sel_s0 = SEL_WIN_SIZE_LO;
+                    WREG_SIZE_HI: sel_s0 = SEL_WIN_SIZE_HI;
+                    default:      sel_s0 = SEL_NONE;
+                endcase
+            end else if (domain_ofs < SLOT_END) begin
+                case (slot_rel & SLOT_REG_MASK)
+                    SREG_BASE_LO: sel_s0 = SEL_SLOT_BASE_LO;
+                    SREG_BASE_HI: sel_s0 = SEL_SLOT_BASE_HI;
+                    SREG_ROWS:    sel_s0 = SEL_SLOT_ROWS;
+                    SREG_STRIDE:  sel_s0 = SEL_SLOT_STRIDE;
+                    SREG_CFG:     sel_s0 = SEL_SLOT_CFG;
+                    default:      sel_s0 = SEL_NONE;
+                endcase
+            end
+        end else if (queue_hit) begin
+            case (queue_ofs)
+                QREG_RING_LO:    sel_s0 = SEL_RING_LO;
+                QREG_RING_HI:    sel_s0 = SEL_RING_HI;
+                QREG_CPL_LO:     sel_s0 = SEL_CPL_LO;
+                QREG_CPL_HI:     sel_s0 = SEL_CPL_HI;
+                QREG_CFG:        sel_s0 = SEL_QCFG;
+                QREG_CTRL:       sel_s0 = SEL_QCTRL;
+                QREG_STATUS:     sel_s0 = SEL_QSTATUS;
+                QREG_HEAD:       sel_s0 = SEL_HEAD;
+                QREG_TAIL:       sel_s0 = SEL_TAIL;
+                QREG_CPL_COUNT:  sel_s0 = SEL_CPL_COUNT;
+                QREG_IRQ_STATUS: sel_s0 = SEL_IRQ_STATUS;
+                QREG_IRQ_ENABLE: sel_s0 = SEL_IRQ_ENABLE;
+                default:         sel_s0 = SEL_NONE;
+            endcase
+        end else begin
+            case (apb_paddr)
+                REG_ID:            sel_s0 = SEL_ID;
+                REG_IRQ_PENDING:   sel_s0 = SEL_IRQ_PENDING;
+                REG_LOG_STATUS:    sel_s0 = SEL_LOG_STATUS;
+                REG_LOG_INFO:      sel_s0 = SEL_LOG_INFO;
+                REG_LOG_COOKIE_LO: sel_s0 = SEL_LOG_COOKIE_LO;
+                REG_LOG_COOKIE_HI: sel_s0 = SEL_LOG_COOKIE_HI;
+                REG_LOG_DETAIL_LO: sel_s0 = SEL_LOG_DETAIL_LO;
+                REG_LOG_DETAIL_HI: sel_s0 = SEL_LOG_DETAIL_HI;
+                REG_LOG_CTRL:      sel_s0 = SEL_LOG_CTRL;
+                REG_CACHE_INVAL:   sel_s0 = SEL_CACHE_INVAL;
+                default:           sel_s0 = SEL_NONE;
+            endcase
+        end
+    end
+
+    // Current values of the addressed registers
+    wire [ADDR_W-1:0]      cur_win_base  = regs_w_base[win_s0*ADDR_W +: ADDR_W];
+    wire [ADDR_W-1:0]      cur_win_size  = regs_w_size[win_s0*ADDR_W +: ADDR_W];
+    wire [ADDR_W-1:0]      cur_slot_base = regs_s_base[slot_s0*ADDR_W +: ADDR_W];
+    wire [ADDR_W-1:0]      cur_ring      = regs_q_ring_base[queue_s0*ADDR_W +: ADDR_W];
+    wire [ADDR_W-1:0]      cur_cpl       = regs_q_cpl_base[queue_s0*ADDR_W +: ADDR_W];
+    wire [RING_LOG2_W-1:0] cur_log2      = regs_q_log2size[queue_s0*RING_LOG2_W +: RING_LOG2_W];
+    wire [DOMAIN_W-1:0]    cur_domain    = regs_q_domain[queue_s0*DOMAIN_W +: DOMAIN_W];
+    wire [IRQ_W-1:0]       cur_status    = irq_status[queue_s0*IRQ_W +: IRQ_W];
+    wire [IRQ_W-1:0]       cur_irq_en    = irq_enable[queue_s0*IRQ_W +: IRQ_W];
+
+    // Read data
+    reg [APB_DATA_W-1:0] read_s0;
+
+    always @* begin
+        read_s0 = {APB_DATA_W{1'b0}};
+        case (sel_s0)
+            SEL_ID:            read_s0 = ID_VALUE;
+            SEL_IRQ_PENDING:   read_s0[NUM_QUEUES-1:0] = irq;
+            SEL_LOG_STATUS: begin
+                read_s0[LOG_COUNT_W-1:0] = log_count;
+                read_s0[LOG_STATUS_OVERFLOW_LSB +: OVERFLOW_W] = log_overflow;
+            end
+            SEL_LOG_INFO: begin
+                read_s0[CODE_W-1:0] = log_code;
+                read_s0[LOG_INFO_QUEUE_LSB +: QUEUE_W] = log_queue;
+            end
+            SEL_LOG_COOKIE_LO: read_s0 = log_cookie[APB_DATA_W-1:0];
+            SEL_LOG_COOKIE_HI: read_s0 = log_cookie[COOKIE_W-1:APB_DATA_W];
+            SEL_LOG_DETAIL_LO: read_s0 = log_detail[APB_DATA_W-1:0];
+            SEL_LOG_DETAIL_HI: read_s0 = log_detail[DETAIL_W-1:APB_DATA_W];
+            SEL_WEIGHT:        read_s0[WEIGHT_W-1:0] = regs_d_weight[dom_s0*WEIGHT_W +: WEIGHT_W];
+            SEL_TAG_RSV:       read_s0[TAG_CNT_W-1:0] = regs_d_tag_rsv[dom_s0*TAG_CNT_W +: TAG_CNT_W];
+            SEL_TAG_MAX:       read_s0[TAG_CNT_W-1:0] = regs_d_tag_max[dom_s0*TAG_CNT_W +: TAG_CNT_W];
+            SEL_LINE_RSV:      read_s0[LINE_CNT_W-1:0] = regs_d_line_rsv[dom_s0*LINE_CNT_W +: LINE_CNT_W];
+            SEL_LINE_MAX:      read_s0[LINE_CNT_W-1:0] = regs_d_line_max[dom_s0*LINE_CNT_W +: LINE_CNT_W];
+            SEL_WAY_MASK:      read_s0[WAY_MASK_W-1:0] = regs_d_way_mask[dom_s0*WAY_MASK_W +: WAY_MASK_W];
+            SEL_WIN_BASE_LO:   read_s0 = cur_win_base[APB_DATA_W-1:0];
+            SEL_WIN_BASE_HI:   read_s0[HALF_W-1:0] = cur_win_base[ADDR_W-1:APB_DATA_W];
+            SEL_WIN_SIZE_LO:   read_s0 = cur_win_size[APB_DATA_W-1:0];
+            SEL_WIN_SIZE_HI:   read_s0[HALF_W-1:0] = cur_win_size[ADDR_W-1:APB_DATA_W];
+            SEL_SLOT_BASE_LO:  read_s0 = cur_slot_base[APB_DATA_W-1:0];
+            SEL_SLOT_BASE_HI:  read_s0[HALF_W-1:0] = cur_slot_base[ADDR_W-1:APB_DATA_W];
+            SEL_SLOT_ROWS:     read_s0 = regs_s_rows[slot_s0*ROWS_W +: ROWS_W];
+            SEL_SLOT_STRIDE:   read_s0[STRIDE_W-1:0] = regs_s_stride[slot_s0*STRIDE_W +: STRIDE_W];
+            SEL_SLOT_CFG: begin
+                read_s0[SLOT_CFG_DIM_LSB +: DIM_W] = regs_s_dim[slot_s0*DIM_W +: DIM_W];
+                read_s0[SLOT_CFG_FMT_LSB +: FMT_W] = regs_s_fmt[slot_s0*FMT_W +: FMT_W];
+                read_s0[SLOT_CFG_CACHE_BIT]        = regs_s_cacheable[slot_s0];
+                read_s0[SLOT_CFG_VALID_BIT]        = regs_s_valid[slot_s0];
+            end
+            SEL_RING_LO:       read_s0 = cur_ring[APB_DATA_W-1:0];
+            SEL_RING_HI:       read_s0[HALF_W-1:0] = cur_ring[ADDR_W-1:APB_DATA_W];
+            SEL_CPL_LO:        read_s0 = cur_cpl[APB_DATA_W-1:0];
+            SEL_CPL_HI:        read_s0[HALF_W-1:0] = cur_cpl[ADDR_W-1:APB_DATA_W];
+            SEL_QCFG: begin
+                read_s0[QCFG_LOG2_LSB +: RING_LOG2_W] = cur_log2;
+                read_s0[QCFG_DOMAIN_LSB +: DOMAIN_W]  = cur_domain;
+                read_s0[QCFG_OOB_FAULT_BIT]           = regs_q_oob_fault[queue_s0];
+            end
+            SEL_QCTRL:         read_s0[QCTRL_ENABLE_BIT] = regs_q_enable[queue_s0];
+            SEL_QSTATUS: begin
+                read_s0[QSTATUS_BUSY_BIT]     = dfetch_q_busy[queue_s0];
+                read_s0[QSTATUS_ABORTING_BIT] = queue_aborting[queue_s0];
+            end
+            SEL_HEAD:          read_s0[RING_PTR_W-1:0] = dfetch_q_head[queue_s0*RING_PTR_W +: RING_PTR_W];
+            SEL_TAIL:          read_s0[RING_PTR_W-1:0] = regs_q_tail[queue_s0*RING_PTR_W +: RING_PTR_W];
+            SEL_CPL_COUNT:     read_s0 = cpl_count[queue_s0*CPL_COUNT_W +: CPL_COUNT_W];
+            SEL_IRQ_STATUS:    read_s0[IRQ_W-1:0] = cur_status;
+            SEL_IRQ_ENABLE:    read_s0[IRQ_W-1:0] = cur_irq_en;
+            SEL_CACHE_INVAL:   read_s0[NUM_SLOTS-1:0] = cache_s_inval_pending;
+            default:           read_s0 = {APB_DATA_W{1'b0}};
+        endcase
+    end
+
+    // PSTRB merge against the current value
+    reg  [APB_DATA_W-1:0] strb_mask_s0;
+
+    always @* begin
+        for (i = 0; i < STRB_W; i = i + 1) begin
+            strb_mask_s0[i*8 +: 8] = {8{apb_pstrb[i]}};
+        end
+    end
+
+    wire [APB_DATA_W-1:0] merged_s0 = (read_s0 & ~strb_mask_s0) | (apb_pwdata & strb_mask_s0);
+    wire                  lo_half_s0 = (sel_s0 == SEL_WIN_BASE_LO) || (sel_s0 == SEL_WIN_SIZE_LO) ||
+                                       (sel_s0 == SEL_SLOT_BASE_LO) || (sel_s0 == SEL_RING_LO) ||
+                                       (sel_s0 == SEL_CPL_LO);
+
+    // New value of a 48-bit register pair
+    reg [ADDR_W-1:0] wide_cur_s0;
+
+    always @* begin
+        case (sel_s0)
+            SEL_WIN_BASE_LO, SEL_WIN_BASE_HI:   wide_cur_s0 = cur_win_base;
+            SEL_WIN_SIZE_LO, SEL_WIN_SIZE_HI:   wide_cur_s0 = cur_win_size;
+            SEL_SLOT_BASE_LO, SEL_SLOT_BASE_HI: wide_cur_s0 = cur_slot_base;
+            SEL_RING_LO, SEL_RING_HI:           wide_cur_s0 = cur_ring;
+            default:                            wide_cur_s0 = cur_cpl;
+        endcase
+    end
+
+    wire [ADDR_W-1:0] wide_new_s0 = lo_half_s0 ? {wide_cur_s0[ADDR_W-1:APB_DATA_W], merged_s0}
+                                               : {merged_s0[HALF_W-1:0], wide_cur_s0[APB_DATA_W-1:0]};
+    wire              win_base_sel_s0 = (sel_s0 == SEL_WIN_BASE_LO) || (sel_s0 == SEL_WIN_BASE_HI);
+
+    // Captured every cycle, so an access whose setup phase fell in reset
+    // still sees the reset values of the registers.
+    always @(posedge clk) begin
+        sel_s1          <= sel_s0;
+        dom_s1          <= dom_s0;
+        win_s1          <= win_s0;
+        slot_s1         <= slot_s0;
+        queue_s1        <= queue_s0;
+        write_s1        <= apb_pwrite;
+        priv_s1         <= apb_pprot[0];
+        read_s1         <= read_s0;
+        merged_s1       <= merged_s0;
+        strobed_s1      <= apb_pwdata & strb_mask_s0;
+        wide_new_s1     <= wide_new_s0;
+        win_base_new_s1 <= win_base_sel_s0 ? wide_new_s0 : cur_win_base;
+        win_size_new_s1 <= win_base_sel_s0 ? cur_win_size : wide_new_s0;
+        ring_s1         <= cur_ring;
+        cpl_s1          <= cur_cpl;
+        log2_s1         <= cur_log2;
+        qwin_base_s1    <= regs_w_base[cur_domain*2*ADDR_W +: 2*ADDR_W];
+        qwin_size_s1    <= regs_w_size[cur_domain*2*ADDR_W +: 2*ADDR_W];
+    end
+endmodule
