@@ -19,6 +19,7 @@
 #define EMP_REG_LOG_DETAIL_LO   0x0030u
 #define EMP_REG_LOG_DETAIL_HI   0x0034u
 #define EMP_REG_LOG_CTRL        0x0038u
+#define EMP_REG_CACHE_INVAL     0x0040u
 #define EMP_ID_VALUE            0x454D0100u
 
 #define EMP_LOG_STATUS_COUNT(v)     ((v) & 0x1Fu)
@@ -28,6 +29,9 @@
 #define EMP_LOG_CTRL_POP            (1u << 0)
 #define EMP_LOG_CTRL_CLEAR          (1u << 1)
 
+/* CACHE_INVAL bit of slot s in domain d */
+#define EMP_CACHE_INVAL_SLOT(d, s)  (1u << ((d) * 4u + (s)))
+
 /* Domain block */
 #define EMP_DOMAIN(d)               (0x1000u + (d) * 0x100u)
 #define EMP_DREG_WEIGHT(d)          (EMP_DOMAIN(d) + 0x00u)
@@ -36,6 +40,18 @@
 #define EMP_DREG_LINE_RSV(d)        (EMP_DOMAIN(d) + 0x0Cu)
 #define EMP_DREG_LINE_MAX(d)        (EMP_DOMAIN(d) + 0x10u)
 #define EMP_DREG_WAY_MASK(d)        (EMP_DOMAIN(d) + 0x14u)
+
+/*
+ * Quotas. Each maximum is 33 to the total, and the reservations of all
+ * domains together may use at most the total minus 33, so one largest
+ * request always fits in the shared pool. Set the maximum before raising
+ * the reservation.
+ */
+#define EMP_NUM_TAGS                256u
+#define EMP_NUM_LINES               512u
+#define EMP_QUOTA_MIN               33u
+#define EMP_TAG_RSV_SUM_MAX         (EMP_NUM_TAGS - EMP_QUOTA_MIN)
+#define EMP_LINE_RSV_SUM_MAX        (EMP_NUM_LINES - EMP_QUOTA_MIN)
 #define EMP_WREG_BASE_LO(d, w)      (EMP_DOMAIN(d) + 0x20u + (w) * 0x10u + 0x0u)
 #define EMP_WREG_BASE_HI(d, w)      (EMP_DOMAIN(d) + 0x20u + (w) * 0x10u + 0x4u)
 #define EMP_WREG_SIZE_LO(d, w)      (EMP_DOMAIN(d) + 0x20u + (w) * 0x10u + 0x8u)

@@ -293,7 +293,9 @@ module emp_top (
         .irq              (irq)
     );
 
-    emp_abort u_abort (
+    emp_abort #(
+        .NUM_QUEUES(NUM_QUEUES)
+    ) u_abort (
         .clk           (clk),
         .rst_n         (rst_sync_n),
         .regs_q_abort  (regs_q_abort),

@@ -560,7 +560,12 @@ module emp_regs (
 
     wire log_ctrl_write = write_go && (sel_s1 == SEL_LOG_CTRL);
 
-    emp_regs_log u_log (
+    emp_regs_log #(
+        .WIDTH     (LOG_ENTRY_W),
+        .DEPTH     (LOG_DEPTH),
+        .CNT_W     (LOG_COUNT_W),
+        .OVERFLOW_W(OVERFLOW_W)
+    ) u_log (
         .clk        (clk),
         .rst_n      (rst_n),
         .push_valid (wr_cpl_valid && cpl_error),

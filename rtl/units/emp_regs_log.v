@@ -1,35 +1,23 @@
-// Error log of the register block: a 16-entry FIFO with a saturating drop count.
-module emp_regs_log (
-    clk,
-    rst_n,
-    push_valid,
-    push_entry,
-    pop,
-    clear,
-    head_valid,
-    head_entry,
-    count,
-    overflow
+// Error log of the register block: a FIFO of entries with a saturating drop count.
+module emp_regs_log #(
+    parameter WIDTH      = 8,
+    parameter DEPTH      = 16,
+    parameter CNT_W      = 5,
+    parameter OVERFLOW_W = 16
+) (
+    input  wire                  clk,
+    input  wire                  rst_n,
+    input  wire                  push_valid,
+    input  wire [WIDTH-1:0]      push_entry,
+    input  wire                  pop,
+    input  wire                  clear,
+    output wire                  head_valid,
+    output wire [WIDTH-1:0]      head_entry,
+    output wire [CNT_W-1:0]      count,
+    output reg  [OVERFLOW_W-1:0] overflow
 );
 
-`include "emp_defs.vh"
-`include "emp_regmap.vh"
-
-    localparam ENTRY_W    = CODE_W + QUEUE_W + COOKIE_W + DETAIL_W;
-    localparam LOG_COUNT_W   = $clog2(LOG_DEPTH + 1);
-    localparam OVERFLOW_W = 16;
     localparam [OVERFLOW_W-1:0] OVERFLOW_MAX = {OVERFLOW_W{1'b1}};
-
-    input  wire                  clk;
-    input  wire                  rst_n;
-    input  wire                  push_valid;
-    input  wire [ENTRY_W-1:0]    push_entry;
-    input  wire                  pop;
-    input  wire                  clear;
-    output wire                  head_valid;
-    output wire [ENTRY_W-1:0]    head_entry;
-    output wire [LOG_COUNT_W-1:0]   count;
-    output reg  [OVERFLOW_W-1:0] overflow;
 
     wire push_ready;
     wire dropped = push_valid && !push_ready;
@@ -37,9 +25,9 @@ module emp_regs_log (
     // A pop in the cycle a new entry arrives makes room for it, so a full log
     // with both takes the entry and drops nothing.
     emp_fifo #(
-        .WIDTH (ENTRY_W),
-        .DEPTH (LOG_DEPTH),
-        .CNT_W (LOG_COUNT_W)
+        .WIDTH (WIDTH),
+        .DEPTH (DEPTH),
+        .CNT_W (CNT_W)
     ) u_fifo (
         .clk       (clk),
         .rst_n     (rst_n),
