@@ -60,8 +60,9 @@ issue order. Each item carries a row meta word (``RM_*`` fields):
 
 Other fields: ``jslot`` and ``domain`` of the job; ``bag`` and ``len`` (bag
 length); ``part`` (position mod 4), ``first`` (position below 4) and ``last``
-(last row of the bag, also set on EMPTY); the ``weight`` (1.0 unless weighted
-sum); ``dim``, ``fmt`` and ``mode`` of the job.
+(last row of the bag, also set on EMPTY); the ``weight`` (the index's weight
+in weighted sum, ``RN(1/len)`` in a mean bag, 1.0 otherwise); ``dim``, ``fmt``
+and ``mode`` of the job.
 
 Job faults ride the stream. emp_idx stops issuing a job's rows when it finds a
 fault and emits FAULT then END. emp_rob turns a row with an error response into

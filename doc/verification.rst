@@ -90,8 +90,10 @@ hardest units, get the most thorough ones: the scheduler bench measures the
 maximum against a saturating neighbour and a domain at its tag maximum, and
 keeps a scoreboard of every tag and line; the reduction bench computes every
 bag bit-exactly in the stated order and covers -0 rows, a bag of one after a
-bag of 32, one-chunk rows back to back with no stall, and three domains
-interleaved row by row (``red_domains``).
+bag of 32, one-chunk rows back to back with no stall, three domains
+interleaved row by row (``red_domains``) and 2,000 mean bags of one to three
+rows, for which it prints the bag rate. Mean items carry ``RN(1/len)`` in
+their meta, computed in the bench by long division.
 
 Cover points
 ------------

@@ -25,6 +25,7 @@ rtl/units/emp_rdq.v
 rtl/units/emp_rob.v
 rtl/units/emp_deq.v
 rtl/units/emp_red.v
+rtl/units/emp_red_lanes.v
 rtl/units/emp_red_fin.v
 rtl/units/emp_red_max.v
 rtl/units/emp_wr.v

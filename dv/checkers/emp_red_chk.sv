@@ -5,7 +5,7 @@ module emp_red_chk (
     input logic                   deq_chunk_valid,
     input logic                   red_chunk_ready,
     input logic [1023:0]          deq_chunk_data,
-    input logic [191:0]           deq_chunk_meta,
+    input logic [194:0]           deq_chunk_meta,
     input logic [3:0]             deq_chunk_index,
     input logic                   deq_chunk_last,
     input logic                   red_out_valid,
@@ -13,15 +13,13 @@ module emp_red_chk (
     input logic [255:0]           red_out_data,
     input logic [5:0]             red_out_group,
     input logic                   red_out_last,
-    input logic [191:0]           red_out_meta,
+    input logic [194:0]           red_out_meta,
     input logic [3:0]             event_count,
     input logic                   event_pop,
     input logic                   claim,
     input logic                   slot_open,
     input logic                   claim_push,
     input logic                   claim_room,
-    input logic                   recip_pop,
-    input logic                   recip_valid,
     input logic                   free_valid,
     input logic                   free_ptr,
     input logic [1:0]             slot_claimed,
@@ -66,7 +64,6 @@ module emp_red_chk (
   a_event_pop: assert property (@(posedge clk) disable iff (!rst_n) event_pop |-> event_count != 4'd0);
   a_claim_free: assert property (@(posedge clk) disable iff (!rst_n) claim |-> slot_open);
   a_claim_room: assert property (@(posedge clk) disable iff (!rst_n) claim_push |-> claim_room);
-  a_recip_pop: assert property (@(posedge clk) disable iff (!rst_n) recip_pop |-> recip_valid);
 
   // The finisher frees only a claimed slot, in turn
   a_free_claimed: assert property (@(posedge clk) disable iff (!rst_n)
@@ -104,8 +101,6 @@ bind emp_red emp_red_chk u_emp_red_chk (
     .slot_open       (slot_open),
     .claim_push      (claim_push),
     .claim_room      (claim_ready_unused),
-    .recip_pop       (recip_pop),
-    .recip_valid     (recip_valid),
     .free_valid      (fin_free_valid),
     .free_ptr        (free_ptr),
     .slot_claimed    (slot_claimed),

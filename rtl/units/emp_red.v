@@ -7,27 +7,30 @@
 // copied from the accumulator banks in cycles the lanes leave a bank's read
 // port free.
 module emp_red (
-    clk,
-    rst_n,
-    deq_chunk_valid,
-    red_chunk_ready,
-    deq_chunk_data,
-    deq_chunk_meta,
-    deq_chunk_index,
-    deq_chunk_last,
-    red_out_valid,
-    wr_out_ready,
-    red_out_data,
-    red_out_group,
-    red_out_last,
-    red_out_meta
+    input  wire          clk,
+    input  wire          rst_n,
+
+    // Chunks from emp_deq
+    input  wire          deq_chunk_valid,
+    output wire          red_chunk_ready,
+    input  wire [1023:0] deq_chunk_data,
+    input  wire [194:0]  deq_chunk_meta,
+    input  wire [3:0]    deq_chunk_index,
+    input  wire          deq_chunk_last,
+
+    // Finished groups to emp_wr
+    output wire          red_out_valid,
+    input  wire          wr_out_ready,
+    output wire [255:0]  red_out_data,
+    output wire [5:0]    red_out_group,
+    output wire          red_out_last,
+    output wire [194:0]  red_out_meta
 );
 
 `include "emp_defs.vh"
 
     localparam FIN_SLOTS   = 2;
     localparam ACC_ADDR_W  = DOMAIN_W + CHUNK_ID_W;
-    localparam ACC_DEPTH   = NUM_DOMAINS * CHUNKS_PER_ROW;
     localparam FWD_ADDR_W  = 2 + ACC_ADDR_W;
     localparam BUF_ADDR_W  = 1 + CHUNK_ID_W;
     localparam PTR_W       = CHUNK_ID_W + 1;
@@ -36,25 +39,7 @@ module emp_red (
     localparam SEQ_W       = 3;
     localparam CLAIM_W     = DOMAIN_W + SEQ_W + PARTIALS + CHUNK_ID_W;
     localparam ADD_LAT     = 4;
-    localparam RECIP_LAT   = 28;
     localparam OUT         = ADD_LAT + 1;
-    localparam [FP_W-1:0] POS_ZERO = 32'h0000_0000;
-    localparam [FP_W-1:0] NEG_ZERO = 32'h8000_0000;
-
-    input  wire                    clk;
-    input  wire                    rst_n;
-    input  wire                    deq_chunk_valid;
-    output wire                    red_chunk_ready;
-    input  wire [CHUNK_W-1:0]      deq_chunk_data;
-    input  wire [RM_W-1:0]         deq_chunk_meta;
-    input  wire [CHUNK_ID_W-1:0]   deq_chunk_index;
-    input  wire                    deq_chunk_last;
-    output wire                    red_out_valid;
-    input  wire                    wr_out_ready;
-    output wire [FIN_W-1:0]        red_out_data;
-    output wire [FIN_GROUP_W-1:0]  red_out_group;
-    output wire                    red_out_last;
-    output wire [RM_W-1:0]         red_out_meta;
 
     // ZERO expansion
     // A ZERO row may arrive as one item. We replay it as zero chunks up to the
@@ -263,43 +248,6 @@ module emp_red (
         end
     end
 
-    // Reciprocal of the bag length, started with the bag's last chunk
-    wire            recip_start = accept && bag_done && (in_mode == MODE_MEAN);
-    wire            recip_done;
-    wire [FP_W-1:0] recip_value;
-    wire            recip_valid;
-    wire [FP_W-1:0] recip_head;
-    wire            recip_pop;
-    wire            recip_ready_unused;
-    wire [EVENT_CNT_W-1:0] recip_count_unused;
-
-    emp_fp32_recip #(
-        .LATENCY (RECIP_LAT)
-    ) u_recip (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .in_valid  (recip_start),
-        .len       (in_len),
-        .out_valid (recip_done),
-        .recip     (recip_value)
-    );
-
-    emp_fifo #(
-        .WIDTH (FP_W),
-        .DEPTH (EVENT_DEPTH),
-        .CNT_W (EVENT_CNT_W)
-    ) u_recip_fifo (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .in_valid  (recip_done),
-        .in_ready  (recip_ready_unused),
-        .in_data   (recip_value),
-        .out_valid (recip_valid),
-        .out_ready (recip_pop),
-        .out_data  (recip_head),
-        .count     (recip_count_unused)
-    );
-
     // Lane pipeline control, stage 1 is the adder input
     reg                  valid_s  [1:OUT];
     reg                  row_s    [1:OUT];
@@ -369,9 +317,7 @@ module emp_red (
         end
     end
 
-    wire [1:0]            part_s1      = addr_s[1][FWD_ADDR_W-1:ACC_ADDR_W];
-    wire [1:0]            part_out     = addr_s[OUT][FWD_ADDR_W-1:ACC_ADDR_W];
-    wire [ACC_ADDR_W-1:0] acc_addr_out = addr_s[OUT][ACC_ADDR_W-1:0];
+    wire [1:0] part_out = addr_s[OUT][FWD_ADDR_W-1:ACC_ADDR_W];
 
     // Copy range of the claiming bag
     // A written partial is copied from chunk 0 up to its first chunk still in
@@ -478,12 +424,14 @@ module emp_red (
         end
     end
 
-    // Accumulator banks, one per partial
-    wire [CHUNK_W-1:0]  lane_result;
-    wire [CHUNK_W-1:0]  acc_rdata [0:PARTIALS-1];
-    wire                acc_write = valid_s[OUT] && row_s[OUT];
-    wire [DOMAIN_W-1:0] copy_domain [0:PARTIALS-1];
-    wire [PTR_W-1:0]    copy_chunk  [0:PARTIALS-1];
+    // Accumulator banks and lanes
+    wire                           acc_write = valid_s[OUT] && row_s[OUT];
+    wire [DOMAIN_W-1:0]            copy_domain [0:PARTIALS-1];
+    wire [PTR_W-1:0]               copy_chunk  [0:PARTIALS-1];
+    wire [PARTIALS-1:0]            bank_read = lane_read | copy_read;
+    wire [PARTIALS*ACC_ADDR_W-1:0] bank_raddr;
+    wire [PARTIALS*CHUNK_W-1:0]    bank_rdata;
+    wire [CHUNK_W-1:0]             through_data;
 
     generate
         for (part = 0; part < PARTIALS; part = part + 1) begin : g_bank
@@ -492,77 +440,27 @@ module emp_red (
 
             assign copy_domain[part] = slot_domain[source];
             assign copy_chunk[part]  = copy_ptr[{source, PART_ID}];
-
-            emp_ram_1r1w #(
-                .WIDTH  (CHUNK_W),
-                .DEPTH  (ACC_DEPTH),
-                .ADDR_W (ACC_ADDR_W)
-            ) u_acc (
-                .clk   (clk),
-                .re    (lane_read[part] || copy_read[part]),
-                .raddr (lane_read[part] ? {in_domain, in_index} : {copy_domain[part], copy_chunk[part][CHUNK_ID_W-1:0]}),
-                .rdata (acc_rdata[part]),
-                .we    (acc_write && (part_out == part)),
-                .waddr (acc_addr_out),
-                .wdata (lane_result)
-            );
+            assign bank_raddr[part*ACC_ADDR_W +: ACC_ADDR_W] = lane_read[part] ?
+                                                               {in_domain, in_index} :
+                                                               {copy_domain[part], copy_chunk[part][CHUNK_ID_W-1:0]};
         end
     endgenerate
 
-    // Forwarding
-    // The chunk four items ahead is on the adder output and the one five
-    // ahead is being written, so neither is in the RAM data yet.
-    reg                  wt_valid;
-    reg [FWD_ADDR_W-1:0] wt_addr;
-    reg [CHUNK_W-1:0]    wt_data;
-
-    always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-            wt_valid <= 1'b0;
-        end else begin
-            wt_valid <= acc_write;
-        end
-    end
-
-    always @(posedge clk) begin
-        wt_addr <= addr_s[OUT];
-        wt_data <= lane_result;
-    end
-
-    wire fwd_adder = acc_write && (addr_s[OUT] == addr_s[1]);
-    wire fwd_write = wt_valid && (wt_addr == addr_s[1]);
-    wire [CHUNK_W-1:0] acc_word = fwd_adder ? lane_result :
-                                  fwd_write ? wt_data : acc_rdata[part_s1];
-
-    // Lanes
-    wire [LANES-1:0] lane_valid_unused;
-
-    genvar lane;
-    generate
-        for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-            wire [FP_W-1:0] x    = data_s1[lane*FP_W +: FP_W];
-            wire [FP_W-1:0] acc  = acc_word[lane*FP_W +: FP_W];
-            wire [FP_W-1:0] peer = first_s[1] ? x : acc;
-            wire [FP_W-1:0] larger;
-
-            emp_red_max u_max (
-                .a      (x),
-                .b      (peer),
-                .larger (larger)
-            );
-
-            // Max passes through the adder with -0, the first sum row adds +0
-            emp_fp32_add u_add (
-                .clk       (clk),
-                .rst_n     (rst_n),
-                .in_valid  (valid_s[1] && row_s[1]),
-                .a         (max_s[1] ? larger : x),
-                .b         (max_s[1] ? NEG_ZERO : (first_s[1] ? POS_ZERO : acc)),
-                .out_valid (lane_valid_unused[lane]),
-                .sum       (lane_result[lane*FP_W +: FP_W])
-            );
-        end
-    endgenerate
+    emp_red_lanes u_lanes (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .add_valid    (valid_s[1] && row_s[1]),
+        .add_first    (first_s[1]),
+        .add_max      (max_s[1]),
+        .add_addr     (addr_s[1]),
+        .add_data     (data_s1),
+        .result_write (acc_write),
+        .result_addr  (addr_s[OUT]),
+        .bank_read    (bank_read),
+        .bank_raddr   (bank_raddr),
+        .bank_rdata   (bank_rdata),
+        .through_data (through_data)
+    );
 
     // Finish buffer writes
     // Direct chunks are written from the write-through register a cycle
@@ -607,7 +505,7 @@ module emp_red (
             assign buf_waddr[part*BUF_ADDR_W +: BUF_ADDR_W] = copy_valid[part] ?
                                                               {copy_slot[part], copy_index[part]} :
                                                               {direct_slot, direct_chunk};
-            assign buf_wdata[part*CHUNK_W +: CHUNK_W] = copy_valid[part] ? acc_rdata[part] : wt_data;
+            assign buf_wdata[part*CHUNK_W +: CHUNK_W] = copy_valid[part] ? bank_rdata[part*CHUNK_W +: CHUNK_W] : through_data;
         end
     endgenerate
 
@@ -650,9 +548,6 @@ module emp_red (
         .read_slot     (free_ptr),
         .slot_ready    (slot_ready),
         .slot_written  ({slot_written[1], slot_written[0]}),
-        .recip_valid   (recip_valid),
-        .recip_value   (recip_head),
-        .recip_pop     (recip_pop),
         .free_valid    (fin_free_valid),
         .red_out_valid (red_out_valid),
         .wr_out_ready  (wr_out_ready),

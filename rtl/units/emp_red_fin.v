@@ -2,30 +2,36 @@
 // ordered queue of events (finished bags, empty bags, FAULT and END). Bags use
 // the slots in turn, and a bag starts once its slot has been filled. It reads
 // eight elements of all four partials per cycle, adds them as (p0+p1)+(p2+p3)
-// and scales by 1/len for mean. Max runs through the same adders with -0 as
-// the other operand, which passes every value unchanged.
+// and scales a mean bag by the RN(1/len) that its meta carries in the weight
+// field. Max runs through the same adders with -0 as the other operand, which
+// passes every value unchanged.
 module emp_red_fin (
-    clk,
-    rst_n,
-    event_push,
-    event_meta,
-    event_pop,
-    buf_we,
-    buf_waddr,
-    buf_wdata,
-    read_slot,
-    slot_ready,
-    slot_written,
-    recip_valid,
-    recip_value,
-    recip_pop,
-    free_valid,
-    red_out_valid,
-    wr_out_ready,
-    red_out_data,
-    red_out_group,
-    red_out_last,
-    red_out_meta
+    input  wire          clk,
+    input  wire          rst_n,
+
+    // Events in lane order
+    input  wire          event_push,
+    input  wire [194:0]  event_meta,
+    output wire          event_pop,
+
+    // Finish buffer writes, one port per partial
+    input  wire [3:0]    buf_we,
+    input  wire [19:0]   buf_waddr,
+    input  wire [4095:0] buf_wdata,
+
+    // Finish slots
+    input  wire          read_slot,
+    input  wire [1:0]    slot_ready,
+    input  wire [7:0]    slot_written,
+    output wire          free_valid,
+
+    // Finished groups to emp_wr
+    output wire          red_out_valid,
+    input  wire          wr_out_ready,
+    output wire [255:0]  red_out_data,
+    output wire [5:0]    red_out_group,
+    output wire          red_out_last,
+    output wire [194:0]  red_out_meta
 );
 
 `include "emp_defs.vh"
@@ -47,28 +53,6 @@ module emp_red_fin (
     localparam [FP_W-1:0] POS_ZERO = 32'h0000_0000;
     localparam [FP_W-1:0] NEG_ZERO = 32'h8000_0000;
     localparam [FP_W-1:0] FP_ONE   = 32'h3F80_0000;
-
-    input  wire                         clk;
-    input  wire                         rst_n;
-    input  wire                          event_push;
-    input  wire [RM_W-1:0]               event_meta;
-    output wire                          event_pop;
-    input  wire [PARTIALS-1:0]           buf_we;
-    input  wire [PARTIALS*BUF_ADDR_W-1:0] buf_waddr;
-    input  wire [PARTIALS*CHUNK_W-1:0]   buf_wdata;
-    input  wire                          read_slot;
-    input  wire [FIN_SLOTS-1:0]          slot_ready;
-    input  wire [FIN_SLOTS*PARTIALS-1:0] slot_written;
-    input  wire                          recip_valid;
-    input  wire [FP_W-1:0]               recip_value;
-    output wire                          recip_pop;
-    output wire                          free_valid;
-    output wire                         red_out_valid;
-    input  wire                         wr_out_ready;
-    output wire [FIN_W-1:0]             red_out_data;
-    output wire [FIN_GROUP_W-1:0]       red_out_group;
-    output wire                         red_out_last;
-    output wire [RM_W-1:0]              red_out_meta;
 
     // Event queue
     wire                   ev_valid;
@@ -104,7 +88,7 @@ module emp_red_fin (
     wire [FIN_GROUP_W-1:0] ev_last_group = ev_data ? ev_dim_last[DIM_W-2:3] : {FIN_GROUP_W{1'b0}};
     wire                   dim_bits_unused = ^{ev_dim_last[DIM_W-1], ev_dim_last[2:0]};
     wire [PARTIALS-1:0]    ev_written = slot_written[read_slot*PARTIALS +: PARTIALS];
-    wire                   ev_wait = !slot_ready[read_slot] || (ev_mean && !recip_valid);
+    wire [FP_W-1:0]        ev_recip = ev_meta[RM_WEIGHT_LSB +: FP_W];
 
     // Issue one group per cycle while the output queue has room
     reg  [FIN_GROUP_W-1:0] group;
@@ -113,12 +97,11 @@ module emp_red_fin (
     wire                   out_push;
     wire [OUT_CNT_W:0]     committed = {1'b0, inflight} + {1'b0, out_count};
     wire                   credit_ok = (committed < OUT_DEPTH[OUT_CNT_W:0]);
-    wire                   issue = ev_valid && credit_ok && !(ev_bag && ev_wait);
+    wire                   issue = ev_valid && credit_ok && !(ev_bag && !slot_ready[read_slot]);
     wire                   issue_last = (group == ev_last_group);
 
     assign event_pop  = issue && issue_last;
     assign free_valid = issue && issue_last && ev_bag;
-    assign recip_pop  = issue && issue_last && ev_bag && ev_mean;
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -189,7 +172,7 @@ module emp_red_fin (
     always @(posedge clk) begin
         pipe_bag[0]   <= ev_bag;
         pipe_max[0]   <= ev_max;
-        pipe_recip[0] <= (ev_bag && ev_mean) ? recip_value : FP_ONE;
+        pipe_recip[0] <= (ev_bag && ev_mean) ? ev_recip : FP_ONE;
         pipe_last[0]  <= issue_last;
         pipe_group[0] <= group;
         written_f1    <= ev_written;

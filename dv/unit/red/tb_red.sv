@@ -102,6 +102,25 @@ module tb_red #(
     return to_fp32(to_real(a) * to_real(b));
   endfunction
 
+  // Correctly rounded 1/len by long division, a guard bit and a sticky bit
+  function automatic logic [31:0] recip_rn(int unsigned len);
+    longint unsigned num, quot, mant;
+    int e = 0;
+    int expo;
+    while ((len >> (e + 1)) != 0) e++;
+    if (len == (32'd1 << e)) return {1'b0, 8'(127 - e), 23'b0};
+    num = 64'd1 << (e + 25);
+    quot = num / len;
+    mant = quot >> 1;
+    if (quot[0] && ((num % len) != 0 || mant[0])) mant++;
+    expo = 126 - e;
+    if (mant == (64'd1 << 24)) begin
+      mant = mant >> 1;
+      expo++;
+    end
+    return {1'b0, 8'(expo), mant[22:0]};
+  endfunction
+
   // Larger of two non-NaN values, -0 below +0
   function automatic logic [31:0] fmax(logic [31:0] a, logic [31:0] b);
     real ra, rb;
@@ -156,7 +175,11 @@ module tb_red #(
     m[RM_PART_LSB+:2] = 2'(pos % 4);
     m[RM_FIRST_BIT] = (pos < 4);
     m[RM_LAST_BIT] = last;
-    m[RM_WEIGHT_LSB+:FP_W] = 32'h3F80_0000;
+    // Mean items carry RN(1/len). Weighted-sum items keep a weight that
+    // emp_deq has already applied, so emp_red must ignore it.
+    if (mode == MODE_MEAN && len >= 1) m[RM_WEIGHT_LSB+:FP_W] = recip_rn(len);
+    else if (mode == MODE_WSUM) m[RM_WEIGHT_LSB+:FP_W] = {1'b0, 8'($urandom_range(100, 150)), 23'($urandom)};
+    else m[RM_WEIGHT_LSB+:FP_W] = 32'h3F80_0000;
     m[RM_DIM_LSB+:DIM_W] = DIM_W'(dim);
     m[RM_MODE_LSB+:MODE_W] = mode;
     m[RM_DETAIL_LSB+:DETAIL_W] = {$urandom, $urandom};
@@ -273,7 +296,7 @@ module tb_red #(
         if (is_nan(result)) result = QNAN;
       end else begin
         result = fadd(fadd(partial[0][e], partial[1][e]), fadd(partial[2][e], partial[3][e]));
-        if (mode == MODE_MEAN) result = fmul(result, to_fp32(1.0 / real'(len)));
+        if (mode == MODE_MEAN) result = fmul(result, recip_rn(len));
       end
       elem[0][e] = result;
     end
@@ -420,6 +443,19 @@ module tb_red #(
     count_stalls = 0;
     drain();
     rate = real'(chunks) / real'(chunks + stall_cycles);
+  endtask
+
+  // Sends the merged stream with the input always valid and returns the bag
+  // rate, bags finished per cycle from the first chunk to the last output
+  task automatic measure_bags(int bags, bit round_robin, output real rate);
+    longint start;
+    merge_rows(round_robin);
+    @(negedge clk);
+    start = cycle;
+    send_stream();
+    while (pending() != 0) @(posedge clk);
+    rate = real'(bags) / real'(cycle - start);
+    drain();
   endtask
 
   // ---------------------------------------------------------------- checker
@@ -591,6 +627,19 @@ module tb_red #(
       measure_rate(1, rate);
       $display("lane rate dim 128 bags of 32, four domains: %0.4f chunks per cycle, %0d stall cycles", rate,
                stall_cycles);
+    end
+
+    // Short mean bags back to back. The finisher takes the reciprocal from
+    // the meta, so a bag of one row must not wait for it.
+    begin
+      real rate;
+      int bags = 2000;
+      for (int i = 0; i < bags; i++) begin
+        add_bag(i % 4, 28 + i % 4, i / 4, MODE_MEAN, ($urandom_range(0, 3) == 0) ? 32 : 8,
+                $urandom_range(1, 3), V_RANDOM);
+      end
+      measure_bags(bags, 1, rate);
+      $display("mean bag rate, bags of one to three rows: %0.4f bags per cycle over %0d bags", rate, bags);
     end
 
     // Random traffic with backpressure on both sides

@@ -3,8 +3,8 @@ rtl/common/emp_fifo.v
 rtl/common/emp_ram_1r1w.v
 rtl/common/emp_fp32_add.v
 rtl/common/emp_fp32_mul.v
-rtl/common/emp_fp32_recip.v
 rtl/units/emp_red_max.v
+rtl/units/emp_red_lanes.v
 rtl/units/emp_red_fin.v
 rtl/units/emp_red.v
 dv/checkers/emp_red_chk.sv

@@ -130,6 +130,3 @@ cells with +1,129 ps. The whole design has not finished synthesis yet.
 - Reservations of other domains above 479 lines leave a domain with fewer than
   33 reserved lines unable to fit a 33-line row. emp_regs does not refuse such
   settings.
-- Mean bags wait up to 28 cycles for their reciprocal, which limits short mean
-  bags.
-- emp_red.v is 665 lines, past the usual size for one file.
