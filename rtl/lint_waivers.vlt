@@ -44,3 +44,5 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/top/emp_top.v" -match "*'regs_s_inval'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/emp_top.v" -match "*'sched_idx_room'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/emp_top.v" -match "*'dfetch_job_slot'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/emp_top.v" -match "*'dfetch_job_cacheable'*"
+// emp_rob does not release by output room yet, so the room bits have no consumer
+lint_off -rule UNUSEDSIGNAL -file "*rtl/top/emp_top.v" -match "*'wr_d_room'*"
