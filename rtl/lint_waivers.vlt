@@ -30,3 +30,11 @@ lint_off -rule UNUSEDPARAM -file "*/emp_regmap.vh" -match "*"
 // The row cache is not built yet, so way masks and cacheable bits have no consumer
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/emp_top.v" -match "*'regs_d_way_mask'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/emp_top.v" -match "*'regs_s_cacheable'*"
+
+// emp_cache: the read queue and the fill queue have their room checked from
+// the count a cycle ahead, and the fill queue holds each MSHR at most once
+lint_off -rule UNUSEDSIGNAL -file "*/emp_cache.v" -match "*'rdq_in_ready'*"
+lint_off -rule UNUSEDSIGNAL -file "*/emp_cache_mshr.v" -match "*'rq_in_ready'*"
+lint_off -rule UNUSEDSIGNAL -file "*/emp_cache_mshr.v" -match "*'rq_count'*"
+// emp_cache_sweep: the extent ends on a line, so the byte offset of its end drops
+lint_off -rule UNUSEDSIGNAL -file "*/emp_cache_sweep.v" -match "*'end_bytes'[5:0]*"

@@ -1,0 +1,428 @@
+// Row cache lookup pipeline and line store. Stage 0 reads the four tag RAMs,
+// stage 1 compares them against the valid flops and the MSHR table and picks
+// hit, merge, allocate or uncached, and stage 2 moves hit data from the way's
+// data RAM into the output queue. Installs, the invalidation walk and stalled
+// lookups share the tag RAMs' one read port; installs use the write port.
+module emp_cache_lookup (
+    input  wire           clk,
+    input  wire           rst_n,
+
+    // Lookups from emp_rob
+    input  wire           rob_lookup_valid,
+    output wire           cache_lookup_ready,
+    input  wire [2:0]     rob_lookup_domain,
+    input  wire [5:0]     rob_lookup_jslot,
+    input  wire [1:0]     rob_lookup_slot,
+    input  wire [41:0]    rob_lookup_laddr,
+    input  wire [8:0]     rob_lookup_line,
+    input  wire [8:0]     rob_lookup_row,
+
+    input  wire [31:0]    regs_d_way_mask,
+    input  wire [31:0]    inval_now,
+
+    // MSHR table, searched with the stage 1 line address
+    output wire [41:0]    s1_laddr,
+    input  wire           cam_match,
+    input  wire           cam_accept,
+    input  wire [4:0]     cam_accept_id,
+    input  wire [2:0]     cam_accept_index,
+    input  wire           free_any,
+    input  wire [4:0]     free_id,
+
+    output wire           alloc_valid,
+    output wire [4:0]     alloc_id,
+    output wire           merge_valid,
+    output wire [4:0]     merge_id,
+    output wire [2:0]     merge_index,
+    output wire [2:0]     s1_domain,
+    output wire [5:0]     s1_jslot,
+    output wire [8:0]     s1_line,
+    output wire [8:0]     s1_row,
+
+    // Reads for emp_rob
+    input  wire           rd_room,
+    output wire           s1_fire,
+    output wire           s1_rd_valid,
+    output wire           s1_rd_fill,
+
+    // Output queues
+    input  wire [7:0]     outq_room_lookup,
+    output wire           s1_reserve,
+    output reg            s2_write,
+    output reg  [2:0]     s2_domain,
+    output reg  [8:0]     s2_line,
+    output reg  [8:0]     s2_row,
+    output wire [511:0]   s2_data,
+
+    input  wire           engine_hold,
+
+    // Install of a fill
+    input  wire           inst_req,
+    input  wire [41:0]    inst_laddr,
+    input  wire [3:0]     inst_mask,
+    input  wire [511:0]   inst_data,
+    output wire           inst_done,
+    output wire           inst_blocked,
+
+    // Invalidation walk
+    input  wire           walk_valid,
+    input  wire [7:0]     walk_set,
+    input  wire [41:0]    walk_lo,
+    input  wire [47:0]    walk_hi,
+    output wire           walk_take
+);
+
+`include "emp_defs.vh"
+
+    localparam LRU_W  = 6;
+    localparam HI_W   = ADDR_W;
+
+    genvar g;
+
+    // LRU order
+    // One bit per pair of ways (01, 02, 03, 12, 13, 23), set when the lower
+    // way was used more recently than the higher one.
+    function [LRU_W-1:0] lru_touch;
+        input [LRU_W-1:0] lru;
+        input [WAY_W-1:0] way;
+        begin
+            lru_touch = lru;
+            case (way)
+                2'd0: begin
+                    lru_touch[0] = 1'b1;
+                    lru_touch[1] = 1'b1;
+                    lru_touch[2] = 1'b1;
+                end
+                2'd1: begin
+                    lru_touch[0] = 1'b0;
+                    lru_touch[3] = 1'b1;
+                    lru_touch[4] = 1'b1;
+                end
+                2'd2: begin
+                    lru_touch[1] = 1'b0;
+                    lru_touch[3] = 1'b0;
+                    lru_touch[5] = 1'b1;
+                end
+                default: begin
+                    lru_touch[2] = 1'b0;
+                    lru_touch[4] = 1'b0;
+                    lru_touch[5] = 1'b0;
+                end
+            endcase
+        end
+    endfunction
+
+    // The allowed way that every other allowed way was used after
+    function [CACHE_WAYS-1:0] lru_oldest;
+        input [LRU_W-1:0]      lru;
+        input [CACHE_WAYS-1:0] mask;
+        begin
+            lru_oldest[0] = mask[0] && (!mask[1] || !lru[0]) && (!mask[2] || !lru[1]) && (!mask[3] || !lru[2]);
+            lru_oldest[1] = mask[1] && (!mask[0] || lru[0]) && (!mask[2] || !lru[3]) && (!mask[3] || !lru[4]);
+            lru_oldest[2] = mask[2] && (!mask[0] || lru[1]) && (!mask[1] || lru[3]) && (!mask[3] || !lru[5]);
+            lru_oldest[3] = mask[3] && (!mask[0] || lru[2]) && (!mask[1] || lru[4]) && (!mask[2] || lru[5]);
+        end
+    endfunction
+
+    // Out of reset one cycle after rst_n rises
+    reg running;
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            running <= 1'b0;
+        end else begin
+            running <= 1'b1;
+        end
+    end
+
+    // Stage 1 registers
+
+    reg                    s1_valid;
+    reg  [DOMAIN_W-1:0]    s1_domain_q;
+    reg  [JSLOT_W-1:0]     s1_jslot_q;
+    reg  [SLOT_W-1:0]      s1_slot_q;
+    reg  [LINE_ADDR_W-1:0] s1_laddr_q;
+    reg  [LINE_ID_W-1:0]   s1_line_q;
+    reg  [LINE_ID_W-1:0]   s1_row_q;
+
+    wire [SET_W-1:0]       s1_set = s1_laddr_q[SET_W-1:0];
+    wire [CACHE_TAG_W-1:0] s1_tag = s1_laddr_q[LINE_ADDR_W-1:SET_W];
+
+    // Stage 1 goes ahead only when every place its outcome can go has room,
+    // and it yields one cycle to the fill engine after the engine lost a
+    // shared port to it, so neither side starves the other.
+    assign s1_fire = s1_valid && outq_room_lookup[s1_domain_q] && rd_room && !engine_hold;
+
+    wire s1_stall = s1_valid && !s1_fire;
+
+    assign cache_lookup_ready = running && !s1_stall;
+
+    wire lookup_take = rob_lookup_valid && cache_lookup_ready;
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            s1_valid <= 1'b0;
+        end else if (!s1_stall) begin
+            s1_valid <= lookup_take;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (lookup_take) begin
+            s1_domain_q <= rob_lookup_domain;
+            s1_jslot_q  <= rob_lookup_jslot;
+            s1_slot_q   <= rob_lookup_slot;
+            s1_laddr_q  <= rob_lookup_laddr;
+            s1_line_q   <= rob_lookup_line;
+            s1_row_q    <= rob_lookup_row;
+        end
+    end
+
+    // Tag read port
+    // A stalled lookup reads its set again every cycle, so the tags it
+    // decides on are never more than one install old.
+    assign walk_take = walk_valid && !lookup_take && !s1_stall;
+
+    wire             tag_re = lookup_take || s1_stall || walk_take;
+    wire [SET_W-1:0] tag_raddr = s1_stall ? s1_set :
+                                 lookup_take ? rob_lookup_laddr[SET_W-1:0] : walk_set;
+
+    reg              walk1_valid;
+    reg  [SET_W-1:0] walk1_set;
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            walk1_valid <= 1'b0;
+        end else begin
+            walk1_valid <= walk_take;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (walk_take) begin
+            walk1_set <= walk_set;
+        end
+    end
+
+    // Valid bits and LRU order per set
+
+    reg  [CACHE_SETS*CACHE_WAYS-1:0] valid_q;
+    reg  [CACHE_SETS*LRU_W-1:0]      lru_q;
+
+    // Install choice
+
+    wire [SET_W-1:0]       inst_set = inst_laddr[SET_W-1:0];
+    wire [CACHE_TAG_W-1:0] inst_tag = inst_laddr[LINE_ADDR_W-1:SET_W];
+    wire [CACHE_WAYS-1:0]  inst_valid4 = valid_q[inst_set*CACHE_WAYS +: CACHE_WAYS];
+    wire [LRU_W-1:0]       inst_lru = lru_q[inst_set*LRU_W +: LRU_W];
+    wire [CACHE_WAYS-1:0]  inst_free = inst_mask & ~inst_valid4;
+    wire [CACHE_WAYS-1:0]  inst_free_first = inst_free & (~inst_free + 1'b1);
+    wire [CACHE_WAYS-1:0]  inst_old;
+    reg  [CACHE_WAYS-1:0]  inst_way_1h;
+    reg  [WAY_W-1:0]       inst_way;
+
+    assign inst_old = lru_oldest(inst_lru, inst_mask);
+
+    always @(*) begin
+        inst_way_1h = (|inst_free) ? inst_free_first : inst_old;
+        inst_way = {inst_way_1h[3] || inst_way_1h[2], inst_way_1h[3] || inst_way_1h[1]};
+    end
+
+    // Tag RAMs
+
+    wire [CACHE_TAG_W-1:0] tag_rdata [0:CACHE_WAYS-1];
+    wire [CACHE_WAYS-1:0]  inst_we;
+
+    generate
+        for (g = 0; g < CACHE_WAYS; g = g + 1) begin : g_tag
+            emp_ram_1r1w #(
+                .WIDTH  (CACHE_TAG_W),
+                .DEPTH  (CACHE_SETS),
+                .ADDR_W (SET_W)
+            ) u_tag_ram (
+                .clk   (clk),
+                .re    (tag_re),
+                .raddr (tag_raddr),
+                .rdata (tag_rdata[g]),
+                .we    (inst_we[g]),
+                .waddr (inst_set),
+                .wdata (inst_tag)
+            );
+        end
+    endgenerate
+
+    // Install bypass
+    // The tag RAM returns the old tag for a set written in the read cycle, so
+    // we take the tag of the previous cycle's install in its place.
+    reg                    prev_inst;
+    reg  [SET_W-1:0]       prev_set;
+    reg  [WAY_W-1:0]       prev_way;
+    reg  [CACHE_TAG_W-1:0] prev_tag;
+
+    wire [SET_W-1:0]       cmp_set = walk1_valid ? walk1_set : s1_set;
+    wire [CACHE_TAG_W-1:0] eff_tag [0:CACHE_WAYS-1];
+
+    generate
+        for (g = 0; g < CACHE_WAYS; g = g + 1) begin : g_bypass
+            assign eff_tag[g] = (prev_inst && prev_set == cmp_set && prev_way == g[WAY_W-1:0]) ?
+                                prev_tag : tag_rdata[g];
+        end
+    endgenerate
+
+    // Stage 1 decision
+
+    wire [CACHE_WAYS-1:0] s1_valid4 = valid_q[s1_set*CACHE_WAYS +: CACHE_WAYS];
+    wire [CACHE_WAYS-1:0] hit_1h;
+
+    generate
+        for (g = 0; g < CACHE_WAYS; g = g + 1) begin : g_hit
+            assign hit_1h[g] = s1_valid4[g] && (eff_tag[g] == s1_tag);
+        end
+    endgenerate
+
+    wire              s1_hit = |hit_1h;
+    wire [WAY_W-1:0]  hit_way = {hit_1h[3] || hit_1h[2], hit_1h[3] || hit_1h[1]};
+    wire              s1_pending = inval_now[{s1_domain_q, s1_slot_q}];
+    wire              s1_no_ways = (regs_d_way_mask[s1_domain_q*CACHE_WAYS +: CACHE_WAYS] == {CACHE_WAYS{1'b0}});
+
+    wire out_hit    = !s1_pending && s1_hit;
+    wire out_miss   = !s1_pending && !s1_hit && !s1_no_ways;
+    wire out_merge  = out_miss && cam_accept;
+    wire out_alloc  = out_miss && !cam_match && free_any;
+
+    wire hit_fire   = s1_fire && out_hit;
+
+    assign alloc_valid = s1_fire && out_alloc;
+    assign alloc_id    = free_id;
+    assign merge_valid = s1_fire && out_merge;
+    assign merge_id    = cam_accept_id;
+    assign merge_index = cam_accept_index;
+    assign s1_rd_valid = s1_fire && !out_hit && !out_merge;
+    assign s1_rd_fill  = out_alloc;
+    assign s1_reserve  = hit_fire;
+
+    assign s1_laddr  = s1_laddr_q;
+    assign s1_domain = s1_domain_q;
+    assign s1_jslot  = s1_jslot_q;
+    assign s1_line   = s1_line_q;
+    assign s1_row    = s1_row_q;
+
+    // Install commit
+    // A hit read owns its way's one-port data RAM, so an install that picked
+    // the same way waits a cycle and chooses again.
+    assign inst_blocked = inst_req && hit_fire && (hit_way == inst_way);
+    assign inst_done    = inst_req && !inst_blocked;
+    assign inst_we      = inst_done ? inst_way_1h : {CACHE_WAYS{1'b0}};
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            prev_inst <= 1'b0;
+        end else begin
+            prev_inst <= inst_done;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (inst_done) begin
+            prev_set <= inst_set;
+            prev_way <= inst_way;
+            prev_tag <= inst_tag;
+        end
+    end
+
+    // Data RAMs
+
+    wire [LINE_BITS-1:0] data_rdata [0:CACHE_WAYS-1];
+
+    generate
+        for (g = 0; g < CACHE_WAYS; g = g + 1) begin : g_data
+            wire rd = hit_fire && hit_1h[g];
+
+            emp_ram_1rw #(
+                .WIDTH  (LINE_BITS),
+                .DEPTH  (CACHE_SETS),
+                .ADDR_W (SET_W)
+            ) u_data_ram (
+                .clk   (clk),
+                .en    (rd || inst_we[g]),
+                .we    (inst_we[g]),
+                .addr  (inst_we[g] ? inst_set : s1_set),
+                .wdata (inst_data),
+                .rdata (data_rdata[g])
+            );
+        end
+    endgenerate
+
+    // Stage 2, hit data into the output queue
+
+    reg [WAY_W-1:0] s2_way;
+    reg [SET_W-1:0] s2_set;
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            s2_write <= 1'b0;
+        end else begin
+            s2_write <= hit_fire;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (hit_fire) begin
+            s2_domain <= s1_domain_q;
+            s2_line   <= s1_line_q;
+            s2_row    <= s1_row_q;
+            s2_way    <= hit_way;
+            s2_set    <= s1_set;
+        end
+    end
+
+    assign s2_data = data_rdata[s2_way];
+
+    // Invalidation walk compare
+    // Line addresses of the four ways, checked against the slot's extent.
+
+    wire [CACHE_WAYS-1:0] walk_clear;
+
+    generate
+        for (g = 0; g < CACHE_WAYS; g = g + 1) begin : g_walk
+            wire [LINE_ADDR_W-1:0] way_laddr = {eff_tag[g], walk1_set};
+
+            assign walk_clear[g] = walk1_valid && (way_laddr >= walk_lo) &&
+                                   ({{(HI_W-LINE_ADDR_W){1'b0}}, way_laddr} < walk_hi);
+        end
+    endgenerate
+
+    // Valid and LRU updates per set
+    // Hits update the order from stage 2, installs when they commit. A clear
+    // of the walk and an install into the same way leave the install valid.
+
+    generate
+        for (g = 0; g < CACHE_SETS; g = g + 1) begin : g_set
+            wire             inst_here = inst_done && (inst_set == g[SET_W-1:0]);
+            wire             hit_here = s2_write && (s2_set == g[SET_W-1:0]);
+            wire             walk_here = walk1_valid && (walk1_set == g[SET_W-1:0]);
+            wire [LRU_W-1:0] lru_after_hit = lru_touch(lru_q[g*LRU_W +: LRU_W], s2_way);
+            wire [LRU_W-1:0] lru_after_inst = lru_touch(hit_here ? lru_after_hit : lru_q[g*LRU_W +: LRU_W],
+                                                        inst_way);
+
+            always @(posedge clk or negedge rst_n) begin
+                if (!rst_n) begin
+                    valid_q[g*CACHE_WAYS +: CACHE_WAYS] <= {CACHE_WAYS{1'b0}};
+                    lru_q[g*LRU_W +: LRU_W]             <= {LRU_W{1'b0}};
+                end else begin
+                    if (inst_here || walk_here) begin
+                        valid_q[g*CACHE_WAYS +: CACHE_WAYS] <=
+                            (valid_q[g*CACHE_WAYS +: CACHE_WAYS] & ~(walk_here ? walk_clear : {CACHE_WAYS{1'b0}})) |
+                            (inst_here ? inst_way_1h : {CACHE_WAYS{1'b0}});
+                    end
+                    if (inst_here) begin
+                        lru_q[g*LRU_W +: LRU_W] <= lru_after_inst;
+                    end else if (hit_here) begin
+                        lru_q[g*LRU_W +: LRU_W] <= lru_after_hit;
+                    end
+                end
+            end
+        end
+    endgenerate
+
+endmodule

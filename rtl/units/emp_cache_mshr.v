@@ -1,0 +1,397 @@
+// MSHR file of the row cache with its waiter lists, fill buffer and fill
+// engine. A fill beat is written to the MSHR's fill buffer word and the MSHR
+// joins a queue; the engine then takes one MSHR at a time, hands the line to
+// the install port and walks its merged waiters one per cycle, replaying the
+// line, writing an error or re-issuing an uncached read, before it frees the
+// entry. An entry stops taking waiters once the engine has started on it.
+module emp_cache_mshr (
+    input  wire           clk,
+    input  wire           rst_n,
+
+    input  wire [31:0]    regs_d_way_mask,
+
+    // Search by the stage 1 line address
+    input  wire [41:0]    s1_laddr,
+    output wire           cam_match,
+    output wire           cam_accept,
+    output reg  [4:0]     cam_accept_id,
+    output reg  [2:0]     cam_accept_index,
+    output wire           free_any,
+    output reg  [4:0]     free_id,
+
+    // Allocation and merge from stage 1
+    input  wire           alloc_valid,
+    input  wire [4:0]     alloc_id,
+    input  wire           merge_valid,
+    input  wire [4:0]     merge_id,
+    input  wire [2:0]     merge_index,
+    input  wire [2:0]     s1_domain,
+    input  wire [5:0]     s1_jslot,
+    input  wire [8:0]     s1_line,
+    input  wire [8:0]     s1_row,
+
+    // Fill beats from emp_rob
+    input  wire           rob_fill_valid,
+    input  wire [4:0]     rob_fill_mshr,
+    input  wire           rob_fill_err,
+    input  wire [511:0]   rob_fill_data,
+
+    // Invalidation marks
+    input  wire [4:0]     mark_index,
+    output wire [41:0]    mark_laddr,
+    output wire           mark_busy,
+    input  wire           mark_valid,
+    input  wire [4:0]     mark_id,
+
+    // Install port
+    output wire           inst_req,
+    output reg  [41:0]    inst_laddr,
+    output reg  [3:0]     inst_mask,
+    output wire [511:0]   inst_data,
+    input  wire           inst_done,
+    input  wire           inst_blocked,
+
+    // Shared ports of the lookup pipeline
+    input  wire           s1_fire,
+    input  wire           s2_write,
+    input  wire [7:0]     outq_room_engine,
+    input  wire           rd_room,
+    output reg            engine_hold,
+
+    // Replays and error writes
+    output wire           eng_wr_valid,
+    output wire [2:0]     eng_wr_domain,
+    output wire [8:0]     eng_wr_line,
+    output wire [8:0]     eng_wr_row,
+    output wire           eng_wr_err,
+    output wire [511:0]   eng_wr_data,
+
+    // Uncached re-issue after a failed fill
+    output wire           eng_rd_valid,
+    output wire [2:0]     eng_rd_domain,
+    output wire [41:0]    eng_rd_laddr,
+    output wire [8:0]     eng_rd_line,
+    output wire [8:0]     eng_rd_row
+);
+
+`include "emp_defs.vh"
+
+    localparam WCOUNT_W   = WAITER_W + 1;
+    localparam WAITER_REC = DOMAIN_W + JSLOT_W + 2 * LINE_ID_W;
+    localparam SLOT_ADDR_W = MSHR_W + WAITER_W;
+    localparam RQ_CNT_W   = MSHR_W + 1;
+
+    // Engine item kinds
+    localparam ITEM_W      = 2;
+    localparam ITEM_HEAD   = 2'd0;
+    localparam ITEM_WAITER = 2'd1;
+    localparam ITEM_FINISH = 2'd2;
+
+    genvar g;
+
+    // Entry state
+
+    reg [NUM_MSHRS-1:0]             busy;
+    reg [NUM_MSHRS-1:0]             closing;
+    reg [NUM_MSHRS-1:0]             marked;
+    reg [NUM_MSHRS-1:0]             failed;
+    reg [NUM_MSHRS-1:0]             installed;
+    reg [NUM_MSHRS*WCOUNT_W-1:0]     count;
+    reg [NUM_MSHRS*LINE_ADDR_W-1:0] laddr;
+    reg [NUM_MSHRS*DOMAIN_W-1:0]    owner_domain;
+    reg [NUM_MSHRS*JSLOT_W-1:0]     owner_jslot;
+
+    // Search
+    // An installed entry is left out, because from the next cycle on its
+    // line hits in the tags.
+    wire [NUM_MSHRS-1:0] match;
+    wire [NUM_MSHRS-1:0] accept;
+
+    generate
+        for (g = 0; g < NUM_MSHRS; g = g + 1) begin : g_cam
+            assign match[g]  = busy[g] && !installed[g] && (laddr[g*LINE_ADDR_W +: LINE_ADDR_W] == s1_laddr);
+            assign accept[g] = match[g] && !closing[g] && !marked[g] && !failed[g] &&
+                               (count[g*WCOUNT_W +: WCOUNT_W] != MSHR_WAITERS[WCOUNT_W-1:0]);
+        end
+    endgenerate
+
+    assign cam_match  = |match;
+    assign cam_accept = |accept;
+    assign free_any   = !(&busy);
+
+    always @(*) begin : b_cam_pick
+        integer i;
+
+        cam_accept_id    = {MSHR_W{1'b0}};
+        cam_accept_index = {WAITER_W{1'b0}};
+        free_id          = {MSHR_W{1'b0}};
+        for (i = 0; i < NUM_MSHRS; i = i + 1) begin
+            if (accept[i]) begin
+                cam_accept_id    = cam_accept_id | i[MSHR_W-1:0];
+                cam_accept_index = cam_accept_index | count[i*WCOUNT_W +: WAITER_W];
+            end
+        end
+        for (i = NUM_MSHRS - 1; i >= 0; i = i - 1) begin
+            if (!busy[i]) begin
+                free_id = i[MSHR_W-1:0];
+            end
+        end
+    end
+
+    assign mark_laddr = laddr[mark_index*LINE_ADDR_W +: LINE_ADDR_W];
+    assign mark_busy  = busy[mark_index];
+
+    // Fill queue, one entry per MSHR at most
+
+    wire              rq_valid;
+    wire [MSHR_W-1:0] rq_mshr;
+    wire              rq_pop;
+    wire              rq_in_ready;
+    wire [RQ_CNT_W-1:0] rq_count;
+
+    emp_fifo #(
+        .WIDTH (MSHR_W),
+        .DEPTH (NUM_MSHRS),
+        .CNT_W (RQ_CNT_W)
+    ) u_fill_queue (
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .in_valid  (rob_fill_valid),
+        .in_ready  (rq_in_ready),
+        .in_data   (rob_fill_mshr),
+        .out_valid (rq_valid),
+        .out_ready (rq_pop),
+        .out_data  (rq_mshr),
+        .count     (rq_count)
+    );
+
+    // Engine, stage E0 issues one item a cycle and stage E1 carries it out
+
+    reg                    cur_valid;
+    reg  [MSHR_W-1:0]      cur_mshr;
+    reg  [WCOUNT_W-1:0]     cur_next;
+
+    reg                    e1_valid;
+    reg  [ITEM_W-1:0]      e1_kind;
+    reg  [MSHR_W-1:0]      e1_mshr;
+    reg  [LINE_ADDR_W-1:0] e1_laddr;
+    reg  [DOMAIN_W-1:0]    e1_owner_domain;
+    reg  [JSLOT_W-1:0]     e1_owner_jslot;
+    reg                    e1_failed;
+
+    reg                    inst_busy;
+    reg  [MSHR_W-1:0]      inst_mshr;
+
+    wire                   e1_done;
+    wire                   e1_advance = !e1_valid || e1_done;
+
+    wire [WCOUNT_W-1:0]     cur_count = count[cur_mshr*WCOUNT_W +: WCOUNT_W];
+    wire                   cur_more = (cur_next != cur_count);
+
+    // The fill buffer word of the MSHR in hand must hold until its install
+    // and every replay are done, so the next MSHR starts only after both.
+    wire issue_head   = e1_advance && !cur_valid && rq_valid && !inst_busy;
+    wire issue_waiter = e1_advance && cur_valid && cur_more;
+    wire issue_finish = e1_advance && cur_valid && !cur_more && !inst_busy &&
+                        !(e1_valid && e1_kind == ITEM_HEAD);
+
+    assign rq_pop = issue_head;
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            cur_valid <= 1'b0;
+            e1_valid  <= 1'b0;
+        end else begin
+            if (issue_head) begin
+                cur_valid <= 1'b1;
+            end else if (issue_finish) begin
+                cur_valid <= 1'b0;
+            end
+            if (e1_advance) begin
+                e1_valid <= issue_head || issue_waiter || issue_finish;
+            end
+        end
+    end
+
+    always @(posedge clk) begin
+        if (issue_head) begin
+            cur_mshr        <= rq_mshr;
+            cur_next        <= {{(WCOUNT_W-1){1'b0}}, 1'b1};
+            e1_mshr         <= rq_mshr;
+            e1_laddr        <= laddr[rq_mshr*LINE_ADDR_W +: LINE_ADDR_W];
+            e1_owner_domain <= owner_domain[rq_mshr*DOMAIN_W +: DOMAIN_W];
+            e1_owner_jslot  <= owner_jslot[rq_mshr*JSLOT_W +: JSLOT_W];
+            e1_failed       <= failed[rq_mshr];
+        end else if (issue_waiter) begin
+            cur_next <= cur_next + 1'b1;
+        end
+        if (issue_head) begin
+            e1_kind <= ITEM_HEAD;
+        end else if (issue_waiter) begin
+            e1_kind <= ITEM_WAITER;
+        end else if (issue_finish) begin
+            e1_kind <= ITEM_FINISH;
+        end
+    end
+
+    // Fill buffer and waiter lists
+
+    wire [LINE_BITS-1:0]  fill_rdata;
+    wire [WAITER_REC-1:0] waiter_rdata;
+
+    emp_ram_1r1w #(
+        .WIDTH  (LINE_BITS),
+        .DEPTH  (NUM_MSHRS),
+        .ADDR_W (MSHR_W)
+    ) u_fill_ram (
+        .clk   (clk),
+        .re    (issue_head),
+        .raddr (rq_mshr),
+        .rdata (fill_rdata),
+        .we    (rob_fill_valid),
+        .waddr (rob_fill_mshr),
+        .wdata (rob_fill_data)
+    );
+
+    emp_ram_1r1w #(
+        .WIDTH  (WAITER_REC),
+        .DEPTH  (NUM_MSHRS * MSHR_WAITERS),
+        .ADDR_W (SLOT_ADDR_W)
+    ) u_waiter_ram (
+        .clk   (clk),
+        .re    (issue_waiter),
+        .raddr ({cur_mshr, cur_next[WAITER_W-1:0]}),
+        .rdata (waiter_rdata),
+        .we    (merge_valid),
+        .waddr ({merge_id, merge_index}),
+        .wdata ({s1_domain, s1_jslot, s1_line, s1_row})
+    );
+
+    // Stage E1
+
+    wire [DOMAIN_W-1:0]  w_domain;
+    wire [JSLOT_W-1:0]   w_jslot;
+    wire [LINE_ID_W-1:0] w_line;
+    wire [LINE_ID_W-1:0] w_row;
+
+    assign {w_domain, w_jslot, w_line, w_row} = waiter_rdata;
+
+    wire [CACHE_WAYS-1:0] owner_mask = regs_d_way_mask[e1_owner_domain*CACHE_WAYS +: CACHE_WAYS];
+
+    wire at_head     = e1_valid && (e1_kind == ITEM_HEAD);
+    wire at_waiter   = e1_valid && (e1_kind == ITEM_WAITER);
+    wire at_finish   = e1_valid && (e1_kind == ITEM_FINISH);
+    wire head_inst   = at_head && !e1_failed && !marked[e1_mshr] && (owner_mask != {CACHE_WAYS{1'b0}});
+
+    // Waiters of the allocating job share its error, the others read alone
+    wire w_error     = e1_failed && (w_jslot == e1_owner_jslot);
+    wire w_reissue   = e1_failed && !w_error;
+    wire w_write_ok  = !s2_write && outq_room_engine[w_domain];
+    wire w_read_ok   = !s1_fire && rd_room;
+
+    assign eng_wr_valid  = at_waiter && !w_reissue && w_write_ok;
+    assign eng_wr_domain = w_domain;
+    assign eng_wr_line   = w_line;
+    assign eng_wr_row    = w_row;
+    assign eng_wr_err    = w_error;
+    assign eng_wr_data   = fill_rdata;
+
+    assign eng_rd_valid  = at_waiter && w_reissue && w_read_ok;
+    assign eng_rd_domain = w_domain;
+    assign eng_rd_laddr  = e1_laddr;
+    assign eng_rd_line   = w_line;
+    assign eng_rd_row    = w_row;
+
+    assign e1_done = at_head || at_finish || eng_wr_valid || eng_rd_valid;
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            engine_hold <= 1'b0;
+        end else begin
+            engine_hold <= inst_blocked ||
+                           (at_waiter && !w_reissue && s2_write && outq_room_engine[w_domain]) ||
+                           (at_waiter && w_reissue && s1_fire && rd_room);
+        end
+    end
+
+    // Install slot
+    // The head hands its line to the slot and the slot waits for a cycle in
+    // which no hit reads the chosen way. An entry marked meanwhile is dropped.
+
+    assign inst_req  = inst_busy && !marked[inst_mshr];
+    assign inst_data = fill_rdata;
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            inst_busy <= 1'b0;
+        end else if (head_inst) begin
+            inst_busy <= 1'b1;
+        end else if (inst_done || marked[inst_mshr]) begin
+            inst_busy <= 1'b0;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (head_inst) begin
+            inst_mshr  <= e1_mshr;
+            inst_laddr <= e1_laddr;
+            inst_mask  <= owner_mask;
+        end
+    end
+
+    // Entry updates
+
+    generate
+        for (g = 0; g < NUM_MSHRS; g = g + 1) begin : g_entry
+            wire [MSHR_W-1:0] id = g;
+            wire              alloc_here = alloc_valid && (alloc_id == id);
+            wire              merge_here = merge_valid && (merge_id == id);
+
+            always @(posedge clk or negedge rst_n) begin
+                if (!rst_n) begin
+                    busy[g]                       <= 1'b0;
+                    closing[g]                    <= 1'b0;
+                    marked[g]                     <= 1'b0;
+                    failed[g]                     <= 1'b0;
+                    installed[g]                  <= 1'b0;
+                    count[g*WCOUNT_W +: WCOUNT_W]   <= {WCOUNT_W{1'b0}};
+                end else if (alloc_here) begin
+                    busy[g]                       <= 1'b1;
+                    closing[g]                    <= 1'b0;
+                    marked[g]                     <= 1'b0;
+                    failed[g]                     <= 1'b0;
+                    installed[g]                  <= 1'b0;
+                    count[g*WCOUNT_W +: WCOUNT_W]   <= {{(WCOUNT_W-1){1'b0}}, 1'b1};
+                end else begin
+                    if (at_finish && e1_mshr == id) begin
+                        busy[g] <= 1'b0;
+                    end
+                    if (issue_head && rq_mshr == id) begin
+                        closing[g] <= 1'b1;
+                    end
+                    if (mark_valid && mark_id == id && busy[g]) begin
+                        marked[g] <= 1'b1;
+                    end
+                    if (rob_fill_valid && rob_fill_mshr == id) begin
+                        failed[g] <= rob_fill_err;
+                    end
+                    if (inst_done && inst_mshr == id) begin
+                        installed[g] <= 1'b1;
+                    end
+                    if (merge_here) begin
+                        count[g*WCOUNT_W +: WCOUNT_W] <= count[g*WCOUNT_W +: WCOUNT_W] + 1'b1;
+                    end
+                end
+            end
+
+            always @(posedge clk) begin
+                if (alloc_here) begin
+                    laddr[g*LINE_ADDR_W +: LINE_ADDR_W]  <= s1_laddr;
+                    owner_domain[g*DOMAIN_W +: DOMAIN_W] <= s1_domain;
+                    owner_jslot[g*JSLOT_W +: JSLOT_W]    <= s1_jslot;
+                end
+            end
+        end
+    endgenerate
+
+endmodule
