@@ -30,19 +30,11 @@ lint_off -rule UNUSEDSIGNAL -file "*/emp_idx_setup.v" -match "*'s1_last'[47:29,5
 lint_off -rule UNUSEDPARAM -file "*/emp_defs.vh" -match "*"
 lint_off -rule UNUSEDPARAM -file "*/emp_regmap.vh" -match "*"
 
-// The row cache is not built yet, so way masks, invalidation pulses, array
-// read room and the job's slot fields have no consumer
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/emp_top.v" -match "*'regs_d_way_mask'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/emp_top.v" -match "*'regs_s_cacheable'*"
-// Until the row cache and the output room of emp_wr are in, the cache side
-// of emp_rob is tied idle and its outputs and bag starts have no consumer
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/emp_top.v" -match "*'rob_lookup_*'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/emp_top.v" -match "*'rob_fill_*'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/emp_top.v" -match "*'rob_cache_*_ready'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/emp_top.v" -match "*'rob_bag_*'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/emp_top.v" -match "*'regs_s_inval'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/emp_top.v" -match "*'sched_idx_room'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/emp_top.v" -match "*'dfetch_job_slot'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/emp_top.v" -match "*'dfetch_job_cacheable'*"
-// emp_rob does not release by output room yet, so the room bits have no consumer
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/emp_top.v" -match "*'wr_d_room'*"
+
+// emp_cache: the read queue and the fill queue have their room checked from
+// the count a cycle ahead, and the fill queue holds each MSHR at most once
+lint_off -rule UNUSEDSIGNAL -file "*/emp_cache.v" -match "*'rdq_in_ready'*"
+lint_off -rule UNUSEDSIGNAL -file "*/emp_cache_mshr.v" -match "*'rq_in_ready'*"
+lint_off -rule UNUSEDSIGNAL -file "*/emp_cache_mshr.v" -match "*'rq_count'*"
+// emp_cache_sweep: the extent ends on a line, so the byte offset of its end drops
+lint_off -rule UNUSEDSIGNAL -file "*/emp_cache_sweep.v" -match "*'end_bytes'[5:0]*"
