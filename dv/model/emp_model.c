@@ -43,6 +43,8 @@ int emp_model_job(unsigned int q, unsigned int n, unsigned long long *cpl_addr,
 #define NUM_TAGS            256
 #define ROB_LINES           512
 #define MIN_QUOTA           33
+#define RSV_TAG_LIMIT       (NUM_TAGS - MIN_QUOTA)
+#define RSV_LINE_LIMIT      (ROB_LINES - MIN_QUOTA)
 #define ADDR_W              48
 #define ADDR_MASK           ((1ULL << ADDR_W) - 1)
 #define LINE_BYTES          64ULL
@@ -94,6 +96,7 @@ int emp_model_job(unsigned int q, unsigned int n, unsigned long long *cpl_addr,
 #define REG_LOG_DETAIL_LO 0x0030
 #define REG_LOG_DETAIL_HI 0x0034
 #define REG_LOG_CTRL      0x0038
+#define REG_CACHE_INVAL   0x0040
 #define ID_VALUE          0x454D0100U
 #define DOMAIN_BASE       0x1000
 #define DOMAIN_STRIDE     0x0100
@@ -1076,6 +1079,7 @@ enum reg_kind {
     R_LOG_DETAIL_LO,
     R_LOG_DETAIL_HI,
     R_LOG_CTRL,
+    R_CACHE_INVAL,
     R_WEIGHT,
     R_TAG_RSV,
     R_TAG_MAX,
@@ -1132,6 +1136,7 @@ static reg_ref decode(uint32_t addr)
         case REG_LOG_DETAIL_LO: ref.kind = R_LOG_DETAIL_LO; break;
         case REG_LOG_DETAIL_HI: ref.kind = R_LOG_DETAIL_HI; break;
         case REG_LOG_CTRL:      ref.kind = R_LOG_CTRL; break;
+        case REG_CACHE_INVAL:   ref.kind = R_CACHE_INVAL; break;
         default: break;
         }
         return ref;
@@ -1256,7 +1261,7 @@ static int quotas_legal(void)
         tag_sum += dom->tag_rsv;
         line_sum += dom->line_rsv;
     }
-    return tag_sum <= NUM_TAGS && line_sum <= ROB_LINES;
+    return tag_sum <= RSV_TAG_LIMIT && line_sum <= RSV_LINE_LIMIT;
 }
 
 static int write_domain(reg_ref ref, uint32_t value)
@@ -1452,6 +1457,9 @@ int emp_model_apb_write(unsigned int addr, unsigned int data, unsigned int strb,
         if (value & LOG_CTRL_CLEAR)
             log_overflow = 0;
         return 0;
+    case R_CACHE_INVAL:
+        // An invalidation changes no result, so only the privilege check shows
+        return !privileged;
     case R_ID:
     case R_IRQ_PENDING:
     case R_LOG_STATUS:

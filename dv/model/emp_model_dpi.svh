@@ -21,7 +21,8 @@ import "DPI-C" function void emp_model_set_write_error(input longint unsigned ba
                                                        input int unsigned resp);
 
 // Register access. The return value of a write is the expected PSLVERR, taking
-// every queue as idle unless enabled.
+// every queue as idle unless enabled. CACHE_INVAL reads as zero, because the
+// model has no cache and so nothing pending.
 import "DPI-C" function int emp_model_apb_write(input int unsigned addr,
                                                 input int unsigned data,
                                                 input int unsigned strb,

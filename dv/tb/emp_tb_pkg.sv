@@ -1022,8 +1022,23 @@ package emp_tb_pkg;
       if (value !== expected) $fatal(1, "tb: %s (%h) reads %h, model %h", name, addr, value, expected);
     endtask
 
+    // Pending invalidations are not predicted, but an idle block must finish them
+    task wait_cache_inval();
+      logic [31:0] pending;
+      int waits;
+      waits = 0;
+      forever begin
+        read_reg(REG_CACHE_INVAL, pending);
+        if (pending == 0) break;
+        wait_cycles(50);
+        waits += 50;
+        if (waits > 20000) $fatal(1, "tb: CACHE_INVAL still reads %h on an idle block", pending);
+      end
+    endtask
+
     task check_registers();
       logic [31:0] pending;
+      wait_cache_inval();
       compare_reg(REG_ID, "ID");
       compare_reg(REG_IRQ_PENDING, "IRQ_PENDING");
       compare_reg(REG_LOG_STATUS, "LOG_STATUS");
@@ -2621,6 +2636,8 @@ package emp_tb_pkg;
       if (share < 45.0) $fatal(1, "tb: victim kept %.2f%% of read bytes, below 45%%", share);
     endtask
 
+    `include "emp_tests_stress.svh"
+
     // Test selection and the first reset
     task run();
       int unsigned seed;
@@ -2668,6 +2685,7 @@ package emp_tb_pkg;
         "fairness":   test_fairness(1'b0);
         "fairness_mixed": test_fairness(1'b1);
         "isolation":  test_isolation();
+        "util_one_queue": test_util_one_queue();
         default: $fatal(1, "tb: unknown test %s", test_name);
       endcase
       $display("TEST PASSED");

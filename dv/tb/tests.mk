@@ -1,8 +1,10 @@
 # Top-level tests: one testbench binary, run once per test with +TEST=name
 TOP_TESTS := bf16_sum bag_one multi dims empty_one oob_zero stride72 negzero malformed rowerr reset util log_overflow \
-             abort abort_one abort_idle fault_order cpl_order fairness fairness_mixed isolation
+             abort abort_one abort_idle fault_order cpl_order fairness fairness_mixed isolation \
+             util_one_queue
 
 TOP_TB      := dv/tb/emp_tb_if.sv dv/tb/emp_tb_pkg.sv dv/tb/emp_axi_mem.sv dv/tb/tb_top.sv
+TOP_INC     := $(wildcard dv/tb/*.svh)
 TOP_CHK     := $(wildcard dv/checkers/*.sv)
 TOP_MODEL_C := $(wildcard dv/model/emp_model*.c)
 TOP_MODEL_O := $(TOP_MODEL_C:dv/model/%.c=$(BUILD)/top/model/%.o)
@@ -14,9 +16,9 @@ $(BUILD)/top/model/%.o: dv/model/%.c
 	@mkdir -p $(dir $@)
 	$(MODEL_CC) $(MODEL_CFLAGS) -c $< -o $@
 
-$(BUILD)/top/Vtb_top: $(RTL_SRC) $(RTL_F) $(TOP_TB) $(TOP_CHK) dv/model/emp_model_dpi.svh $(TOP_MODEL_O) dv/tb/tests.mk
+$(BUILD)/top/Vtb_top: $(RTL_SRC) $(RTL_F) $(TOP_TB) $(TOP_CHK) $(TOP_INC) dv/model/emp_model_dpi.svh $(TOP_MODEL_O) dv/tb/tests.mk
 	@mkdir -p $(BUILD)/top
-	$(VERILATOR) $(SIMFLAGS) -Idv/model -f $(RTL_F) $(TOP_EXTRA) $(TOP_CHK) $(TOP_TB) $(abspath $(TOP_MODEL_O)) \
+	$(VERILATOR) $(SIMFLAGS) -Idv/model -Idv/tb -f $(RTL_F) $(TOP_EXTRA) $(TOP_CHK) $(TOP_TB) $(abspath $(TOP_MODEL_O)) \
 	  --top-module tb_top -Mdir $(BUILD)/top -o Vtb_top >$(BUILD)/top.build.log 2>&1 || (tail -n 40 $(BUILD)/top.build.log; exit 1)
 
 run-top-%:
