@@ -1334,8 +1334,12 @@ static int write_domain(reg_ref ref, uint32_t value)
         dom->slot_cfg[s] = value & SLOT_CFG_MASK;
         if (value & SLOT_CFG_VALID) {
             uint32_t dim = value & SLOT_CFG_DIM_MASK;
+            uint32_t format = (value >> SLOT_CFG_FMT_LSB) & 3;
             if ((dim % MIN_DIM) || dim < MIN_DIM || dim > MAX_DIM || dom->slot_rows[s] == 0 ||
                 dom->slot_stride[s] == 0)
+                refused = 1;
+            else if (dom->slot_base[s] + (uint64_t)(dom->slot_rows[s] - 1) * dom->slot_stride[s] +
+                         row_bytes_of(format, dim) > (1ULL << ADDR_W))
                 refused = 1;
         }
         break;
