@@ -2641,6 +2641,11 @@ package emp_tb_pkg;
     // Test selection and the first reset
     task run();
       int unsigned seed;
+
+      // Reset starts with a falling edge, because an asynchronous reset that is low from time 0
+      // gives the simulator no event and the flops keep their random initial values
+      vif.rst_n = 1'b1;
+      #1;
       vif.rst_n = 1'b0;
       vif.apb_psel = 1'b0;
       vif.apb_penable = 1'b0;
@@ -2686,6 +2691,9 @@ package emp_tb_pkg;
         "fairness_mixed": test_fairness(1'b1);
         "isolation":  test_isolation();
         "util_one_queue": test_util_one_queue();
+        "wr_slow":    test_wr_slow();
+        "ctl_blocked": test_ctl_blocked();
+        "mean_short": test_mean_short();
         default: $fatal(1, "tb: unknown test %s", test_name);
       endcase
       $display("TEST PASSED");
