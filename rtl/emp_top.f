@@ -28,6 +28,11 @@ rtl/units/emp_rob_alloc.v
 rtl/units/emp_rob_lines.v
 rtl/units/emp_rob_release.v
 rtl/units/emp_rob.v
+rtl/units/emp_cache_lookup.v
+rtl/units/emp_cache_mshr.v
+rtl/units/emp_cache_outq.v
+rtl/units/emp_cache_sweep.v
+rtl/units/emp_cache.v
 rtl/units/emp_deq.v
 rtl/units/emp_red.v
 rtl/units/emp_red_lanes.v

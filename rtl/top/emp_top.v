@@ -213,7 +213,7 @@ module emp_top (
     wire                              rob_line_last;
     wire                              rob_line_sb;
 
-    // Cache lookups, fills and write room, emp_rob to the row cache
+    // Cache lookups and fill beats, emp_rob to the row cache
     wire                              rob_lookup_valid;
     wire [DOMAIN_W-1:0]               rob_lookup_domain;
     wire [JSLOT_W-1:0]                rob_lookup_jslot;
@@ -227,6 +227,24 @@ module emp_top (
     wire                              rob_fill_err;
     wire [LINE_BITS-1:0]              rob_fill_data;
     wire                              rob_cache_wr_ready;
+
+    // Cache answers, the row cache to emp_rob and emp_sched
+    wire                              cache_lookup_ready;
+    wire                              cache_rd_valid;
+    wire [DOMAIN_W-1:0]               cache_rd_domain;
+    wire [LINE_ADDR_W-1:0]            cache_rd_laddr;
+    wire [LINE_ID_W-1:0]              cache_rd_line;
+    wire [LINE_ID_W-1:0]              cache_rd_row;
+    wire                              cache_rd_fill;
+    wire [MSHR_W-1:0]                 cache_rd_mshr;
+    wire                              cache_wr_valid;
+    wire [LINE_ID_W-1:0]              cache_wr_line;
+    wire [LINE_ID_W-1:0]              cache_wr_row;
+    wire                              cache_wr_err;
+    wire [LINE_BITS-1:0]              cache_wr_data;
+    wire                              cache_tag_free_valid;
+    wire [DOMAIN_W-1:0]               cache_tag_free_domain;
+    wire [NUM_SLOTS-1:0]              cache_s_inval_pending;
 
     // Bag starts, emp_rob to emp_wr
     wire                              rob_bag_valid;
@@ -257,12 +275,7 @@ module emp_top (
     wire [COOKIE_W-1:0]               wr_cpl_cookie;
     wire [DETAIL_W-1:0]               wr_cpl_detail;
 
-    // Bag starts and output room, emp_rob and emp_wr. emp_rob does not release
-    // by room yet, so the bag pulse is held low.
-    wire                              rob_bag_valid  = 1'b0;
-    wire [DOMAIN_W-1:0]               rob_bag_domain = {DOMAIN_W{1'b0}};
-    wire [JSLOT_W-1:0]                rob_bag_jslot  = {JSLOT_W{1'b0}};
-    wire [DIM_W-1:0]                  rob_bag_dim    = {DIM_W{1'b0}};
+    // Output room per domain, emp_wr to emp_rob
     wire [NUM_DOMAINS-1:0]            wr_d_room;
 
     // Reset release
@@ -309,7 +322,7 @@ module emp_top (
         .regs_s_cacheable (regs_s_cacheable),
         .regs_s_valid     (regs_s_valid),
         .regs_s_inval     (regs_s_inval),
-        .cache_s_inval_pending({NUM_SLOTS{1'b0}}),
+        .cache_s_inval_pending(cache_s_inval_pending),
         .dfetch_q_head    (dfetch_q_head),
         .dfetch_q_busy    (dfetch_q_busy),
         .abort_q_stop     (abort_q_stop),
@@ -440,8 +453,8 @@ module emp_top (
         .sched_row_split       (sched_row_split),
         .rdq_tag_free_valid    (rdq_tag_free_valid),
         .rdq_tag_free_domain   (rdq_tag_free_domain),
-        .cache_tag_free_valid  (1'b0),
-        .cache_tag_free_domain ({DOMAIN_W{1'b0}}),
+        .cache_tag_free_valid  (cache_tag_free_valid),
+        .cache_tag_free_domain (cache_tag_free_domain),
         .rob_line_free_valid   (rob_line_free_valid),
         .rob_line_free_domain  (rob_line_free_domain)
     );
@@ -555,31 +568,31 @@ module emp_top (
         .rdq_rob_tag          (rdq_rob_tag),
         .rdq_rob_last         (rdq_rob_last),
         .rob_lookup_valid     (rob_lookup_valid),
-        .cache_lookup_ready   (1'b1),
+        .cache_lookup_ready   (cache_lookup_ready),
         .rob_lookup_domain    (rob_lookup_domain),
         .rob_lookup_jslot     (rob_lookup_jslot),
         .rob_lookup_slot      (rob_lookup_slot),
         .rob_lookup_laddr     (rob_lookup_laddr),
         .rob_lookup_line      (rob_lookup_line),
         .rob_lookup_row       (rob_lookup_row),
-        .cache_rd_valid       (1'b0),
+        .cache_rd_valid       (cache_rd_valid),
         .rob_cache_rd_ready   (rob_cache_rd_ready),
-        .cache_rd_domain      ({DOMAIN_W{1'b0}}),
-        .cache_rd_laddr       ({LINE_ADDR_W{1'b0}}),
-        .cache_rd_line        ({LINE_ID_W{1'b0}}),
-        .cache_rd_row         ({LINE_ID_W{1'b0}}),
-        .cache_rd_fill        (1'b0),
-        .cache_rd_mshr        ({MSHR_W{1'b0}}),
+        .cache_rd_domain      (cache_rd_domain),
+        .cache_rd_laddr       (cache_rd_laddr),
+        .cache_rd_line        (cache_rd_line),
+        .cache_rd_row         (cache_rd_row),
+        .cache_rd_fill        (cache_rd_fill),
+        .cache_rd_mshr        (cache_rd_mshr),
         .rob_fill_valid       (rob_fill_valid),
         .rob_fill_mshr        (rob_fill_mshr),
         .rob_fill_err         (rob_fill_err),
         .rob_fill_data        (rob_fill_data),
-        .cache_wr_valid       (1'b0),
+        .cache_wr_valid       (cache_wr_valid),
         .rob_cache_wr_ready   (rob_cache_wr_ready),
-        .cache_wr_line        ({LINE_ID_W{1'b0}}),
-        .cache_wr_row         ({LINE_ID_W{1'b0}}),
-        .cache_wr_err         (1'b0),
-        .cache_wr_data        ({LINE_BITS{1'b0}}),
+        .cache_wr_line        (cache_wr_line),
+        .cache_wr_row         (cache_wr_row),
+        .cache_wr_err         (cache_wr_err),
+        .cache_wr_data        (cache_wr_data),
         .rob_line_free_valid  (rob_line_free_valid),
         .rob_line_free_domain (rob_line_free_domain),
         .rob_stop_valid       (rob_stop_valid),
@@ -588,7 +601,7 @@ module emp_top (
         .rob_bag_domain       (rob_bag_domain),
         .rob_bag_jslot        (rob_bag_jslot),
         .rob_bag_dim          (rob_bag_dim),
-        .wr_d_room            ({NUM_DOMAINS{1'b1}}),
+        .wr_d_room            (wr_d_room),
         .rob_line_valid       (rob_line_valid),
         .deq_line_ready       (deq_line_ready),
         .rob_line_data        (rob_line_data),
@@ -596,6 +609,47 @@ module emp_top (
         .rob_line_first       (rob_line_first),
         .rob_line_last        (rob_line_last),
         .rob_line_sb          (rob_line_sb)
+    );
+
+    emp_cache u_cache (
+        .clk                   (clk),
+        .rst_n                 (rst_sync_n),
+        .regs_d_way_mask       (regs_d_way_mask),
+        .regs_s_base           (regs_s_base),
+        .regs_s_rows           (regs_s_rows),
+        .regs_s_stride         (regs_s_stride),
+        .regs_s_dim            (regs_s_dim),
+        .regs_s_fmt            (regs_s_fmt),
+        .regs_s_inval          (regs_s_inval),
+        .cache_s_inval_pending (cache_s_inval_pending),
+        .rob_lookup_valid      (rob_lookup_valid),
+        .cache_lookup_ready    (cache_lookup_ready),
+        .rob_lookup_domain     (rob_lookup_domain),
+        .rob_lookup_jslot      (rob_lookup_jslot),
+        .rob_lookup_slot       (rob_lookup_slot),
+        .rob_lookup_laddr      (rob_lookup_laddr),
+        .rob_lookup_line       (rob_lookup_line),
+        .rob_lookup_row        (rob_lookup_row),
+        .cache_rd_valid        (cache_rd_valid),
+        .rob_cache_rd_ready    (rob_cache_rd_ready),
+        .cache_rd_domain       (cache_rd_domain),
+        .cache_rd_laddr        (cache_rd_laddr),
+        .cache_rd_line         (cache_rd_line),
+        .cache_rd_row          (cache_rd_row),
+        .cache_rd_fill         (cache_rd_fill),
+        .cache_rd_mshr         (cache_rd_mshr),
+        .rob_fill_valid        (rob_fill_valid),
+        .rob_fill_mshr         (rob_fill_mshr),
+        .rob_fill_err          (rob_fill_err),
+        .rob_fill_data         (rob_fill_data),
+        .cache_wr_valid        (cache_wr_valid),
+        .rob_cache_wr_ready    (rob_cache_wr_ready),
+        .cache_wr_line         (cache_wr_line),
+        .cache_wr_row          (cache_wr_row),
+        .cache_wr_err          (cache_wr_err),
+        .cache_wr_data         (cache_wr_data),
+        .cache_tag_free_valid  (cache_tag_free_valid),
+        .cache_tag_free_domain (cache_tag_free_domain)
     );
 
     emp_deq u_deq (
