@@ -330,6 +330,12 @@ emp_wr
    at a 4 KB boundary and at the end of every bag. Each queue can have eight
    bursts waiting for their responses.
 
+Port headers. Every size and field width of the block is a localparam in
+``rtl/include/emp_defs.vh``. In Verilog-2005 a localparam is visible only after
+its declaration, so a unit whose ports use these widths lists its port names in
+the module header and declares them, with named widths, after the include. The
+common cells and emp_abort take their sizes as parameters and use ANSI headers.
+
 RAMs
 ----
 
