@@ -17,6 +17,7 @@ rtl/units/emp_sched_acct.v
 rtl/units/emp_idx.v
 rtl/units/emp_idx_buf.v
 rtl/units/emp_idx_walk.v
+rtl/units/emp_idx_split.v
 rtl/units/emp_idx_setup.v
 rtl/units/emp_idx_fetch.v
 rtl/units/emp_idx_fill.v

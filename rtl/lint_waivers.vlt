@@ -19,13 +19,14 @@ lint_off -rule UNUSEDSIGNAL -file "*/emp_idx_out.v" -match "*'s1_prod_hi'[35:32]
 lint_off -rule UNUSEDSIGNAL -file "*/emp_idx_out.v" -match "*'s2_line_sum'[5:0]*"
 // emp_idx_setup: entries are 4-byte aligned, and a line count needs only the
 // low bits of the last line number
-lint_off -rule UNUSEDSIGNAL -file "*/emp_idx_setup.v" -match "*'s1_start'[1:0]*"
-lint_off -rule UNUSEDSIGNAL -file "*/emp_idx_setup.v" -match "*'s1_last'[47:29,5:0]*"
+lint_off -rule UNUSEDSIGNAL -file "*/emp_idx_setup.v" -match "*'s2_start'[1:0]*"
+lint_off -rule UNUSEDSIGNAL -file "*/emp_idx_setup.v" -match "*'s2_end'[47:29,1:0]*"
 
 // Shared include files declare every count and field of the block, and each
 // unit uses only some of them
 lint_off -rule UNUSEDPARAM -file "*/emp_defs.vh" -match "*"
 lint_off -rule UNUSEDPARAM -file "*/emp_regmap.vh" -match "*"
+lint_off -rule UNUSEDPARAM -file "*/emp_idx_defs.vh" -match "*"
 
 // The row cache is not built yet, so way masks and cacheable bits have no consumer
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/emp_top.v" -match "*'regs_d_way_mask'*"

@@ -4,9 +4,11 @@ module emp_idx_chk (
     rst_n,
     dfetch_job_valid,
     idx_job_ready,
+    sched_idx_room,
     idx_rd_valid,
     sched_idx_rd_ready,
     idx_rd_queue,
+    idx_rd_domain,
     idx_rd_addr,
     idx_rd_beats,
     idx_rd_sline,
@@ -28,9 +30,11 @@ module emp_idx_chk (
     input logic                            rst_n;
     input logic                            dfetch_job_valid;
     input logic                            idx_job_ready;
+    input logic [NUM_DOMAINS-1:0]          sched_idx_room;
     input logic                            idx_rd_valid;
     input logic                            sched_idx_rd_ready;
     input logic [QUEUE_W-1:0]              idx_rd_queue;
+    input logic [DOMAIN_W-1:0]             idx_rd_domain;
     input logic [ADDR_W-1:0]               idx_rd_addr;
     input logic [CTL_BEATS_W-1:0]          idx_rd_beats;
     input logic [STAGE_ID_W-1:0]           idx_rd_sline;
@@ -63,6 +67,14 @@ module emp_idx_chk (
     endproperty
     a_rd_shape: assert property (p_rd_shape);
 
+    // An offer is made only for a domain with room, so it never waits on a
+    // blocked domain
+    property p_rd_room;
+        @(posedge clk) disable iff (!rst_n)
+        idx_rd_valid |-> sched_idx_room[idx_rd_domain];
+    endproperty
+    a_rd_room: assert property (p_rd_room);
+
     // No beat lands for a queue with nothing in flight
     property p_land_expected;
         @(posedge clk) disable iff (!rst_n)
@@ -89,7 +101,7 @@ module emp_idx_chk (
             property p_head_hold;
                 @(posedge clk) disable iff (!rst_n)
                 idx_row_valid[q] && !sched_row_pop[q] |=> idx_row_valid[q] &&
-                    $stable(idx_row_meta[q*RM_W+:192]) && $stable(idx_row_addr[q*ADDR_W+:48]) &&
+                    $stable(idx_row_meta[q*RM_W+:RM_W]) && $stable(idx_row_addr[q*ADDR_W+:ADDR_W]) &&
                     $stable(idx_row_split[q*ROW_LINES_W+:ROW_LINES_W]);
             endproperty
             a_head_hold: assert property (p_head_hold);
@@ -110,6 +122,21 @@ module emp_idx_chk (
                 idx_row_valid[q] |-> (idx_row_meta[q*RM_W+RM_KIND_LSB+:KIND_W] <= KIND_END);
             endproperty
             a_kind_legal: assert property (p_kind_legal);
+
+            // The cache bit is for ROW items only, and markers weigh 1.0
+            property p_cache_row;
+                @(posedge clk) disable iff (!rst_n)
+                idx_row_valid[q] && idx_row_meta[q*RM_W+RM_CACHE_BIT] |->
+                    (idx_row_meta[q*RM_W+RM_KIND_LSB+:KIND_W] == KIND_ROW);
+            endproperty
+            a_cache_row: assert property (p_cache_row);
+
+            property p_marker_weight;
+                @(posedge clk) disable iff (!rst_n)
+                idx_row_valid[q] && (idx_row_meta[q*RM_W+RM_KIND_LSB+:KIND_W] >= KIND_EMPTY) |->
+                    (idx_row_meta[q*RM_W+RM_WEIGHT_LSB+:FP_W] == 32'h3F80_0000);
+            endproperty
+            a_marker_weight: assert property (p_marker_weight);
         end
     endgenerate
 
@@ -120,9 +147,11 @@ bind emp_idx emp_idx_chk u_emp_idx_chk (
     .rst_n             (rst_n),
     .dfetch_job_valid  (dfetch_job_valid),
     .idx_job_ready     (idx_job_ready),
+    .sched_idx_room    (sched_idx_room),
     .idx_rd_valid      (idx_rd_valid),
     .sched_idx_rd_ready(sched_idx_rd_ready),
     .idx_rd_queue      (idx_rd_queue),
+    .idx_rd_domain     (idx_rd_domain),
     .idx_rd_addr       (idx_rd_addr),
     .idx_rd_beats      (idx_rd_beats),
     .idx_rd_sline      (idx_rd_sline),
@@ -133,8 +162,5 @@ bind emp_idx emp_idx_chk u_emp_idx_chk (
     .idx_row_addr      (idx_row_addr),
     .idx_row_split     (idx_row_split),
     .sched_row_pop     (sched_row_pop),
-    .pending_flat      ({u_fetch.pending[15], u_fetch.pending[14], u_fetch.pending[13], u_fetch.pending[12],
-                         u_fetch.pending[11], u_fetch.pending[10], u_fetch.pending[9], u_fetch.pending[8],
-                         u_fetch.pending[7], u_fetch.pending[6], u_fetch.pending[5], u_fetch.pending[4],
-                         u_fetch.pending[3], u_fetch.pending[2], u_fetch.pending[1], u_fetch.pending[0]})
+    .pending_flat      (u_fetch.pending)
 );

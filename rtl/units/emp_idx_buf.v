@@ -1,19 +1,20 @@
-// Short shift FIFO with flush. Entry 0 is always the head, so the head is a
-// register and can drive a port directly.
+// Short shift FIFO that takes up to PUSH_MAX entries per cycle. Entry 0 is
+// always the head, so the head is a register and can drive a port directly.
 module emp_idx_buf #(
-    parameter WIDTH = 8,
-    parameter DEPTH = 2,
-    parameter CNT_W = 2
+    parameter WIDTH    = 8,
+    parameter DEPTH    = 2,
+    parameter CNT_W    = 2,
+    parameter PUSH_MAX = 1,
+    parameter PUSH_W   = 1
 ) (
-    input  wire             clk,
-    input  wire             rst_n,
-    input  wire             flush,
-    input  wire             push,
-    input  wire [WIDTH-1:0] push_data,
-    input  wire             pop,
-    output wire             head_valid,
-    output wire [WIDTH-1:0] head_data,
-    output wire [CNT_W-1:0] count
+    input  wire                      clk,
+    input  wire                      rst_n,
+    input  wire [PUSH_W-1:0]         push_count,
+    input  wire [PUSH_MAX*WIDTH-1:0] push_data,
+    input  wire                      pop,
+    output wire                      head_valid,
+    output wire [WIDTH-1:0]          head_data,
+    output wire [CNT_W-1:0]          count
 );
 
     reg  [DEPTH*WIDTH-1:0] store;
@@ -22,6 +23,7 @@ module emp_idx_buf #(
 
     wire                   pop_ok = pop && (used != {CNT_W{1'b0}});
     wire [CNT_W-1:0]       slot = pop_ok ? used - 1'b1 : used;
+    wire                   any_push = (push_count != {PUSH_W{1'b0}});
 
     assign head_valid = (used != {CNT_W{1'b0}});
     assign head_data  = store[WIDTH-1:0];
@@ -31,27 +33,28 @@ module emp_idx_buf #(
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
             used <= {CNT_W{1'b0}};
-        end else if (flush) begin
-            used <= {CNT_W{1'b0}};
         end else begin
-            used <= push ? slot + 1'b1 : slot;
+            used <= slot + {{(CNT_W - PUSH_W) {1'b0}}, push_count};
         end
     end
 
     // Shift on pop, write behind the last kept entry
     integer i;
+    integer j;
     always @(*) begin
         store_next = pop_ok ? (store >> WIDTH) : store;
         for (i = 0; i < DEPTH; i = i + 1) begin
-            if (push && (slot == i[CNT_W-1:0])) begin
-                store_next[i*WIDTH+:WIDTH] = push_data;
+            for (j = 0; j < PUSH_MAX; j = j + 1) begin
+                if ((j[PUSH_W-1:0] < push_count) && ({1'b0, slot} + j[CNT_W:0] == i[CNT_W:0])) begin
+                    store_next[i*WIDTH+:WIDTH] = push_data[j*WIDTH+:WIDTH];
+                end
             end
         end
     end
 
     // Storage is not reset
     always @(posedge clk) begin
-        if (push || pop_ok) begin
+        if (any_push || pop_ok) begin
             store <= store_next;
         end
     end

@@ -1,114 +1,101 @@
 // Array read issue. Every queue has three streams (offsets, indices, weights),
-// each a ring of staging lines inside the queue's 16. A stream reads ahead in
-// line-aligned pieces of up to four lines that stay inside one 256-byte block
-// and inside its ring, and only once the whole piece has free lines. One read
-// is offered on idx_rd_* at a time, picked round robin between queues.
+// each a ring of staging lines inside the queue's 16. A stream reads its
+// current segment (one job's part of the array) ahead in line-aligned pieces
+// of up to four lines that stay inside one 256-byte block and inside the ring,
+// and only once the whole piece has free lines. The next job's segment starts
+// where the last one ended in the ring, so a queue keeps reading across job
+// boundaries. One read is offered at a time, round robin between queues whose
+// domain has room in the scheduler.
 module emp_idx_fetch (
-    clk,
-    rst_n,
-    run,
-    wsum,
-    job_domain,
-    setup_valid,
-    setup_queue,
-    setup_stream,
-    setup_line,
-    setup_lines,
-    flush,
-    free_valid,
-    free_queue,
-    free_stream,
-    land_valid,
-    land_queue,
-    idx_rd_valid,
-    sched_idx_rd_ready,
-    idx_rd_queue,
-    idx_rd_domain,
-    idx_rd_addr,
-    idx_rd_beats,
-    idx_rd_sline,
-    next_line_all,
-    in_use_all,
-    reads_idle
+    input  wire           clk,
+    input  wire           rst_n,
+    input  wire           setup_valid,
+    input  wire [3:0]     setup_queue,
+    input  wire [1:0]     setup_stream,
+    input  wire [1:0]     setup_seq,
+    input  wire [41:0]    setup_line,
+    input  wire [22:0]    setup_lines,
+    input  wire [3:0]     setup_first,
+    input  wire [3:0]     setup_last,
+    input  wire           setup_wide,
+    input  wire           setup_wsum,
+    input  wire [15:0]    drain,
+    input  wire [31:0]    walk_seq,
+    input  wire [15:0]    abort,
+    input  wire [47:0]    queue_domain,
+    input  wire [7:0]     sched_idx_room,
+    input  wire           free_valid,
+    input  wire [3:0]     free_queue,
+    input  wire [1:0]     free_stream,
+    input  wire           land_valid,
+    input  wire [3:0]     land_queue,
+    output reg            idx_rd_valid,
+    input  wire           sched_idx_rd_ready,
+    output reg  [3:0]     idx_rd_queue,
+    output reg  [2:0]     idx_rd_domain,
+    output reg  [47:0]    idx_rd_addr,
+    output reg  [2:0]     idx_rd_beats,
+    output reg  [7:0]     idx_rd_sline,
+    output wire           alloc_valid,
+    output reg  [3:0]     alloc_queue,
+    output reg  [3:0]     alloc_pos,
+    output reg  [2:0]     alloc_count,
+    output reg  [1:0]     alloc_seq,
+    output reg            alloc_head,
+    output reg  [3:0]     alloc_first,
+    output reg            alloc_tail,
+    output reg  [3:0]     alloc_last,
+    output reg            alloc_wide,
+    output reg  [41:0]    alloc_line,
+    output wire [239:0]   in_use_all,
+    output reg  [15:0]    layout_wsum,
+    output wire           ring_reset,
+    output wire [15:0]    off_free,
+    output wire [15:0]    idx_free,
+    output wire [15:0]    wgt_free,
+    output wire [15:0]    rings_idle,
+    output wire [15:0]    clear
 );
 
 `include "emp_defs.vh"
+`include "emp_idx_defs.vh"
 
-    localparam STREAMS = 3;
-    localparam NUM_STREAMS = NUM_QUEUES * STREAMS;
-    localparam STREAM_W = 2;
-    localparam LADDR_W = ADDR_W - LINE_OFS_W;
-    localparam LINES_W = 23;
-    localparam RING_W = 4;
-    localparam USE_W = 5;
-    localparam [USE_W-1:0] OFF_LINES = 5'd4;
-    localparam [USE_W-1:0] IDX_LINES = 5'd12;
-    localparam [USE_W-1:0] IDX_LINES_WSUM = 5'd8;
-    localparam [USE_W-1:0] WGT_LINES = 5'd4;
-    localparam [RING_W-1:0] OFF_BASE = 4'd0;
-    localparam [RING_W-1:0] IDX_BASE = 4'd4;
-    localparam [RING_W-1:0] WGT_BASE = 4'd12;
     localparam [CTL_BEATS_W-1:0] GROUP_BEATS = 3'd4;
 
-    input  wire                             clk;
-    input  wire                             rst_n;
-    input  wire [NUM_QUEUES-1:0]            run;
-    input  wire [NUM_QUEUES-1:0]            wsum;
-    input  wire [NUM_QUEUES*DOMAIN_W-1:0]   job_domain;
-    input  wire                             setup_valid;
-    input  wire [QUEUE_W-1:0]               setup_queue;
-    input  wire [STREAM_W-1:0]              setup_stream;
-    input  wire [LADDR_W-1:0]               setup_line;
-    input  wire [LINES_W-1:0]               setup_lines;
-    input  wire [NUM_QUEUES-1:0]            flush;
-    input  wire                             free_valid;
-    input  wire [QUEUE_W-1:0]               free_queue;
-    input  wire [STREAM_W-1:0]              free_stream;
-    input  wire                             land_valid;
-    input  wire [QUEUE_W-1:0]               land_queue;
-    output reg                              idx_rd_valid;
-    input  wire                             sched_idx_rd_ready;
-    output reg  [QUEUE_W-1:0]               idx_rd_queue;
-    output reg  [DOMAIN_W-1:0]              idx_rd_domain;
-    output reg  [ADDR_W-1:0]                idx_rd_addr;
-    output reg  [CTL_BEATS_W-1:0]           idx_rd_beats;
-    output reg  [STAGE_ID_W-1:0]            idx_rd_sline;
-    output wire [NUM_STREAMS*LADDR_W-1:0]   next_line_all;
-    output wire [NUM_STREAMS*USE_W-1:0]     in_use_all;
-    output wire [NUM_QUEUES-1:0]            reads_idle;
-
     // Stream state
-    reg  [NUM_STREAMS-1:0] active;
-    reg  [LADDR_W-1:0]     next_line[0:NUM_STREAMS-1];
-    reg  [LINES_W-1:0]     lines_left[0:NUM_STREAMS-1];
-    reg  [RING_W-1:0]      wr_ptr[0:NUM_STREAMS-1];
-    reg  [USE_W-1:0]       in_use[0:NUM_STREAMS-1];
-    reg  [USE_W-1:0]       pending[0:NUM_QUEUES-1];
+    reg  [NUM_STREAMS*LINES_W-1:0] lines_left;
+    reg  [NUM_STREAMS*LADDR_W-1:0] next_line;
+    reg  [NUM_STREAMS*JSEQ_W-1:0] seg_seq;
+    reg  [NUM_STREAMS-1:0] seg_head;
+    reg  [NUM_STREAMS*ENTRY_W-1:0] seg_first;
+    reg  [NUM_STREAMS*ENTRY_W-1:0] seg_last;
+    reg  [NUM_STREAMS-1:0] seg_wide;
+    reg  [NUM_STREAMS*RING_W-1:0] wr_ptr;
+    reg  [NUM_STREAMS*USE_W-1:0] in_use;
+    reg  [NUM_QUEUES*USE_W-1:0] pending;
 
-    // Per stream piece size and request
     wire [NUM_STREAMS-1:0]             want_req;
     wire [NUM_STREAMS*CTL_BEATS_W-1:0] want_all;
-    wire [NUM_STREAMS*RING_W-1:0]      sline_all;
+    wire [NUM_STREAMS*RING_W-1:0]      pos_all;
     wire [NUM_STREAMS-1:0]             take;
     wire [NUM_STREAMS*CTL_BEATS_W-1:0] step_all;
     wire [NUM_STREAMS*RING_W-1:0]      wr_after_all;
     wire [NUM_STREAMS-1:0]             freed_all;
     wire [NUM_STREAMS-1:0]             setup_all;
-    wire [NUM_STREAMS-1:0]             flush_all;
+    wire [NUM_STREAMS-1:0]             cut_all;
+    wire [NUM_STREAMS-1:0]             busy_all;
+    wire [NUM_STREAMS-1:0]             reset_all;
 
-    wire [NUM_QUEUES-1:0] landed;
-    wire [NUM_QUEUES*USE_W-1:0] issued;
-    wire [NUM_QUEUES-1:0] queue_req;
-    wire [NUM_QUEUES-1:0] queue_grant;
-    wire                  queue_any;
-    wire                  load = queue_any && (!idx_rd_valid || sched_idx_rd_ready);
+    wire [NUM_QUEUES-1:0]        landed;
+    wire [NUM_QUEUES*USE_W-1:0]  issued;
+    wire [NUM_QUEUES-1:0]        queue_req;
+    wire [NUM_QUEUES-1:0]        queue_grant;
+    wire                         queue_any;
+    wire                         load = queue_any && (!idx_rd_valid || sched_idx_rd_ready);
 
-    // Granted stream
-    reg  [QUEUE_W-1:0]     pick_queue;
-    reg  [DOMAIN_W-1:0]    pick_domain;
-    reg  [LADDR_W-1:0]     pick_line;
-    reg  [CTL_BEATS_W-1:0] pick_beats;
-    reg  [RING_W-1:0]      pick_sline;
+    // The ring of the weights is reset together with the index ring
+    wire reset_hit = setup_valid && (setup_stream == S_IDX) && rings_idle[setup_queue];
+    assign ring_reset = reset_hit;
 
     genvar g;
     generate
@@ -117,18 +104,18 @@ module emp_idx_fetch (
             localparam [31:0] GS = g % STREAMS;
 
             wire [USE_W-1:0] size = (GS == 0) ? OFF_LINES :
-                                    (GS == 1) ? (wsum[GQ] ? IDX_LINES_WSUM : IDX_LINES) : WGT_LINES;
+                                    (GS == 1) ? (layout_wsum[GQ] ? IDX_LINES_WSUM : IDX_LINES) : WGT_LINES;
             wire [RING_W-1:0] base = (GS == 0) ? OFF_BASE : (GS == 1) ? IDX_BASE : WGT_BASE;
-            wire [USE_W-1:0] room = size - {1'b0, wr_ptr[g]};
-            wire [CTL_BEATS_W-1:0] to_block = GROUP_BEATS - {1'b0, next_line[g][1:0]};
-            wire [CTL_BEATS_W-1:0] to_end = (lines_left[g] < {{(LINES_W - 3) {1'b0}}, GROUP_BEATS}) ?
-                                            lines_left[g][CTL_BEATS_W-1:0] : GROUP_BEATS;
+            wire [USE_W-1:0] room = size - {1'b0, wr_ptr[g*RING_W+:RING_W]};
+            wire [CTL_BEATS_W-1:0] to_block = GROUP_BEATS - {1'b0, next_line[g*LADDR_W+:2]};
+            wire [CTL_BEATS_W-1:0] to_end = (lines_left[g*LINES_W+:LINES_W] < {{(LINES_W - 3) {1'b0}}, GROUP_BEATS}) ?
+                                            lines_left[g*LINES_W+:CTL_BEATS_W] : GROUP_BEATS;
             wire [CTL_BEATS_W-1:0] want_a = (to_end < to_block) ? to_end : to_block;
             wire [CTL_BEATS_W-1:0] want = ({2'b00, want_a} < room) ? want_a : room[CTL_BEATS_W-1:0];
-            wire [USE_W-1:0] free_lines = size - in_use[g];
+            wire [USE_W-1:0] free_lines = size - in_use[g*USE_W+:USE_W];
 
             wire [CTL_BEATS_W-1:0] step = (load && take[g]) ? want : {CTL_BEATS_W{1'b0}};
-            wire [USE_W-1:0] wr_sum = {1'b0, wr_ptr[g]} + {2'b00, step};
+            wire [USE_W-1:0] wr_sum = {1'b0, wr_ptr[g*RING_W+:RING_W]} + {2'b00, step};
 
             assign step_all[g*CTL_BEATS_W+:CTL_BEATS_W] = step;
             assign wr_after_all[g*RING_W+:RING_W] = (wr_sum == size) ? {RING_W{1'b0}} : wr_sum[RING_W-1:0];
@@ -136,25 +123,38 @@ module emp_idx_fetch (
                                   (free_stream == GS[STREAM_W-1:0]);
             assign setup_all[g] = setup_valid && (setup_queue == GQ[QUEUE_W-1:0]) &&
                                   (setup_stream == GS[STREAM_W-1:0]);
-            assign flush_all[g] = flush[GQ];
-            assign want_req[g] = run[GQ] && active[g] && (lines_left[g] != {LINES_W{1'b0}}) &&
-                                 (free_lines >= {2'b00, want});
+            assign reset_all[g] = reset_hit && (setup_queue == GQ[QUEUE_W-1:0]) && (GS != 0);
+            assign busy_all[g] = (lines_left[g*LINES_W+:LINES_W] != {LINES_W{1'b0}});
+            assign cut_all[g] = drain[GQ] && (seg_seq[g*JSEQ_W+:JSEQ_W] == walk_seq[GQ*JSEQ_W+:JSEQ_W]);
+            assign want_req[g] = busy_all[g] && !cut_all[g] && (free_lines >= {2'b00, want});
             assign want_all[g*CTL_BEATS_W+:CTL_BEATS_W] = want;
-            assign sline_all[g*RING_W+:RING_W] = base + wr_ptr[g];
-            assign next_line_all[g*LADDR_W+:LADDR_W] = next_line[g];
-            assign in_use_all[g*USE_W+:USE_W] = in_use[g];
+            assign pos_all[g*RING_W+:RING_W] = base + wr_ptr[g*RING_W+:RING_W];
+            assign in_use_all[g*USE_W+:USE_W] = in_use[g*USE_W+:USE_W];
         end
 
         // Offsets first, then indices, then weights
         for (g = 0; g < NUM_QUEUES; g = g + 1) begin : g_queue
-            assign queue_req[g] = |want_req[g*STREAMS+:STREAMS];
+            wire [DOMAIN_W-1:0] domain = queue_domain[g*DOMAIN_W+:DOMAIN_W];
+
+            // The offer in flight may take the domain's last free entry
+            wire room = sched_idx_room[domain] && !(idx_rd_valid && (idx_rd_domain == domain));
+
+            assign queue_req[g] = (|want_req[g*STREAMS+:STREAMS]) && room && !abort[g];
             assign take[g*STREAMS] = queue_grant[g] && want_req[g*STREAMS];
             assign take[g*STREAMS+1] = queue_grant[g] && !want_req[g*STREAMS] && want_req[g*STREAMS+1];
             assign take[g*STREAMS+2] = queue_grant[g] && !want_req[g*STREAMS] &&
                                        !want_req[g*STREAMS+1] && want_req[g*STREAMS+2];
-            assign reads_idle[g] = (pending[g] == {USE_W{1'b0}});
             assign landed[g] = land_valid && (land_queue == g);
-            assign issued[g*USE_W+:USE_W] = (load && queue_grant[g]) ? {2'b00, pick_beats} : {USE_W{1'b0}};
+            assign issued[g*USE_W+:USE_W] = (load && queue_grant[g]) ? {2'b00, alloc_count} : {USE_W{1'b0}};
+            assign off_free[g] = !busy_all[g*STREAMS];
+            assign idx_free[g] = !busy_all[g*STREAMS+1];
+            assign wgt_free[g] = !busy_all[g*STREAMS+2];
+            assign rings_idle[g] = !busy_all[g*STREAMS+1] && !busy_all[g*STREAMS+2] &&
+                                   (in_use[(g*STREAMS+1)*USE_W+:USE_W] == {USE_W{1'b0}}) &&
+                                   (in_use[(g*STREAMS+2)*USE_W+:USE_W] == {USE_W{1'b0}});
+            assign clear[g] = !(busy_all[g*STREAMS] && cut_all[g*STREAMS]) &&
+                              !(busy_all[g*STREAMS+1] && cut_all[g*STREAMS+1]) &&
+                              !(busy_all[g*STREAMS+2] && cut_all[g*STREAMS+2]);
         end
     endgenerate
 
@@ -173,26 +173,42 @@ module emp_idx_fetch (
     integer q;
     integer s;
 
-    // Granted stream
+    // Granted piece, also written into the staging line records
+    reg [DOMAIN_W-1:0] pick_domain;
     always @(*) begin
-        pick_queue = {QUEUE_W{1'b0}};
+        alloc_queue = {QUEUE_W{1'b0}};
+        alloc_pos = {RING_W{1'b0}};
+        alloc_count = {CTL_BEATS_W{1'b0}};
+        alloc_seq = {JSEQ_W{1'b0}};
+        alloc_head = 1'b0;
+        alloc_first = {ENTRY_W{1'b0}};
+        alloc_tail = 1'b0;
+        alloc_last = {ENTRY_W{1'b0}};
+        alloc_wide = 1'b0;
+        alloc_line = {LADDR_W{1'b0}};
         pick_domain = {DOMAIN_W{1'b0}};
-        pick_line = {LADDR_W{1'b0}};
-        pick_beats = {CTL_BEATS_W{1'b0}};
-        pick_sline = {RING_W{1'b0}};
         for (q = 0; q < NUM_QUEUES; q = q + 1) begin
             for (s = 0; s < STREAMS; s = s + 1) begin
                 i = q * STREAMS + s;
                 if (take[i]) begin
-                    pick_queue = q[QUEUE_W-1:0];
-                    pick_domain = job_domain[q*DOMAIN_W+:DOMAIN_W];
-                    pick_line = next_line[i];
-                    pick_beats = want_all[i*CTL_BEATS_W+:CTL_BEATS_W];
-                    pick_sline = sline_all[i*RING_W+:RING_W];
+                    alloc_queue = q[QUEUE_W-1:0];
+                    alloc_pos = pos_all[i*RING_W+:RING_W];
+                    alloc_count = want_all[i*CTL_BEATS_W+:CTL_BEATS_W];
+                    alloc_seq = seg_seq[i*JSEQ_W+:JSEQ_W];
+                    alloc_head = seg_head[i];
+                    alloc_first = seg_first[i*ENTRY_W+:ENTRY_W];
+                    alloc_tail = (lines_left[i*LINES_W+:LINES_W] == {{(LINES_W - CTL_BEATS_W) {1'b0}},
+                                                     want_all[i*CTL_BEATS_W+:CTL_BEATS_W]});
+                    alloc_last = seg_last[i*ENTRY_W+:ENTRY_W];
+                    alloc_wide = seg_wide[i];
+                    alloc_line = next_line[i*LADDR_W+:LADDR_W];
+                    pick_domain = queue_domain[q*DOMAIN_W+:DOMAIN_W];
                 end
             end
         end
     end
+
+    assign alloc_valid = load;
 
     // Read offer, held until taken
     always @(posedge clk or negedge rst_n) begin
@@ -207,45 +223,55 @@ module emp_idx_fetch (
 
     always @(posedge clk) begin
         if (load) begin
-            idx_rd_queue <= pick_queue;
+            idx_rd_queue <= alloc_queue;
             idx_rd_domain <= pick_domain;
-            idx_rd_addr <= {pick_line, {LINE_OFS_W{1'b0}}};
-            idx_rd_beats <= pick_beats;
-            idx_rd_sline <= {pick_queue, pick_sline};
+            idx_rd_addr <= {alloc_line, {LINE_OFS_W{1'b0}}};
+            idx_rd_beats <= alloc_count;
+            idx_rd_sline <= {alloc_queue, alloc_pos};
         end
     end
 
-    // Ring pointers and line counts
+    // Segments, ring pointers and line counts
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            for (i = 0; i < NUM_STREAMS; i = i + 1) begin
-                active[i] <= 1'b0;
-                next_line[i] <= {LADDR_W{1'b0}};
-                lines_left[i] <= {LINES_W{1'b0}};
-                wr_ptr[i] <= {RING_W{1'b0}};
-                in_use[i] <= {USE_W{1'b0}};
-            end
+            layout_wsum <= {NUM_QUEUES{1'b0}};
+            seg_head <= {NUM_STREAMS{1'b0}};
+            seg_wide <= {NUM_STREAMS{1'b0}};
+            lines_left <= {(NUM_STREAMS * LINES_W) {1'b0}};
+            next_line <= {(NUM_STREAMS * LADDR_W) {1'b0}};
+            seg_seq <= {(NUM_STREAMS * JSEQ_W) {1'b0}};
+            seg_first <= {(NUM_STREAMS * ENTRY_W) {1'b0}};
+            seg_last <= {(NUM_STREAMS * ENTRY_W) {1'b0}};
+            wr_ptr <= {(NUM_STREAMS * RING_W) {1'b0}};
+            in_use <= {(NUM_STREAMS * USE_W) {1'b0}};
         end else begin
+            if (reset_hit) begin
+                layout_wsum[setup_queue] <= setup_wsum;
+            end
             for (i = 0; i < NUM_STREAMS; i = i + 1) begin
-                if (flush_all[i]) begin
-                    active[i] <= 1'b0;
-                    lines_left[i] <= {LINES_W{1'b0}};
-                    wr_ptr[i] <= {RING_W{1'b0}};
-                    in_use[i] <= {USE_W{1'b0}};
-                end else if (setup_all[i]) begin
-                    active[i] <= 1'b1;
-                    next_line[i] <= setup_line;
-                    lines_left[i] <= setup_lines;
-                    wr_ptr[i] <= {RING_W{1'b0}};
-                    in_use[i] <= {USE_W{1'b0}};
+                in_use[i*USE_W+:USE_W] <= in_use[i*USE_W+:USE_W] + {2'b00, step_all[i*CTL_BEATS_W+:CTL_BEATS_W]} -
+                                          {{(USE_W - 1) {1'b0}}, freed_all[i]};
+                if (setup_all[i]) begin
+                    lines_left[i*LINES_W+:LINES_W] <= setup_lines;
+                    next_line[i*LADDR_W+:LADDR_W] <= setup_line;
+                    seg_seq[i*JSEQ_W+:JSEQ_W] <= setup_seq;
+                    seg_head[i] <= 1'b1;
+                    seg_first[i*ENTRY_W+:ENTRY_W] <= setup_first;
+                    seg_last[i*ENTRY_W+:ENTRY_W] <= setup_last;
+                    seg_wide[i] <= setup_wide;
+                end else if (cut_all[i]) begin
+                    lines_left[i*LINES_W+:LINES_W] <= {LINES_W{1'b0}};
+                end else if (step_all[i*CTL_BEATS_W+:CTL_BEATS_W] != {CTL_BEATS_W{1'b0}}) begin
+                    lines_left[i*LINES_W+:LINES_W] <= lines_left[i*LINES_W+:LINES_W] -
+                        {{(LINES_W - CTL_BEATS_W) {1'b0}}, step_all[i*CTL_BEATS_W+:CTL_BEATS_W]};
+                    next_line[i*LADDR_W+:LADDR_W] <= next_line[i*LADDR_W+:LADDR_W] +
+                        {{(LADDR_W - CTL_BEATS_W) {1'b0}}, step_all[i*CTL_BEATS_W+:CTL_BEATS_W]};
+                    seg_head[i] <= 1'b0;
+                end
+                if (reset_all[i]) begin
+                    wr_ptr[i*RING_W+:RING_W] <= {RING_W{1'b0}};
                 end else begin
-                    next_line[i] <= next_line[i] +
-                                    {{(LADDR_W - CTL_BEATS_W) {1'b0}}, step_all[i*CTL_BEATS_W+:CTL_BEATS_W]};
-                    lines_left[i] <= lines_left[i] -
-                                     {{(LINES_W - CTL_BEATS_W) {1'b0}}, step_all[i*CTL_BEATS_W+:CTL_BEATS_W]};
-                    wr_ptr[i] <= wr_after_all[i*RING_W+:RING_W];
-                    in_use[i] <= in_use[i] + {2'b00, step_all[i*CTL_BEATS_W+:CTL_BEATS_W]} -
-                                 {{(USE_W - 1) {1'b0}}, freed_all[i]};
+                    wr_ptr[i*RING_W+:RING_W] <= wr_after_all[i*RING_W+:RING_W];
                 end
             end
         end
@@ -254,12 +280,11 @@ module emp_idx_fetch (
     // Lines in flight per queue, from offer to landing
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            for (q = 0; q < NUM_QUEUES; q = q + 1) begin
-                pending[q] <= {USE_W{1'b0}};
-            end
+            pending <= {(NUM_QUEUES * USE_W) {1'b0}};
         end else begin
             for (q = 0; q < NUM_QUEUES; q = q + 1) begin
-                pending[q] <= pending[q] + issued[q*USE_W+:USE_W] - {{(USE_W - 1) {1'b0}}, landed[q]};
+                pending[q*USE_W+:USE_W] <= pending[q*USE_W+:USE_W] + issued[q*USE_W+:USE_W] -
+                                           {{(USE_W - 1) {1'b0}}, landed[q]};
             end
         end
     end

@@ -1,150 +1,109 @@
 // Staging lines and entry buffers. Array beats land in the staging RAM and
-// mark their line arrived. A shared three-stage pipeline reads one entry per
-// cycle out of an arrived line (round robin between queues, offsets first),
-// checks it and pushes it into the stream's small entry buffer. A line is
-// handed back to its ring once its last entry has been read.
+// mark their line arrived. Each line carries the job slot sequence of its
+// segment and its first and last entry. A shared pipeline reads up to two
+// entries per cycle out of an arrived line (round robin between queues,
+// offsets first), checks them and pushes them into the stream's entry buffer.
+// A line goes back to its ring after its last entry, and lines of a job that
+// the walker drains are dropped without a read.
 module emp_idx_fill (
-    clk,
-    rst_n,
-    run,
-    wsum,
-    idx64,
-    off64,
-    rows,
-    setup_valid,
-    setup_queue,
-    setup_stream,
-    setup_entry,
-    flush,
-    rdq_stage_valid,
-    rdq_stage_line,
-    rdq_r_data,
-    rdq_r_err,
-    next_line_all,
-    in_use_all,
-    free_valid,
-    free_queue,
-    free_stream,
-    off_pop,
-    ix_pop,
-    wt_pop,
-    off_valid,
-    off_err,
-    off_data,
-    ix_valid,
-    ix_err,
-    ix_oob,
-    ix_data,
-    wt_valid,
-    wt_err,
-    wt_data,
-    busy
+    input  wire            clk,
+    input  wire            rst_n,
+    input  wire            alloc_valid,
+    input  wire [3:0]      alloc_queue,
+    input  wire [3:0]      alloc_pos,
+    input  wire [2:0]      alloc_count,
+    input  wire [1:0]      alloc_seq,
+    input  wire            alloc_head,
+    input  wire [3:0]      alloc_first,
+    input  wire            alloc_tail,
+    input  wire [3:0]      alloc_last,
+    input  wire            alloc_wide,
+    input  wire [41:0]     alloc_line,
+    input  wire            ring_reset,
+    input  wire [3:0]      ring_reset_queue,
+    input  wire [15:0]     layout_wsum,
+    input  wire [239:0]    in_use_all,
+    input  wire [2047:0]   rows_all,
+    input  wire [15:0]     drain,
+    input  wire [31:0]     walk_seq,
+    input  wire            rdq_stage_valid,
+    input  wire [7:0]      rdq_stage_line,
+    input  wire [511:0]    rdq_r_data,
+    input  wire            rdq_r_err,
+    output wire            free_valid,
+    output reg  [3:0]      free_queue,
+    output reg  [1:0]      free_stream,
+    input  wire [15:0]     off_pop,
+    input  wire [15:0]     ix_pop,
+    input  wire [15:0]     wt_pop,
+    output wire [15:0]     off_valid,
+    output wire [815:0]    off_head,
+    output wire [15:0]     ix_valid,
+    output wire [1087:0]   ix_head,
+    output wire [15:0]     wt_valid,
+    output wire [815:0]    wt_head,
+    output wire [15:0]     clear
 );
 
 `include "emp_defs.vh"
+`include "emp_idx_defs.vh"
 
-    localparam STREAMS = 3;
-    localparam NUM_STREAMS = NUM_QUEUES * STREAMS;
-    localparam STREAM_W = 2;
-    localparam [STREAM_W-1:0] S_OFF = 2'd0;
-    localparam [STREAM_W-1:0] S_IDX = 2'd1;
-    localparam [STREAM_W-1:0] S_WGT = 2'd2;
-    localparam LADDR_W = ADDR_W - LINE_OFS_W;
-    localparam RING_W = 4;
-    localparam USE_W = 5;
-    localparam ENTRY_W = 4;
-    localparam OFS_W = COUNT_W + 1;
-    localparam VALUE_W = 64;
-    localparam [USE_W-1:0] OFF_LINES = 5'd4;
-    localparam [USE_W-1:0] IDX_LINES = 5'd12;
-    localparam [USE_W-1:0] IDX_LINES_WSUM = 5'd8;
-    localparam [USE_W-1:0] WGT_LINES = 5'd4;
-    localparam [RING_W-1:0] OFF_BASE = 4'd0;
-    localparam [RING_W-1:0] IDX_BASE = 4'd4;
-    localparam [RING_W-1:0] WGT_BASE = 4'd12;
+    localparam BANKS = 4;
+    localparam BANK_ADDR_W = QUEUE_W + 2;
+    localparam [ENTRY_W-1:0] LAST_NARROW = 4'd15;
+    localparam [ENTRY_W-1:0] LAST_WIDE = 4'd7;
+    localparam [ENTRY_CNT_W+1:0] HELD_MAX = ENTRY_DEPTH - GROUP;
 
-    // Entry buffers: {err, data} and {err, oob, data}
-    localparam OFF_BUF_W = 1 + ADDR_W;
-    localparam IX_BUF_W = 2 + VALUE_W;
-    localparam WT_BUF_W = 1 + ADDR_W;
-    localparam CNT_W = 2;
-    localparam [CNT_W+1:0] OFF_DEPTH = 4'd2;
-    localparam [CNT_W+1:0] IX_DEPTH = 4'd3;
-    localparam [CNT_W+1:0] WT_DEPTH = 4'd3;
-
-    input  wire                             clk;
-    input  wire                             rst_n;
-    input  wire [NUM_QUEUES-1:0]            run;
-    input  wire [NUM_QUEUES-1:0]            wsum;
-    input  wire [NUM_QUEUES-1:0]            idx64;
-    input  wire [NUM_QUEUES-1:0]            off64;
-    input  wire [NUM_QUEUES*ROWS_W-1:0]     rows;
-    input  wire                             setup_valid;
-    input  wire [QUEUE_W-1:0]               setup_queue;
-    input  wire [STREAM_W-1:0]              setup_stream;
-    input  wire [ENTRY_W-1:0]               setup_entry;
-    input  wire [NUM_QUEUES-1:0]            flush;
-    input  wire                             rdq_stage_valid;
-    input  wire [STAGE_ID_W-1:0]            rdq_stage_line;
-    input  wire [LINE_BITS-1:0]             rdq_r_data;
-    input  wire                             rdq_r_err;
-    input  wire [NUM_STREAMS*LADDR_W-1:0]   next_line_all;
-    input  wire [NUM_STREAMS*USE_W-1:0]     in_use_all;
-    output wire                             free_valid;
-    output reg  [QUEUE_W-1:0]               free_queue;
-    output reg  [STREAM_W-1:0]              free_stream;
-    input  wire [NUM_QUEUES-1:0]            off_pop;
-    input  wire [NUM_QUEUES-1:0]            ix_pop;
-    input  wire [NUM_QUEUES-1:0]            wt_pop;
-    output wire [NUM_QUEUES-1:0]            off_valid;
-    output wire [NUM_QUEUES-1:0]            off_err;
-    output wire [NUM_QUEUES*ADDR_W-1:0]     off_data;
-    output wire [NUM_QUEUES-1:0]            ix_valid;
-    output wire [NUM_QUEUES-1:0]            ix_err;
-    output wire [NUM_QUEUES-1:0]            ix_oob;
-    output wire [NUM_QUEUES*VALUE_W-1:0]    ix_data;
-    output wire [NUM_QUEUES-1:0]            wt_valid;
-    output wire [NUM_QUEUES-1:0]            wt_err;
-    output wire [NUM_QUEUES*ADDR_W-1:0]     wt_data;
-    output wire [NUM_QUEUES-1:0]            busy;
-
-    // Landing flags per staging line
-    reg  [STAGE_LINES-1:0] arrived;
-    reg  [STAGE_LINES-1:0] line_err;
+    // Staging line records
+    reg  [STAGE_LINES-1:0]        arrived;
+    reg  [STAGE_LINES-1:0]        line_err;
+    reg  [STAGE_LINES*JSEQ_W-1:0] line_seq;
+    reg  [STAGE_LINES*ENTRY_W-1:0] line_first;
+    reg  [STAGE_LINES*ENTRY_W-1:0] line_last;
+    reg  [STAGE_LINES-1:0]        line_wide;
 
     // Read side of each stream
-    reg  [NUM_STREAMS-1:0] active;
-    reg  [RING_W-1:0]      rd_ptr[0:NUM_STREAMS-1];
-    reg  [ENTRY_W-1:0]     entry_ptr[0:NUM_STREAMS-1];
+    reg  [NUM_STREAMS*RING_W-1:0]  rd_ptr;
+    reg  [NUM_STREAMS*ENTRY_W-1:0] entry_ptr;
+    reg  [NUM_STREAMS-1:0]         started;
 
     // Pipeline stages
     reg                    s1_valid;
     reg  [QUEUE_W-1:0]     s1_queue;
     reg  [STREAM_W-1:0]    s1_stream;
+    reg  [JSEQ_W-1:0]      s1_seq;
     reg  [ENTRY_W-1:0]     s1_entry;
+    reg  [GROUP_W-1:0]     s1_count;
     reg                    s1_wide;
     reg                    s1_sign;
     reg                    s1_err;
-    reg  [LADDR_W-1:0]     s1_next_line;
-    reg  [USE_W-1:0]       s1_in_use;
+    reg  [1:0]             s1_bank;
+    reg  [ROWS_W-1:0]      s1_rows;
     reg                    s2_valid;
     reg  [QUEUE_W-1:0]     s2_queue;
     reg  [STREAM_W-1:0]    s2_stream;
-    reg  [VALUE_W-1:0]     s2_value;
+    reg  [JSEQ_W-1:0]      s2_seq;
+    reg  [GROUP_W-1:0]     s2_count;
+    reg  [VALUE_W-1:0]     s2_value0;
+    reg  [VALUE_W-1:0]     s2_value1;
     reg                    s2_err;
-    reg  [ADDR_W-1:0]      s2_line_addr;
+    reg  [LADDR_W-1:0]     s2_line_addr;
+    reg  [ROWS_W-1:0]      s2_rows;
 
     wire [LINE_BITS-1:0]   ram_rdata;
+    wire [BANKS*LADDR_W-1:0] bank_rdata;
 
     wire [NUM_STREAMS-1:0]             want;
     wire [NUM_STREAMS-1:0]             take;
-    wire [NUM_STREAMS*STAGE_ID_W-1:0]  line_all;
-    wire [NUM_STREAMS-1:0]             wide_all;
-    wire [NUM_STREAMS-1:0]             last_all;
+    wire [NUM_STREAMS-1:0]             discard_all;
+    wire [NUM_STREAMS-1:0]             done_all;
+    wire [NUM_STREAMS*RING_W-1:0]      pos_all;
+    wire [NUM_STREAMS*ENTRY_W-1:0]     entry_all;
+    wire [NUM_STREAMS*GROUP_W-1:0]     count_all;
     wire [NUM_STREAMS*RING_W-1:0]      rd_after_all;
-    wire [NUM_STREAMS-1:0]             setup_all;
-    wire [NUM_STREAMS-1:0]             flush_all;
-    wire [NUM_STREAMS*CNT_W-1:0]       count_all;
+    wire [NUM_STREAMS-1:0]             reset_all;
+    wire [NUM_STREAMS-1:0]             stale_all;
+    wire [NUM_STREAMS*ENTRY_CNT_W-1:0] used_all;
     wire [NUM_QUEUES-1:0]              queue_req;
     wire [NUM_QUEUES-1:0]              queue_grant;
     wire                               queue_any;
@@ -156,26 +115,36 @@ module emp_idx_fill (
             localparam [31:0] GS = g % STREAMS;
 
             wire [USE_W-1:0] size = (GS == 0) ? OFF_LINES :
-                                    (GS == 1) ? (wsum[GQ] ? IDX_LINES_WSUM : IDX_LINES) : WGT_LINES;
+                                    (GS == 1) ? (layout_wsum[GQ] ? IDX_LINES_WSUM : IDX_LINES) : WGT_LINES;
             wire [RING_W-1:0] base = (GS == 0) ? OFF_BASE : (GS == 1) ? IDX_BASE : WGT_BASE;
-            wire [STAGE_ID_W-1:0] line = {GQ[QUEUE_W-1:0], base + rd_ptr[g]};
-            wire wide = (GS == 0) ? off64[GQ] : (GS == 1) ? idx64[GQ] : 1'b0;
-            wire [CNT_W+1:0] depth = (GS == 0) ? OFF_DEPTH : (GS == 1) ? IX_DEPTH : WT_DEPTH;
-            wire [CNT_W+1:0] held = {2'b00, count_all[g*CNT_W+:CNT_W]} +
-                                    {3'b000, s1_valid && (s1_queue == GQ[QUEUE_W-1:0]) &&
-                                             (s1_stream == GS[STREAM_W-1:0])} +
-                                    {3'b000, s2_valid && (s2_queue == GQ[QUEUE_W-1:0]) &&
-                                             (s2_stream == GS[STREAM_W-1:0])};
-            wire [USE_W-1:0] rd_sum = {1'b0, rd_ptr[g]} + 1'b1;
+            wire [RING_W-1:0] pos = base + rd_ptr[g*RING_W+:RING_W];
+            wire [STAGE_ID_W-1:0] line = {GQ[QUEUE_W-1:0], pos};
+            wire [ENTRY_W-1:0] entry = started[g] ? entry_ptr[g*ENTRY_W+:ENTRY_W] : line_first[line*ENTRY_W+:ENTRY_W];
+            wire [ENTRY_W-1:0] last = line_last[line*ENTRY_W+:ENTRY_W];
+            wire two = (last > entry);
+            wire [ENTRY_W-1:0] entry_next = entry + 1'b1;
+            wire ours = (line_seq[line*JSEQ_W+:JSEQ_W] == walk_seq[GQ*JSEQ_W+:JSEQ_W]);
+            wire [ENTRY_CNT_W+1:0] held = {2'b00, used_all[g*ENTRY_CNT_W+:ENTRY_CNT_W]} +
+                                          ((s1_valid && (s1_queue == GQ[QUEUE_W-1:0]) &&
+                                            (s1_stream == GS[STREAM_W-1:0])) ?
+                                           {{ENTRY_CNT_W{1'b0}}, s1_count} : {(ENTRY_CNT_W + 2) {1'b0}}) +
+                                          ((s2_valid && (s2_queue == GQ[QUEUE_W-1:0]) &&
+                                            (s2_stream == GS[STREAM_W-1:0])) ?
+                                           {{ENTRY_CNT_W{1'b0}}, s2_count} : {(ENTRY_CNT_W + 2) {1'b0}});
+            wire [USE_W-1:0] rd_sum = {1'b0, rd_ptr[g*RING_W+:RING_W]} + 1'b1;
 
-            assign want[g] = run[GQ] && active[g] && arrived[line] && (held < depth);
-            assign line_all[g*STAGE_ID_W+:STAGE_ID_W] = line;
-            assign wide_all[g] = wide;
-            assign last_all[g] = wide ? (entry_ptr[g][2:0] == 3'd7) : (entry_ptr[g] == 4'd15);
+            assign discard_all[g] = drain[GQ] && ours;
+            // The weight ring's lines belong to the index ring outside weighted sum
+            wire active = (GS != 2) || layout_wsum[GQ];
+
+            assign want[g] = active && arrived[line] && (discard_all[g] || (held <= HELD_MAX));
+            assign pos_all[g*RING_W+:RING_W] = pos;
+            assign entry_all[g*ENTRY_W+:ENTRY_W] = entry;
+            assign count_all[g*GROUP_W+:GROUP_W] = two ? 2'd2 : 2'd1;
+            assign done_all[g] = !two || (entry_next == last);
             assign rd_after_all[g*RING_W+:RING_W] = (rd_sum == size) ? {RING_W{1'b0}} : rd_sum[RING_W-1:0];
-            assign setup_all[g] = setup_valid && (setup_queue == GQ[QUEUE_W-1:0]) &&
-                                  (setup_stream == GS[STREAM_W-1:0]);
-            assign flush_all[g] = flush[GQ];
+            assign reset_all[g] = ring_reset && (ring_reset_queue == GQ[QUEUE_W-1:0]) && (GS != 0);
+            assign stale_all[g] = (in_use_all[g*USE_W+:USE_W] != {USE_W{1'b0}}) && ours;
         end
 
         // Offsets first, then indices, then weights
@@ -185,7 +154,8 @@ module emp_idx_fill (
             assign take[g*STREAMS+1] = queue_grant[g] && !want[g*STREAMS] && want[g*STREAMS+1];
             assign take[g*STREAMS+2] = queue_grant[g] && !want[g*STREAMS] && !want[g*STREAMS+1] &&
                                        want[g*STREAMS+2];
-            assign busy[g] = (s1_valid && (s1_queue == g)) || (s2_valid && (s2_queue == g));
+            assign clear[g] = !(|stale_all[g*STREAMS+:STREAMS]) && !(s1_valid && (s1_queue == g)) &&
+                              !(s2_valid && (s2_queue == g));
         end
     endgenerate
 
@@ -203,42 +173,43 @@ module emp_idx_fill (
     // Granted stream
     reg  [QUEUE_W-1:0]    pick_queue;
     reg  [STREAM_W-1:0]   pick_stream;
-    reg  [STAGE_ID_W-1:0] pick_line;
+    reg  [RING_W-1:0]     pick_pos;
     reg  [ENTRY_W-1:0]    pick_entry;
-    reg                   pick_wide;
-    reg                   pick_last;
-    reg  [LADDR_W-1:0]    pick_next_line;
-    reg  [USE_W-1:0]      pick_in_use;
+    reg  [GROUP_W-1:0]    pick_count;
+    reg                   pick_done;
+    reg                   pick_discard;
     integer i;
     integer q;
     integer s;
     always @(*) begin
         pick_queue = {QUEUE_W{1'b0}};
         pick_stream = S_OFF;
-        pick_line = {STAGE_ID_W{1'b0}};
+        pick_pos = {RING_W{1'b0}};
         pick_entry = {ENTRY_W{1'b0}};
-        pick_wide = 1'b0;
-        pick_last = 1'b0;
-        pick_next_line = {LADDR_W{1'b0}};
-        pick_in_use = {USE_W{1'b0}};
+        pick_count = {GROUP_W{1'b0}};
+        pick_done = 1'b0;
+        pick_discard = 1'b0;
         for (q = 0; q < NUM_QUEUES; q = q + 1) begin
             for (s = 0; s < STREAMS; s = s + 1) begin
                 i = q * STREAMS + s;
                 if (take[i]) begin
                     pick_queue = q[QUEUE_W-1:0];
                     pick_stream = s[STREAM_W-1:0];
-                    pick_line = line_all[i*STAGE_ID_W+:STAGE_ID_W];
-                    pick_entry = entry_ptr[i];
-                    pick_wide = wide_all[i];
-                    pick_last = last_all[i];
-                    pick_next_line = next_line_all[i*LADDR_W+:LADDR_W];
-                    pick_in_use = in_use_all[i*USE_W+:USE_W];
+                    pick_pos = pos_all[i*RING_W+:RING_W];
+                    pick_entry = entry_all[i*ENTRY_W+:ENTRY_W];
+                    pick_count = count_all[i*GROUP_W+:GROUP_W];
+                    pick_done = done_all[i];
+                    pick_discard = discard_all[i];
                 end
             end
         end
     end
 
-    assign free_valid = queue_any && pick_last;
+    wire [STAGE_ID_W-1:0] pick_line = {pick_queue, pick_pos};
+    wire                  pick_read = queue_any && !pick_discard;
+    wire [JSEQ_W-1:0]     pick_seq = line_seq[pick_line*JSEQ_W+:JSEQ_W];
+
+    assign free_valid = queue_any && (pick_discard || pick_done);
     always @(*) begin
         free_queue = pick_queue;
         free_stream = pick_stream;
@@ -251,7 +222,7 @@ module emp_idx_fill (
         .ADDR_W(STAGE_ID_W)
     ) u_stage (
         .clk  (clk),
-        .re   (queue_any),
+        .re   (pick_read),
         .raddr(pick_line),
         .rdata(ram_rdata),
         .we   (rdq_stage_valid),
@@ -259,8 +230,40 @@ module emp_idx_fill (
         .wdata(rdq_r_data)
     );
 
-    // Landing flags
-    reg [STAGE_LINES-1:0] arrived_next;
+    // Line addresses, four banks by ring position so a piece writes each
+    // bank at most once
+    generate
+        for (g = 0; g < BANKS; g = g + 1) begin : g_bank
+            localparam [1:0] GB = g;
+            wire [1:0] offset = GB - alloc_pos[1:0];
+            wire [1:0] word = alloc_pos[3:2] + {1'b0, (({1'b0, alloc_pos[1:0]} + {1'b0, offset}) >= 3'd4)};
+
+            emp_ram_1r1w #(
+                .WIDTH (LADDR_W),
+                .DEPTH (NUM_QUEUES * BANKS),
+                .ADDR_W(BANK_ADDR_W)
+            ) u_addr (
+                .clk  (clk),
+                .re   (pick_read && (pick_pos[1:0] == GB)),
+                .raddr({pick_queue, pick_pos[3:2]}),
+                .rdata(bank_rdata[g*LADDR_W+:LADDR_W]),
+                .we   (alloc_valid && ({1'b0, offset} < alloc_count)),
+                .waddr({alloc_queue, word}),
+                .wdata(alloc_line + {{(LADDR_W - 2) {1'b0}}, offset})
+            );
+        end
+    endgenerate
+
+    // Line records: written when a piece is offered, arrival on landing
+    reg  [STAGE_LINES-1:0]          arrived_next;
+    wire [MAX_CTL_BEATS*RING_W-1:0] alloc_at;
+
+    generate
+        for (g = 0; g < MAX_CTL_BEATS; g = g + 1) begin : g_at
+            localparam [RING_W-1:0] GA = g;
+            assign alloc_at[g*RING_W+:RING_W] = alloc_pos + GA;
+        end
+    endgenerate
     always @(*) begin
         arrived_next = arrived;
         if (free_valid) begin
@@ -268,11 +271,6 @@ module emp_idx_fill (
         end
         if (rdq_stage_valid) begin
             arrived_next[rdq_stage_line] = 1'b1;
-        end
-        for (q = 0; q < NUM_QUEUES; q = q + 1) begin
-            if (flush[q]) begin
-                arrived_next[q*STAGE_LINES_PER_QUEUE+:STAGE_LINES_PER_QUEUE] = {STAGE_LINES_PER_QUEUE{1'b0}};
-            end
         end
     end
 
@@ -288,28 +286,37 @@ module emp_idx_fill (
         if (rdq_stage_valid) begin
             line_err[rdq_stage_line] <= rdq_r_err;
         end
+        for (i = 0; i < MAX_CTL_BEATS; i = i + 1) begin
+            if (alloc_valid && (i[CTL_BEATS_W-1:0] < alloc_count)) begin
+                line_seq[{alloc_queue, alloc_at[i*RING_W+:RING_W]}*JSEQ_W+:JSEQ_W] <= alloc_seq;
+                line_wide[{alloc_queue, alloc_at[i*RING_W+:RING_W]}] <= alloc_wide;
+                line_first[{alloc_queue, alloc_at[i*RING_W+:RING_W]}*ENTRY_W+:ENTRY_W] <=
+                    (alloc_head && (i == 0)) ? alloc_first : {ENTRY_W{1'b0}};
+                line_last[{alloc_queue, alloc_at[i*RING_W+:RING_W]}*ENTRY_W+:ENTRY_W] <=
+                    (alloc_tail && (i[CTL_BEATS_W-1:0] == alloc_count - 1'b1)) ? alloc_last :
+                    alloc_wide ? LAST_WIDE : LAST_NARROW;
+            end
+        end
     end
 
     // Read pointers
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            for (i = 0; i < NUM_STREAMS; i = i + 1) begin
-                active[i] <= 1'b0;
-                rd_ptr[i] <= {RING_W{1'b0}};
-                entry_ptr[i] <= {ENTRY_W{1'b0}};
-            end
+            rd_ptr <= {(NUM_STREAMS * RING_W) {1'b0}};
+            entry_ptr <= {(NUM_STREAMS * ENTRY_W) {1'b0}};
+            started <= {NUM_STREAMS{1'b0}};
         end else begin
             for (i = 0; i < NUM_STREAMS; i = i + 1) begin
-                if (flush_all[i]) begin
-                    active[i] <= 1'b0;
-                end else if (setup_all[i]) begin
-                    active[i] <= 1'b1;
-                    rd_ptr[i] <= {RING_W{1'b0}};
-                    entry_ptr[i] <= setup_entry;
+                if (reset_all[i]) begin
+                    rd_ptr[i*RING_W+:RING_W] <= {RING_W{1'b0}};
+                    started[i] <= 1'b0;
                 end else if (take[i]) begin
-                    entry_ptr[i] <= last_all[i] ? {ENTRY_W{1'b0}} : entry_ptr[i] + 1'b1;
-                    if (last_all[i]) begin
-                        rd_ptr[i] <= rd_after_all[i*RING_W+:RING_W];
+                    if (discard_all[i] || done_all[i]) begin
+                        rd_ptr[i*RING_W+:RING_W] <= rd_after_all[i*RING_W+:RING_W];
+                        started[i] <= 1'b0;
+                    end else begin
+                        entry_ptr[i*ENTRY_W+:ENTRY_W] <= entry_all[i*ENTRY_W+:ENTRY_W] + 4'd2;
+                        started[i] <= 1'b1;
                     end
                 end
             end
@@ -322,109 +329,114 @@ module emp_idx_fill (
             s1_valid <= 1'b0;
             s2_valid <= 1'b0;
         end else begin
-            s1_valid <= queue_any;
+            s1_valid <= pick_read;
             s2_valid <= s1_valid;
         end
     end
 
-    wire [31:0]        word32 = ram_rdata[{s1_entry, 5'd0}+:32];
-    wire [63:0]        word64 = ram_rdata[{s1_entry[2:0], 6'd0}+:64];
-    wire [VALUE_W-1:0] s1_value = s1_wide ? word64 :
-                                  s1_sign ? {{32{word32[31]}}, word32} : {32'd0, word32};
-    wire [LADDR_W-1:0] s1_line = s1_next_line - {{(LADDR_W - USE_W) {1'b0}}, s1_in_use};
+    wire [ENTRY_W-1:0] s1_entry1 = s1_entry + 1'b1;
+    wire [31:0]        word0 = ram_rdata[{s1_entry, 5'd0}+:32];
+    wire [31:0]        word1 = ram_rdata[{s1_entry1, 5'd0}+:32];
+    wire [63:0]        dword0 = ram_rdata[{s1_entry[2:0], 6'd0}+:64];
+    wire [63:0]        dword1 = ram_rdata[{s1_entry1[2:0], 6'd0}+:64];
+    wire [VALUE_W-1:0] s1_value0 = s1_wide ? dword0 : s1_sign ? {{32{word0[31]}}, word0} : {32'd0, word0};
+    wire [VALUE_W-1:0] s1_value1 = s1_wide ? dword1 : s1_sign ? {{32{word1[31]}}, word1} : {32'd0, word1};
 
     always @(posedge clk) begin
         s1_queue <= pick_queue;
         s1_stream <= pick_stream;
+        s1_seq <= pick_seq;
         s1_entry <= pick_entry;
-        s1_wide <= pick_wide;
+        s1_count <= pick_count;
+        s1_wide <= line_wide[pick_line];
         s1_sign <= (pick_stream != S_WGT);
         s1_err <= line_err[pick_line];
-        s1_next_line <= pick_next_line;
-        s1_in_use <= pick_in_use;
+        s1_bank <= pick_pos[1:0];
+        s1_rows <= rows_all[{pick_queue, pick_seq}*ROWS_W+:ROWS_W];
         s2_queue <= s1_queue;
         s2_stream <= s1_stream;
-        s2_value <= s1_value;
+        s2_seq <= s1_seq;
+        s2_count <= s1_count;
+        s2_value0 <= s1_value0;
+        s2_value1 <= s1_value1;
         s2_err <= s1_err;
-        s2_line_addr <= {s1_line, {LINE_OFS_W{1'b0}}};
+        s2_line_addr <= bank_rdata[s1_bank*LADDR_W+:LADDR_W];
+        s2_rows <= s1_rows;
     end
 
-    // Stage 3: bounds check and push
-    wire [ROWS_W-1:0] s2_rows = rows[s2_queue*ROWS_W+:ROWS_W];
-    wire s2_oob = (s2_value[VALUE_W-1:ROWS_W] != {(VALUE_W - ROWS_W) {1'b0}}) ||
-                  (s2_value[ROWS_W-1:0] >= s2_rows);
-    // Offsets are kept as 25 bits, with every value past 2^24 - 1 (negative included) as 2^24
-    wire [OFS_W-1:0] s2_offset = (s2_value[VALUE_W-1:COUNT_W] != {(VALUE_W - COUNT_W) {1'b0}}) ?
-                                 {1'b1, {COUNT_W{1'b0}}} : {1'b0, s2_value[COUNT_W-1:0]};
+    // Push: bounds check, offset saturation, error lines carry their address
+    wire [ADDR_W-1:0] s2_err_addr = {s2_line_addr, {LINE_OFS_W{1'b0}}};
+    wire s2_oob0 = (s2_value0[VALUE_W-1:ROWS_W] != {(VALUE_W - ROWS_W) {1'b0}}) || (s2_value0[ROWS_W-1:0] >= s2_rows);
+    wire s2_oob1 = (s2_value1[VALUE_W-1:ROWS_W] != {(VALUE_W - ROWS_W) {1'b0}}) || (s2_value1[ROWS_W-1:0] >= s2_rows);
+    wire [OFS_W-1:0] s2_offset0 = (s2_value0[VALUE_W-1:COUNT_W] != {(VALUE_W - COUNT_W) {1'b0}}) ?
+                                  {1'b1, {COUNT_W{1'b0}}} : {1'b0, s2_value0[COUNT_W-1:0]};
+    wire [OFS_W-1:0] s2_offset1 = (s2_value1[VALUE_W-1:COUNT_W] != {(VALUE_W - COUNT_W) {1'b0}}) ?
+                                  {1'b1, {COUNT_W{1'b0}}} : {1'b0, s2_value1[COUNT_W-1:0]};
 
-    wire [OFF_BUF_W-1:0] off_push_data = {s2_err, s2_err ? s2_line_addr : {{(ADDR_W - OFS_W) {1'b0}}, s2_offset}};
-    wire [IX_BUF_W-1:0]  ix_push_data = {s2_err, s2_oob,
-                                         s2_err ? {{(VALUE_W - ADDR_W) {1'b0}}, s2_line_addr} : s2_value};
-    wire [WT_BUF_W-1:0]  wt_push_data = {s2_err, s2_err ? s2_line_addr :
-                                                  {{(ADDR_W - FP_W) {1'b0}}, s2_value[FP_W-1:0]}};
+    wire [2*OFF_ENTRY_W-1:0] off_push_data = {
+        s2_seq, s2_err, s2_err ? s2_err_addr : {{(ADDR_W - OFS_W) {1'b0}}, s2_offset1},
+        s2_seq, s2_err, s2_err ? s2_err_addr : {{(ADDR_W - OFS_W) {1'b0}}, s2_offset0}};
+    wire [2*IX_ENTRY_W-1:0] ix_push_data = {
+        s2_seq, s2_err, s2_oob1, s2_err ? {{(VALUE_W - ADDR_W) {1'b0}}, s2_err_addr} : s2_value1,
+        s2_seq, s2_err, s2_oob0, s2_err ? {{(VALUE_W - ADDR_W) {1'b0}}, s2_err_addr} : s2_value0};
+    wire [2*WT_ENTRY_W-1:0] wt_push_data = {
+        s2_seq, s2_err, s2_err ? s2_err_addr : {{(ADDR_W - FP_W) {1'b0}}, s2_value1[FP_W-1:0]},
+        s2_seq, s2_err, s2_err ? s2_err_addr : {{(ADDR_W - FP_W) {1'b0}}, s2_value0[FP_W-1:0]}};
 
     generate
         for (g = 0; g < NUM_QUEUES; g = g + 1) begin : g_buf
-            wire [OFF_BUF_W-1:0] off_head;
-            wire [IX_BUF_W-1:0]  ix_head;
-            wire [WT_BUF_W-1:0]  wt_head;
-            wire                 hit = s2_valid && (s2_queue == g);
+            wire hit = s2_valid && (s2_queue == g);
 
             emp_idx_buf #(
-                .WIDTH(OFF_BUF_W),
-                .DEPTH(2),
-                .CNT_W(CNT_W)
+                .WIDTH   (OFF_ENTRY_W),
+                .DEPTH   (ENTRY_DEPTH),
+                .CNT_W   (ENTRY_CNT_W),
+                .PUSH_MAX(GROUP),
+                .PUSH_W  (GROUP_W)
             ) u_off (
                 .clk       (clk),
                 .rst_n     (rst_n),
-                .flush     (flush[g]),
-                .push      (hit && (s2_stream == S_OFF)),
+                .push_count((hit && (s2_stream == S_OFF)) ? s2_count : {GROUP_W{1'b0}}),
                 .push_data (off_push_data),
                 .pop       (off_pop[g]),
                 .head_valid(off_valid[g]),
-                .head_data (off_head),
-                .count     (count_all[(g*STREAMS+0)*CNT_W+:CNT_W])
+                .head_data (off_head[g*OFF_ENTRY_W+:OFF_ENTRY_W]),
+                .count     (used_all[(g*STREAMS+0)*ENTRY_CNT_W+:ENTRY_CNT_W])
             );
 
             emp_idx_buf #(
-                .WIDTH(IX_BUF_W),
-                .DEPTH(3),
-                .CNT_W(CNT_W)
+                .WIDTH   (IX_ENTRY_W),
+                .DEPTH   (ENTRY_DEPTH),
+                .CNT_W   (ENTRY_CNT_W),
+                .PUSH_MAX(GROUP),
+                .PUSH_W  (GROUP_W)
             ) u_ix (
                 .clk       (clk),
                 .rst_n     (rst_n),
-                .flush     (flush[g]),
-                .push      (hit && (s2_stream == S_IDX)),
+                .push_count((hit && (s2_stream == S_IDX)) ? s2_count : {GROUP_W{1'b0}}),
                 .push_data (ix_push_data),
                 .pop       (ix_pop[g]),
                 .head_valid(ix_valid[g]),
-                .head_data (ix_head),
-                .count     (count_all[(g*STREAMS+1)*CNT_W+:CNT_W])
+                .head_data (ix_head[g*IX_ENTRY_W+:IX_ENTRY_W]),
+                .count     (used_all[(g*STREAMS+1)*ENTRY_CNT_W+:ENTRY_CNT_W])
             );
 
             emp_idx_buf #(
-                .WIDTH(WT_BUF_W),
-                .DEPTH(3),
-                .CNT_W(CNT_W)
+                .WIDTH   (WT_ENTRY_W),
+                .DEPTH   (ENTRY_DEPTH),
+                .CNT_W   (ENTRY_CNT_W),
+                .PUSH_MAX(GROUP),
+                .PUSH_W  (GROUP_W)
             ) u_wt (
                 .clk       (clk),
                 .rst_n     (rst_n),
-                .flush     (flush[g]),
-                .push      (hit && (s2_stream == S_WGT)),
+                .push_count((hit && (s2_stream == S_WGT)) ? s2_count : {GROUP_W{1'b0}}),
                 .push_data (wt_push_data),
                 .pop       (wt_pop[g]),
                 .head_valid(wt_valid[g]),
-                .head_data (wt_head),
-                .count     (count_all[(g*STREAMS+2)*CNT_W+:CNT_W])
+                .head_data (wt_head[g*WT_ENTRY_W+:WT_ENTRY_W]),
+                .count     (used_all[(g*STREAMS+2)*ENTRY_CNT_W+:ENTRY_CNT_W])
             );
-
-            assign off_err[g] = off_head[OFF_BUF_W-1];
-            assign off_data[g*ADDR_W+:ADDR_W] = off_head[ADDR_W-1:0];
-            assign ix_err[g] = ix_head[IX_BUF_W-1];
-            assign ix_oob[g] = ix_head[IX_BUF_W-2];
-            assign ix_data[g*VALUE_W+:VALUE_W] = ix_head[VALUE_W-1:0];
-            assign wt_err[g] = wt_head[WT_BUF_W-1];
-            assign wt_data[g*ADDR_W+:ADDR_W] = wt_head[ADDR_W-1:0];
         end
     endgenerate
 

@@ -1,27 +1,28 @@
 // Row item output. One walker item is taken per cycle, round robin between
 // queues that have room. A ROW gets its address base + index * stride from a
 // two-stage 32 x 20 multiply, then skip, nlines and split. Every queue has a
-// two-entry buffer whose head register drives idx_row_*.
+// four-entry buffer, enough for one item per cycle through the two stages,
+// whose head register drives idx_row_*.
 module emp_idx_out (
-    clk,
-    rst_n,
-    item_valid,
-    item_grant,
-    item_meta,
-    item_base,
-    item_stride,
-    idx_row_valid,
-    idx_row_meta,
-    idx_row_addr,
-    idx_row_split,
-    sched_row_pop
+    input  wire          clk,
+    input  wire          rst_n,
+    input  wire [15:0]   item_valid,
+    output wire [15:0]   item_grant,
+    input  wire [3119:0] item_meta,
+    input  wire [767:0]  item_base,
+    input  wire [319:0]  item_stride,
+    output wire [15:0]   idx_row_valid,
+    output wire [3119:0] idx_row_meta,
+    output wire [767:0]  idx_row_addr,
+    output wire [95:0]   idx_row_split,
+    input  wire [15:0]   sched_row_pop
 );
 
 `include "emp_defs.vh"
 
-    localparam ROWQ_DEPTH = 2;
-    localparam ROWQ_CNT_W = 2;
-    localparam ROWQ_W = RM_W + ADDR_W + ROW_LINES_W;
+    localparam ROWQ_DEPTH = 4;
+    localparam ROWQ_CNT_W = 3;
+    localparam ROWQ_W = RM_W + ROW_LINES_W;
     localparam HALF_W = 16;
     localparam PROD_W = HALF_W + STRIDE_W;
     localparam ROW_BYTES_W = 12;
@@ -29,19 +30,6 @@ module emp_idx_out (
     localparam PAGE_LINES_W = PAGE_OFS_W - LINE_OFS_W + 1;
     localparam [PAGE_LINES_W-1:0] PAGE_LINES = 7'd64;
     localparam [ROW_BYTES_W-1:0] INT8_TAIL_BYTES = 12'd8;
-
-    input  wire                              clk;
-    input  wire                              rst_n;
-    input  wire [NUM_QUEUES-1:0]             item_valid;
-    output wire [NUM_QUEUES-1:0]             item_grant;
-    input  wire [NUM_QUEUES*RM_W-1:0]        item_meta;
-    input  wire [NUM_QUEUES*ADDR_W-1:0]      item_base;
-    input  wire [NUM_QUEUES*STRIDE_W-1:0]    item_stride;
-    output wire [NUM_QUEUES-1:0]             idx_row_valid;
-    output wire [NUM_QUEUES*RM_W-1:0]        idx_row_meta;
-    output wire [NUM_QUEUES*ADDR_W-1:0]      idx_row_addr;
-    output wire [NUM_QUEUES*ROW_LINES_W-1:0] idx_row_split;
-    input  wire [NUM_QUEUES-1:0]             sched_row_pop;
 
     reg                    s1_valid;
     reg  [QUEUE_W-1:0]     s1_queue;
@@ -165,9 +153,7 @@ module emp_idx_out (
         end
     end
 
-    wire [ROWQ_W-1:0] push_data = {s2_meta_out,
-                                   s2_is_row ? s2_addr : {ADDR_W{1'b0}},
-                                   s2_is_row ? s2_split : {{(ROW_LINES_W - 1) {1'b0}}, 1'b1}};
+    wire [ROWQ_W-1:0] push_data = {s2_meta_out, s2_is_row ? s2_split : {{(ROW_LINES_W - 1) {1'b0}}, 1'b1}};
 
     // Row buffers
     generate
@@ -181,8 +167,7 @@ module emp_idx_out (
             ) u_rowq (
                 .clk       (clk),
                 .rst_n     (rst_n),
-                .flush     (1'b0),
-                .push      (s2_valid && (s2_queue == g)),
+                .push_count(s2_valid && (s2_queue == g)),
                 .push_data (push_data),
                 .pop       (sched_row_pop[g]),
                 .head_valid(idx_row_valid[g]),
@@ -190,8 +175,11 @@ module emp_idx_out (
                 .count     (count_all[g*ROWQ_CNT_W+:ROWQ_CNT_W])
             );
 
+            // A ROW carries its address in the detail field
             assign idx_row_meta[g*RM_W+:RM_W] = head[ROWQ_W-1-:RM_W];
-            assign idx_row_addr[g*ADDR_W+:ADDR_W] = head[ROW_LINES_W+:ADDR_W];
+            assign idx_row_addr[g*ADDR_W+:ADDR_W] =
+                (head[ROW_LINES_W+RM_KIND_LSB+:KIND_W] == KIND_ROW) ? head[ROW_LINES_W+RM_DETAIL_LSB+:ADDR_W] :
+                                                                      {ADDR_W{1'b0}};
             assign idx_row_split[g*ROW_LINES_W+:ROW_LINES_W] = head[ROW_LINES_W-1:0];
         end
     endgenerate

@@ -1,8 +1,10 @@
 +incdir+rtl/include
 rtl/common/emp_rr_arb.v
 rtl/common/emp_ram_1r1w.v
+rtl/common/emp_fp32_recip.v
 rtl/units/emp_idx_buf.v
 rtl/units/emp_idx_walk.v
+rtl/units/emp_idx_split.v
 rtl/units/emp_idx_setup.v
 rtl/units/emp_idx_fetch.v
 rtl/units/emp_idx_fill.v

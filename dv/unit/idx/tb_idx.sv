@@ -1,5 +1,5 @@
 // Unit testbench for emp_idx: jobs in, array reads answered by a reordering
-// memory model, row streams checked against a model of the spec.
+// memory model, row streams checked against a model of the specification.
 `timescale 1ns / 1ps
 module tb_idx;
 
@@ -25,6 +25,8 @@ module tb_idx;
     logic                              idx_job_ready;
     logic [JSLOT_W-1:0]                dfetch_job_jslot;
     logic [DOMAIN_W-1:0]               dfetch_job_domain;
+    logic [SLOT_W-1:0]                 dfetch_job_slot;
+    logic                              dfetch_job_cacheable;
     logic [CODE_W-1:0]                 dfetch_job_code;
     logic [DETAIL_W-1:0]               dfetch_job_detail;
     logic [ADDR_W-1:0]                 dfetch_job_row_base;
@@ -44,6 +46,7 @@ module tb_idx;
     logic [NUM_QUEUES-1:0]             abort_q_stop;
     logic                              rob_stop_valid;
     logic [JSLOT_W-1:0]                rob_stop_jslot;
+    logic [NUM_DOMAINS-1:0]            sched_idx_room;
     logic                              idx_rd_valid;
     logic                              sched_idx_rd_ready;
     logic [QUEUE_W-1:0]                idx_rd_queue;
@@ -68,6 +71,8 @@ module tb_idx;
         .idx_job_ready         (idx_job_ready),
         .dfetch_job_jslot      (dfetch_job_jslot),
         .dfetch_job_domain     (dfetch_job_domain),
+        .dfetch_job_slot       (dfetch_job_slot),
+        .dfetch_job_cacheable  (dfetch_job_cacheable),
         .dfetch_job_code       (dfetch_job_code),
         .dfetch_job_detail     (dfetch_job_detail),
         .dfetch_job_row_base   (dfetch_job_row_base),
@@ -87,6 +92,7 @@ module tb_idx;
         .abort_q_stop          (abort_q_stop),
         .rob_stop_valid        (rob_stop_valid),
         .rob_stop_jslot        (rob_stop_jslot),
+        .sched_idx_room        (sched_idx_room),
         .idx_rd_valid          (idx_rd_valid),
         .sched_idx_rd_ready    (sched_idx_rd_ready),
         .idx_rd_queue          (idx_rd_queue),
@@ -169,6 +175,8 @@ module tb_idx;
         int              domain;
         int              code;
         longint unsigned detail;
+        int              slot;
+        bit              cacheable;
         longint unsigned row_base;
         int unsigned     rows;
         int unsigned     stride;
@@ -190,6 +198,9 @@ module tb_idx;
         bit              stop_cut;
         bit              fault_seen;
         bit              aborted;
+        longint          first_read = -1;
+        longint          first_pop = -1;
+        longint          end_pop = -1;
     endclass
 
     function automatic item_t mk(int kind, longint unsigned bag);
@@ -207,6 +218,22 @@ module tb_idx;
         it.nlines = 0;
         it.split = 0;
         return it;
+    endfunction
+
+    // RN(1/len) for len >= 1 by integer division: the quotient of 2^(e+24)
+    // by len has 24 significant bits when 2^e < len < 2^(e+1), and the
+    // remainder decides the rounding (a tie cannot occur)
+    function automatic int unsigned recip_bits(longint unsigned len);
+        int e = 0;
+        longint unsigned num, quo, rem;
+        while ((64'd1 << (e + 1)) <= len) e++;
+        if (len == (64'd1 << e)) return (127 - e) << 23;
+        num = 64'd1 << (e + 24);
+        quo = num / len;
+        rem = num % len;
+        if (2 * rem > len) quo++;
+        if (quo == (64'd1 << 24)) return (127 - e) << 23;
+        return ((126 - e) << 23) | int'(quo - (64'd1 << 23));
     endfunction
 
     function automatic int row_bytes(int fmt, int dim);
@@ -301,6 +328,7 @@ module tb_idx;
                 it.first = (p < 4);
                 it.last = (p == hi - lo - 1);
                 if (j.mode == MODE_WSUM) it.weight = int'(rdn(aw, 4));
+                if (j.mode == MODE_MEAN) it.weight = recip_bits(hi - lo);
                 if (!oob) begin
                     longint unsigned a = (j.row_base + v * j.stride) & ADDR_MASK;
                     int ofs = int'(a % 64);
@@ -336,6 +364,8 @@ module tb_idx;
         j.domain = q % NUM_DOMAINS;
         j.code = 0;
         j.detail = 0;
+        j.slot = $urandom % SLOTS_PER_DOMAIN;
+        j.cacheable = $urandom % 2;
         j.row_base = (longint'($urandom) << 12) & 64'h0000_0FFF_FFFF_FFC0;
         j.rows = ($urandom % 4 == 0) ? 1 + $urandom % 64 : 1 + $urandom % (1 << 20);
         j.stride = 4 * (1 + $urandom % 1024);
@@ -430,7 +460,14 @@ module tb_idx;
     read_t       reads[$];
 
     // Knobs
-    int rd_ready_pct = 70;
+    // Scheduler model: a four-entry holding FIFO per domain, drained at
+    // random unless the domain is blocked
+    int room_drain_pct = 70;
+    bit [NUM_DOMAINS-1:0] room_block = '0;
+    int hold_count[NUM_DOMAINS];
+    longint reads_of[NUM_DOMAINS];
+    longint offer_pick_cycle = -1;
+    longint prefetch_gap[$];
     int pop_pct = 60;
     int lat_min = 5;
     int lat_max = 60;
@@ -449,6 +486,12 @@ module tb_idx;
     longint aborts_seen = 0;
     longint stops_seen = 0;
     longint starved = 0;
+    int     mean_lens[$] = '{1, 2, 3, 0, 5, 7, 1, 1, 10, 33, 1000, 4, 6};
+    int     track_q = -1;
+    longint track_end = -1;
+    longint gap_jobs = 0;
+    longint late_reads = 0;
+    longint max_gap = 0;
     longint pops_total = 0;
     bit     measuring = 0;
     int     warm_items = 1;
@@ -459,19 +502,19 @@ module tb_idx;
         return v;
     endfunction
 
-    // Lines a queue's live jobs may read
-    function automatic bit line_allowed(int q, longint unsigned line);
+    // The live job of a queue whose arrays hold a line, or -1
+    function automatic int line_owner(int q, longint unsigned line);
         foreach (live[q][k]) begin
             job_c j = live[q][k];
             int isz = j.idx64 ? 8 : 4;
             int osz = j.off64 ? 8 : 4;
             if (j.code != 0) continue;
-            if (line >= (j.oa >> 6) && line <= ((j.oa + (j.nb + 1) * osz - 1) >> 6)) return 1;
-            if (j.ni > 0 && line >= (j.ia >> 6) && line <= ((j.ia + j.ni * isz - 1) >> 6)) return 1;
+            if (line >= (j.oa >> 6) && line <= ((j.oa + (j.nb + 1) * osz - 1) >> 6)) return k;
+            if (j.ni > 0 && line >= (j.ia >> 6) && line <= ((j.ia + j.ni * isz - 1) >> 6)) return k;
             if (j.mode == MODE_WSUM && j.ni > 0 && line >= (j.wa >> 6) &&
-                line <= ((j.wa + j.ni * 4 - 1) >> 6)) return 1;
+                line <= ((j.wa + j.ni * 4 - 1) >> 6)) return k;
         end
-        return 0;
+        return -1;
     endfunction
 
     function automatic void fail(string msg);
@@ -489,6 +532,19 @@ module tb_idx;
         if (mf(m, RM_JSLOT_LSB, JSLOT_W) != j.jslot || mf(m, RM_DOMAIN_LSB, DOMAIN_W) != j.domain)
             fail($sformatf("queue %0d: jslot/domain %0d/%0d, expected %0d/%0d", q,
                            mf(m, RM_JSLOT_LSB, JSLOT_W), mf(m, RM_DOMAIN_LSB, DOMAIN_W), j.jslot, j.domain));
+        if (j.first_pop < 0) begin
+            j.first_pop = cycle;
+            if (track_q == q && track_end >= 0) begin
+                if (cycle - track_end > max_gap) max_gap = cycle - track_end;
+                track_end = -1;
+            end
+        end
+        if (kind == KIND_END) j.end_pop = cycle;
+        if (mf(m, RM_SLOT_LSB, SLOT_W) != j.slot)
+            fail($sformatf("queue %0d: slot %0d, expected %0d", q, mf(m, RM_SLOT_LSB, SLOT_W), j.slot));
+        if (m[RM_CACHE_BIT] != (kind == KIND_ROW && j.cacheable))
+            fail($sformatf("queue %0d: cache bit %0d on kind %0d of a job with cacheable %0d", q, m[RM_CACHE_BIT],
+                           kind, j.cacheable));
         items_checked++;
         if (j.aborted) begin
             if (kind != KIND_END) fail($sformatf("queue %0d: expected END after ABORTED, got %0d", q, kind));
@@ -555,7 +611,17 @@ module tb_idx;
     endfunction
 
     function automatic void finish_job(int q);
-        void'(live[q].pop_front());
+        job_c j = live[q].pop_front();
+        // Gap from a job's END to the next job's first item, and whether the
+        // next job's arrays were read before the END
+        if (live[q].size() > 0 && track_q == q) begin
+            job_c n = live[q][0];
+            if (n.code == 0 && j.code == 0) begin
+                gap_jobs++;
+                if (n.first_read < 0 || n.first_read > j.end_pop) late_reads++;
+                track_end = j.end_pop;
+            end
+        end
         jobs_done++;
         if (live[q].size() == 0 && abort_lvl[q]) abort_lvl[q] = 0;
     endfunction
@@ -571,8 +637,12 @@ module tb_idx;
                 offering = 0;
             end
             // Array read accepted
+            if (idx_rd_valid && !sched_idx_room[idx_rd_domain])
+                fail($sformatf("array read offered for domain %0d without room", idx_rd_domain));
             if (idx_rd_valid && sched_idx_rd_ready) begin
                 read_t r;
+                hold_count[idx_rd_domain]++;
+                reads_of[idx_rd_domain]++;
                 r.q = idx_rd_queue;
                 r.sline = idx_rd_sline;
                 r.addr = idx_rd_addr;
@@ -580,8 +650,10 @@ module tb_idx;
                 r.done = 0;
                 r.ready_at = cycle + lat_min + $urandom % (lat_max - lat_min + 1);
                 for (int k = 0; k < r.beats; k++) begin
-                    if (!line_allowed(r.q, (r.addr >> 6) + k))
+                    automatic int owner = line_owner(r.q, (r.addr >> 6) + k);
+                    if (owner < 0)
                         fail($sformatf("queue %0d reads line %0h outside its jobs' arrays", r.q, (r.addr >> 6) + k));
+                    if (live[r.q][owner].first_read < 0) live[r.q][owner].first_read = cycle;
                 end
                 reads.push_back(r);
             end
@@ -604,6 +676,7 @@ module tb_idx;
         if (!rst_n) begin
             dfetch_job_valid <= 1'b0;
             sched_idx_rd_ready <= 1'b0;
+            sched_idx_room <= '0;
         end else begin
             // Offer the next job of a queue with room
             if (!offering && ($urandom % 100 < offer_pct)) begin
@@ -623,6 +696,8 @@ module tb_idx;
             if (offering) begin
                 dfetch_job_jslot <= JSLOT_W'(offer.jslot);
                 dfetch_job_domain <= DOMAIN_W'(offer.domain);
+                dfetch_job_slot <= SLOT_W'(offer.slot);
+                dfetch_job_cacheable <= offer.cacheable;
                 dfetch_job_code <= CODE_W'(offer.code);
                 dfetch_job_detail <= offer.detail;
                 dfetch_job_row_base <= ADDR_W'(offer.row_base);
@@ -644,8 +719,16 @@ module tb_idx;
                 dfetch_job_detail <= {$urandom, $urandom};
             end
 
-            // Read acceptance
-            sched_idx_rd_ready <= ($urandom % 100 < rd_ready_pct);
+            // Read acceptance: an offer is taken when its domain has room
+            begin
+                automatic bit [NUM_DOMAINS-1:0] room;
+                for (int d = 0; d < NUM_DOMAINS; d++) begin
+                    if (!room_block[d] && hold_count[d] > 0 && ($urandom % 100 < room_drain_pct)) hold_count[d]--;
+                    room[d] = (hold_count[d] < 4);
+                end
+                sched_idx_room <= room;
+                sched_idx_rd_ready <= room[idx_rd_domain];
+            end
 
             // One beat of a random due read, in order within the read
             if ($urandom % 100 < beat_pct) begin
@@ -718,6 +801,7 @@ module tb_idx;
             seq[q] = 0;
             abort_lvl[q] = 0;
         end
+        for (int d = 0; d < NUM_DOMAINS; d++) hold_count[d] = 0;
         repeat (cycles) @(negedge clk);
         rst_n = 1'b1;
     endtask
@@ -733,6 +817,8 @@ module tb_idx;
         j.domain = q % NUM_DOMAINS;
         j.code = 0;
         j.detail = 0;
+        j.slot = q % SLOTS_PER_DOMAIN;
+        j.cacheable = q % 2;
         j.row_base = base;
         j.rows = rows;
         j.stride = stride;
@@ -756,14 +842,15 @@ module tb_idx;
     endfunction
 
     // Rate run: one job per queue in qs, all BF16 at dimension 128, bags of 32
-    task automatic rate_run(string name, int nq, int nbags, int every);
+    task automatic rate_run(string name, int nq, int nbags, int every, int mode = MODE_SUM, int bag_len = 32,
+                            output real rate);
         longint t0, t1, items0;
         for (int q = 0; q < nq; q++) begin
             longint unsigned offs[$];
             longint unsigned idxs[$];
-            for (int b = 0; b <= nbags; b++) offs.push_back(32 * b);
-            for (int i = 0; i < 32 * nbags; i++) idxs.push_back($urandom % (1 << 20));
-            send_q[q].push_back(directed(q, 0, 0, MODE_SUM, 0, 1 << 20, 256, FMT_BF16, 128,
+            for (int b = 0; b <= nbags; b++) offs.push_back(bag_len * b);
+            for (int i = 0; i < bag_len * nbags; i++) idxs.push_back($urandom % (1 << 20));
+            send_q[q].push_back(directed(q, 0, 0, mode, 0, 1 << 20, 256, FMT_BF16, 128,
                                          64'h0000_0200_0000_0000, offs, idxs));
         end
         pop_every = every;
@@ -779,8 +866,9 @@ module tb_idx;
         while (outstanding() != 0) @(posedge clk);
         t1 = cycle;
         measuring = 0;
+        rate = real'(pops_total - items0) / real'(t1 - t0);
         $display("%s: %0d row items in %0d cycles, %0.3f items per cycle, %0d empty pop slots after item %0d",
-                 name, pops_total - items0, t1 - t0, real'(pops_total - items0) / real'(t1 - t0), starved, warm_items);
+                 name, pops_total - items0, t1 - t0, rate, starved, warm_items);
         pop_every = 0;
     endtask
 
@@ -796,6 +884,9 @@ module tb_idx;
         void'($urandom(seed));
         dfetch_job_valid = 1'b0;
         sched_idx_rd_ready = 1'b0;
+        sched_idx_room = '0;
+        dfetch_job_slot = '0;
+        dfetch_job_cacheable = 1'b0;
         sched_row_pop = '0;
         rdq_stage_valid = 1'b0;
         rob_stop_valid = 1'b0;
@@ -879,13 +970,13 @@ module tb_idx;
         lat_min = 40;
         lat_max = 250;
         pop_pct = 20;
-        rd_ready_pct = 40;
+        room_drain_pct = 40;
         for (int q = 0; q < NUM_QUEUES; q += 3) for (int k = 0; k < 6; k++) send_q[q].push_back(new_job(q));
         drain("slow memory", 1_000_000);
         lat_min = 5;
         lat_max = 60;
         pop_pct = 60;
-        rd_ready_pct = 70;
+        room_drain_pct = 70;
 
         // Reorder buffer stops
         stop_pct = 20;
@@ -918,15 +1009,113 @@ module tb_idx;
         drain("after reset", 1_000_000);
         offer_pct = 50;
 
+        // Mean bags: every item of a bag carries RN(1/len), checked against the
+        // integer model, whose own values are spot-checked first
+        if (recip_bits(1) != 32'h3F80_0000 || recip_bits(3) != 32'h3EAA_AAAB || recip_bits(7) != 32'h3E12_4925 ||
+            recip_bits(1000) != 32'h3A83_126F || recip_bits(16777215) != 32'h3380_0001)
+            fail("reciprocal model disagrees with the reference values");
+        offs.delete();
+        idxs.delete();
+        offs.push_back(0);
+        foreach (mean_lens[k]) begin
+            offs.push_back(offs[offs.size() - 1] + mean_lens[k]);
+            for (int i = 0; i < mean_lens[k]; i++) idxs.push_back(($urandom % 8 == 0) ? 100 + i : $urandom % 100);
+        end
+        send_q[9].push_back(directed(9, 0, 0, MODE_MEAN, 0, 100, 64, FMT_BF16, 32, 64'h90_0000, offs, idxs));
+        send_q[9].push_back(directed(9, 1, 0, MODE_MEAN, 0, 100, 64, FMT_FP32, 8, 64'h90_0000, offs, idxs));
+        drain("mean", 200_000);
+
+        // Room filter: domain 2 stops draining its holding FIFO, so it fills
+        // and its queues get no offer while every other domain goes on
+        for (int q = 0; q < NUM_QUEUES; q++) for (int k = 0; k < 4; k++) send_q[q].push_back(new_job(q));
+        room_block = 8'b0000_0100;
+        begin
+            longint reads_then[NUM_DOMAINS];
+            longint t0;
+            t0 = cycle;
+            while (hold_count[2] != 4) begin
+                @(negedge clk);
+                if (cycle - t0 > 5000) fail("blocked domain's holding FIFO did not fill");
+            end
+            for (int d = 0; d < NUM_DOMAINS; d++) reads_then[d] = reads_of[d];
+            repeat (1500) @(negedge clk);
+            if (reads_of[2] != reads_then[2]) fail("blocked domain got an array read while full");
+            for (int d = 0; d < NUM_DOMAINS; d++)
+                if (d != 2 && reads_of[d] == reads_then[d] && (send_q[d].size() + live[d].size() +
+                                                            send_q[d + 8].size() + live[d + 8].size()) > 0)
+                    fail($sformatf("domain %0d got no array read while domain 2 was blocked", d));
+        end
+        room_block = '0;
+        drain("room", 1_000_000);
+
+        // Aborts while the next jobs' arrays are already being read
+        for (int k = 0; k < 4; k++) begin
+            offs.delete();
+            idxs.delete();
+            for (int b = 0; b <= 24; b++) offs.push_back(20 * b);
+            for (int i = 0; i < 480; i++) idxs.push_back($urandom % 1000);
+            send_q[11].push_back(directed(11, 0, 0, (k == 1) ? MODE_WSUM : MODE_SUM, 0, 1000, 64, FMT_FP32, 8,
+                                          64'hB0_0000, offs, idxs));
+        end
+        pop_pct = 30;
+        wait (live[11].size() == 4 && live[11][1].first_read >= 0 && live[11][0].pos > 10);
+        @(negedge clk);
+        abort_lvl[11] = 1;
+        foreach (live[11][k]) live[11][k].abort_cut = 1;
+        begin
+            longint aborts0;
+            aborts0 = aborts_seen;
+            drain("abort in prefetch", 200_000);
+            if (aborts_seen - aborts0 != 4) fail($sformatf("%0d of 4 prefetched jobs aborted", aborts_seen - aborts0));
+        end
+        pop_pct = 60;
+
+        // Back-to-back jobs on one queue: the next job's arrays are read before
+        // the END, and its first item follows the END at once
+        lat_min = 20;
+        lat_max = 40;
+        room_drain_pct = 100;
+        beat_pct = 100;
+        track_q = 10;
+        for (int k = 0; k < 6; k++) begin
+            offs.delete();
+            idxs.delete();
+            for (int b = 0; b <= 8; b++) offs.push_back(32 * b);
+            for (int i = 0; i < 256; i++) idxs.push_back($urandom % 4096);
+            send_q[10].push_back(directed(10, k % 2, k / 3, (k == 4) ? MODE_MEAN : MODE_SUM, 0, 4096, 128, FMT_BF16,
+                                          64, 64'hA0_0000, offs, idxs));
+        end
+        offer_pct = 100;
+        pop_every = 1;
+        pop_pct = 100;
+        drain("back to back", 200_000);
+        track_q = -1;
+        pop_every = 0;
+        $display("back to back: %0d job boundaries, %0d with late array reads, longest END to item gap %0d cycles",
+                 gap_jobs, late_reads, max_gap);
+        if (gap_jobs != 5 || late_reads != 0 || max_gap > 4)
+            fail("a job boundary on one queue waited for its array reads");
+
+        // One item per cycle from one queue, sum and short mean bags
+        begin
+            real rate;
+            rate_run("rate, one queue, short latency", 1, 64, 1, MODE_SUM, 32, rate);
+            if (rate < 0.95) fail("one queue issues less than one item per cycle");
+            rate_run("rate, one queue, mean bags of 2", 1, 1024, 1, MODE_MEAN, 2, rate);
+            if (rate < 0.9) fail("short mean bags are slowed");
+        end
+        offer_pct = 50;
+
         // Rates at dimension 128 BF16, bags of 32, memory latency 150 to 250
         lat_min = 150;
         lat_max = 250;
-        rd_ready_pct = 100;
-        beat_pct = 100;
-        rate_run("rate, one queue, pop every cycle", 1, 64, 1);
-        rate_run("rate, one queue, pop every 4th cycle", 1, 64, 4);
-        if (starved != 0) fail($sformatf("one queue at one row per 4 cycles waited %0d times", starved));
-        rate_run("rate, eight queues, pop every cycle", 8, 16, 1);
+        begin
+            real rate;
+            rate_run("rate, one queue, pop every cycle", 1, 64, 1, MODE_SUM, 32, rate);
+            rate_run("rate, one queue, pop every 4th cycle", 1, 64, 4, MODE_SUM, 32, rate);
+            if (starved != 0) fail($sformatf("one queue at one row per 4 cycles waited %0d times", starved));
+            rate_run("rate, eight queues, pop every cycle", 8, 16, 1, MODE_SUM, 32, rate);
+        end
 
         $display("items %0d, jobs %0d, faults %0d, zeros %0d, empties %0d, splits %0d, aborts %0d, stops %0d",
                  items_checked, jobs_done, faults_seen, zeros_seen, empties_seen, splits_seen, aborts_seen, stops_seen);
