@@ -60,8 +60,10 @@ issue order. Each item carries a row meta word (``RM_*`` fields):
 
 Other fields: ``jslot`` and ``domain`` of the job; ``bag`` and ``len`` (bag
 length); ``part`` (position mod 4), ``first`` (position below 4) and ``last``
-(last row of the bag, also set on EMPTY); the ``weight`` (1.0 unless weighted
-sum); ``dim``, ``fmt`` and ``mode`` of the job.
+(last row of the bag, also set on EMPTY); the ``weight`` (the sample weight in
+weighted sum, ``RN(1/len)`` on the rows of a mean bag, otherwise 1.0); ``dim``,
+``fmt`` and ``mode`` of the job; ``cache`` and ``slot``, the table slot and
+whether its rows take the cache path.
 
 Job faults ride the stream. emp_idx stops issuing a job's rows when it finds a
 fault and emits FAULT then END. emp_rob turns a row with an error response into
@@ -503,7 +505,72 @@ pulses by two cycles, and emp_wr keeps enough margin for two bags in that time.
 Mean pooling. emp_idx computes ``RN(1/len)`` when the offsets give a bag's
 length and sends it in the ``RM_WEIGHT`` field of every item of a mean bag.
 emp_deq applies the weight only in weighted sum, so the finisher reads the
-reciprocal from the bag's meta and never waits for it.
+reciprocal from the bag's meta and never waits for it. An EMPTY item carries 1.0.
+
+Index streams
+-------------
+
+emp_idx keeps each queue's row stream running across job boundaries, so a
+queue with short jobs still keeps the bus busy. A job is written into two job
+RAMs (array fields and walk fields, 64 entries by job slot) when it is
+broadcast, and from then on every stage of the queue works through its jobs in
+ring order, each running ahead of the next stage. The stages per queue are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Stage
+     - What it does
+   * - Offset fetch
+     - Reads the offsets of the queue's jobs in order, up to three jobs ahead
+       of the walker. A malformed job is skipped.
+   * - Splitter
+     - Turns offsets into bag records (length, or a fault) in a 16-entry FIFO.
+       At a job's first offset it starts the job's index and weight streams
+       at ``offsets[0]``.
+   * - Fill
+     - Copies entries out of arrived staging lines into six-entry buffers per
+       stream, with the bounds check of every index.
+   * - Walker
+     - Pairs bag records with index and weight entries and emits one item per
+       cycle: ROW, ZERO, EMPTY or FAULT, then END.
+   * - Output
+     - Computes the row address, ``nlines`` and ``split`` in two stages and
+       keeps four items per queue. The head drives ``idx_row_*``.
+
+The 16 staging lines of a queue are three rings: offsets in lines 0 to 3 and
+indices in lines 4 to 15. In weighted sum the index ring is lines 4 to 11 and
+the weights take lines 12 to 15. The layout changes only when the index and
+weight rings are empty, so a queue that alternates between weighted sum and
+another mode waits for its rings to drain at each change. A stream reads its
+part of an array in line-aligned pieces of up to four lines that stay inside
+a 256-byte block and inside the ring, and offers a piece only when all of its
+lines are free. The next job's segment starts where the last one ended in the
+ring, so the index stream of job ``n+1`` is read while job ``n`` is still
+walking its last bags. For example, with bags of 32 int32 indices the index
+ring holds six bags, so the next job's first index lines are requested about
+six bags before the current job's END, and its offsets long before that.
+
+Array reads are offered one at a time, round robin between queues whose
+domain has its ``sched_idx_room`` bit set. The offer is registered, so a
+queue is not picked while an offer for its domain is still on the bus, which
+keeps two offers of one domain from taking its last holding entry twice.
+
+Mean bags. One shared ``emp_fp32_recip`` (latency 27) serves all queues, one
+bag per cycle, round robin. The splitter sends a mean bag's length to it when
+it writes the bag record, and the record is not handed to the walker until the
+reciprocal has come back. The 16-entry FIFO covers the latency for bags of two
+rows at one item per cycle.
+
+Cuts. A queue abort (``abort_q_stop``, registered) makes the walker emit
+FAULT(ABORTED) at its current position and END. Every later job of the queue,
+prefetched or not, is loaded and gets FAULT(ABORTED) and END with no row, and
+no new array read is offered for the queue. A stop from emp_rob (``rob_stop_*``)
+emits only END, because the FAULT is already in the stream. In both cases the
+walker drains the job before its END: staging lines, entries and bag records
+of the job are dropped, and reads still in flight are waited for, so a beat
+never lands in a line that a later job owns.
 
 Cache line protocol
 -------------------

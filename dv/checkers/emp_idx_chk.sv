@@ -131,6 +131,51 @@ module emp_idx_chk (
             endproperty
             a_cache_row: assert property (p_cache_row);
 
+            // Mean rows carry RN(1/len), which lies in (0, 1]
+            property p_mean_weight;
+                @(posedge clk) disable iff (!rst_n)
+                idx_row_valid[q] && (idx_row_meta[q*RM_W+RM_MODE_LSB+:MODE_W] == MODE_MEAN) &&
+                    (idx_row_meta[q*RM_W+RM_KIND_LSB+:KIND_W] <= KIND_ZERO) |->
+                    (idx_row_meta[q*RM_W+RM_WEIGHT_LSB+:FP_W] != 32'd0) &&
+                    (idx_row_meta[q*RM_W+RM_WEIGHT_LSB+:FP_W] <= 32'h3F80_0000) &&
+                    ((idx_row_meta[q*RM_W+RM_WEIGHT_LSB+:FP_W] == 32'h3F80_0000) ==
+                     (idx_row_meta[q*RM_W+RM_LEN_LSB+:LEN_W] == 24'd1));
+            endproperty
+            a_mean_weight: assert property (p_mean_weight);
+
+            // Job order: slots 0, 1, 2, 3, 0 per queue, each closed by END,
+            // and after a FAULT only the END of the same job
+            localparam [QUEUE_W-1:0] QUEUE_ID = q;
+            reg [JSEQ_W-1:0] expect_seq;
+            reg              after_fault;
+            wire [KIND_W-1:0] pop_kind = idx_row_meta[q*RM_W+RM_KIND_LSB+:KIND_W];
+
+            always @(posedge clk or negedge rst_n) begin
+                if (!rst_n) begin
+                    expect_seq <= {JSEQ_W{1'b0}};
+                    after_fault <= 1'b0;
+                end else if (sched_row_pop[q]) begin
+                    if (pop_kind == KIND_END) begin
+                        expect_seq <= expect_seq + 1'b1;
+                        after_fault <= 1'b0;
+                    end else if (pop_kind == KIND_FAULT) begin
+                        after_fault <= 1'b1;
+                    end
+                end
+            end
+
+            property p_job_order;
+                @(posedge clk) disable iff (!rst_n)
+                sched_row_pop[q] |-> (idx_row_meta[q*RM_W+RM_JSLOT_LSB+:JSLOT_W] == {QUEUE_ID, expect_seq});
+            endproperty
+            a_job_order: assert property (p_job_order);
+
+            property p_end_after_fault;
+                @(posedge clk) disable iff (!rst_n)
+                sched_row_pop[q] && after_fault |-> (pop_kind == KIND_END);
+            endproperty
+            a_end_after_fault: assert property (p_end_after_fault);
+
             property p_marker_weight;
                 @(posedge clk) disable iff (!rst_n)
                 idx_row_valid[q] && (idx_row_meta[q*RM_W+RM_KIND_LSB+:KIND_W] >= KIND_EMPTY) |->

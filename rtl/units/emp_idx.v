@@ -5,54 +5,99 @@
 // weight streams, and a walker turns bag records and indices into the queue's
 // row stream, one item per cycle, which leaves through per-queue buffers.
 module emp_idx (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire          dfetch_job_valid,
-    output wire          idx_job_ready,
-    input  wire [5:0]    dfetch_job_jslot,
-    input  wire [2:0]    dfetch_job_domain,
-    input  wire [1:0]    dfetch_job_slot,
-    input  wire          dfetch_job_cacheable,
-    input  wire [7:0]    dfetch_job_code,
-    input  wire [63:0]   dfetch_job_detail,
-    input  wire [47:0]   dfetch_job_row_base,
-    input  wire [31:0]   dfetch_job_rows,
-    input  wire [19:0]   dfetch_job_stride,
-    input  wire [9:0]    dfetch_job_dim,
-    input  wire [1:0]    dfetch_job_fmt,
-    input  wire [1:0]    dfetch_job_mode,
-    input  wire          dfetch_job_idx64,
-    input  wire          dfetch_job_off64,
-    input  wire          dfetch_job_oob_fault,
-    input  wire [23:0]   dfetch_job_num_bags,
-    input  wire [23:0]   dfetch_job_num_indices,
-    input  wire [47:0]   dfetch_job_index_addr,
-    input  wire [47:0]   dfetch_job_offset_addr,
-    input  wire [47:0]   dfetch_job_weight_addr,
-    input  wire [15:0]   abort_q_stop,
-    input  wire          rob_stop_valid,
-    input  wire [5:0]    rob_stop_jslot,
-    input  wire [7:0]    sched_idx_room,
-    output wire          idx_rd_valid,
-    input  wire          sched_idx_rd_ready,
-    output wire [3:0]    idx_rd_queue,
-    output wire [2:0]    idx_rd_domain,
-    output wire [47:0]   idx_rd_addr,
-    output wire [2:0]    idx_rd_beats,
-    output wire [7:0]    idx_rd_sline,
-    input  wire [511:0]  rdq_r_data,
-    input  wire          rdq_r_err,
-    input  wire          rdq_stage_valid,
-    input  wire [7:0]    rdq_stage_line,
-    output wire [15:0]   idx_row_valid,
-    output wire [3119:0] idx_row_meta,
-    output wire [767:0]  idx_row_addr,
-    output wire [95:0]   idx_row_split,
-    input  wire [15:0]   sched_row_pop
+    clk,
+    rst_n,
+    dfetch_job_valid,
+    idx_job_ready,
+    dfetch_job_jslot,
+    dfetch_job_domain,
+    dfetch_job_slot,
+    dfetch_job_cacheable,
+    dfetch_job_code,
+    dfetch_job_detail,
+    dfetch_job_row_base,
+    dfetch_job_rows,
+    dfetch_job_stride,
+    dfetch_job_dim,
+    dfetch_job_fmt,
+    dfetch_job_mode,
+    dfetch_job_idx64,
+    dfetch_job_off64,
+    dfetch_job_oob_fault,
+    dfetch_job_num_bags,
+    dfetch_job_num_indices,
+    dfetch_job_index_addr,
+    dfetch_job_offset_addr,
+    dfetch_job_weight_addr,
+    abort_q_stop,
+    rob_stop_valid,
+    rob_stop_jslot,
+    sched_idx_room,
+    idx_rd_valid,
+    sched_idx_rd_ready,
+    idx_rd_queue,
+    idx_rd_domain,
+    idx_rd_addr,
+    idx_rd_beats,
+    idx_rd_sline,
+    rdq_r_data,
+    rdq_r_err,
+    rdq_stage_valid,
+    rdq_stage_line,
+    idx_row_valid,
+    idx_row_meta,
+    idx_row_addr,
+    idx_row_split,
+    sched_row_pop
 );
 
 `include "emp_defs.vh"
 `include "emp_idx_defs.vh"
+
+    input  wire                               clk;
+    input  wire                               rst_n;
+    input  wire                               dfetch_job_valid;
+    output wire                               idx_job_ready;
+    input  wire [JSLOT_W-1:0]                 dfetch_job_jslot;
+    input  wire [DOMAIN_W-1:0]                dfetch_job_domain;
+    input  wire [SLOT_W-1:0]                  dfetch_job_slot;
+    input  wire                               dfetch_job_cacheable;
+    input  wire [CODE_W-1:0]                  dfetch_job_code;
+    input  wire [DETAIL_W-1:0]                dfetch_job_detail;
+    input  wire [ADDR_W-1:0]                  dfetch_job_row_base;
+    input  wire [ROWS_W-1:0]                  dfetch_job_rows;
+    input  wire [STRIDE_W-1:0]                dfetch_job_stride;
+    input  wire [DIM_W-1:0]                   dfetch_job_dim;
+    input  wire [FMT_W-1:0]                   dfetch_job_fmt;
+    input  wire [MODE_W-1:0]                  dfetch_job_mode;
+    input  wire                               dfetch_job_idx64;
+    input  wire                               dfetch_job_off64;
+    input  wire                               dfetch_job_oob_fault;
+    input  wire [COUNT_W-1:0]                 dfetch_job_num_bags;
+    input  wire [COUNT_W-1:0]                 dfetch_job_num_indices;
+    input  wire [ADDR_W-1:0]                  dfetch_job_index_addr;
+    input  wire [ADDR_W-1:0]                  dfetch_job_offset_addr;
+    input  wire [ADDR_W-1:0]                  dfetch_job_weight_addr;
+    input  wire [NUM_QUEUES-1:0]              abort_q_stop;
+    input  wire                               rob_stop_valid;
+    input  wire [JSLOT_W-1:0]                 rob_stop_jslot;
+    input  wire [NUM_DOMAINS-1:0]             sched_idx_room;
+    output wire                               idx_rd_valid;
+    input  wire                               sched_idx_rd_ready;
+    output wire [QUEUE_W-1:0]                 idx_rd_queue;
+    output wire [DOMAIN_W-1:0]                idx_rd_domain;
+    output wire [ADDR_W-1:0]                  idx_rd_addr;
+    output wire [CTL_BEATS_W-1:0]             idx_rd_beats;
+    output wire [STAGE_ID_W-1:0]              idx_rd_sline;
+    input  wire [LINE_BITS-1:0]               rdq_r_data;
+    input  wire                               rdq_r_err;
+    input  wire                               rdq_stage_valid;
+    input  wire [STAGE_ID_W-1:0]              rdq_stage_line;
+    output wire [NUM_QUEUES-1:0]              idx_row_valid;
+    output wire [NUM_QUEUES*RM_W-1:0]         idx_row_meta;
+    output wire [NUM_QUEUES*ADDR_W-1:0]       idx_row_addr;
+    output wire [NUM_QUEUES*ROW_LINES_W-1:0]  idx_row_split;
+    input  wire [NUM_QUEUES-1:0]              sched_row_pop;
 
     // Registered stop inputs
     reg  [NUM_QUEUES-1:0] abort_s1;

@@ -7,58 +7,107 @@
 // boundaries. One read is offered at a time, round robin between queues whose
 // domain has room in the scheduler.
 module emp_idx_fetch (
-    input  wire           clk,
-    input  wire           rst_n,
-    input  wire           setup_valid,
-    input  wire [3:0]     setup_queue,
-    input  wire [1:0]     setup_stream,
-    input  wire [1:0]     setup_seq,
-    input  wire [41:0]    setup_line,
-    input  wire [22:0]    setup_lines,
-    input  wire [3:0]     setup_first,
-    input  wire [3:0]     setup_last,
-    input  wire           setup_wide,
-    input  wire           setup_wsum,
-    input  wire [15:0]    drain,
-    input  wire [31:0]    walk_seq,
-    input  wire [15:0]    abort,
-    input  wire [47:0]    queue_domain,
-    input  wire [7:0]     sched_idx_room,
-    input  wire           free_valid,
-    input  wire [3:0]     free_queue,
-    input  wire [1:0]     free_stream,
-    input  wire           land_valid,
-    input  wire [3:0]     land_queue,
-    output reg            idx_rd_valid,
-    input  wire           sched_idx_rd_ready,
-    output reg  [3:0]     idx_rd_queue,
-    output reg  [2:0]     idx_rd_domain,
-    output reg  [47:0]    idx_rd_addr,
-    output reg  [2:0]     idx_rd_beats,
-    output reg  [7:0]     idx_rd_sline,
-    output wire           alloc_valid,
-    output reg  [3:0]     alloc_queue,
-    output reg  [3:0]     alloc_pos,
-    output reg  [2:0]     alloc_count,
-    output reg  [1:0]     alloc_seq,
-    output reg            alloc_head,
-    output reg  [3:0]     alloc_first,
-    output reg            alloc_tail,
-    output reg  [3:0]     alloc_last,
-    output reg            alloc_wide,
-    output reg  [41:0]    alloc_line,
-    output wire [239:0]   in_use_all,
-    output reg  [15:0]    layout_wsum,
-    output wire           ring_reset,
-    output wire [15:0]    off_free,
-    output wire [15:0]    idx_free,
-    output wire [15:0]    wgt_free,
-    output wire [15:0]    rings_idle,
-    output wire [15:0]    clear
+    clk,
+    rst_n,
+    setup_valid,
+    setup_queue,
+    setup_stream,
+    setup_seq,
+    setup_line,
+    setup_lines,
+    setup_first,
+    setup_last,
+    setup_wide,
+    setup_wsum,
+    drain,
+    walk_seq,
+    abort,
+    queue_domain,
+    sched_idx_room,
+    free_valid,
+    free_queue,
+    free_stream,
+    land_valid,
+    land_queue,
+    idx_rd_valid,
+    sched_idx_rd_ready,
+    idx_rd_queue,
+    idx_rd_domain,
+    idx_rd_addr,
+    idx_rd_beats,
+    idx_rd_sline,
+    alloc_valid,
+    alloc_queue,
+    alloc_pos,
+    alloc_count,
+    alloc_seq,
+    alloc_head,
+    alloc_first,
+    alloc_tail,
+    alloc_last,
+    alloc_wide,
+    alloc_line,
+    in_use_all,
+    layout_wsum,
+    ring_reset,
+    off_free,
+    idx_free,
+    wgt_free,
+    rings_idle,
+    clear
 );
 
 `include "emp_defs.vh"
 `include "emp_idx_defs.vh"
+
+    input  wire                            clk;
+    input  wire                            rst_n;
+    input  wire                            setup_valid;
+    input  wire [QUEUE_W-1:0]              setup_queue;
+    input  wire [STREAM_W-1:0]             setup_stream;
+    input  wire [JSEQ_W-1:0]               setup_seq;
+    input  wire [LADDR_W-1:0]              setup_line;
+    input  wire [LINES_W-1:0]              setup_lines;
+    input  wire [ENTRY_W-1:0]              setup_first;
+    input  wire [ENTRY_W-1:0]              setup_last;
+    input  wire                            setup_wide;
+    input  wire                            setup_wsum;
+    input  wire [NUM_QUEUES-1:0]           drain;
+    input  wire [NUM_QUEUES*JSEQ_W-1:0]    walk_seq;
+    input  wire [NUM_QUEUES-1:0]           abort;
+    input  wire [NUM_QUEUES*DOMAIN_W-1:0]  queue_domain;
+    input  wire [NUM_DOMAINS-1:0]          sched_idx_room;
+    input  wire                            free_valid;
+    input  wire [QUEUE_W-1:0]              free_queue;
+    input  wire [STREAM_W-1:0]             free_stream;
+    input  wire                            land_valid;
+    input  wire [QUEUE_W-1:0]              land_queue;
+    output reg                             idx_rd_valid;
+    input  wire                            sched_idx_rd_ready;
+    output reg  [QUEUE_W-1:0]              idx_rd_queue;
+    output reg  [DOMAIN_W-1:0]             idx_rd_domain;
+    output reg  [ADDR_W-1:0]               idx_rd_addr;
+    output reg  [CTL_BEATS_W-1:0]          idx_rd_beats;
+    output reg  [STAGE_ID_W-1:0]           idx_rd_sline;
+    output wire                            alloc_valid;
+    output reg  [QUEUE_W-1:0]              alloc_queue;
+    output reg  [RING_W-1:0]               alloc_pos;
+    output reg  [CTL_BEATS_W-1:0]          alloc_count;
+    output reg  [JSEQ_W-1:0]               alloc_seq;
+    output reg                             alloc_head;
+    output reg  [ENTRY_W-1:0]              alloc_first;
+    output reg                             alloc_tail;
+    output reg  [ENTRY_W-1:0]              alloc_last;
+    output reg                             alloc_wide;
+    output reg  [LADDR_W-1:0]              alloc_line;
+    output wire [NUM_STREAMS*USE_W-1:0]    in_use_all;
+    output reg  [NUM_QUEUES-1:0]           layout_wsum;
+    output wire                            ring_reset;
+    output wire [NUM_QUEUES-1:0]           off_free;
+    output wire [NUM_QUEUES-1:0]           idx_free;
+    output wire [NUM_QUEUES-1:0]           wgt_free;
+    output wire [NUM_QUEUES-1:0]           rings_idle;
+    output wire [NUM_QUEUES-1:0]           clear;
 
     localparam [CTL_BEATS_W-1:0] GROUP_BEATS = 3'd4;
 

@@ -6,47 +6,85 @@
 // A line goes back to its ring after its last entry, and lines of a job that
 // the walker drains are dropped without a read.
 module emp_idx_fill (
-    input  wire            clk,
-    input  wire            rst_n,
-    input  wire            alloc_valid,
-    input  wire [3:0]      alloc_queue,
-    input  wire [3:0]      alloc_pos,
-    input  wire [2:0]      alloc_count,
-    input  wire [1:0]      alloc_seq,
-    input  wire            alloc_head,
-    input  wire [3:0]      alloc_first,
-    input  wire            alloc_tail,
-    input  wire [3:0]      alloc_last,
-    input  wire            alloc_wide,
-    input  wire [41:0]     alloc_line,
-    input  wire            ring_reset,
-    input  wire [3:0]      ring_reset_queue,
-    input  wire [15:0]     layout_wsum,
-    input  wire [239:0]    in_use_all,
-    input  wire [2047:0]   rows_all,
-    input  wire [15:0]     drain,
-    input  wire [31:0]     walk_seq,
-    input  wire            rdq_stage_valid,
-    input  wire [7:0]      rdq_stage_line,
-    input  wire [511:0]    rdq_r_data,
-    input  wire            rdq_r_err,
-    output wire            free_valid,
-    output reg  [3:0]      free_queue,
-    output reg  [1:0]      free_stream,
-    input  wire [15:0]     off_pop,
-    input  wire [15:0]     ix_pop,
-    input  wire [15:0]     wt_pop,
-    output wire [15:0]     off_valid,
-    output wire [815:0]    off_head,
-    output wire [15:0]     ix_valid,
-    output wire [1087:0]   ix_head,
-    output wire [15:0]     wt_valid,
-    output wire [815:0]    wt_head,
-    output wire [15:0]     clear
+    clk,
+    rst_n,
+    alloc_valid,
+    alloc_queue,
+    alloc_pos,
+    alloc_count,
+    alloc_seq,
+    alloc_head,
+    alloc_first,
+    alloc_tail,
+    alloc_last,
+    alloc_wide,
+    alloc_line,
+    ring_reset,
+    ring_reset_queue,
+    layout_wsum,
+    in_use_all,
+    rows_all,
+    drain,
+    walk_seq,
+    rdq_stage_valid,
+    rdq_stage_line,
+    rdq_r_data,
+    rdq_r_err,
+    free_valid,
+    free_queue,
+    free_stream,
+    off_pop,
+    ix_pop,
+    wt_pop,
+    off_valid,
+    off_head,
+    ix_valid,
+    ix_head,
+    wt_valid,
+    wt_head,
+    clear
 );
 
 `include "emp_defs.vh"
 `include "emp_idx_defs.vh"
+
+    input  wire                               clk;
+    input  wire                               rst_n;
+    input  wire                               alloc_valid;
+    input  wire [QUEUE_W-1:0]                 alloc_queue;
+    input  wire [RING_W-1:0]                  alloc_pos;
+    input  wire [CTL_BEATS_W-1:0]             alloc_count;
+    input  wire [JSEQ_W-1:0]                  alloc_seq;
+    input  wire                               alloc_head;
+    input  wire [ENTRY_W-1:0]                 alloc_first;
+    input  wire                               alloc_tail;
+    input  wire [ENTRY_W-1:0]                 alloc_last;
+    input  wire                               alloc_wide;
+    input  wire [LADDR_W-1:0]                 alloc_line;
+    input  wire                               ring_reset;
+    input  wire [QUEUE_W-1:0]                 ring_reset_queue;
+    input  wire [NUM_QUEUES-1:0]              layout_wsum;
+    input  wire [NUM_STREAMS*USE_W-1:0]       in_use_all;
+    input  wire [NUM_JSLOTS*ROWS_W-1:0]       rows_all;
+    input  wire [NUM_QUEUES-1:0]              drain;
+    input  wire [NUM_QUEUES*JSEQ_W-1:0]       walk_seq;
+    input  wire                               rdq_stage_valid;
+    input  wire [STAGE_ID_W-1:0]              rdq_stage_line;
+    input  wire [LINE_BITS-1:0]               rdq_r_data;
+    input  wire                               rdq_r_err;
+    output wire                               free_valid;
+    output reg  [QUEUE_W-1:0]                 free_queue;
+    output reg  [STREAM_W-1:0]                free_stream;
+    input  wire [NUM_QUEUES-1:0]              off_pop;
+    input  wire [NUM_QUEUES-1:0]              ix_pop;
+    input  wire [NUM_QUEUES-1:0]              wt_pop;
+    output wire [NUM_QUEUES-1:0]              off_valid;
+    output wire [NUM_QUEUES*OFF_ENTRY_W-1:0]  off_head;
+    output wire [NUM_QUEUES-1:0]              ix_valid;
+    output wire [NUM_QUEUES*IX_ENTRY_W-1:0]   ix_head;
+    output wire [NUM_QUEUES-1:0]              wt_valid;
+    output wire [NUM_QUEUES*WT_ENTRY_W-1:0]   wt_head;
+    output wire [NUM_QUEUES-1:0]              clear;
 
     localparam BANKS = 4;
     localparam BANK_ADDR_W = QUEUE_W + 2;

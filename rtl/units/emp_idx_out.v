@@ -4,21 +4,34 @@
 // four-entry buffer, enough for one item per cycle through the two stages,
 // whose head register drives idx_row_*.
 module emp_idx_out (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire [15:0]   item_valid,
-    output wire [15:0]   item_grant,
-    input  wire [3119:0] item_meta,
-    input  wire [767:0]  item_base,
-    input  wire [319:0]  item_stride,
-    output wire [15:0]   idx_row_valid,
-    output wire [3119:0] idx_row_meta,
-    output wire [767:0]  idx_row_addr,
-    output wire [95:0]   idx_row_split,
-    input  wire [15:0]   sched_row_pop
+    clk,
+    rst_n,
+    item_valid,
+    item_grant,
+    item_meta,
+    item_base,
+    item_stride,
+    idx_row_valid,
+    idx_row_meta,
+    idx_row_addr,
+    idx_row_split,
+    sched_row_pop
 );
 
 `include "emp_defs.vh"
+
+    input  wire                               clk;
+    input  wire                               rst_n;
+    input  wire [NUM_QUEUES-1:0]              item_valid;
+    output wire [NUM_QUEUES-1:0]              item_grant;
+    input  wire [NUM_QUEUES*RM_W-1:0]         item_meta;
+    input  wire [NUM_QUEUES*ADDR_W-1:0]       item_base;
+    input  wire [NUM_QUEUES*STRIDE_W-1:0]     item_stride;
+    output wire [NUM_QUEUES-1:0]              idx_row_valid;
+    output wire [NUM_QUEUES*RM_W-1:0]         idx_row_meta;
+    output wire [NUM_QUEUES*ADDR_W-1:0]       idx_row_addr;
+    output wire [NUM_QUEUES*ROW_LINES_W-1:0]  idx_row_split;
+    input  wire [NUM_QUEUES-1:0]              sched_row_pop;
 
     localparam ROWQ_DEPTH = 4;
     localparam ROWQ_CNT_W = 3;

@@ -485,6 +485,7 @@ module tb_idx;
     longint splits_seen = 0;
     longint aborts_seen = 0;
     longint stops_seen = 0;
+    longint aborts_unstarted = 0;
     longint starved = 0;
     int     mean_lens[$] = '{1, 2, 3, 0, 5, 7, 1, 1, 10, 33, 1000, 4, 6};
     int     track_q = -1;
@@ -495,6 +496,7 @@ module tb_idx;
     longint pops_total = 0;
     bit     measuring = 0;
     int     warm_items = 1;
+    longint warm_mark = 0;
 
     function automatic longint unsigned mf(logic [RM_W-1:0] m, int lsb, int w);
         longint unsigned v = 64'(m >> lsb);
@@ -597,6 +599,7 @@ module tb_idx;
             mf(m, RM_DETAIL_LSB, DETAIL_W) == 0 && mf(m, RM_BAG_LSB, BAG_W) == j.cur_bag) begin
             j.aborted = 1;
             aborts_seen++;
+            if (j.pos == 0) aborts_unstarted++;
             return;
         end
         if (kind == KIND_END && (j.stop_cut || (j.abort_cut && j.fault_seen))) begin
@@ -754,7 +757,7 @@ module tb_idx;
             for (int q = 0; q < NUM_QUEUES; q++) begin
                 automatic bit want = (pop_every != 0) ? (cycle % pop_every == 0) : ($urandom % 100 < pop_pct);
                 if (want && idx_row_valid[q]) sched_row_pop[q] <= 1'b1;
-                if (want && !idx_row_valid[q] && measuring && live[q].size() > 0 && live[q][0].pos >= warm_items) starved++;
+                if (want && !idx_row_valid[q] && measuring && live[q].size() > 0 && pops_total >= warm_mark) starved++;
             end
 
             // Reorder buffer stop for a job already emitting
@@ -841,28 +844,33 @@ module tb_idx;
         return j;
     endfunction
 
-    // Rate run: one job per queue in qs, all BF16 at dimension 128, bags of 32
+    // Rate run: njobs jobs on each of the first nq queues, all BF16 at
+    // dimension 128
     task automatic rate_run(string name, int nq, int nbags, int every, int mode = MODE_SUM, int bag_len = 32,
-                            output real rate);
+                            output real rate, input int njobs = 1);
         longint t0, t1, items0;
         for (int q = 0; q < nq; q++) begin
-            longint unsigned offs[$];
-            longint unsigned idxs[$];
-            for (int b = 0; b <= nbags; b++) offs.push_back(bag_len * b);
-            for (int i = 0; i < bag_len * nbags; i++) idxs.push_back($urandom % (1 << 20));
-            send_q[q].push_back(directed(q, 0, 0, mode, 0, 1 << 20, 256, FMT_BF16, 128,
-                                         64'h0000_0200_0000_0000, offs, idxs));
+            for (int k = 0; k < njobs; k++) begin
+                longint unsigned offs[$];
+                longint unsigned idxs[$];
+                for (int b = 0; b <= nbags; b++) offs.push_back(bag_len * b);
+                for (int i = 0; i < bag_len * nbags; i++) idxs.push_back($urandom % (1 << 20));
+                send_q[q].push_back(directed(q, 0, 0, mode, 0, 1 << 20, 256, FMT_BF16, 128,
+                                             64'h0000_0200_0000_0000, offs, idxs));
+            end
         end
         pop_every = every;
         pop_pct = 100;
         // Reads of one job start land up to one latency spread apart, so the
         // first two bags are a warm-up
         warm_items = 64;
+        warm_mark = 64'h7FFF_FFFF_FFFF_FFFF;
         measuring = 1;
         starved = 0;
         wait (live[0].size() > 0 && live[0][0].pos > 0);
         t0 = cycle;
         items0 = pops_total;
+        warm_mark = pops_total + warm_items;
         while (outstanding() != 0) @(posedge clk);
         t1 = cycle;
         measuring = 0;
@@ -1064,9 +1072,13 @@ module tb_idx;
         foreach (live[11][k]) live[11][k].abort_cut = 1;
         begin
             longint aborts0;
+            longint unstarted0;
             aborts0 = aborts_seen;
+            unstarted0 = aborts_unstarted;
             drain("abort in prefetch", 200_000);
             if (aborts_seen - aborts0 != 4) fail($sformatf("%0d of 4 prefetched jobs aborted", aborts_seen - aborts0));
+            if (aborts_unstarted - unstarted0 != 3)
+                fail($sformatf("%0d of 3 prefetched jobs were cut before their first item", aborts_unstarted - unstarted0));
         end
         pop_pct = 60;
 
@@ -1114,6 +1126,8 @@ module tb_idx;
             rate_run("rate, one queue, pop every cycle", 1, 64, 1, MODE_SUM, 32, rate);
             rate_run("rate, one queue, pop every 4th cycle", 1, 64, 4, MODE_SUM, 32, rate);
             if (starved != 0) fail($sformatf("one queue at one row per 4 cycles waited %0d times", starved));
+            rate_run("rate, one queue, 4-bag jobs, pop every 4th cycle", 1, 4, 4, MODE_SUM, 32, rate, 16);
+            if (starved != 0) fail($sformatf("one queue with 4-bag jobs waited %0d times at job boundaries", starved));
             rate_run("rate, eight queues, pop every cycle", 8, 16, 1, MODE_SUM, 32, rate);
         end
 
