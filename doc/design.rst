@@ -300,9 +300,10 @@ emp_sched
    registered counters updated in the selection cycle.
 
 emp_idx
-   Per-queue offset, index and weight streams into 16 staging lines per queue;
-   bag splitting, bounds checks, fault detection in position order, row
-   address multiply and the per-queue row stream FIFOs.
+   Per-queue offset, index and weight streams into 16 staging lines per queue,
+   read ahead across job boundaries; bag splitting, bounds checks, fault
+   detection in position order, mean reciprocals, row address multiply and the
+   per-queue row stream FIFOs. See `Index streams`_.
 
 emp_rdq
    256 tags over 64 IDs, per-ID tag lists, AR issue and R routing by tag.

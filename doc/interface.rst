@@ -840,8 +840,11 @@ Where requests meet
 Performance
 -----------
 
-Each queue keeps up to four jobs started. A domain holds the reduction turn
-for one bag at a time, and its rows are released in issue order. The finisher
-combines partials at eight elements per cycle, so bags shorter than four rows
-are limited by the finisher rather than by the lanes: a BF16 bag of one row at
-dimension 128 takes 16 cycles to finish against 4 in the lanes.
+Each queue keeps up to four jobs started, and reads the arrays of its next
+jobs while the current job's rows are issued, so a job boundary adds no memory
+latency once the next job has started. A queue issues at most one row stream
+item per cycle. A domain holds the reduction turn for one bag at a time, and
+its rows are released in issue order. The finisher combines partials at eight
+elements per cycle, so bags shorter than four rows are limited by the finisher
+rather than by the lanes: a BF16 bag of one row at dimension 128 takes 16
+cycles to finish against 4 in the lanes.
