@@ -111,7 +111,7 @@ module emp_cache (
     wire [CACHE_WAYS-1:0]  inst_mask;
     wire [LINE_BITS-1:0]   inst_data;
     wire                   inst_done;
-    wire                   inst_blocked;
+    wire                   inst_freeze;
 
     // Sweep
     wire [MSHR_W-1:0]      mark_index;
@@ -180,7 +180,6 @@ module emp_cache (
         .inst_mask          (inst_mask),
         .inst_data          (inst_data),
         .inst_done          (inst_done),
-        .inst_blocked       (inst_blocked),
         .walk_valid         (walk_valid),
         .walk_set           (walk_set),
         .walk_lo            (walk_lo),
@@ -222,7 +221,7 @@ module emp_cache (
         .inst_mask        (inst_mask),
         .inst_data        (inst_data),
         .inst_done        (inst_done),
-        .inst_blocked     (inst_blocked),
+        .inst_freeze      (inst_freeze),
         .s1_fire          (s1_fire),
         .s2_write         (s2_write),
         .outq_room_engine (outq_room_engine),
@@ -260,7 +259,8 @@ module emp_cache (
         .walk_set      (walk_set),
         .walk_take     (walk_take),
         .walk_lo       (walk_lo),
-        .walk_hi       (walk_hi)
+        .walk_hi       (walk_hi),
+        .inst_freeze   (inst_freeze)
     );
 
     // Output queues

@@ -1,8 +1,9 @@
 // Row cache lookup pipeline and line store. Stage 0 reads the four tag RAMs,
 // stage 1 compares them against the valid flops and the MSHR table and picks
 // hit, merge, allocate or uncached, and stage 2 moves hit data from the way's
-// data RAM into the output queue. Installs, the invalidation walk and stalled
-// lookups share the tag RAMs' one read port; installs use the write port.
+// data RAM into the output queue. Lookups, stalled lookups and the
+// invalidation walk share the tag RAMs' read port, and installs write tags and
+// data without taking a lookup cycle.
 module emp_cache_lookup (
     input  wire           clk,
     input  wire           rst_n,
@@ -62,7 +63,6 @@ module emp_cache_lookup (
     input  wire [3:0]     inst_mask,
     input  wire [511:0]   inst_data,
     output wire           inst_done,
-    output wire           inst_blocked,
 
     // Invalidation walk
     input  wire           walk_valid,
@@ -149,13 +149,19 @@ module emp_cache_lookup (
     wire [CACHE_TAG_W-1:0] s1_tag = s1_laddr_q[LINE_ADDR_W-1:SET_W];
 
     // Stage 1 goes ahead only when every place its outcome can go has room,
-    // and it yields one cycle to the fill engine after the engine lost a
-    // shared port to it, so neither side starves the other.
-    assign s1_fire = s1_valid && outq_room_lookup[s1_domain_q] && rd_room && !engine_hold;
+    // its tags were read in the previous cycle, and no install takes the data
+    // RAM of the way it hits. It also yields one cycle to the fill engine
+    // after the engine lost a shared port to it, so neither side starves.
+    reg  s1_tags_ok;
+    wire s1_conflict;
+    wire walk_force;
+
+    assign s1_fire = s1_valid && s1_tags_ok && outq_room_lookup[s1_domain_q] && rd_room && !engine_hold &&
+                     !s1_conflict;
 
     wire s1_stall = s1_valid && !s1_fire;
 
-    assign cache_lookup_ready = running && !s1_stall;
+    assign cache_lookup_ready = running && !s1_stall && !walk_force;
 
     wire lookup_take = rob_lookup_valid && cache_lookup_ready;
 
@@ -180,12 +186,31 @@ module emp_cache_lookup (
 
     // Tag read port
     // A stalled lookup reads its set again every cycle, so the tags it
-    // decides on are never more than one install old.
-    assign walk_take = walk_valid && !lookup_take && !s1_stall;
+    // decides on are never more than one install old. The walk takes the
+    // port in idle cycles, and after three cycles without one it takes the
+    // fourth whatever stage 1 does, so a sweep always moves on.
+    reg [1:0] walk_wait;
+
+    assign walk_force = walk_valid && (walk_wait == 2'd3);
+    assign walk_take  = walk_valid && (walk_force || (!lookup_take && !s1_stall));
 
     wire             tag_re = lookup_take || s1_stall || walk_take;
-    wire [SET_W-1:0] tag_raddr = s1_stall ? s1_set :
-                                 lookup_take ? rob_lookup_laddr[SET_W-1:0] : walk_set;
+    wire [SET_W-1:0] tag_raddr = walk_take ? walk_set :
+                                 s1_stall ? s1_set : rob_lookup_laddr[SET_W-1:0];
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            walk_wait  <= 2'd0;
+            s1_tags_ok <= 1'b0;
+        end else begin
+            if (walk_take || !walk_valid) begin
+                walk_wait <= 2'd0;
+            end else begin
+                walk_wait <= walk_wait + 1'b1;
+            end
+            s1_tags_ok <= !walk_take;
+        end
+    end
 
     reg              walk1_valid;
     reg  [SET_W-1:0] walk1_set;
@@ -308,11 +333,11 @@ module emp_cache_lookup (
     assign s1_row    = s1_row_q;
 
     // Install commit
-    // A hit read owns its way's one-port data RAM, so an install that picked
-    // the same way waits a cycle and chooses again.
-    assign inst_blocked = inst_req && hit_fire && (hit_way == inst_way);
-    assign inst_done    = inst_req && !inst_blocked;
-    assign inst_we      = inst_done ? inst_way_1h : {CACHE_WAYS{1'b0}};
+    // An install always takes its way's one-port data RAM, and a hit read of
+    // that way waits in stage 1 for a cycle.
+    assign s1_conflict = inst_req && !s1_pending && hit_1h[inst_way];
+    assign inst_done   = inst_req;
+    assign inst_we     = inst_done ? inst_way_1h : {CACHE_WAYS{1'b0}};
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin

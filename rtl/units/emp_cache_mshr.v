@@ -3,7 +3,7 @@
 // joins a queue; the engine then takes one MSHR at a time, hands the line to
 // the install port and walks its merged waiters one per cycle, replaying the
 // line, writing an error or re-issuing an uncached read, before it frees the
-// entry. An entry stops taking waiters once the engine has started on it.
+// entry. An entry takes no waiter after its fill has arrived.
 module emp_cache_mshr (
     input  wire           clk,
     input  wire           rst_n,
@@ -16,7 +16,7 @@ module emp_cache_mshr (
     output wire           cam_accept,
     output reg  [4:0]     cam_accept_id,
     output reg  [2:0]     cam_accept_index,
-    output wire           free_any,
+    output reg            free_any,
     output reg  [4:0]     free_id,
 
     // Allocation and merge from stage 1
@@ -45,11 +45,11 @@ module emp_cache_mshr (
 
     // Install port
     output wire           inst_req,
-    output reg  [41:0]    inst_laddr,
-    output reg  [3:0]     inst_mask,
+    output wire [41:0]    inst_laddr,
+    output wire [3:0]     inst_mask,
     output wire [511:0]   inst_data,
     input  wire           inst_done,
-    input  wire           inst_blocked,
+    input  wire           inst_freeze,
 
     // Shared ports of the lookup pipeline
     input  wire           s1_fire,
@@ -81,18 +81,36 @@ module emp_cache_mshr (
     localparam SLOT_ADDR_W = MSHR_W + WAITER_W;
     localparam RQ_CNT_W   = MSHR_W + 1;
 
-    // Engine item kinds
-    localparam ITEM_W      = 2;
-    localparam ITEM_HEAD   = 2'd0;
-    localparam ITEM_WAITER = 2'd1;
-    localparam ITEM_FINISH = 2'd2;
-
     genvar g;
+
+    // Lowest set bit and whether any is set, as a tree of pairs. Each pass
+    // joins neighbouring nodes in place, so the loop unrolls to log2(N)
+    // levels rather than a chain.
+    function [MSHR_W:0] lowest;
+        input [NUM_MSHRS-1:0] req;
+        reg   [NUM_MSHRS-1:0] node_valid;
+        reg   [NUM_MSHRS*MSHR_W-1:0] node_index;
+        integer level;
+        integer k;
+        begin
+            node_valid = req;
+            node_index = {(NUM_MSHRS*MSHR_W){1'b0}};
+            for (level = 0; level < MSHR_W; level = level + 1) begin
+                for (k = 0; k < (NUM_MSHRS >> (level + 1)); k = k + 1) begin
+                    node_index[k*MSHR_W +: MSHR_W] =
+                        node_valid[2*k] ? node_index[2*k*MSHR_W +: MSHR_W] :
+                                          (node_index[(2*k+1)*MSHR_W +: MSHR_W] | ({{(MSHR_W-1){1'b0}}, 1'b1} << level));
+                    node_valid[k] = node_valid[2*k] || node_valid[2*k+1];
+                end
+            end
+            lowest = {node_valid[0], node_index[MSHR_W-1:0]};
+        end
+    endfunction
 
     // Entry state
 
     reg [NUM_MSHRS-1:0]             busy;
-    reg [NUM_MSHRS-1:0]             closing;
+    reg [NUM_MSHRS-1:0]             filled;
     reg [NUM_MSHRS-1:0]             marked;
     reg [NUM_MSHRS-1:0]             failed;
     reg [NUM_MSHRS-1:0]             installed;
@@ -103,38 +121,54 @@ module emp_cache_mshr (
 
     // Search
     // An installed entry is left out, because from the next cycle on its
-    // line hits in the tags.
+    // line hits in the tags. A filled entry still matches until then, so the
+    // line never gets a second MSHR.
     wire [NUM_MSHRS-1:0] match;
     wire [NUM_MSHRS-1:0] accept;
 
     generate
         for (g = 0; g < NUM_MSHRS; g = g + 1) begin : g_cam
             assign match[g]  = busy[g] && !installed[g] && (laddr[g*LINE_ADDR_W +: LINE_ADDR_W] == s1_laddr);
-            assign accept[g] = match[g] && !closing[g] && !marked[g] && !failed[g] &&
+            assign accept[g] = match[g] && !filled[g] && !marked[g] &&
                                (count[g*WCOUNT_W +: WCOUNT_W] != MSHR_WAITERS[WCOUNT_W-1:0]);
         end
     endgenerate
 
     assign cam_match  = |match;
     assign cam_accept = |accept;
-    assign free_any   = !(&busy);
 
+    // At most one entry accepts, so the pick is an OR of the matches
     always @(*) begin : b_cam_pick
         integer i;
 
         cam_accept_id    = {MSHR_W{1'b0}};
         cam_accept_index = {WAITER_W{1'b0}};
-        free_id          = {MSHR_W{1'b0}};
         for (i = 0; i < NUM_MSHRS; i = i + 1) begin
             if (accept[i]) begin
                 cam_accept_id    = cam_accept_id | i[MSHR_W-1:0];
                 cam_accept_index = cam_accept_index | count[i*WCOUNT_W +: WAITER_W];
             end
         end
-        for (i = NUM_MSHRS - 1; i >= 0; i = i - 1) begin
-            if (!busy[i]) begin
-                free_id = i[MSHR_W-1:0];
-            end
+    end
+
+    // Free entry pick
+    // The next free entry is chosen a cycle ahead from the busy flops. When
+    // stage 1 takes the current pick we load the lowest free entry other
+    // than it, so the pick never lags an allocation. An entry freed in this
+    // cycle is seen one cycle later.
+    wire [NUM_MSHRS-1:0] idle        = ~busy;
+    wire [NUM_MSHRS-1:0] idle_others = idle & ~({{(NUM_MSHRS-1){1'b0}}, 1'b1} << free_id);
+    wire [MSHR_W:0]      first = lowest(idle);
+    wire [MSHR_W:0]      other = lowest(idle_others);
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            free_any <= 1'b0;
+            free_id  <= {MSHR_W{1'b0}};
+        end else if (alloc_valid) begin
+            {free_any, free_id} <= other;
+        end else begin
+            {free_any, free_id} <= first;
         end
     end
 
@@ -165,72 +199,77 @@ module emp_cache_mshr (
         .count     (rq_count)
     );
 
-    // Engine, stage E0 issues one item a cycle and stage E1 carries it out
+    // Engine, stage E0 issues one item a cycle and stage E1 carries it out.
+    // An MSHR's items are its head (install) and then each merged waiter, and
+    // the last of them frees the entry. The fill buffer is read once at the
+    // head and holds its word for the waiters behind it.
 
     reg                    cur_valid;
     reg  [MSHR_W-1:0]      cur_mshr;
-    reg  [WCOUNT_W-1:0]     cur_next;
+    reg  [WCOUNT_W-1:0]    cur_next;
+    reg  [WCOUNT_W-1:0]    cur_count;
 
     reg                    e1_valid;
-    reg  [ITEM_W-1:0]      e1_kind;
+    reg                    e1_head;
+    reg                    e1_last;
     reg  [MSHR_W-1:0]      e1_mshr;
     reg  [LINE_ADDR_W-1:0] e1_laddr;
-    reg  [DOMAIN_W-1:0]    e1_owner_domain;
     reg  [JSLOT_W-1:0]     e1_owner_jslot;
+    reg  [CACHE_WAYS-1:0]  e1_mask;
     reg                    e1_failed;
-
-    reg                    inst_busy;
-    reg  [MSHR_W-1:0]      inst_mshr;
 
     wire                   e1_done;
     wire                   e1_advance = !e1_valid || e1_done;
 
-    wire [WCOUNT_W-1:0]     cur_count = count[cur_mshr*WCOUNT_W +: WCOUNT_W];
-    wire                   cur_more = (cur_next != cur_count);
+    wire [WCOUNT_W-1:0]    rq_count_of = count[rq_mshr*WCOUNT_W +: WCOUNT_W];
+    wire [DOMAIN_W-1:0]    rq_owner = owner_domain[rq_mshr*DOMAIN_W +: DOMAIN_W];
+    wire                   cur_last = (cur_next + 1'b1 == cur_count);
 
-    // The fill buffer word of the MSHR in hand must hold until its install
-    // and every replay are done, so the next MSHR starts only after both.
-    wire issue_head   = e1_advance && !cur_valid && rq_valid && !inst_busy;
-    wire issue_waiter = e1_advance && cur_valid && cur_more;
-    wire issue_finish = e1_advance && cur_valid && !cur_more && !inst_busy &&
-                        !(e1_valid && e1_kind == ITEM_HEAD);
+    wire issue_head   = e1_advance && !cur_valid && rq_valid;
+    wire issue_waiter = e1_advance && cur_valid;
 
     assign rq_pop = issue_head;
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
             cur_valid <= 1'b0;
+            cur_mshr  <= {MSHR_W{1'b0}};
+            cur_next  <= {WCOUNT_W{1'b0}};
+            cur_count <= {WCOUNT_W{1'b0}};
             e1_valid  <= 1'b0;
+            e1_head   <= 1'b0;
+            e1_last   <= 1'b0;
+            e1_mshr   <= {MSHR_W{1'b0}};
+            e1_failed <= 1'b0;
         end else begin
             if (issue_head) begin
-                cur_valid <= 1'b1;
-            end else if (issue_finish) begin
-                cur_valid <= 1'b0;
+                cur_valid <= (rq_count_of != {{(WCOUNT_W-1){1'b0}}, 1'b1});
+                cur_mshr  <= rq_mshr;
+                cur_next  <= {{(WCOUNT_W-1){1'b0}}, 1'b1};
+                cur_count <= rq_count_of;
+                e1_head   <= 1'b1;
+                e1_last   <= (rq_count_of == {{(WCOUNT_W-1){1'b0}}, 1'b1});
+                e1_mshr   <= rq_mshr;
+                e1_failed <= failed[rq_mshr];
+            end else if (issue_waiter) begin
+                if (cur_last) begin
+                    cur_valid <= 1'b0;
+                end
+                cur_next <= cur_next + 1'b1;
+                e1_head  <= 1'b0;
+                e1_last  <= cur_last;
             end
             if (e1_advance) begin
-                e1_valid <= issue_head || issue_waiter || issue_finish;
+                e1_valid <= issue_head || issue_waiter;
             end
         end
     end
 
     always @(posedge clk) begin
         if (issue_head) begin
-            cur_mshr        <= rq_mshr;
-            cur_next        <= {{(WCOUNT_W-1){1'b0}}, 1'b1};
-            e1_mshr         <= rq_mshr;
-            e1_laddr        <= laddr[rq_mshr*LINE_ADDR_W +: LINE_ADDR_W];
-            e1_owner_domain <= owner_domain[rq_mshr*DOMAIN_W +: DOMAIN_W];
-            e1_owner_jslot  <= owner_jslot[rq_mshr*JSLOT_W +: JSLOT_W];
-            e1_failed       <= failed[rq_mshr];
-        end else if (issue_waiter) begin
-            cur_next <= cur_next + 1'b1;
-        end
-        if (issue_head) begin
-            e1_kind <= ITEM_HEAD;
-        end else if (issue_waiter) begin
-            e1_kind <= ITEM_WAITER;
-        end else if (issue_finish) begin
-            e1_kind <= ITEM_FINISH;
+            e1_laddr       <= laddr[rq_mshr*LINE_ADDR_W +: LINE_ADDR_W];
+            e1_owner_jslot <= owner_jslot[rq_mshr*JSLOT_W +: JSLOT_W];
+            e1_mask        <= regs_d_way_mask[rq_owner*CACHE_WAYS +: CACHE_WAYS];
         end
     end
 
@@ -276,12 +315,17 @@ module emp_cache_mshr (
 
     assign {w_domain, w_jslot, w_line, w_row} = waiter_rdata;
 
-    wire [CACHE_WAYS-1:0] owner_mask = regs_d_way_mask[e1_owner_domain*CACHE_WAYS +: CACHE_WAYS];
+    wire at_head     = e1_valid && e1_head;
+    wire at_waiter   = e1_valid && !e1_head;
 
-    wire at_head     = e1_valid && (e1_kind == ITEM_HEAD);
-    wire at_waiter   = e1_valid && (e1_kind == ITEM_WAITER);
-    wire at_finish   = e1_valid && (e1_kind == ITEM_FINISH);
-    wire head_inst   = at_head && !e1_failed && !marked[e1_mshr] && (owner_mask != {CACHE_WAYS{1'b0}});
+    // Install at the head. A marked or failed fill is never installed, and
+    // the sweep freezes installs while its marks are on their way.
+    wire head_inst   = at_head && !e1_failed && !marked[e1_mshr] && (e1_mask != {CACHE_WAYS{1'b0}});
+
+    assign inst_req   = head_inst && !inst_freeze;
+    assign inst_laddr = e1_laddr;
+    assign inst_mask  = e1_mask;
+    assign inst_data  = fill_rdata;
 
     // Waiters of the allocating job share its error, the others read alone
     wire w_error     = e1_failed && (w_jslot == e1_owner_jslot);
@@ -302,40 +346,16 @@ module emp_cache_mshr (
     assign eng_rd_line   = w_line;
     assign eng_rd_row    = w_row;
 
-    assign e1_done = at_head || at_finish || eng_wr_valid || eng_rd_valid;
+    assign e1_done = (at_head && !(head_inst && inst_freeze)) || eng_wr_valid || eng_rd_valid;
+
+    wire free_now = e1_valid && e1_done && e1_last;
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
             engine_hold <= 1'b0;
         end else begin
-            engine_hold <= inst_blocked ||
-                           (at_waiter && !w_reissue && s2_write && outq_room_engine[w_domain]) ||
+            engine_hold <= (at_waiter && !w_reissue && s2_write && outq_room_engine[w_domain]) ||
                            (at_waiter && w_reissue && s1_fire && rd_room);
-        end
-    end
-
-    // Install slot
-    // The head hands its line to the slot and the slot waits for a cycle in
-    // which no hit reads the chosen way. An entry marked meanwhile is dropped.
-
-    assign inst_req  = inst_busy && !marked[inst_mshr];
-    assign inst_data = fill_rdata;
-
-    always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-            inst_busy <= 1'b0;
-        end else if (head_inst) begin
-            inst_busy <= 1'b1;
-        end else if (inst_done || marked[inst_mshr]) begin
-            inst_busy <= 1'b0;
-        end
-    end
-
-    always @(posedge clk) begin
-        if (head_inst) begin
-            inst_mshr  <= e1_mshr;
-            inst_laddr <= e1_laddr;
-            inst_mask  <= owner_mask;
         end
     end
 
@@ -350,32 +370,30 @@ module emp_cache_mshr (
             always @(posedge clk or negedge rst_n) begin
                 if (!rst_n) begin
                     busy[g]                       <= 1'b0;
-                    closing[g]                    <= 1'b0;
+                    filled[g]                     <= 1'b0;
                     marked[g]                     <= 1'b0;
                     failed[g]                     <= 1'b0;
                     installed[g]                  <= 1'b0;
                     count[g*WCOUNT_W +: WCOUNT_W]   <= {WCOUNT_W{1'b0}};
                 end else if (alloc_here) begin
                     busy[g]                       <= 1'b1;
-                    closing[g]                    <= 1'b0;
+                    filled[g]                     <= 1'b0;
                     marked[g]                     <= 1'b0;
                     failed[g]                     <= 1'b0;
                     installed[g]                  <= 1'b0;
                     count[g*WCOUNT_W +: WCOUNT_W]   <= {{(WCOUNT_W-1){1'b0}}, 1'b1};
                 end else begin
-                    if (at_finish && e1_mshr == id) begin
+                    if (free_now && e1_mshr == id) begin
                         busy[g] <= 1'b0;
-                    end
-                    if (issue_head && rq_mshr == id) begin
-                        closing[g] <= 1'b1;
                     end
                     if (mark_valid && mark_id == id && busy[g]) begin
                         marked[g] <= 1'b1;
                     end
                     if (rob_fill_valid && rob_fill_mshr == id) begin
+                        filled[g] <= 1'b1;
                         failed[g] <= rob_fill_err;
                     end
-                    if (inst_done && inst_mshr == id) begin
+                    if (inst_done && e1_mshr == id) begin
                         installed[g] <= 1'b1;
                     end
                     if (merge_here) begin

@@ -1,8 +1,9 @@
 // Invalidation sweep of the row cache, one table slot at a time. We take a
 // pending slot, compute its extent in lines from the slot registers with a
-// shift-and-add multiply, mark every MSHR whose line lies in it, and then
-// walk the 256 sets through the lookup pipeline's idle tag reads. A slot
-// invalidated again while its sweep runs stays pending and is swept again.
+// shift-and-add multiply, and then walk the 256 sets through the lookup
+// pipeline's tag read port while marking, one a cycle, every MSHR whose line
+// lies in the extent. A slot invalidated again while its sweep runs stays
+// pending and is swept again.
 module emp_cache_sweep (
     input  wire           clk,
     input  wire           rst_n,
@@ -27,7 +28,8 @@ module emp_cache_sweep (
     output reg  [7:0]     walk_set,
     input  wire           walk_take,
     output reg  [41:0]    walk_lo,
-    output reg  [47:0]    walk_hi
+    output reg  [47:0]    walk_hi,
+    output wire           inst_freeze
 );
 
 `include "emp_defs.vh"
@@ -43,10 +45,11 @@ module emp_cache_sweep (
     localparam ST_MUL     = 3'd1;
     localparam ST_END     = 3'd2;
     localparam ST_BOUNDS  = 3'd3;
-    localparam ST_MARK    = 3'd4;
-    localparam ST_WALK    = 3'd5;
-    localparam ST_SETTLE  = 3'd6;
-    localparam ST_DONE    = 3'd7;
+    localparam ST_WALK    = 3'd4;
+    localparam ST_DONE    = 3'd5;
+
+    // Cycles from the last MSHR read to its mark being seen by the installs
+    localparam MARK_TAIL  = 3;
 
     reg  [ST_W-1:0]      state;
     reg  [SLOT_ID_W-1:0] slot;
@@ -118,16 +121,31 @@ module emp_cache_sweep (
 
     // Sequencing
 
-    wire mark_last = (mark_index == NUM_MSHRS[MSHR_W-1:0] - 1'b1);
+    reg  [MSHR_W:0] mark_step;
+    wire            marking = (state == ST_WALK) && !mark_step[MSHR_W];
+    reg  [1:0]      mark_tail;
+    reg             walk_end;
+
+    // Installs wait from the first walk read until every mark is seen. An
+    // install of an MSHR not yet marked could otherwise land in a set that
+    // the walk has passed.
+    assign inst_freeze = (state == ST_WALK) && (marking || mark_tail != 2'd0);
+
     wire walk_last = walk_take && (walk_set == {SET_W{1'b1}});
 
-    assign walk_valid = (state == ST_WALK);
+    assign walk_valid = (state == ST_WALK) && !walk_end;
+
+    always @(*) begin
+        mark_index = mark_step[MSHR_W-1:0];
+    end
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            state      <= ST_IDLE;
-            mark_index <= {MSHR_W{1'b0}};
-            walk_set   <= {SET_W{1'b0}};
+            state     <= ST_IDLE;
+            mark_step <= {(MSHR_W+1){1'b0}};
+            mark_tail <= 2'd0;
+            walk_set  <= {SET_W{1'b0}};
+            walk_end  <= 1'b0;
         end else begin
             case (state)
                 ST_IDLE: begin
@@ -144,27 +162,25 @@ module emp_cache_sweep (
                     state <= ST_BOUNDS;
                 end
                 ST_BOUNDS: begin
-                    state      <= ST_MARK;
-                    mark_index <= {MSHR_W{1'b0}};
-                end
-                ST_MARK: begin
-                    mark_index <= mark_index + 1'b1;
-                    if (mark_last) begin
-                        state <= ST_SETTLE;
-                    end
-                end
-                ST_SETTLE: begin
-                    mark_index <= mark_index + 1'b1;
-                    if (mark_index == {{(MSHR_W-1){1'b0}}, 1'b1}) begin
-                        state    <= ST_WALK;
-                        walk_set <= {SET_W{1'b0}};
-                    end
+                    state     <= ST_WALK;
+                    mark_step <= {(MSHR_W+1){1'b0}};
+                    mark_tail <= MARK_TAIL[1:0];
+                    walk_set  <= {SET_W{1'b0}};
+                    walk_end  <= 1'b0;
                 end
                 ST_WALK: begin
+                    if (marking) begin
+                        mark_step <= mark_step + 1'b1;
+                    end else if (mark_tail != 2'd0) begin
+                        mark_tail <= mark_tail - 1'b1;
+                    end
                     if (walk_take) begin
                         walk_set <= walk_set + 1'b1;
                     end
                     if (walk_last) begin
+                        walk_end <= 1'b1;
+                    end
+                    if (walk_end && !inst_freeze) begin
                         state <= ST_DONE;
                     end
                 end
@@ -179,7 +195,6 @@ module emp_cache_sweep (
     // Lines [base / 64, (base + (rows - 1) * stride + row_bytes + 63) / 64).
     always @(posedge clk) begin
         if (start) begin
-            slot      <= pick_slot;
             base      <= pick_base;
             row_bytes <= pick_row_bytes;
             empty     <= (pick_rows == {ROWS_W{1'b0}});
@@ -187,11 +202,10 @@ module emp_cache_sweep (
             mplier    <= pick_stride;
             product   <= {PROD_W{1'b0}};
         end else if (state == ST_MUL) begin
-            if (mplier[0]) begin
-                product <= product + mcand;
-            end
-            mcand  <= {mcand[PROD_W-2:0], 1'b0};
-            mplier <= {1'b0, mplier[STRIDE_W-1:1]};
+            product <= product + (mplier[0] ? mcand : {PROD_W{1'b0}}) +
+                                 (mplier[1] ? {mcand[PROD_W-2:0], 1'b0} : {PROD_W{1'b0}});
+            mcand   <= {mcand[PROD_W-3:0], 2'b00};
+            mplier  <= {2'b00, mplier[STRIDE_W-1:2]};
         end
         if (state == ST_END) begin
             end_bytes <= {{(END_W-ADDR_W){1'b0}}, base} + {2'b00, product} +
@@ -205,8 +219,6 @@ module emp_cache_sweep (
     end
 
     // Marks, one MSHR a cycle, compared a cycle after its line is read
-    // The walk starts two cycles after the last mark lands, so a fill that
-    // was installed before its MSHR was marked is always cleared again.
 
     reg                   mark_check;
     reg [LINE_ADDR_W-1:0] mark_line_q;
@@ -216,7 +228,7 @@ module emp_cache_sweep (
             mark_check <= 1'b0;
             mark_valid <= 1'b0;
         end else begin
-            mark_check <= (state == ST_MARK) && mark_busy;
+            mark_check <= marking && mark_busy;
             mark_valid <= mark_check && (mark_line_q >= walk_lo) &&
                           ({{(HI_W-LINE_ADDR_W){1'b0}}, mark_line_q} < walk_hi);
         end
@@ -237,8 +249,10 @@ module emp_cache_sweep (
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
+            slot  <= {SLOT_ID_W{1'b0}};
             again <= 1'b0;
         end else if (start) begin
+            slot  <= pick_slot;
             again <= 1'b0;
         end else if (regs_s_inval[slot]) begin
             again <= 1'b1;

@@ -1,0 +1,346 @@
+// Handshake, ownership and answer checks for emp_cache.
+module emp_cache_chk (
+    clk,
+    rst_n,
+    rob_lookup_valid,
+    cache_lookup_ready,
+    rob_lookup_domain,
+    rob_lookup_jslot,
+    rob_lookup_slot,
+    rob_lookup_laddr,
+    rob_lookup_line,
+    rob_lookup_row,
+    cache_rd_valid,
+    rob_cache_rd_ready,
+    cache_rd_domain,
+    cache_rd_laddr,
+    cache_rd_line,
+    cache_rd_row,
+    cache_rd_fill,
+    cache_rd_mshr,
+    rob_fill_valid,
+    rob_fill_mshr,
+    cache_wr_valid,
+    rob_cache_wr_ready,
+    cache_wr_line,
+    cache_wr_row,
+    cache_wr_err,
+    cache_wr_data,
+    cache_tag_free_valid,
+    cache_tag_free_domain,
+    hit_fire,
+    s1_rd_valid,
+    s1_line,
+    s1_domain,
+    merge_valid,
+    eng_wr_valid,
+    eng_rd_valid,
+    eng_wr_line,
+    out_domain
+);
+
+  `include "emp_defs.vh"
+
+  input logic clk;
+  input logic rst_n;
+  input logic rob_lookup_valid;
+  input logic cache_lookup_ready;
+  input logic [DOMAIN_W-1:0] rob_lookup_domain;
+  input logic [JSLOT_W-1:0] rob_lookup_jslot;
+  input logic [SLOT_W-1:0] rob_lookup_slot;
+  input logic [LINE_ADDR_W-1:0] rob_lookup_laddr;
+  input logic [LINE_ID_W-1:0] rob_lookup_line;
+  input logic [LINE_ID_W-1:0] rob_lookup_row;
+  input logic cache_rd_valid;
+  input logic rob_cache_rd_ready;
+  input logic [DOMAIN_W-1:0] cache_rd_domain;
+  input logic [LINE_ADDR_W-1:0] cache_rd_laddr;
+  input logic [LINE_ID_W-1:0] cache_rd_line;
+  input logic [LINE_ID_W-1:0] cache_rd_row;
+  input logic cache_rd_fill;
+  input logic [MSHR_W-1:0] cache_rd_mshr;
+  input logic rob_fill_valid;
+  input logic [MSHR_W-1:0] rob_fill_mshr;
+  input logic cache_wr_valid;
+  input logic rob_cache_wr_ready;
+  input logic [LINE_ID_W-1:0] cache_wr_line;
+  input logic [LINE_ID_W-1:0] cache_wr_row;
+  input logic cache_wr_err;
+  input logic [LINE_BITS-1:0] cache_wr_data;
+  input logic cache_tag_free_valid;
+  input logic [DOMAIN_W-1:0] cache_tag_free_domain;
+  input logic hit_fire;
+  input logic s1_rd_valid;
+  input logic [LINE_ID_W-1:0] s1_line;
+  input logic [DOMAIN_W-1:0] s1_domain;
+  input logic merge_valid;
+  input logic eng_wr_valid;
+  input logic eng_rd_valid;
+  input logic [LINE_ID_W-1:0] eng_wr_line;
+  input logic [DOMAIN_W-1:0] out_domain;
+
+  // Handshakes hold while waiting
+  a_lookup_hold: assert property (@(posedge clk) disable iff (!rst_n)
+                                  (rob_lookup_valid && !cache_lookup_ready) |=>
+                                  (rob_lookup_valid && $stable({rob_lookup_domain, rob_lookup_jslot, rob_lookup_slot,
+                                                                rob_lookup_laddr, rob_lookup_line, rob_lookup_row})));
+  a_rd_hold:     assert property (@(posedge clk) disable iff (!rst_n)
+                                  (cache_rd_valid && !rob_cache_rd_ready) |=>
+                                  (cache_rd_valid && $stable({cache_rd_domain, cache_rd_laddr, cache_rd_line,
+                                                              cache_rd_row, cache_rd_fill, cache_rd_mshr})));
+  a_wr_hold:     assert property (@(posedge clk) disable iff (!rst_n)
+                                  (cache_wr_valid && !rob_cache_wr_ready) |=>
+                                  (cache_wr_valid && $stable({cache_wr_line, cache_wr_row, cache_wr_err, cache_wr_data})));
+
+  // Nothing is offered or accepted in reset or in the cycle it ends
+  a_reset_quiet: assert property (@(posedge clk)
+                                  (!rst_n || $rose(rst_n)) |->
+                                  !cache_lookup_ready && !cache_rd_valid && !cache_wr_valid && !cache_tag_free_valid);
+
+  // One tag per write taken, in the next cycle and for the write's domain
+  a_tag_free:    assert property (@(posedge clk) disable iff (!rst_n)
+                                  cache_tag_free_valid == $past(cache_wr_valid && rob_cache_wr_ready));
+  a_tag_domain:  assert property (@(posedge clk) disable iff (!rst_n)
+                                  cache_tag_free_valid |-> cache_tag_free_domain == $past(out_domain));
+
+  // Every accepted lookup is answered exactly once: by a hit, a fill or
+  // uncached read issued at stage 1, or by the fill engine for a merged waiter.
+  logic [ROB_LINES-1:0] open_line;
+  logic [ROB_LINES-1:0] owed_write;
+  logic [ROB_LINES-1:0] merged_line;
+  logic                 lookup_take;
+  logic                 wr_take;
+  logic                 s1_answer;
+  logic                 eng_answer;
+
+  assign lookup_take = rob_lookup_valid && cache_lookup_ready;
+  assign wr_take     = cache_wr_valid && rob_cache_wr_ready;
+  assign s1_answer   = hit_fire || s1_rd_valid;
+  assign eng_answer  = eng_wr_valid || eng_rd_valid;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open_line   <= '0;
+      owed_write  <= '0;
+      merged_line <= '0;
+    end else begin
+      if (s1_answer || merge_valid) open_line[s1_line] <= 1'b0;
+      if (lookup_take) open_line[rob_lookup_line] <= 1'b1;
+      if (merge_valid) merged_line[s1_line] <= 1'b1;
+      if (eng_answer) merged_line[eng_wr_line] <= 1'b0;
+      if (wr_take) owed_write[cache_wr_line] <= 1'b0;
+      if (hit_fire) owed_write[s1_line] <= 1'b1;
+      if (eng_wr_valid) owed_write[eng_wr_line] <= 1'b1;
+    end
+  end
+
+  a_lookup_fresh:  assert property (@(posedge clk) disable iff (!rst_n)
+                                    lookup_take |-> !open_line[rob_lookup_line] && !merged_line[rob_lookup_line] &&
+                                                    !owed_write[rob_lookup_line]);
+  a_s1_answer:     assert property (@(posedge clk) disable iff (!rst_n)
+                                    (s1_answer || merge_valid) |-> open_line[s1_line]);
+  a_s1_one:        assert property (@(posedge clk) disable iff (!rst_n)
+                                    !(hit_fire && s1_rd_valid) && !(merge_valid && (hit_fire || s1_rd_valid)));
+  a_eng_answer:    assert property (@(posedge clk) disable iff (!rst_n)
+                                    eng_answer |-> merged_line[eng_wr_line] && !(eng_wr_valid && eng_rd_valid));
+  a_write_owed:    assert property (@(posedge clk) disable iff (!rst_n)
+                                    wr_take |-> owed_write[cache_wr_line] && cache_wr_row <= ROB_LINES - 1);
+  a_rd_line:       assert property (@(posedge clk) disable iff (!rst_n)
+                                    (cache_rd_valid && rob_cache_rd_ready) |->
+                                    !open_line[cache_rd_line] && !merged_line[cache_rd_line]);
+
+  // A fill beat comes once for an MSHR whose fill read went out
+  logic [NUM_MSHRS-1:0] fill_out;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_out <= '0;
+    end else begin
+      if (rob_fill_valid) fill_out[rob_fill_mshr] <= 1'b0;
+      if (cache_rd_valid && rob_cache_rd_ready && cache_rd_fill) fill_out[cache_rd_mshr] <= 1'b1;
+    end
+  end
+
+  a_fill_once:   assert property (@(posedge clk) disable iff (!rst_n)
+                                  rob_fill_valid |-> fill_out[rob_fill_mshr]);
+
+  a_no_x:        assert property (@(posedge clk) disable iff (!rst_n)
+                                  !$isunknown({cache_lookup_ready, cache_rd_valid, cache_wr_valid,
+                                               cache_tag_free_valid}));
+
+endmodule
+
+// Line store and MSHR invariants
+module emp_cache_state_chk (
+    clk,
+    rst_n,
+    inst_we,
+    inst_set,
+    inst_tag,
+    walk1_valid,
+    walk1_set,
+    walk_clear,
+    valid_q,
+    busy,
+    filled,
+    marked,
+    failed,
+    count,
+    alloc_valid,
+    alloc_id,
+    merge_valid,
+    merge_id,
+    inst_done,
+    free_now,
+    e1_mshr,
+    cur_valid,
+    cur_mshr,
+    cur_next
+);
+
+  `include "emp_defs.vh"
+
+  localparam WCOUNT_W = WAITER_W + 1;
+
+  input logic clk;
+  input logic rst_n;
+  input logic [CACHE_WAYS-1:0] inst_we;
+  input logic [SET_W-1:0] inst_set;
+  input logic [CACHE_TAG_W-1:0] inst_tag;
+  input logic walk1_valid;
+  input logic [SET_W-1:0] walk1_set;
+  input logic [CACHE_WAYS-1:0] walk_clear;
+  input logic [CACHE_SETS*CACHE_WAYS-1:0] valid_q;
+  input logic [NUM_MSHRS-1:0] busy;
+  input logic [NUM_MSHRS-1:0] filled;
+  input logic [NUM_MSHRS-1:0] marked;
+  input logic [NUM_MSHRS-1:0] failed;
+  input logic [NUM_MSHRS*WCOUNT_W-1:0] count;
+  input logic alloc_valid;
+  input logic [MSHR_W-1:0] alloc_id;
+  input logic merge_valid;
+  input logic [MSHR_W-1:0] merge_id;
+  input logic inst_done;
+  input logic free_now;
+  input logic [MSHR_W-1:0] e1_mshr;
+  input logic cur_valid;
+  input logic [MSHR_W-1:0] cur_mshr;
+  input logic [WCOUNT_W-1:0] cur_next;
+
+  // Shadow of the tag RAMs
+  logic [CACHE_TAG_W-1:0] shadow [CACHE_SETS][CACHE_WAYS];
+
+  always_ff @(posedge clk) begin
+    for (int w = 0; w < CACHE_WAYS; w++) begin
+      if (inst_we[w]) shadow[inst_set][w] <= inst_tag;
+    end
+  end
+
+  // An install never puts a line into a set that still holds it in another way
+  logic install_dup;
+
+  always_comb begin
+    install_dup = 1'b0;
+    for (int w = 0; w < CACHE_WAYS; w++) begin
+      if ((|inst_we) && !inst_we[w] && valid_q[inst_set*CACHE_WAYS + w] && shadow[inst_set][w] == inst_tag &&
+          !(walk1_valid && walk1_set == inst_set && walk_clear[w])) begin
+        install_dup = 1'b1;
+      end
+    end
+  end
+
+  a_one_way:        assert property (@(posedge clk) disable iff (!rst_n) !install_dup);
+  a_install_onehot: assert property (@(posedge clk) disable iff (!rst_n) $onehot0(inst_we));
+
+  // MSHRs
+  logic [NUM_MSHRS-1:0] count_ok;
+
+  always_comb begin
+    for (int i = 0; i < NUM_MSHRS; i++) begin
+      count_ok[i] = !busy[i] || (count[i*WCOUNT_W +: WCOUNT_W] >= 1 &&
+                                 count[i*WCOUNT_W +: WCOUNT_W] <= MSHR_WAITERS);
+    end
+  end
+
+  a_waiters:       assert property (@(posedge clk) disable iff (!rst_n) &count_ok);
+  a_alloc_free:    assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> !busy[alloc_id]);
+  a_merge_open:    assert property (@(posedge clk) disable iff (!rst_n)
+                                    merge_valid |-> busy[merge_id] && !filled[merge_id] && !marked[merge_id] &&
+                                                    !failed[merge_id] &&
+                                                    count[merge_id*WCOUNT_W +: WCOUNT_W] < MSHR_WAITERS);
+  a_install_clean: assert property (@(posedge clk) disable iff (!rst_n)
+                                    inst_done |-> busy[e1_mshr] && !marked[e1_mshr] && !failed[e1_mshr]);
+  a_free_done:     assert property (@(posedge clk) disable iff (!rst_n)
+                                    free_now |-> busy[e1_mshr] && filled[e1_mshr] &&
+                                                  !(cur_valid && cur_mshr == e1_mshr));
+  a_walk_count:    assert property (@(posedge clk) disable iff (!rst_n)
+                                    cur_valid |-> cur_next < count[cur_mshr*WCOUNT_W +: WCOUNT_W]);
+
+endmodule
+
+bind emp_cache emp_cache_chk u_cache_chk (
+    .clk                   (clk),
+    .rst_n                 (rst_n),
+    .rob_lookup_valid      (rob_lookup_valid),
+    .cache_lookup_ready    (cache_lookup_ready),
+    .rob_lookup_domain     (rob_lookup_domain),
+    .rob_lookup_jslot      (rob_lookup_jslot),
+    .rob_lookup_slot       (rob_lookup_slot),
+    .rob_lookup_laddr      (rob_lookup_laddr),
+    .rob_lookup_line       (rob_lookup_line),
+    .rob_lookup_row        (rob_lookup_row),
+    .cache_rd_valid        (cache_rd_valid),
+    .rob_cache_rd_ready    (rob_cache_rd_ready),
+    .cache_rd_domain       (cache_rd_domain),
+    .cache_rd_laddr        (cache_rd_laddr),
+    .cache_rd_line         (cache_rd_line),
+    .cache_rd_row          (cache_rd_row),
+    .cache_rd_fill         (cache_rd_fill),
+    .cache_rd_mshr         (cache_rd_mshr),
+    .rob_fill_valid        (rob_fill_valid),
+    .rob_fill_mshr         (rob_fill_mshr),
+    .cache_wr_valid        (cache_wr_valid),
+    .rob_cache_wr_ready    (rob_cache_wr_ready),
+    .cache_wr_line         (cache_wr_line),
+    .cache_wr_row          (cache_wr_row),
+    .cache_wr_err          (cache_wr_err),
+    .cache_wr_data         (cache_wr_data),
+    .cache_tag_free_valid  (cache_tag_free_valid),
+    .cache_tag_free_domain (cache_tag_free_domain),
+    .hit_fire              (u_lookup.hit_fire),
+    .s1_rd_valid           (s1_rd_valid),
+    .s1_line               (s1_line),
+    .s1_domain             (s1_domain),
+    .merge_valid           (merge_valid),
+    .eng_wr_valid          (eng_wr_valid),
+    .eng_rd_valid          (eng_rd_valid),
+    .eng_wr_line           (eng_wr_line),
+    .out_domain            (u_outq.out_domain)
+);
+
+bind emp_cache emp_cache_state_chk u_cache_state_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .inst_we     (u_lookup.inst_we),
+    .inst_set    (u_lookup.inst_set),
+    .inst_tag    (u_lookup.inst_tag),
+    .walk1_valid (u_lookup.walk1_valid),
+    .walk1_set   (u_lookup.walk1_set),
+    .walk_clear  (u_lookup.walk_clear),
+    .valid_q     (u_lookup.valid_q),
+    .busy        (u_mshr.busy),
+    .filled     (u_mshr.filled),
+    .marked      (u_mshr.marked),
+    .failed      (u_mshr.failed),
+    .count       (u_mshr.count),
+    .alloc_valid (alloc_valid),
+    .alloc_id    (alloc_id),
+    .merge_valid (merge_valid),
+    .merge_id    (merge_id),
+    .inst_done   (inst_done),
+    .free_now    (u_mshr.free_now),
+    .e1_mshr     (u_mshr.e1_mshr),
+    .cur_valid   (u_mshr.cur_valid),
+    .cur_mshr    (u_mshr.cur_mshr),
+    .cur_next    (u_mshr.cur_next)
+);
