@@ -434,13 +434,20 @@ one of four outcomes:
        A one-beat read goes out on the requester's tag into its own line and
        is never installed.
 
-The lookup pipeline never waits for memory. It stalls only when the buffers
-of hits, replays and outgoing reads are full.
+The lookup pipeline never waits for memory. Stage 1 holds its lookup only
+while the buffers of hits, replays and outgoing reads are full, for one cycle
+when an install writes the data RAM of the way it hits, and in a cycle that
+the invalidation walk takes. A held lookup reads its set's tags again, so it
+always decides on tags at most one install old.
 
 Fills. The fill's R beat lands in the first waiter's reorder line through the
 ordinary R path, and emp_rob copies it to the cache one cycle later
 (``rob_fill_*``). The cache writes it into the MSHR's fill buffer (32 x 512,
-1R1W), replays it to the other waiters one at a time and installs it. Each
+1R1W) and queues the MSHR for the fill engine. The engine takes one MSHR at a
+time, installs the line in its first cycle and then replays it to the other
+waiters one per cycle. A lookup that merges in the cycle the fill arrives is
+counted in and replayed like the others, and from the next cycle the MSHR
+takes no waiter. Each
 replay returns the waiter's tag. The install picks a way allowed by the
 allocating domain's WAY_MASK: the lowest-numbered invalid allowed way, else
 the least recently used allowed way. LRU order is kept per set in flops and
@@ -471,13 +478,19 @@ the cache.
 Invalidation. A slot is invalidated when any of its registers is written and
 when software writes its bit to CACHE_INVAL. ``regs_s_inval`` sets the slot's
 pending bit. The sweep takes one pending slot at a time, computes its extent
-from the slot registers as they are at the start, marks every MSHR whose line
-lies in the extent, and then walks the 256 sets in lookup cycles that are
-otherwise idle, clearing every valid line in the extent. A marked MSHR
+from the slot registers as they are at the start, and then walks the 256 sets
+through the tag read port, clearing every valid line in the extent. The walk
+uses lookup cycles that are otherwise idle, and after three cycles without one
+it takes the fourth, so a walk ends within 1,024 cycles even when a lookup
+arrives every cycle. During the first 32 cycles of the walk the sweep also
+reads every MSHR and marks those whose line lies in the extent. Installs wait
+until the last mark has landed, because an install of a fill not yet marked
+could otherwise land in a set the walk has already passed. A marked MSHR
 delivers its fill to its waiters but never installs it and takes no new
-waiter. While a slot's pending bit is set, lookups of that slot go uncached.
-A new request for a slot whose sweep is running keeps its pending bit set and
-runs the sweep again, so the last sweep always sees the final registers.
+waiter. While a slot's pending bit is set, lookups of that slot go uncached,
+starting in the cycle of the request. A new request for a slot whose sweep is
+running keeps its pending bit set and runs the sweep again, so the last sweep
+always sees the final registers.
 
 Tags. The scheduler charges a cacheable ROW ``nlines`` tags at grant. A line
 that hits or whose merged fill is replayed returns its tag through

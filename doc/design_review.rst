@@ -72,14 +72,15 @@ how the design answers it and which test or run covers it. Tests are named as
      - medium
      - R has fixed priority. Hits and replays queue behind it and back-pressure
        the lookup pipeline.
-     - Cache not built. Planned for the cache unit test.
+     - ``unit-cache`` (back-pressure on the write port)
    * - DR-8
      - Installs and the invalidation sweep take the one-port tag RAMs and stall
        lookups.
      - medium
      - Tags in one-read, one-write RAMs with valid bits in flops. The sweep
-       uses idle lookup cycles.
-     - Cache not built.
+       uses idle lookup cycles and takes one cycle in four under full load, so
+       a walk ends within 1,024 cycles.
+     - ``unit-cache`` (``inval_pending``)
    * - DR-9
      - With two job slots per queue, a queue of short jobs keeps the bus only
        20% busy.

@@ -4,59 +4,98 @@
 // uncached read. Fills are replayed to merged waiters and installed under the
 // allocating domain's way mask, and table slots are invalidated by a sweep.
 module emp_cache (
-    input  wire           clk,
-    input  wire           rst_n,
-
-    // Configuration
-    input  wire [31:0]    regs_d_way_mask,
-    input  wire [1535:0]  regs_s_base,
-    input  wire [1023:0]  regs_s_rows,
-    input  wire [639:0]   regs_s_stride,
-    input  wire [319:0]   regs_s_dim,
-    input  wire [63:0]    regs_s_fmt,
-    input  wire [31:0]    regs_s_inval,
-    output wire [31:0]    cache_s_inval_pending,
-
-    // Lookups
-    input  wire           rob_lookup_valid,
-    output wire           cache_lookup_ready,
-    input  wire [2:0]     rob_lookup_domain,
-    input  wire [5:0]     rob_lookup_jslot,
-    input  wire [1:0]     rob_lookup_slot,
-    input  wire [41:0]    rob_lookup_laddr,
-    input  wire [8:0]     rob_lookup_line,
-    input  wire [8:0]     rob_lookup_row,
-
-    // One-beat reads issued by emp_rob
-    output wire           cache_rd_valid,
-    input  wire           rob_cache_rd_ready,
-    output wire [2:0]     cache_rd_domain,
-    output wire [41:0]    cache_rd_laddr,
-    output wire [8:0]     cache_rd_line,
-    output wire [8:0]     cache_rd_row,
-    output wire           cache_rd_fill,
-    output wire [4:0]     cache_rd_mshr,
-
-    // Fill beats
-    input  wire           rob_fill_valid,
-    input  wire [4:0]     rob_fill_mshr,
-    input  wire           rob_fill_err,
-    input  wire [511:0]   rob_fill_data,
-
-    // Writes into reorder lines
-    output wire           cache_wr_valid,
-    input  wire           rob_cache_wr_ready,
-    output wire [8:0]     cache_wr_line,
-    output wire [8:0]     cache_wr_row,
-    output wire           cache_wr_err,
-    output wire [511:0]   cache_wr_data,
-
-    // Tag returns
-    output wire           cache_tag_free_valid,
-    output wire [2:0]     cache_tag_free_domain
+    clk,
+    rst_n,
+    regs_d_way_mask,
+    regs_s_base,
+    regs_s_rows,
+    regs_s_stride,
+    regs_s_dim,
+    regs_s_fmt,
+    regs_s_inval,
+    cache_s_inval_pending,
+    rob_lookup_valid,
+    cache_lookup_ready,
+    rob_lookup_domain,
+    rob_lookup_jslot,
+    rob_lookup_slot,
+    rob_lookup_laddr,
+    rob_lookup_line,
+    rob_lookup_row,
+    cache_rd_valid,
+    rob_cache_rd_ready,
+    cache_rd_domain,
+    cache_rd_laddr,
+    cache_rd_line,
+    cache_rd_row,
+    cache_rd_fill,
+    cache_rd_mshr,
+    rob_fill_valid,
+    rob_fill_mshr,
+    rob_fill_err,
+    rob_fill_data,
+    cache_wr_valid,
+    rob_cache_wr_ready,
+    cache_wr_line,
+    cache_wr_row,
+    cache_wr_err,
+    cache_wr_data,
+    cache_tag_free_valid,
+    cache_tag_free_domain
 );
 
 `include "emp_defs.vh"
+
+    input  wire                              clk;
+    input  wire                              rst_n;
+
+    // Configuration
+    input  wire [NUM_DOMAINS*CACHE_WAYS-1:0] regs_d_way_mask;
+    input  wire [NUM_SLOTS*ADDR_W-1:0]       regs_s_base;
+    input  wire [NUM_SLOTS*ROWS_W-1:0]       regs_s_rows;
+    input  wire [NUM_SLOTS*STRIDE_W-1:0]     regs_s_stride;
+    input  wire [NUM_SLOTS*DIM_W-1:0]        regs_s_dim;
+    input  wire [NUM_SLOTS*FMT_W-1:0]        regs_s_fmt;
+    input  wire [NUM_SLOTS-1:0]              regs_s_inval;
+    output wire [NUM_SLOTS-1:0]              cache_s_inval_pending;
+
+    // Lookups
+    input  wire                              rob_lookup_valid;
+    output wire                              cache_lookup_ready;
+    input  wire [DOMAIN_W-1:0]               rob_lookup_domain;
+    input  wire [JSLOT_W-1:0]                rob_lookup_jslot;
+    input  wire [SLOT_W-1:0]                 rob_lookup_slot;
+    input  wire [LINE_ADDR_W-1:0]            rob_lookup_laddr;
+    input  wire [LINE_ID_W-1:0]              rob_lookup_line;
+    input  wire [LINE_ID_W-1:0]              rob_lookup_row;
+
+    // One-beat reads issued by emp_rob
+    output wire                              cache_rd_valid;
+    input  wire                              rob_cache_rd_ready;
+    output wire [DOMAIN_W-1:0]               cache_rd_domain;
+    output wire [LINE_ADDR_W-1:0]            cache_rd_laddr;
+    output wire [LINE_ID_W-1:0]              cache_rd_line;
+    output wire [LINE_ID_W-1:0]              cache_rd_row;
+    output wire                              cache_rd_fill;
+    output wire [MSHR_W-1:0]                 cache_rd_mshr;
+
+    // Fill beats
+    input  wire                              rob_fill_valid;
+    input  wire [MSHR_W-1:0]                 rob_fill_mshr;
+    input  wire                              rob_fill_err;
+    input  wire [LINE_BITS-1:0]              rob_fill_data;
+
+    // Writes into reorder lines
+    output wire                              cache_wr_valid;
+    input  wire                              rob_cache_wr_ready;
+    output wire [LINE_ID_W-1:0]              cache_wr_line;
+    output wire [LINE_ID_W-1:0]              cache_wr_row;
+    output wire                              cache_wr_err;
+    output wire [LINE_BITS-1:0]              cache_wr_data;
+
+    // Tag returns
+    output wire                              cache_tag_free_valid;
+    output wire [DOMAIN_W-1:0]               cache_tag_free_domain;
 
     localparam RDQ_DEPTH = 4;
     localparam RDQ_CNT_W = 3;

@@ -5,74 +5,125 @@
 // invalidation walk share the tag RAMs' read port, and installs write tags and
 // data without taking a lookup cycle.
 module emp_cache_lookup (
-    input  wire           clk,
-    input  wire           rst_n,
-
-    // Lookups from emp_rob
-    input  wire           rob_lookup_valid,
-    output wire           cache_lookup_ready,
-    input  wire [2:0]     rob_lookup_domain,
-    input  wire [5:0]     rob_lookup_jslot,
-    input  wire [1:0]     rob_lookup_slot,
-    input  wire [41:0]    rob_lookup_laddr,
-    input  wire [8:0]     rob_lookup_line,
-    input  wire [8:0]     rob_lookup_row,
-
-    input  wire [31:0]    regs_d_way_mask,
-    input  wire [31:0]    inval_now,
-
-    // MSHR table, searched with the stage 1 line address
-    output wire [41:0]    s1_laddr,
-    input  wire           cam_match,
-    input  wire           cam_accept,
-    input  wire [4:0]     cam_accept_id,
-    input  wire [2:0]     cam_accept_index,
-    input  wire           free_any,
-    input  wire [4:0]     free_id,
-
-    output wire           alloc_valid,
-    output wire [4:0]     alloc_id,
-    output wire           merge_valid,
-    output wire [4:0]     merge_id,
-    output wire [2:0]     merge_index,
-    output wire [2:0]     s1_domain,
-    output wire [5:0]     s1_jslot,
-    output wire [8:0]     s1_line,
-    output wire [8:0]     s1_row,
-
-    // Reads for emp_rob
-    input  wire           rd_room,
-    output wire           s1_fire,
-    output wire           s1_rd_valid,
-    output wire           s1_rd_fill,
-
-    // Output queues
-    input  wire [7:0]     outq_room_lookup,
-    output wire           s1_reserve,
-    output reg            s2_write,
-    output reg  [2:0]     s2_domain,
-    output reg  [8:0]     s2_line,
-    output reg  [8:0]     s2_row,
-    output wire [511:0]   s2_data,
-
-    input  wire           engine_hold,
-
-    // Install of a fill
-    input  wire           inst_req,
-    input  wire [41:0]    inst_laddr,
-    input  wire [3:0]     inst_mask,
-    input  wire [511:0]   inst_data,
-    output wire           inst_done,
-
-    // Invalidation walk
-    input  wire           walk_valid,
-    input  wire [7:0]     walk_set,
-    input  wire [41:0]    walk_lo,
-    input  wire [47:0]    walk_hi,
-    output wire           walk_take
+    clk,
+    rst_n,
+    rob_lookup_valid,
+    cache_lookup_ready,
+    rob_lookup_domain,
+    rob_lookup_jslot,
+    rob_lookup_slot,
+    rob_lookup_laddr,
+    rob_lookup_line,
+    rob_lookup_row,
+    regs_d_way_mask,
+    inval_now,
+    s1_laddr,
+    cam_match,
+    cam_accept,
+    cam_accept_id,
+    cam_accept_index,
+    free_any,
+    free_id,
+    alloc_valid,
+    alloc_id,
+    merge_valid,
+    merge_id,
+    merge_index,
+    s1_domain,
+    s1_jslot,
+    s1_line,
+    s1_row,
+    rd_room,
+    s1_fire,
+    s1_rd_valid,
+    s1_rd_fill,
+    outq_room_lookup,
+    s1_reserve,
+    s2_write,
+    s2_domain,
+    s2_line,
+    s2_row,
+    s2_data,
+    engine_hold,
+    inst_req,
+    inst_laddr,
+    inst_mask,
+    inst_data,
+    inst_done,
+    walk_valid,
+    walk_set,
+    walk_lo,
+    walk_hi,
+    walk_take
 );
 
 `include "emp_defs.vh"
+
+    input  wire                              clk;
+    input  wire                              rst_n;
+
+    // Lookups from emp_rob
+    input  wire                              rob_lookup_valid;
+    output wire                              cache_lookup_ready;
+    input  wire [DOMAIN_W-1:0]               rob_lookup_domain;
+    input  wire [JSLOT_W-1:0]                rob_lookup_jslot;
+    input  wire [SLOT_W-1:0]                 rob_lookup_slot;
+    input  wire [LINE_ADDR_W-1:0]            rob_lookup_laddr;
+    input  wire [LINE_ID_W-1:0]              rob_lookup_line;
+    input  wire [LINE_ID_W-1:0]              rob_lookup_row;
+
+    input  wire [NUM_DOMAINS*CACHE_WAYS-1:0] regs_d_way_mask;
+    input  wire [NUM_SLOTS-1:0]              inval_now;
+
+    // MSHR table, searched with the stage 1 line address
+    output wire [LINE_ADDR_W-1:0]            s1_laddr;
+    input  wire                              cam_match;
+    input  wire                              cam_accept;
+    input  wire [MSHR_W-1:0]                 cam_accept_id;
+    input  wire [WAITER_W-1:0]               cam_accept_index;
+    input  wire                              free_any;
+    input  wire [MSHR_W-1:0]                 free_id;
+
+    output wire                              alloc_valid;
+    output wire [MSHR_W-1:0]                 alloc_id;
+    output wire                              merge_valid;
+    output wire [MSHR_W-1:0]                 merge_id;
+    output wire [WAITER_W-1:0]               merge_index;
+    output wire [DOMAIN_W-1:0]               s1_domain;
+    output wire [JSLOT_W-1:0]                s1_jslot;
+    output wire [LINE_ID_W-1:0]              s1_line;
+    output wire [LINE_ID_W-1:0]              s1_row;
+
+    // Reads for emp_rob
+    input  wire                              rd_room;
+    output wire                              s1_fire;
+    output wire                              s1_rd_valid;
+    output wire                              s1_rd_fill;
+
+    // Output queues
+    input  wire [NUM_DOMAINS-1:0]            outq_room_lookup;
+    output wire                              s1_reserve;
+    output reg                               s2_write;
+    output reg  [DOMAIN_W-1:0]               s2_domain;
+    output reg  [LINE_ID_W-1:0]              s2_line;
+    output reg  [LINE_ID_W-1:0]              s2_row;
+    output wire [LINE_BITS-1:0]              s2_data;
+
+    input  wire                              engine_hold;
+
+    // Install of a fill
+    input  wire                              inst_req;
+    input  wire [LINE_ADDR_W-1:0]            inst_laddr;
+    input  wire [CACHE_WAYS-1:0]             inst_mask;
+    input  wire [LINE_BITS-1:0]              inst_data;
+    output wire                              inst_done;
+
+    // Invalidation walk
+    input  wire                              walk_valid;
+    input  wire [SET_W-1:0]                  walk_set;
+    input  wire [LINE_ADDR_W-1:0]            walk_lo;
+    input  wire [ADDR_W-1:0]                 walk_hi;
+    output wire                              walk_take;
 
     localparam LRU_W  = 6;
     localparam HI_W   = ADDR_W;

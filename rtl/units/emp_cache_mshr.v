@@ -5,76 +5,127 @@
 // line, writing an error or re-issuing an uncached read, before it frees the
 // entry. An entry takes no waiter after its fill has arrived.
 module emp_cache_mshr (
-    input  wire           clk,
-    input  wire           rst_n,
-
-    input  wire [31:0]    regs_d_way_mask,
-
-    // Search by the stage 1 line address
-    input  wire [41:0]    s1_laddr,
-    output wire           cam_match,
-    output wire           cam_accept,
-    output reg  [4:0]     cam_accept_id,
-    output reg  [2:0]     cam_accept_index,
-    output reg            free_any,
-    output reg  [4:0]     free_id,
-
-    // Allocation and merge from stage 1
-    input  wire           alloc_valid,
-    input  wire [4:0]     alloc_id,
-    input  wire           merge_valid,
-    input  wire [4:0]     merge_id,
-    input  wire [2:0]     merge_index,
-    input  wire [2:0]     s1_domain,
-    input  wire [5:0]     s1_jslot,
-    input  wire [8:0]     s1_line,
-    input  wire [8:0]     s1_row,
-
-    // Fill beats from emp_rob
-    input  wire           rob_fill_valid,
-    input  wire [4:0]     rob_fill_mshr,
-    input  wire           rob_fill_err,
-    input  wire [511:0]   rob_fill_data,
-
-    // Invalidation marks
-    input  wire [4:0]     mark_index,
-    output wire [41:0]    mark_laddr,
-    output wire           mark_busy,
-    input  wire           mark_valid,
-    input  wire [4:0]     mark_id,
-
-    // Install port
-    output wire           inst_req,
-    output wire [41:0]    inst_laddr,
-    output wire [3:0]     inst_mask,
-    output wire [511:0]   inst_data,
-    input  wire           inst_done,
-    input  wire           inst_freeze,
-
-    // Shared ports of the lookup pipeline
-    input  wire           s1_fire,
-    input  wire           s2_write,
-    input  wire [7:0]     outq_room_engine,
-    input  wire           rd_room,
-    output reg            engine_hold,
-
-    // Replays and error writes
-    output wire           eng_wr_valid,
-    output wire [2:0]     eng_wr_domain,
-    output wire [8:0]     eng_wr_line,
-    output wire [8:0]     eng_wr_row,
-    output wire           eng_wr_err,
-    output wire [511:0]   eng_wr_data,
-
-    // Uncached re-issue after a failed fill
-    output wire           eng_rd_valid,
-    output wire [2:0]     eng_rd_domain,
-    output wire [41:0]    eng_rd_laddr,
-    output wire [8:0]     eng_rd_line,
-    output wire [8:0]     eng_rd_row
+    clk,
+    rst_n,
+    regs_d_way_mask,
+    s1_laddr,
+    cam_match,
+    cam_accept,
+    cam_accept_id,
+    cam_accept_index,
+    free_any,
+    free_id,
+    alloc_valid,
+    alloc_id,
+    merge_valid,
+    merge_id,
+    merge_index,
+    s1_domain,
+    s1_jslot,
+    s1_line,
+    s1_row,
+    rob_fill_valid,
+    rob_fill_mshr,
+    rob_fill_err,
+    rob_fill_data,
+    mark_index,
+    mark_laddr,
+    mark_busy,
+    mark_valid,
+    mark_id,
+    inst_req,
+    inst_laddr,
+    inst_mask,
+    inst_data,
+    inst_done,
+    inst_freeze,
+    s1_fire,
+    s2_write,
+    outq_room_engine,
+    rd_room,
+    engine_hold,
+    eng_wr_valid,
+    eng_wr_domain,
+    eng_wr_line,
+    eng_wr_row,
+    eng_wr_err,
+    eng_wr_data,
+    eng_rd_valid,
+    eng_rd_domain,
+    eng_rd_laddr,
+    eng_rd_line,
+    eng_rd_row
 );
 
 `include "emp_defs.vh"
+
+    input  wire                              clk;
+    input  wire                              rst_n;
+
+    input  wire [NUM_DOMAINS*CACHE_WAYS-1:0] regs_d_way_mask;
+
+    // Search by the stage 1 line address
+    input  wire [LINE_ADDR_W-1:0]            s1_laddr;
+    output wire                              cam_match;
+    output wire                              cam_accept;
+    output reg  [MSHR_W-1:0]                 cam_accept_id;
+    output reg  [WAITER_W-1:0]               cam_accept_index;
+    output reg                               free_any;
+    output reg  [MSHR_W-1:0]                 free_id;
+
+    // Allocation and merge from stage 1
+    input  wire                              alloc_valid;
+    input  wire [MSHR_W-1:0]                 alloc_id;
+    input  wire                              merge_valid;
+    input  wire [MSHR_W-1:0]                 merge_id;
+    input  wire [WAITER_W-1:0]               merge_index;
+    input  wire [DOMAIN_W-1:0]               s1_domain;
+    input  wire [JSLOT_W-1:0]                s1_jslot;
+    input  wire [LINE_ID_W-1:0]              s1_line;
+    input  wire [LINE_ID_W-1:0]              s1_row;
+
+    // Fill beats from emp_rob
+    input  wire                              rob_fill_valid;
+    input  wire [MSHR_W-1:0]                 rob_fill_mshr;
+    input  wire                              rob_fill_err;
+    input  wire [LINE_BITS-1:0]              rob_fill_data;
+
+    // Invalidation marks
+    input  wire [MSHR_W-1:0]                 mark_index;
+    output wire [LINE_ADDR_W-1:0]            mark_laddr;
+    output wire                              mark_busy;
+    input  wire                              mark_valid;
+    input  wire [MSHR_W-1:0]                 mark_id;
+
+    // Install port
+    output wire                              inst_req;
+    output wire [LINE_ADDR_W-1:0]            inst_laddr;
+    output wire [CACHE_WAYS-1:0]             inst_mask;
+    output wire [LINE_BITS-1:0]              inst_data;
+    input  wire                              inst_done;
+    input  wire                              inst_freeze;
+
+    // Shared ports of the lookup pipeline
+    input  wire                              s1_fire;
+    input  wire                              s2_write;
+    input  wire [NUM_DOMAINS-1:0]            outq_room_engine;
+    input  wire                              rd_room;
+    output reg                               engine_hold;
+
+    // Replays and error writes
+    output wire                              eng_wr_valid;
+    output wire [DOMAIN_W-1:0]               eng_wr_domain;
+    output wire [LINE_ID_W-1:0]              eng_wr_line;
+    output wire [LINE_ID_W-1:0]              eng_wr_row;
+    output wire                              eng_wr_err;
+    output wire [LINE_BITS-1:0]              eng_wr_data;
+
+    // Uncached re-issue after a failed fill
+    output wire                              eng_rd_valid;
+    output wire [DOMAIN_W-1:0]               eng_rd_domain;
+    output wire [LINE_ADDR_W-1:0]            eng_rd_laddr;
+    output wire [LINE_ID_W-1:0]              eng_rd_line;
+    output wire [LINE_ID_W-1:0]              eng_rd_row;
 
     localparam WCOUNT_W   = WAITER_W + 1;
     localparam WAITER_REC = DOMAIN_W + JSLOT_W + 2 * LINE_ID_W;

@@ -2,37 +2,59 @@
 // reorder buffer. Each domain owns four words of one line RAM; the heads are
 // offered round robin by domain, and every write taken returns one tag.
 module emp_cache_outq (
-    input  wire           clk,
-    input  wire           rst_n,
-
-    // Reservations
-    input  wire           lookup_reserve,
-    input  wire [2:0]     lookup_domain,
-    output wire [7:0]     room_lookup,
-    output wire [7:0]     room_engine,
-
-    // Writes, each with its place reserved
-    input  wire           wr_valid,
-    input  wire           wr_from_engine,
-    input  wire [2:0]     wr_domain,
-    input  wire [8:0]     wr_line,
-    input  wire [8:0]     wr_row,
-    input  wire           wr_err,
-    input  wire [511:0]   wr_data,
-
-    // Writes into reorder lines
-    output reg            cache_wr_valid,
-    input  wire           rob_cache_wr_ready,
-    output reg  [8:0]     cache_wr_line,
-    output reg  [8:0]     cache_wr_row,
-    output reg            cache_wr_err,
-    output wire [511:0]   cache_wr_data,
-
-    output reg            cache_tag_free_valid,
-    output reg  [2:0]     cache_tag_free_domain
+    clk,
+    rst_n,
+    lookup_reserve,
+    lookup_domain,
+    room_lookup,
+    room_engine,
+    wr_valid,
+    wr_from_engine,
+    wr_domain,
+    wr_line,
+    wr_row,
+    wr_err,
+    wr_data,
+    cache_wr_valid,
+    rob_cache_wr_ready,
+    cache_wr_line,
+    cache_wr_row,
+    cache_wr_err,
+    cache_wr_data,
+    cache_tag_free_valid,
+    cache_tag_free_domain
 );
 
 `include "emp_defs.vh"
+
+    input  wire                   clk;
+    input  wire                   rst_n;
+
+    // Reservations
+    input  wire                   lookup_reserve;
+    input  wire [DOMAIN_W-1:0]    lookup_domain;
+    output wire [NUM_DOMAINS-1:0] room_lookup;
+    output wire [NUM_DOMAINS-1:0] room_engine;
+
+    // Writes, each with its place reserved
+    input  wire                   wr_valid;
+    input  wire                   wr_from_engine;
+    input  wire [DOMAIN_W-1:0]    wr_domain;
+    input  wire [LINE_ID_W-1:0]   wr_line;
+    input  wire [LINE_ID_W-1:0]   wr_row;
+    input  wire                   wr_err;
+    input  wire [LINE_BITS-1:0]   wr_data;
+
+    // Writes into reorder lines
+    output reg                    cache_wr_valid;
+    input  wire                   rob_cache_wr_ready;
+    output reg  [LINE_ID_W-1:0]   cache_wr_line;
+    output reg  [LINE_ID_W-1:0]   cache_wr_row;
+    output reg                    cache_wr_err;
+    output wire [LINE_BITS-1:0]   cache_wr_data;
+
+    output reg                    cache_tag_free_valid;
+    output reg  [DOMAIN_W-1:0]    cache_tag_free_domain;
 
     localparam DEPTH      = 4;
     localparam PTR_W      = 2;

@@ -5,34 +5,55 @@
 // lies in the extent. A slot invalidated again while its sweep runs stays
 // pending and is swept again.
 module emp_cache_sweep (
-    input  wire           clk,
-    input  wire           rst_n,
-
-    input  wire [1535:0]  regs_s_base,
-    input  wire [1023:0]  regs_s_rows,
-    input  wire [639:0]   regs_s_stride,
-    input  wire [319:0]   regs_s_dim,
-    input  wire [63:0]    regs_s_fmt,
-    input  wire [31:0]    regs_s_inval,
-    output reg  [31:0]    pending,
-
-    // MSHR marks
-    output reg  [4:0]     mark_index,
-    input  wire [41:0]    mark_laddr,
-    input  wire           mark_busy,
-    output reg            mark_valid,
-    output reg  [4:0]     mark_id,
-
-    // Set walk
-    output wire           walk_valid,
-    output reg  [7:0]     walk_set,
-    input  wire           walk_take,
-    output reg  [41:0]    walk_lo,
-    output reg  [47:0]    walk_hi,
-    output wire           inst_freeze
+    clk,
+    rst_n,
+    regs_s_base,
+    regs_s_rows,
+    regs_s_stride,
+    regs_s_dim,
+    regs_s_fmt,
+    regs_s_inval,
+    pending,
+    mark_index,
+    mark_laddr,
+    mark_busy,
+    mark_valid,
+    mark_id,
+    walk_valid,
+    walk_set,
+    walk_take,
+    walk_lo,
+    walk_hi,
+    inst_freeze
 );
 
 `include "emp_defs.vh"
+
+    input  wire                          clk;
+    input  wire                          rst_n;
+
+    input  wire [NUM_SLOTS*ADDR_W-1:0]   regs_s_base;
+    input  wire [NUM_SLOTS*ROWS_W-1:0]   regs_s_rows;
+    input  wire [NUM_SLOTS*STRIDE_W-1:0] regs_s_stride;
+    input  wire [NUM_SLOTS*DIM_W-1:0]    regs_s_dim;
+    input  wire [NUM_SLOTS*FMT_W-1:0]    regs_s_fmt;
+    input  wire [NUM_SLOTS-1:0]          regs_s_inval;
+    output reg  [NUM_SLOTS-1:0]          pending;
+
+    // MSHR marks
+    output reg  [MSHR_W-1:0]             mark_index;
+    input  wire [LINE_ADDR_W-1:0]        mark_laddr;
+    input  wire                          mark_busy;
+    output reg                           mark_valid;
+    output reg  [MSHR_W-1:0]             mark_id;
+
+    // Set walk
+    output wire                          walk_valid;
+    output reg  [SET_W-1:0]              walk_set;
+    input  wire                          walk_take;
+    output reg  [LINE_ADDR_W-1:0]        walk_lo;
+    output reg  [ADDR_W-1:0]             walk_hi;
+    output wire                          inst_freeze;
 
     localparam PROD_W     = ROWS_W + STRIDE_W;
     localparam END_W      = PROD_W + 2;
