@@ -186,6 +186,10 @@ module emp_cache_lookup (
         end
     end
 
+    // Stage 2 registers of a hit
+    reg  [WAY_W-1:0]       s2_way;
+    reg  [SET_W-1:0]       s2_set;
+
     // Stage 1 registers
 
     reg                    s1_valid;
@@ -290,13 +294,17 @@ module emp_cache_lookup (
     wire [SET_W-1:0]       inst_set = inst_laddr[SET_W-1:0];
     wire [CACHE_TAG_W-1:0] inst_tag = inst_laddr[LINE_ADDR_W-1:SET_W];
     wire [CACHE_WAYS-1:0]  inst_valid4 = valid_q[inst_set*CACHE_WAYS +: CACHE_WAYS];
-    wire [LRU_W-1:0]       inst_lru = lru_q[inst_set*LRU_W +: LRU_W];
+    wire [LRU_W-1:0]       inst_lru_q = lru_q[inst_set*LRU_W +: LRU_W];
+    wire [LRU_W-1:0]       inst_lru;
     wire [CACHE_WAYS-1:0]  inst_free = inst_mask & ~inst_valid4;
     wire [CACHE_WAYS-1:0]  inst_free_first = inst_free & (~inst_free + 1'b1);
     wire [CACHE_WAYS-1:0]  inst_old;
     reg  [CACHE_WAYS-1:0]  inst_way_1h;
     reg  [WAY_W-1:0]       inst_way;
 
+    // A hit of the previous cycle reaches the LRU flops only at the end of
+    // this one, so the install choice applies it here.
+    assign inst_lru = (s2_write && s2_set == inst_set) ? lru_touch(inst_lru_q, s2_way) : inst_lru_q;
     assign inst_old = lru_oldest(inst_lru, inst_mask);
 
     always @(*) begin
@@ -430,9 +438,6 @@ module emp_cache_lookup (
     endgenerate
 
     // Stage 2, hit data into the output queue
-
-    reg [WAY_W-1:0] s2_way;
-    reg [SET_W-1:0] s2_set;
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
