@@ -476,6 +476,11 @@ lies in the extent, and then walks the 256 sets in lookup cycles that are
 otherwise idle, clearing every valid line in the extent. A marked MSHR
 delivers its fill to its waiters but never installs it and takes no new
 waiter. While a slot's pending bit is set, lookups of that slot go uncached.
+Idle cycles alone would let a steady lookup stream hold a sweep off
+indefinitely, so when lookups arrive in every cycle the sweep takes one lookup
+cycle in four. The walk of one slot therefore ends within 1,024 cycles under
+any load, and the whole sweep within 1,056 cycles of its request when no other
+slot is pending.
 A new request for a slot whose sweep is running keeps its pending bit set and
 runs the sweep again, so the last sweep always sees the final registers.
 

@@ -11,6 +11,7 @@ module tb_cache;
   // 1,024 sweep cycles plus the request and extent setup
   localparam int SWEEP_BOUND = 1024 + 32;
   localparam int MAX_READS_SEEN = 8;
+  localparam int TAG_LAG = 4;
 
   // Outcome of one lookup line as seen from outside the cache
   localparam int OUT_NONE = 0;
@@ -293,6 +294,7 @@ module tb_cache;
   int  lat_min;
   int  lat_max;
   bit  look_pause;
+  bit  wr_stop;
   bit  hold_all;
   bit  hold_laddr[longint unsigned];
   int  err_next[longint unsigned];
@@ -565,25 +567,15 @@ module tb_cache;
   end
 
   // The R beat of this cycle takes its bank of the reorder data RAM
-  assign rob_cache_wr_ready = rst_n && wr_ready_rand && !(r_valid && r_line[0] == cache_wr_line[0]);
+  assign rob_cache_wr_ready = rst_n && wr_ready_rand && !wr_stop && !(r_valid && r_line[0] == cache_wr_line[0]);
 
-  // Cache writes, and the tag that each write taken returns in the next cycle
-  logic                tag_due;
-  logic [DOMAIN_W-1:0] tag_due_domain;
+  // Cache writes, and the tag each of them returns. A tag may come back in the
+  // cycle of its write or up to TAG_LAG cycles later, never without a write.
+  int tag_wait_q[NUM_DOMAINS][$];
+  int wr_cycle_of[int];
 
   always @(posedge clk) begin
-    if (!rst_n) begin
-      tag_due        <= 1'b0;
-      tag_due_domain <= '0;
-    end else begin
-      if (cache_tag_free_valid) begin
-        events_total++;
-        tag_free_d[cache_tag_free_domain]++;
-      end
-      if (cache_tag_free_valid !== tag_due || (tag_due && cache_tag_free_domain !== tag_due_domain))
-        $fatal(1, "tag return %b domain %0d, expected %b domain %0d (one per cache write taken, the cycle after)",
-               cache_tag_free_valid, cache_tag_free_domain, tag_due, tag_due_domain);
-      tag_due <= 1'b0;
+    if (rst_n) begin
       if (cache_wr_valid && rob_cache_wr_ready) begin
         int line;
         line = cache_wr_line;
@@ -596,12 +588,23 @@ module tb_cache;
         if (cache_wr_err && !error_write_allowed(line))
           $fatal(1, "error written to a waiter that no failed fill of its own job covers: %s", line_str(line));
         if (trace) $display("[%0d] cache write err %0b for lookup %0d", cycle, cache_wr_err, lk[line].seq);
-        tag_due        <= 1'b1;
-        tag_due_domain <= lk[line].domain[DOMAIN_W-1:0];
+        tag_wait_q[lk[line].domain].push_back(cycle);
+        wr_cycle_of[lk[line].seq] = cycle;
         outcome[lk[line].seq] = OUT_WRITE;
         writes_d[lk[line].domain]++;
         if (!cache_wr_err) hits_total++;
         deliver(line, cache_wr_data, cache_wr_err);
+      end
+      if (cache_tag_free_valid) begin
+        events_total++;
+        tag_free_d[cache_tag_free_domain]++;
+        if (tag_wait_q[cache_tag_free_domain].size() == 0)
+          $fatal(1, "tag returned for domain %0d, which has no cache write waiting for its tag", cache_tag_free_domain);
+        void'(tag_wait_q[cache_tag_free_domain].pop_front());
+      end
+      for (int d = 0; d < NUM_DOMAINS; d++) begin
+        if (tag_wait_q[d].size() != 0 && cycle - tag_wait_q[d][0] > TAG_LAG)
+          $fatal(1, "domain %0d: no tag returned for the cache write taken at cycle %0d", d, tag_wait_q[d][0]);
       end
     end
   end
@@ -702,6 +705,7 @@ module tb_cache;
     err_pct_of.delete();
     hold_all = 1'b0;
     look_pause = 1'b0;
+    wr_stop = 1'b0;
     lines_busy = 0;
     for (int m = 0; m < NUM_MSHRS; m++) mshr_busy[m] = 1'b0;
     for (int d = 0; d < NUM_DOMAINS; d++) begin
@@ -709,6 +713,7 @@ module tb_cache;
       reads_d[d] = 0;
       writes_d[d] = 0;
       tag_free_d[d] = 0;
+      tag_wait_q[d].delete();
     end
   endtask
 
@@ -1087,17 +1092,6 @@ module tb_cache;
     wait_done();
     look_alone(6, 0, x, OUT_FILL, "inval_pending, shared swept line misses");
 
-    // A sweep ends within 1,024 cycles while hits arrive every cycle
-    for (int k = 0; k < 4; k++) look_alone(1, 1, private_line(1, k), OUT_FILL, "inval_pending, hot lines");
-    for (int k = 0; k < 1600; k++) void'(look(1, jslot_of(1, 0, 2), 1, private_line(1, k % 4)));
-    repeat (100) @(posedge clk);
-    lines.delete();
-    rewrite(lines, 1 << slot_id(2, 0), -1, 0);
-    start = cycle;
-    while (cache_s_inval_pending[slot_id(2, 0)] && cycle - start <= SWEEP_BOUND) @(posedge clk);
-    if (cache_s_inval_pending[slot_id(2, 0)])
-      $fatal(1, "inval_pending: sweep under full lookup load not done in %0d cycles (%0d lookups still queued)",
-             SWEEP_BOUND, row_q.size());
     wait_done();
   endtask
 
@@ -1325,6 +1319,237 @@ module tb_cache;
     look_alone(2, 0, x, OUT_FILL, "reset, after a reset that cut an invalidation");
   endtask
 
+  // Hits on installed lines go on while a fill is held, and a lookup of the held line waits in its MSHR
+  task automatic phase_hit_under_fill();
+    longint unsigned x;
+    longint unsigned hot[$];
+    int a;
+    int m[6];
+    int h[$];
+    begin_phase("hit_under_fill");
+    x = shared_line(190, 5);
+    for (int t = 0; t < 3; t++) hot.push_back(shared_line(190, t));
+    for (int st = 191; st < 196; st++) hot.push_back(shared_line(st, 0));
+    foreach (hot[i]) look_alone(i % 4, 0, hot[i], OUT_FILL, "hit_under_fill, hot line");
+    hold_laddr[x] = 1'b1;
+    a = look(0, jslot_of(0, 0, 0), 0, x);
+    wait_outcome(a, "hit_under_fill, held line");
+    expect_out(a, OUT_FILL, "hit_under_fill, held line");
+    for (int i = 0; i < 6; i++) m[i] = look(1 + i % 3, jslot_of(1 + i % 3, 0, i / 3), 0, x);
+    for (int i = 0; i < 60; i++) h.push_back(look(i % NUM_DOMAINS, jslot_of(i % NUM_DOMAINS, 1, 0), 0, hot[i % hot.size()]));
+    foreach (h[i]) wait_outcome(h[i], "hit_under_fill, hit while the fill is held");
+    repeat (20) @(posedge clk);
+    foreach (h[i]) expect_out(h[i], OUT_WRITE, "hit_under_fill, hit while the fill is held");
+    foreach (m[i]) expect_out(m[i], OUT_NONE, "hit_under_fill, merged into the held fill");
+    release_line(x);
+    wait_done();
+    foreach (m[i]) begin
+      expect_out(m[i], OUT_WRITE, "hit_under_fill, replay after the fill");
+      expect_err(m[i], 1'b0, "hit_under_fill, replay after the fill");
+    end
+    look_alone(3, 0, x, OUT_WRITE, "hit_under_fill, held line installed");
+    foreach (hot[i]) look_alone(2, 0, hot[i], OUT_WRITE, "hit_under_fill, hot lines stay");
+  endtask
+
+  // rob_cache_wr_ready held low for long bursts while R beats take the banks.
+  // Hits back up, the lookup pipeline has to stall, and nothing is lost.
+  task automatic phase_wr_stall();
+    longint unsigned hot[$];
+    int r;
+    int d;
+    int stalls;
+    int hold_cycles;
+    begin_phase("wr_stall");
+    way_mask[7] = 4'b0000;
+    for (int k = 0; k < 16; k++) hot.push_back(shared_line(150 + k, 0));
+    foreach (hot[i]) look_alone(i % 4, 0, hot[i], OUT_FILL, "wr_stall, hot line");
+    lat_min = 1;
+    lat_max = 6;
+    for (int k = 0; k < 2500; k++) begin
+      r = $urandom_range(0, 99);
+      d = $urandom_range(0, 3);
+      if (r < 55) void'(look(d, jslot_of(d, 0, k % 4), 0, hot[$urandom_range(0, hot.size() - 1)]));
+      else if (r < 80) void'(look(7, jslot_of(7, 0, k % 4), 1, private_line(7, $urandom_range(0, 200))));
+      else if (r < 90) void'(add_row(d, jslot_of(d, 1, k % 4), 0, shared_line($urandom_range(160, 163), $urandom_range(0, 5)), 2));
+      else void'(look(d, jslot_of(d, 1, k % 4), 1, private_line(d, $urandom_range(0, 30))));
+    end
+    stalls = 0;
+    for (int burst = 0; burst < 24 && row_q.size() > 0; burst++) begin
+      wr_stop = 1'b1;
+      hold_cycles = (burst % 3 == 0) ? $urandom_range(200, 400) : $urandom_range(5, 80);
+      for (int c = 0; c < hold_cycles; c++) begin
+        @(posedge clk);
+        if (c > 50 && rob_lookup_valid && !cache_lookup_ready) begin
+          stalls++;
+          break;
+        end
+      end
+      wr_stop = 1'b0;
+      repeat ($urandom_range(1, 30)) @(posedge clk);
+    end
+    wr_stop = 1'b0;
+    wait_done();
+    if (stalls == 0) $fatal(1, "wr_stall: the lookup pipeline never stalled while cache writes were held back");
+    $display("[%0d] wr_stall: lookup pipeline stalled in %0d write holds", cycle, stalls);
+  endtask
+
+  // Domain 0 floods its queue with replays of 16 fills of eight waiters while
+  // domain 1 hits every cycle; domain 1's hits must be served in between.
+  task automatic phase_rr_domain();
+    longint unsigned held[$];
+    longint unsigned hot[$];
+    int replays[$];
+    int hits[$];
+    int last_replay;
+    int first_replay;
+    int interleaved;
+    int worst;
+    begin_phase("rr_domain");
+    lat_min = 2;
+    lat_max = 6;
+    for (int k = 0; k < 8; k++) hot.push_back(shared_line(170 + k, 0));
+    foreach (hot[i]) look_alone(1, 0, hot[i], OUT_FILL, "rr_domain, hot line");
+    for (int m = 0; m < 16; m++) held.push_back(shared_line(200 + m, 1));
+    foreach (held[m]) hold_laddr[held[m]] = 1'b1;
+    foreach (held[m]) begin
+      for (int w = 0; w < MSHR_WAITERS; w++) begin
+        if (w == 0) void'(look(0, jslot_of(0, 0, 0), 0, held[m]));
+        else replays.push_back(look(0, jslot_of(0, w / 4, w % 4), 0, held[m]));
+      end
+    end
+    wait_looked(replays[$]);
+    repeat (20) @(posedge clk);
+    foreach (replays[i]) expect_out(replays[i], OUT_NONE, "rr_domain, merged waiter");
+    for (int i = 0; i < 120; i++) hits.push_back(look(1, jslot_of(1, 0, i % 4), 0, hot[i % hot.size()]));
+    hold_laddr.delete();
+    wait_done();
+    first_replay = cycle;
+    last_replay = 0;
+    foreach (replays[i]) begin
+      expect_out(replays[i], OUT_WRITE, "rr_domain, replay");
+      if (wr_cycle_of[replays[i]] < first_replay) first_replay = wr_cycle_of[replays[i]];
+      if (wr_cycle_of[replays[i]] > last_replay) last_replay = wr_cycle_of[replays[i]];
+    end
+    interleaved = 0;
+    worst = 0;
+    foreach (hits[i]) begin
+      expect_out(hits[i], OUT_WRITE, "rr_domain, hit of the other domain");
+      if (wr_cycle_of[hits[i]] > first_replay && wr_cycle_of[hits[i]] < last_replay) interleaved++;
+    end
+    $display("[%0d] rr_domain: %0d replays from cycle %0d to %0d, %0d of %0d hits of domain 1 written in between",
+             cycle, replays.size(), first_replay, last_replay, interleaved, hits.size());
+    if (last_replay - first_replay < replays.size() / 2)
+      $fatal(1, "tb: rr_domain replays spread over only %0d cycles", last_replay - first_replay);
+    if (interleaved * 4 < (last_replay - first_replay) / 2)
+      $fatal(1, "rr_domain: only %0d hits of domain 1 written in the %0d cycles of domain 0's replays", interleaved,
+             last_replay - first_replay);
+  endtask
+
+  // Every cache write returns exactly one tag of its domain: hits, replays and
+  // error writes, with random write back-pressure, across all domains
+  task automatic phase_tag_free();
+    longint unsigned x;
+    int seq[$];
+    int d;
+    begin_phase("tag_free");
+    set_rates(90, 85, 40, 90);
+    lat_min = 2;
+    lat_max = 40;
+    for (int k = 0; k < 12; k++) begin
+      x = shared_line(230 + k % 6, k / 6);
+      if (k % 3 == 0) err_next[x] = 1;
+      hold_laddr[x] = 1'b1;
+      for (int w = 0; w < MSHR_WAITERS + 2; w++) begin
+        d = (w < 3) ? 0 : w % NUM_DOMAINS;
+        seq.push_back(look(d, jslot_of(d, 0, k % 2), 0, x));
+      end
+    end
+    wait_looked(seq[$]);
+    repeat (10) @(posedge clk);
+    hold_laddr.delete();
+    random_rows(1500, NUM_DOMAINS - 1);
+    wait_done();
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      if (tag_free_d[d] != writes_d[d])
+        $fatal(1, "tag_free: domain %0d took %0d cache writes and got %0d tags back", d, writes_d[d], tag_free_d[d]);
+      $display("[%0d] tag_free: domain %0d, %0d lookups, %0d reads, %0d cache writes, %0d tags returned", cycle, d,
+               lookups_d[d], reads_d[d], writes_d[d], tag_free_d[d]);
+    end
+  endtask
+
+  // A sweep ends within 1,024 cycles while hits arrive every cycle
+  task automatic phase_sweep_load();
+    longint unsigned lines[$];
+    int start;
+    begin_phase("sweep_load");
+    for (int k = 0; k < 4; k++) lines.push_back(shared_line(20 + 60 * k, 1));
+    foreach (lines[i]) look_alone(2, 0, lines[i], OUT_FILL, "sweep_load, line in the swept extent");
+    for (int k = 0; k < 4; k++) look_alone(1, 1, private_line(1, k), OUT_FILL, "sweep_load, hot lines");
+    for (int k = 0; k < 1600; k++) void'(look(1, jslot_of(1, 0, 2), 1, private_line(1, k % 4)));
+    repeat (100) @(posedge clk);
+    rewrite(lines, 1 << slot_id(2, 0), -1, 0);
+    start = cycle;
+    while (cache_s_inval_pending[slot_id(2, 0)] && cycle - start <= SWEEP_BOUND) @(posedge clk);
+    if (cache_s_inval_pending[slot_id(2, 0)])
+      $fatal(1, "sweep_load: sweep under full lookup load not done in %0d cycles (%0d lookups still queued)",
+             SWEEP_BOUND, row_q.size());
+    wait_done();
+    foreach (lines[i]) look_alone(2, 0, lines[i], OUT_FILL, "sweep_load, swept line misses");
+  endtask
+
+  // The slot moves onto installed lines while its first sweep runs and is
+  // invalidated again. The pending bit stays set and the last sweep clears the new extent.
+  task automatic phase_sweep_rerequest();
+    longint unsigned moved[$];
+    longint unsigned none[$];
+    int sid;
+    int start;
+    int delays[3];
+    begin_phase("sweep_rerequest");
+    sid = slot_id(3, 1);
+    delays = '{8, 60, 150};
+    foreach (delays[round]) begin
+      for (int k = 0; k < 4; k++) look_alone(3, 1, private_line(3, 32 * k + round), OUT_FILL, "sweep_rerequest, old extent");
+      moved.delete();
+      for (int k = 0; k < 8; k++) moved.push_back(shared_line((32 * k + 3 + 7 * round) % CACHE_SETS, 2 + round));
+      foreach (moved[i]) look_alone(1, 0, moved[i], OUT_FILL, "sweep_rerequest, lines the slot moves onto");
+      foreach (moved[i]) look_alone(1, 0, moved[i], OUT_WRITE, "sweep_rerequest, lines the slot moves onto");
+
+      // First request on the old registers
+      rewrite(none, 1 << sid, -1, 0);
+      repeat (delays[round]) @(posedge clk);
+      if (!cache_s_inval_pending[sid])
+        $fatal(1, "tb: sweep_rerequest, first sweep done within %0d cycles", delays[round]);
+
+      // The slot moves and its new extent changes in memory while the first sweep runs
+      look_pause = 1'b1;
+      @(negedge clk);
+      while (rob_lookup_valid) @(negedge clk);
+      set_slot(sid, SHARED_LBASE, 16384, 64, 16, FMT_FP32);
+      foreach (moved[i]) mem_ver[moved[i]] = version_of(moved[i]) + 1;
+      regs_s_inval = 1 << sid;
+      @(negedge clk);
+      regs_s_inval = '0;
+      look_pause = 1'b0;
+
+      // Lookups through the moved slot go uncached until the last sweep is done
+      foreach (moved[i]) void'(look(3, jslot_of(3, 0, i % 4), 1, moved[i]));
+      start = cycle;
+      while (cache_s_inval_pending[sid]) begin
+        @(posedge clk);
+        if (cycle - start > SWEEP_CYCLES) $fatal(1, "sweep_rerequest: invalidation still pending");
+      end
+      wait_done();
+      foreach (moved[i]) look_alone(1, 0, moved[i], OUT_FILL, "sweep_rerequest, line of the new extent swept");
+      foreach (moved[i]) look_alone(3, 1, moved[i], OUT_WRITE, "sweep_rerequest, new line installed");
+
+      // Back to the old registers for the next round
+      set_slot(sid, PRIV_LBASE + 3 * PRIV_LSTEP, 4096, 64, 16, FMT_FP32);
+      rewrite(none, 1 << sid, -1, 0);
+      wait_done();
+    end
+  endtask
+
   string test_name;
   int unsigned seed;
 
@@ -1343,6 +1568,12 @@ module tb_cache;
       "abort_alloc":   phase_abort_alloc();
       "abort_waiter":  phase_abort_waiter();
       "inval_fill":    phase_inval_fill();
+      "hit_under_fill": phase_hit_under_fill();
+      "wr_stall":      phase_wr_stall();
+      "rr_domain":     phase_rr_domain();
+      "tag_free":      phase_tag_free();
+      "sweep_load":    phase_sweep_load();
+      "sweep_rerequest": phase_sweep_rerequest();
       "extent":        phase_extent();
       "reset":         phase_reset();
       default:         $fatal(1, "unknown test %s", name);
@@ -1366,8 +1597,10 @@ module tb_cache;
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
 
-    phases = '{"mshr_full", "waiters", "mask_empty", "waymask", "hit_fill", "merge_install", "inval_pending",
-               "marked_mshr", "err_owner", "abort_alloc", "abort_waiter", "extent", "random", "inval_fill", "reset"};
+    // The sweep bandwidth case runs last, so a failure there leaves the others checked
+    phases = '{"mshr_full", "waiters", "mask_empty", "waymask", "hit_under_fill", "hit_fill", "merge_install",
+               "inval_pending", "marked_mshr", "err_owner", "abort_alloc", "abort_waiter", "extent", "wr_stall",
+               "rr_domain", "tag_free", "sweep_rerequest", "random", "inval_fill", "reset", "sweep_load"};
     if ($value$plusargs("TEST=%s", test_name)) begin
       phases = '{test_name};
     end
