@@ -201,7 +201,7 @@ how the design answers it and which test or run covers it. Tests are named as
      - medium
      - One lookup cycle in four is kept for a running sweep, so a sweep ends
        within 1,024 cycles.
-     - *planned*
+     - ``unit-cache`` (``sweep_load``)
    * - DR-24
      - An install and a hit need the same way's one-port data RAM in one
        cycle.
@@ -220,7 +220,7 @@ how the design answers it and which test or run covers it. Tests are named as
      - low
      - A tag is returned with each write that emp_rob takes from the cache,
        so at most one per cycle.
-     - *planned*
+     - ``unit-cache`` (``tag_free``), bound checker of emp_cache
    * - DR-27
      - A slot whose extent ends past 2\ :sup:`48` wraps, so a row read goes to
        address 0 and the sweep clears nothing.
