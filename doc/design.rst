@@ -392,6 +392,14 @@ between reads. That must be checked against the real macros before tape-out.
      - 32 x 512
      - 1R1W
      - emp_cache
+   * - MSHR waiter lists
+     - 256 x 27
+     - 1R1W
+     - emp_cache
+   * - Cache output queues
+     - 32 x 512
+     - 1R1W
+     - emp_cache
    * - Job parameters, status, record results
      - 64 x 137, 64 x 96, 64 x 184
      - 1R1W

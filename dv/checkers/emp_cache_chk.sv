@@ -181,6 +181,8 @@ module emp_cache_state_chk (
     walk1_set,
     walk_clear,
     valid_q,
+    s1_decide,
+    hit_1h,
     busy,
     filled,
     marked,
@@ -211,6 +213,8 @@ module emp_cache_state_chk (
   input logic [SET_W-1:0] walk1_set;
   input logic [CACHE_WAYS-1:0] walk_clear;
   input logic [CACHE_SETS*CACHE_WAYS-1:0] valid_q;
+  input logic s1_decide;
+  input logic [CACHE_WAYS-1:0] hit_1h;
   input logic [NUM_MSHRS-1:0] busy;
   input logic [NUM_MSHRS-1:0] filled;
   input logic [NUM_MSHRS-1:0] marked;
@@ -250,6 +254,7 @@ module emp_cache_state_chk (
   end
 
   a_one_way:        assert property (@(posedge clk) disable iff (!rst_n) !install_dup);
+  a_one_hit:        assert property (@(posedge clk) disable iff (!rst_n) s1_decide |-> $onehot0(hit_1h));
   a_install_onehot: assert property (@(posedge clk) disable iff (!rst_n) $onehot0(inst_we));
 
   // MSHRs
@@ -328,8 +333,10 @@ bind emp_cache emp_cache_state_chk u_cache_state_chk (
     .walk1_set   (u_lookup.walk1_set),
     .walk_clear  (u_lookup.walk_clear),
     .valid_q     (u_lookup.valid_q),
+    .s1_decide   (u_lookup.s1_valid && u_lookup.s1_tags_ok),
+    .hit_1h      (u_lookup.hit_1h),
     .busy        (u_mshr.busy),
-    .filled     (u_mshr.filled),
+    .filled      (u_mshr.filled),
     .marked      (u_mshr.marked),
     .failed      (u_mshr.failed),
     .count       (u_mshr.count),
