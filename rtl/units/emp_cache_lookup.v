@@ -1,78 +1,129 @@
 // Row cache lookup pipeline and line store. Stage 0 reads the four tag RAMs,
 // stage 1 compares them against the valid flops and the MSHR table and picks
 // hit, merge, allocate or uncached, and stage 2 moves hit data from the way's
-// data RAM into the output queue. Installs, the invalidation walk and stalled
-// lookups share the tag RAMs' one read port; installs use the write port.
+// data RAM into the output queue. Lookups, stalled lookups and the
+// invalidation walk share the tag RAMs' read port, and installs write tags and
+// data without taking a lookup cycle.
 module emp_cache_lookup (
-    input  wire           clk,
-    input  wire           rst_n,
-
-    // Lookups from emp_rob
-    input  wire           rob_lookup_valid,
-    output wire           cache_lookup_ready,
-    input  wire [2:0]     rob_lookup_domain,
-    input  wire [5:0]     rob_lookup_jslot,
-    input  wire [1:0]     rob_lookup_slot,
-    input  wire [41:0]    rob_lookup_laddr,
-    input  wire [8:0]     rob_lookup_line,
-    input  wire [8:0]     rob_lookup_row,
-
-    input  wire [31:0]    regs_d_way_mask,
-    input  wire [31:0]    inval_now,
-
-    // MSHR table, searched with the stage 1 line address
-    output wire [41:0]    s1_laddr,
-    input  wire           cam_match,
-    input  wire           cam_accept,
-    input  wire [4:0]     cam_accept_id,
-    input  wire [2:0]     cam_accept_index,
-    input  wire           free_any,
-    input  wire [4:0]     free_id,
-
-    output wire           alloc_valid,
-    output wire [4:0]     alloc_id,
-    output wire           merge_valid,
-    output wire [4:0]     merge_id,
-    output wire [2:0]     merge_index,
-    output wire [2:0]     s1_domain,
-    output wire [5:0]     s1_jslot,
-    output wire [8:0]     s1_line,
-    output wire [8:0]     s1_row,
-
-    // Reads for emp_rob
-    input  wire           rd_room,
-    output wire           s1_fire,
-    output wire           s1_rd_valid,
-    output wire           s1_rd_fill,
-
-    // Output queues
-    input  wire [7:0]     outq_room_lookup,
-    output wire           s1_reserve,
-    output reg            s2_write,
-    output reg  [2:0]     s2_domain,
-    output reg  [8:0]     s2_line,
-    output reg  [8:0]     s2_row,
-    output wire [511:0]   s2_data,
-
-    input  wire           engine_hold,
-
-    // Install of a fill
-    input  wire           inst_req,
-    input  wire [41:0]    inst_laddr,
-    input  wire [3:0]     inst_mask,
-    input  wire [511:0]   inst_data,
-    output wire           inst_done,
-    output wire           inst_blocked,
-
-    // Invalidation walk
-    input  wire           walk_valid,
-    input  wire [7:0]     walk_set,
-    input  wire [41:0]    walk_lo,
-    input  wire [47:0]    walk_hi,
-    output wire           walk_take
+    clk,
+    rst_n,
+    rob_lookup_valid,
+    cache_lookup_ready,
+    rob_lookup_domain,
+    rob_lookup_jslot,
+    rob_lookup_slot,
+    rob_lookup_laddr,
+    rob_lookup_line,
+    rob_lookup_row,
+    regs_d_way_mask,
+    inval_now,
+    s1_laddr,
+    cam_match,
+    cam_accept,
+    cam_accept_id,
+    cam_accept_index,
+    free_any,
+    free_id,
+    alloc_valid,
+    alloc_id,
+    merge_valid,
+    merge_id,
+    merge_index,
+    s1_domain,
+    s1_jslot,
+    s1_line,
+    s1_row,
+    rd_room,
+    s1_fire,
+    s1_rd_valid,
+    s1_rd_fill,
+    outq_room_lookup,
+    s1_reserve,
+    s2_write,
+    s2_domain,
+    s2_line,
+    s2_row,
+    s2_data,
+    engine_hold,
+    inst_req,
+    inst_laddr,
+    inst_mask,
+    inst_data,
+    inst_done,
+    walk_valid,
+    walk_set,
+    walk_lo,
+    walk_hi,
+    walk_take
 );
 
 `include "emp_defs.vh"
+
+    input  wire                              clk;
+    input  wire                              rst_n;
+
+    // Lookups from emp_rob
+    input  wire                              rob_lookup_valid;
+    output wire                              cache_lookup_ready;
+    input  wire [DOMAIN_W-1:0]               rob_lookup_domain;
+    input  wire [JSLOT_W-1:0]                rob_lookup_jslot;
+    input  wire [SLOT_W-1:0]                 rob_lookup_slot;
+    input  wire [LINE_ADDR_W-1:0]            rob_lookup_laddr;
+    input  wire [LINE_ID_W-1:0]              rob_lookup_line;
+    input  wire [LINE_ID_W-1:0]              rob_lookup_row;
+
+    input  wire [NUM_DOMAINS*CACHE_WAYS-1:0] regs_d_way_mask;
+    input  wire [NUM_SLOTS-1:0]              inval_now;
+
+    // MSHR table, searched with the stage 1 line address
+    output wire [LINE_ADDR_W-1:0]            s1_laddr;
+    input  wire                              cam_match;
+    input  wire                              cam_accept;
+    input  wire [MSHR_W-1:0]                 cam_accept_id;
+    input  wire [WAITER_W-1:0]               cam_accept_index;
+    input  wire                              free_any;
+    input  wire [MSHR_W-1:0]                 free_id;
+
+    output wire                              alloc_valid;
+    output wire [MSHR_W-1:0]                 alloc_id;
+    output wire                              merge_valid;
+    output wire [MSHR_W-1:0]                 merge_id;
+    output wire [WAITER_W-1:0]               merge_index;
+    output wire [DOMAIN_W-1:0]               s1_domain;
+    output wire [JSLOT_W-1:0]                s1_jslot;
+    output wire [LINE_ID_W-1:0]              s1_line;
+    output wire [LINE_ID_W-1:0]              s1_row;
+
+    // Reads for emp_rob
+    input  wire                              rd_room;
+    output wire                              s1_fire;
+    output wire                              s1_rd_valid;
+    output wire                              s1_rd_fill;
+
+    // Output queues
+    input  wire [NUM_DOMAINS-1:0]            outq_room_lookup;
+    output wire                              s1_reserve;
+    output reg                               s2_write;
+    output reg  [DOMAIN_W-1:0]               s2_domain;
+    output reg  [LINE_ID_W-1:0]              s2_line;
+    output reg  [LINE_ID_W-1:0]              s2_row;
+    output wire [LINE_BITS-1:0]              s2_data;
+
+    input  wire                              engine_hold;
+
+    // Install of a fill
+    input  wire                              inst_req;
+    input  wire [LINE_ADDR_W-1:0]            inst_laddr;
+    input  wire [CACHE_WAYS-1:0]             inst_mask;
+    input  wire [LINE_BITS-1:0]              inst_data;
+    output wire                              inst_done;
+
+    // Invalidation walk
+    input  wire                              walk_valid;
+    input  wire [SET_W-1:0]                  walk_set;
+    input  wire [LINE_ADDR_W-1:0]            walk_lo;
+    input  wire [ADDR_W-1:0]                 walk_hi;
+    output wire                              walk_take;
 
     localparam LRU_W  = 6;
     localparam HI_W   = ADDR_W;
@@ -135,6 +186,10 @@ module emp_cache_lookup (
         end
     end
 
+    // Stage 2 registers of a hit
+    reg  [WAY_W-1:0]       s2_way;
+    reg  [SET_W-1:0]       s2_set;
+
     // Stage 1 registers
 
     reg                    s1_valid;
@@ -149,13 +204,19 @@ module emp_cache_lookup (
     wire [CACHE_TAG_W-1:0] s1_tag = s1_laddr_q[LINE_ADDR_W-1:SET_W];
 
     // Stage 1 goes ahead only when every place its outcome can go has room,
-    // and it yields one cycle to the fill engine after the engine lost a
-    // shared port to it, so neither side starves the other.
-    assign s1_fire = s1_valid && outq_room_lookup[s1_domain_q] && rd_room && !engine_hold;
+    // its tags were read in the previous cycle, and no install takes the data
+    // RAM of the way it hits. It also yields one cycle to the fill engine
+    // after the engine lost a shared port to it, so neither side starves.
+    reg  s1_tags_ok;
+    wire s1_conflict;
+    wire walk_force;
+
+    assign s1_fire = s1_valid && s1_tags_ok && outq_room_lookup[s1_domain_q] && rd_room && !engine_hold &&
+                     !s1_conflict;
 
     wire s1_stall = s1_valid && !s1_fire;
 
-    assign cache_lookup_ready = running && !s1_stall;
+    assign cache_lookup_ready = running && !s1_stall && !walk_force;
 
     wire lookup_take = rob_lookup_valid && cache_lookup_ready;
 
@@ -180,12 +241,31 @@ module emp_cache_lookup (
 
     // Tag read port
     // A stalled lookup reads its set again every cycle, so the tags it
-    // decides on are never more than one install old.
-    assign walk_take = walk_valid && !lookup_take && !s1_stall;
+    // decides on are never more than one install old. The walk takes the
+    // port in idle cycles, and after three cycles without one it takes the
+    // fourth whatever stage 1 does, so a sweep always moves on.
+    reg [1:0] walk_wait;
+
+    assign walk_force = walk_valid && (walk_wait == 2'd3);
+    assign walk_take  = walk_valid && (walk_force || (!lookup_take && !s1_stall));
 
     wire             tag_re = lookup_take || s1_stall || walk_take;
-    wire [SET_W-1:0] tag_raddr = s1_stall ? s1_set :
-                                 lookup_take ? rob_lookup_laddr[SET_W-1:0] : walk_set;
+    wire [SET_W-1:0] tag_raddr = walk_take ? walk_set :
+                                 s1_stall ? s1_set : rob_lookup_laddr[SET_W-1:0];
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            walk_wait  <= 2'd0;
+            s1_tags_ok <= 1'b0;
+        end else begin
+            if (walk_take || !walk_valid) begin
+                walk_wait <= 2'd0;
+            end else begin
+                walk_wait <= walk_wait + 1'b1;
+            end
+            s1_tags_ok <= !walk_take;
+        end
+    end
 
     reg              walk1_valid;
     reg  [SET_W-1:0] walk1_set;
@@ -214,13 +294,17 @@ module emp_cache_lookup (
     wire [SET_W-1:0]       inst_set = inst_laddr[SET_W-1:0];
     wire [CACHE_TAG_W-1:0] inst_tag = inst_laddr[LINE_ADDR_W-1:SET_W];
     wire [CACHE_WAYS-1:0]  inst_valid4 = valid_q[inst_set*CACHE_WAYS +: CACHE_WAYS];
-    wire [LRU_W-1:0]       inst_lru = lru_q[inst_set*LRU_W +: LRU_W];
+    wire [LRU_W-1:0]       inst_lru_q = lru_q[inst_set*LRU_W +: LRU_W];
+    wire [LRU_W-1:0]       inst_lru;
     wire [CACHE_WAYS-1:0]  inst_free = inst_mask & ~inst_valid4;
     wire [CACHE_WAYS-1:0]  inst_free_first = inst_free & (~inst_free + 1'b1);
     wire [CACHE_WAYS-1:0]  inst_old;
     reg  [CACHE_WAYS-1:0]  inst_way_1h;
     reg  [WAY_W-1:0]       inst_way;
 
+    // A hit of the previous cycle reaches the LRU flops only at the end of
+    // this one, so the install choice applies it here.
+    assign inst_lru = (s2_write && s2_set == inst_set) ? lru_touch(inst_lru_q, s2_way) : inst_lru_q;
     assign inst_old = lru_oldest(inst_lru, inst_mask);
 
     always @(*) begin
@@ -308,11 +392,11 @@ module emp_cache_lookup (
     assign s1_row    = s1_row_q;
 
     // Install commit
-    // A hit read owns its way's one-port data RAM, so an install that picked
-    // the same way waits a cycle and chooses again.
-    assign inst_blocked = inst_req && hit_fire && (hit_way == inst_way);
-    assign inst_done    = inst_req && !inst_blocked;
-    assign inst_we      = inst_done ? inst_way_1h : {CACHE_WAYS{1'b0}};
+    // An install always takes its way's one-port data RAM, and a hit read of
+    // that way waits in stage 1 for a cycle.
+    assign s1_conflict = inst_req && !s1_pending && hit_1h[inst_way];
+    assign inst_done   = inst_req;
+    assign inst_we     = inst_done ? inst_way_1h : {CACHE_WAYS{1'b0}};
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -354,9 +438,6 @@ module emp_cache_lookup (
     endgenerate
 
     // Stage 2, hit data into the output queue
-
-    reg [WAY_W-1:0] s2_way;
-    reg [SET_W-1:0] s2_set;
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
