@@ -11,7 +11,6 @@ module tb_cache;
   // 1,024 sweep cycles plus the request and extent setup
   localparam int SWEEP_BOUND = 1024 + 32;
   localparam int MAX_READS_SEEN = 8;
-  localparam int TAG_LAG = 4;
 
   // Outcome of one lookup line as seen from outside the cache
   localparam int OUT_NONE = 0;
@@ -569,13 +568,24 @@ module tb_cache;
   // The R beat of this cycle takes its bank of the reorder data RAM
   assign rob_cache_wr_ready = rst_n && wr_ready_rand && !wr_stop && !(r_valid && r_line[0] == cache_wr_line[0]);
 
-  // Cache writes, and the tag each of them returns. A tag may come back in the
-  // cycle of its write or up to TAG_LAG cycles later, never without a write.
+  // Cache writes, and the tag that each of them returns in the next cycle
   int tag_wait_q[NUM_DOMAINS][$];
   int wr_cycle_of[int];
 
   always @(posedge clk) begin
     if (rst_n) begin
+      if (cache_tag_free_valid) begin
+        events_total++;
+        tag_free_d[cache_tag_free_domain]++;
+        if (tag_wait_q[cache_tag_free_domain].size() == 0)
+          $fatal(1, "tag returned for domain %0d, which took no cache write in the cycle before", cache_tag_free_domain);
+        void'(tag_wait_q[cache_tag_free_domain].pop_front());
+      end
+      for (int d = 0; d < NUM_DOMAINS; d++) begin
+        if (tag_wait_q[d].size() != 0)
+          $fatal(1, "domain %0d: no tag returned in the cycle after the cache write taken at cycle %0d", d,
+                 tag_wait_q[d][0]);
+      end
       if (cache_wr_valid && rob_cache_wr_ready) begin
         int line;
         line = cache_wr_line;
@@ -594,17 +604,6 @@ module tb_cache;
         writes_d[lk[line].domain]++;
         if (!cache_wr_err) hits_total++;
         deliver(line, cache_wr_data, cache_wr_err);
-      end
-      if (cache_tag_free_valid) begin
-        events_total++;
-        tag_free_d[cache_tag_free_domain]++;
-        if (tag_wait_q[cache_tag_free_domain].size() == 0)
-          $fatal(1, "tag returned for domain %0d, which has no cache write waiting for its tag", cache_tag_free_domain);
-        void'(tag_wait_q[cache_tag_free_domain].pop_front());
-      end
-      for (int d = 0; d < NUM_DOMAINS; d++) begin
-        if (tag_wait_q[d].size() != 0 && cycle - tag_wait_q[d][0] > TAG_LAG)
-          $fatal(1, "domain %0d: no tag returned for the cache write taken at cycle %0d", d, tag_wait_q[d][0]);
       end
     end
   end
@@ -1374,7 +1373,9 @@ module tb_cache;
       else void'(look(d, jslot_of(d, 1, k % 4), 1, private_line(d, $urandom_range(0, 30))));
     end
     stalls = 0;
+    // The write port is held and released at the falling edge, away from the sampling edge
     for (int burst = 0; burst < 24 && row_q.size() > 0; burst++) begin
+      @(negedge clk);
       wr_stop = 1'b1;
       hold_cycles = (burst % 3 == 0) ? $urandom_range(200, 400) : $urandom_range(5, 80);
       for (int c = 0; c < hold_cycles; c++) begin
@@ -1384,10 +1385,10 @@ module tb_cache;
           break;
         end
       end
+      @(negedge clk);
       wr_stop = 1'b0;
       repeat ($urandom_range(1, 30)) @(posedge clk);
     end
-    wr_stop = 1'b0;
     wait_done();
     if (stalls == 0) $fatal(1, "wr_stall: the lookup pipeline never stalled while cache writes were held back");
     $display("[%0d] wr_stall: lookup pipeline stalled in %0d write holds", cycle, stalls);
