@@ -400,6 +400,14 @@ between reads. That must be checked against the real macros before tape-out.
      - 32 x 512
      - 1R1W
      - emp_cache
+   * - MSHR waiter lists
+     - 256 x 27
+     - 1R1W
+     - emp_cache
+   * - Cache output queues
+     - 32 x 512
+     - 1R1W
+     - emp_cache
    * - Job parameters, status, record results
      - 64 x 137, 64 x 96, 64 x 184
      - 1R1W
@@ -447,18 +455,23 @@ one of four outcomes:
        A one-beat read goes out on the requester's tag into its own line and
        is never installed.
 
-The lookup pipeline never waits for memory. It stalls only when the buffers
-of hits, replays and outgoing reads are full, and for one cycle when an
-install takes the data RAM of the way that a hit must read.
+The lookup pipeline never waits for memory. Stage 1 holds its lookup only
+while the buffers of hits, replays and outgoing reads are full, for one cycle
+when an install writes the data RAM of the way that a hit must read, and in a
+cycle that the invalidation walk takes. A held lookup reads its set's tags
+again, so it always decides on tags at most one install old.
 
 Fills. The fill's R beat lands in the first waiter's reorder line through the
 ordinary R path, and emp_rob copies it to the cache one cycle later
 (``rob_fill_*``). The cache writes it into the MSHR's fill buffer (32 x 512,
-1R1W), replays it to the other waiters one at a time and installs it. Each
-replay returns the waiter's tag. Once the fill has arrived the MSHR takes no
-new waiter, because it may be freed before a late waiter could be replayed,
-and a lookup that matches it goes uncached until the installed line is
-visible in the tags. The install picks a way allowed by the
+1R1W) and queues the MSHR for the fill engine. The engine takes one MSHR at a
+time, installs the line in its first cycle and then replays it to the other
+waiters one per cycle. Each replay returns the waiter's tag. A lookup that
+merges in the cycle the fill arrives is counted in and replayed like the
+others. From the next cycle the MSHR takes no new waiter, because it may be
+freed before a late waiter could be replayed, and a lookup that matches it
+goes uncached until the installed line is visible in the tags. The install
+picks a way allowed by the
 allocating domain's WAY_MASK: the lowest-numbered invalid allowed way, else
 the least recently used allowed way. LRU order is kept per set in flops and
 updated by hits and installs. The MSHR is freed when its replays are done and
@@ -488,15 +501,21 @@ the cache.
 Invalidation. A slot is invalidated when any of its registers is written and
 when software writes its bit to CACHE_INVAL. ``regs_s_inval`` sets the slot's
 pending bit. The sweep takes one pending slot at a time, computes its extent
-from the slot registers as they are at the start, marks every MSHR whose line
-lies in the extent, and then walks the 256 sets in lookup cycles that are
-otherwise idle, clearing every valid line in the extent. While a sweep is
-running, one lookup cycle in four is kept for it, so a sweep takes at most
-1,024 cycles even when lookups arrive every cycle. A marked MSHR
-delivers its fill to its waiters but never installs it and takes no new
-waiter. While a slot's pending bit is set, lookups of that slot go uncached.
-A new request for a slot whose sweep is running keeps its pending bit set and
-runs the sweep again, so the last sweep always sees the final registers.
+from the slot registers as they are at the start, and then walks the 256 sets
+through the tag read port, clearing every valid line in the extent. The walk
+uses lookup cycles that are otherwise idle. Idle cycles alone would let a
+steady lookup stream hold a sweep off indefinitely, so after three cycles
+without one the walk takes the fourth. The walk of one slot therefore ends
+within 1,024 cycles under any load, and the whole sweep within 1,056 cycles of
+its request when no other slot is pending. During the first 32 cycles of the
+walk the sweep also reads every MSHR and marks those whose line lies in the
+extent. Installs wait until the last mark has landed, because an install of a
+fill not yet marked could otherwise land in a set the walk has already passed.
+A marked MSHR delivers its fill to its waiters but never installs it and takes
+no new waiter. While a slot's pending bit is set, lookups of that slot go
+uncached, starting in the cycle of the request. A new request for a slot whose
+sweep is running keeps its pending bit set and runs the sweep again, so the
+last sweep always sees the final registers.
 
 Tags. The scheduler charges a cacheable ROW ``nlines`` tags at grant. Every
 write that emp_rob takes on ``cache_wr_*`` (a hit, a replay or an error for a

@@ -74,14 +74,15 @@ how the design answers it and which test or run covers it. Tests are named as
      - medium
      - R has fixed priority. Hits and replays queue behind it and back-pressure
        the lookup pipeline.
-     - Cache not built. Planned for the cache unit test.
+     - ``unit-cache`` (back-pressure on the write port)
    * - DR-8
      - Installs and the invalidation sweep take the one-port tag RAMs and stall
        lookups.
      - medium
      - Tags in one-read, one-write RAMs with valid bits in flops. The sweep
-       uses idle lookup cycles.
-     - Cache not built.
+       uses idle lookup cycles and takes one cycle in four under full load, so
+       a walk ends within 1,024 cycles.
+     - ``unit-cache`` (``inval_pending``)
    * - DR-9
      - With two job slots per queue, a queue of short jobs keeps the bus only
        20% busy.
@@ -200,7 +201,7 @@ how the design answers it and which test or run covers it. Tests are named as
      - medium
      - One lookup cycle in four is kept for a running sweep, so a sweep ends
        within 1,024 cycles.
-     - *planned*
+     - ``unit-cache`` (``sweep_load``)
    * - DR-24
      - An install and a hit need the same way's one-port data RAM in one
        cycle.
@@ -219,7 +220,7 @@ how the design answers it and which test or run covers it. Tests are named as
      - low
      - A tag is returned with each write that emp_rob takes from the cache,
        so at most one per cycle.
-     - *planned*
+     - ``unit-cache`` (``tag_free``), bound checker of emp_cache
    * - DR-27
      - A slot whose extent ends past 2\ :sup:`48` wraps, so a row read goes to
        address 0 and the sweep clears nothing.
