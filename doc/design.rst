@@ -614,7 +614,11 @@ rules of the neighbouring units:
   holds at most eight reads in flight and keeps ARREADY low while full.
 * emp_rob sees items with a legal kind, ``nlines`` and ``split``, a tag per
   burst that no burst in flight holds, and row beats only for bursts in
-  flight with RLAST on the last one. At most four bursts are in flight.
+  flight with RLAST on the last one. At most four bursts are in flight,
+  the cache's one-beat reads included. The cache side is free: lookups may
+  be refused in any cycle, and one-beat reads and cache writes may name any
+  line and row, with only the rule that a request holds until it is taken.
+  The properties therefore hold whatever the cache answers.
 * emp_sched_acct sees static quotas that obey the quota rules of the
   register specification, at most one grant per cycle of at most 33 units
   and only where its fit outputs allow, and returns only for a domain that

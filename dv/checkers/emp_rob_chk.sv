@@ -11,6 +11,42 @@ module emp_rob_chk (
     rob_burst_domain,
     rob_burst_addr,
     rob_burst_beats,
+    rdq_rob_valid,
+    rob_lookup_valid,
+    cache_lookup_ready,
+    rob_lookup_domain,
+    rob_lookup_jslot,
+    rob_lookup_slot,
+    rob_lookup_laddr,
+    rob_lookup_line,
+    rob_lookup_row,
+    cache_rd_valid,
+    rob_cache_rd_ready,
+    cache_rd_domain,
+    cache_rd_laddr,
+    cache_rd_line,
+    cache_rd_row,
+    cache_rd_fill,
+    cache_rd_mshr,
+    rob_fill_valid,
+    rob_fill_err,
+    rob_fill_data,
+    rdq_r_data,
+    rdq_r_err,
+    cache_wr_valid,
+    rob_cache_wr_ready,
+    cache_wr_line,
+    cache_wr_row,
+    cache_wr_err,
+    cache_wr_data,
+    rob_bag_valid,
+    rob_bag_domain,
+    wr_d_room,
+    running,
+    beat_line,
+    pending,
+    count_valid,
+    count_row,
     rob_line_valid,
     deq_line_ready,
     rob_line_data,
@@ -44,6 +80,42 @@ module emp_rob_chk (
   input logic [DOMAIN_W-1:0] rob_burst_domain;
   input logic [ADDR_W-1:0] rob_burst_addr;
   input logic [BURST_BEATS_W-1:0] rob_burst_beats;
+  input logic rdq_rob_valid;
+  input logic rob_lookup_valid;
+  input logic cache_lookup_ready;
+  input logic [DOMAIN_W-1:0] rob_lookup_domain;
+  input logic [JSLOT_W-1:0] rob_lookup_jslot;
+  input logic [SLOT_W-1:0] rob_lookup_slot;
+  input logic [LINE_ADDR_W-1:0] rob_lookup_laddr;
+  input logic [LINE_ID_W-1:0] rob_lookup_line;
+  input logic [LINE_ID_W-1:0] rob_lookup_row;
+  input logic cache_rd_valid;
+  input logic rob_cache_rd_ready;
+  input logic [DOMAIN_W-1:0] cache_rd_domain;
+  input logic [LINE_ADDR_W-1:0] cache_rd_laddr;
+  input logic [LINE_ID_W-1:0] cache_rd_line;
+  input logic [LINE_ID_W-1:0] cache_rd_row;
+  input logic cache_rd_fill;
+  input logic [MSHR_W-1:0] cache_rd_mshr;
+  input logic rob_fill_valid;
+  input logic rob_fill_err;
+  input logic [LINE_BITS-1:0] rob_fill_data;
+  input logic [LINE_BITS-1:0] rdq_r_data;
+  input logic rdq_r_err;
+  input logic cache_wr_valid;
+  input logic rob_cache_wr_ready;
+  input logic [LINE_ID_W-1:0] cache_wr_line;
+  input logic [LINE_ID_W-1:0] cache_wr_row;
+  input logic cache_wr_err;
+  input logic [LINE_BITS-1:0] cache_wr_data;
+  input logic rob_bag_valid;
+  input logic [DOMAIN_W-1:0] rob_bag_domain;
+  input logic [NUM_DOMAINS-1:0] wr_d_room;
+  input logic running;
+  input logic [LINE_ID_W-1:0] beat_line;
+  input logic [ROB_LINES*ROW_LINES_W-1:0] pending;
+  input logic count_valid;
+  input logic [LINE_ID_W-1:0] count_row;
   input logic rob_line_valid;
   input logic deq_line_ready;
   input logic [LINE_BITS-1:0] rob_line_data;
@@ -160,9 +232,124 @@ module emp_rob_chk (
 
   a_release_order: assert property (@(posedge clk) disable iff (!rst_n) sel_fire |-> sel_seq == sel_expect);
 
+  // Cache handshakes
+  a_lookup_hold:   assert property (@(posedge clk) disable iff (!rst_n)
+                                    (rob_lookup_valid && !cache_lookup_ready) |=>
+                                    (rob_lookup_valid && $stable({rob_lookup_domain, rob_lookup_jslot, rob_lookup_slot,
+                                                                  rob_lookup_laddr, rob_lookup_line, rob_lookup_row})));
+  a_cache_rd_hold: assert property (@(posedge clk) disable iff (!rst_n)
+                                    (cache_rd_valid && !rob_cache_rd_ready) |=>
+                                    (cache_rd_valid && $stable({cache_rd_domain, cache_rd_laddr, cache_rd_line,
+                                                                cache_rd_row, cache_rd_fill, cache_rd_mshr})));
+  a_cache_wr_hold: assert property (@(posedge clk) disable iff (!rst_n)
+                                    (cache_wr_valid && !rob_cache_wr_ready) |=>
+                                    (cache_wr_valid && $stable({cache_wr_line, cache_wr_row, cache_wr_err,
+                                                                cache_wr_data})));
+  a_fill_copy:     assert property (@(posedge clk) disable iff (!rst_n)
+                                    rob_fill_valid |-> $past(rdq_rob_valid));
+  a_fill_data:     assert property (@(posedge clk) disable iff (!rst_n)
+                                    rob_fill_valid |-> (rob_fill_data == $past(rdq_r_data) &&
+                                                        rob_fill_err == $past(rdq_r_err)));
+
+  // A cache write waits only for an R beat into its bank
+  a_cache_wr_bank: assert property (@(posedge clk) disable iff (!rst_n)
+                                    (cache_wr_valid && running && !rob_cache_wr_ready) |->
+                                    (rdq_rob_valid && beat_line[0] == cache_wr_line[0]));
+  a_cache_wr_r:    assert property (@(posedge clk) disable iff (!rst_n)
+                                    (cache_wr_valid && rob_cache_wr_ready && rdq_rob_valid) |->
+                                    (beat_line[0] != cache_wr_line[0]));
+
+  // Every lookup line is written exactly once before it leaves
+  localparam logic [1:0] LK_IDLE    = 2'd0;
+  localparam logic [1:0] LK_WAIT    = 2'd1;
+  localparam logic [1:0] LK_WRITTEN = 2'd2;
+
+  logic [1:0] lookup_state [ROB_LINES];
+  wire        lookup_take = rob_lookup_valid && cache_lookup_ready;
+  wire        cache_write = cache_wr_valid && rob_cache_wr_ready;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      lookup_state <= '{default: LK_IDLE};
+    end else begin
+      if (free_push) lookup_state[free_push_line] <= LK_IDLE;
+      if (rdq_rob_valid && lookup_state[beat_line] == LK_WAIT) lookup_state[beat_line] <= LK_WRITTEN;
+      if (cache_write) lookup_state[cache_wr_line] <= LK_WRITTEN;
+      if (lookup_take) lookup_state[rob_lookup_line] <= LK_WAIT;
+    end
+  end
+
+  a_lookup_line:   assert property (@(posedge clk) disable iff (!rst_n)
+                                    lookup_take |-> lookup_state[rob_lookup_line] == LK_IDLE);
+  a_cache_wr_line: assert property (@(posedge clk) disable iff (!rst_n)
+                                    cache_write |-> lookup_state[cache_wr_line] == LK_WAIT);
+  a_r_once:        assert property (@(posedge clk) disable iff (!rst_n)
+                                    rdq_rob_valid |-> lookup_state[beat_line] != LK_WRITTEN);
+  a_free_written:  assert property (@(posedge clk) disable iff (!rst_n)
+                                    free_push |-> lookup_state[free_push_line] != LK_WAIT);
+  a_cache_rd_line: assert property (@(posedge clk) disable iff (!rst_n)
+                                    (cache_rd_valid && rob_cache_rd_ready) |-> lookup_state[cache_rd_line] == LK_WAIT);
+
+  // Arrival counts never drop below zero
+  // The R count drops one cycle after its beat and a cache write in the
+  // cycle it is taken, so a row can lose two in one cycle.
+  logic [ROW_LINES_W-1:0] left_r;
+  logic [ROW_LINES_W-1:0] left_c;
+  logic                   same_row;
+
+  assign left_r   = pending[count_row*ROW_LINES_W +: ROW_LINES_W];
+  assign left_c   = pending[cache_wr_row*ROW_LINES_W +: ROW_LINES_W];
+  assign same_row = count_valid && cache_write && (count_row == cache_wr_row);
+
+  a_count_r:       assert property (@(posedge clk) disable iff (!rst_n)
+                                    count_valid |-> int'(left_r) >= 1 + int'(same_row));
+  a_count_c:       assert property (@(posedge clk) disable iff (!rst_n)
+                                    cache_write |-> int'(left_c) >= 1 + int'(same_row));
+  c_two_arrivals:  cover property (@(posedge clk) disable iff (!rst_n) same_row);
+
+  // Bag starts
+  // Every rob_bag pulse is matched, in order per domain, by the first line
+  // of a bag leaving on rob_line. A row that failed leaves as a FAULT with
+  // its own position and still starts its bag.
+  logic                       line_take;
+  logic                       line_bag;
+  logic [DOMAIN_W-1:0]        out_domain;
+  logic                       out_first_pos;
+  logic [3:0]                 bags_open [NUM_DOMAINS];
+
+  assign line_take     = rob_line_valid && deq_line_ready;
+  assign out_domain    = rob_line_meta[RM_DOMAIN_LSB +: DOMAIN_W];
+  assign out_first_pos = rob_line_meta[RM_FIRST_BIT] && rob_line_meta[RM_PART_LSB +: 2] == 2'd0;
+  assign line_bag      = line_take && !rob_line_sb && rob_line_first &&
+                         (out_kind == KIND_EMPTY ||
+                          ((out_kind == KIND_ROW || out_kind == KIND_ZERO) && out_first_pos) ||
+                          (out_kind == KIND_FAULT && out_first_pos &&
+                           rob_line_meta[RM_CODE_LSB +: CODE_W] == CODE_ROW_READ));
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      bags_open <= '{default: '0};
+    end else begin
+      for (int d = 0; d < NUM_DOMAINS; d++) begin
+        bags_open[d] <= bags_open[d] + 4'(rob_bag_valid && rob_bag_domain == d)
+                                     - 4'(line_bag && out_domain == d);
+      end
+    end
+  end
+
+  a_bag_line:      assert property (@(posedge clk) disable iff (!rst_n)
+                                    line_bag |-> bags_open[out_domain] != 0);
+  a_bag_ahead:     assert property (@(posedge clk) disable iff (!rst_n)
+                                    rob_bag_valid |-> bags_open[rob_bag_domain] < 4'd8);
+
+  // No item of a domain without output room starts
+  a_room_gate:     assert property (@(posedge clk) disable iff (!rst_n) sel_fire |-> wr_d_room[sel_domain]);
+
   a_no_x:        assert property (@(posedge clk) disable iff (!rst_n)
                                   !$isunknown({rob_row_ready, rob_burst_valid, rob_line_valid,
-                                               rob_line_free_valid, rob_stop_valid}));
+                                               rob_line_free_valid, rob_stop_valid, rob_lookup_valid,
+                                               rob_cache_rd_ready, rob_cache_wr_ready, rob_fill_valid,
+                                               rob_bag_valid}));
 
 endmodule
 
@@ -178,6 +365,42 @@ bind emp_rob emp_rob_chk u_rob_chk (
     .rob_burst_domain    (rob_burst_domain),
     .rob_burst_addr      (rob_burst_addr),
     .rob_burst_beats     (rob_burst_beats),
+    .rdq_rob_valid       (rdq_rob_valid),
+    .rob_lookup_valid    (rob_lookup_valid),
+    .cache_lookup_ready  (cache_lookup_ready),
+    .rob_lookup_domain   (rob_lookup_domain),
+    .rob_lookup_jslot    (rob_lookup_jslot),
+    .rob_lookup_slot     (rob_lookup_slot),
+    .rob_lookup_laddr    (rob_lookup_laddr),
+    .rob_lookup_line     (rob_lookup_line),
+    .rob_lookup_row      (rob_lookup_row),
+    .cache_rd_valid      (cache_rd_valid),
+    .rob_cache_rd_ready  (rob_cache_rd_ready),
+    .cache_rd_domain     (cache_rd_domain),
+    .cache_rd_laddr      (cache_rd_laddr),
+    .cache_rd_line       (cache_rd_line),
+    .cache_rd_row        (cache_rd_row),
+    .cache_rd_fill       (cache_rd_fill),
+    .cache_rd_mshr       (cache_rd_mshr),
+    .rob_fill_valid      (rob_fill_valid),
+    .rob_fill_err        (rob_fill_err),
+    .rob_fill_data       (rob_fill_data),
+    .rdq_r_data          (rdq_r_data),
+    .rdq_r_err           (rdq_r_err),
+    .cache_wr_valid      (cache_wr_valid),
+    .rob_cache_wr_ready  (rob_cache_wr_ready),
+    .cache_wr_line       (cache_wr_line),
+    .cache_wr_row        (cache_wr_row),
+    .cache_wr_err        (cache_wr_err),
+    .cache_wr_data       (cache_wr_data),
+    .rob_bag_valid       (rob_bag_valid),
+    .rob_bag_domain      (rob_bag_domain),
+    .wr_d_room           (wr_d_room),
+    .running             (running),
+    .beat_line           (u_lines.beat_line),
+    .pending             (u_lines.pending),
+    .count_valid         (u_lines.count_valid),
+    .count_row           (u_lines.count_row),
     .rob_line_valid      (rob_line_valid),
     .deq_line_ready      (deq_line_ready),
     .rob_line_data       (rob_line_data),

@@ -13,6 +13,21 @@ module emp_rob_fv (
     rdq_rob_valid,
     rdq_rob_tag,
     rdq_rob_last,
+    rob_lookup_valid,
+    cache_lookup_ready,
+    cache_rd_valid,
+    rob_cache_rd_ready,
+    cache_rd_domain,
+    cache_rd_laddr,
+    cache_rd_line,
+    cache_rd_row,
+    cache_rd_fill,
+    cache_rd_mshr,
+    cache_wr_valid,
+    rob_cache_wr_ready,
+    cache_wr_line,
+    cache_wr_row,
+    cache_wr_err,
     free_count,
     alloc_step,
     alloc_line,
@@ -43,6 +58,21 @@ module emp_rob_fv (
     input logic                     rdq_rob_valid;
     input logic [TAG_W-1:0]         rdq_rob_tag;
     input logic                     rdq_rob_last;
+    input logic                     rob_lookup_valid;
+    input logic                     cache_lookup_ready;
+    input logic                     cache_rd_valid;
+    input logic                     rob_cache_rd_ready;
+    input logic [DOMAIN_W-1:0]      cache_rd_domain;
+    input logic [LINE_ADDR_W-1:0]   cache_rd_laddr;
+    input logic [LINE_ID_W-1:0]     cache_rd_line;
+    input logic [LINE_ID_W-1:0]     cache_rd_row;
+    input logic                     cache_rd_fill;
+    input logic [MSHR_W-1:0]        cache_rd_mshr;
+    input logic                     cache_wr_valid;
+    input logic                     rob_cache_wr_ready;
+    input logic [LINE_ID_W-1:0]     cache_wr_line;
+    input logic [LINE_ID_W-1:0]     cache_wr_row;
+    input logic                     cache_wr_err;
     input logic [LINE_CNT_W-1:0]    free_count;
     input logic                     alloc_step;
     input logic [LINE_ID_W-1:0]     alloc_line;
@@ -78,9 +108,43 @@ module emp_rob_fv (
         end
     end
 
+    // The cache side is free apart from holding a request until it is taken.
+    // Ownership and order must not depend on what the cache answers.
+    logic                   rd_wait;
+    logic                   wr_wait;
+    logic [2*LINE_ID_W+DOMAIN_W+LINE_ADDR_W+MSHR_W:0] rd_last;
+    logic [2*LINE_ID_W:0]   wr_last;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            rd_wait <= 1'b0;
+            wr_wait <= 1'b0;
+        end else begin
+            rd_wait <= cache_rd_valid && !rob_cache_rd_ready;
+            wr_wait <= cache_wr_valid && !rob_cache_wr_ready;
+        end
+    end
+
+    always_ff @(posedge clk) begin
+        rd_last <= {cache_rd_domain, cache_rd_laddr, cache_rd_line, cache_rd_row, cache_rd_fill, cache_rd_mshr};
+        wr_last <= {cache_wr_line, cache_wr_row, cache_wr_err};
+    end
+
+    always_comb begin
+        if (rd_wait) begin
+            assume (cache_rd_valid);
+            assume ({cache_rd_domain, cache_rd_laddr, cache_rd_line, cache_rd_row, cache_rd_fill,
+                     cache_rd_mshr} == rd_last);
+        end
+        if (wr_wait) begin
+            assume (cache_wr_valid);
+            assume ({cache_wr_line, cache_wr_row, cache_wr_err} == wr_last);
+        end
+    end
+
     // emp_rdq: a fresh tag per burst, beats only for bursts in flight, RLAST
     // on the last beat. At most BURST_CAP bursts are in flight.
-    logic                     burst_valid [BURST_CAP];
+    logic [BURST_CAP-1:0]     burst_valid;
     logic [TAG_W-1:0]         burst_tag   [BURST_CAP];
     logic [BURST_BEATS_W-1:0] burst_left  [BURST_CAP];
     logic [BURST_CW-1:0]      burst_count;
@@ -115,9 +179,7 @@ module emp_rob_fv (
 
     always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            for (int i = 0; i < BURST_CAP; i++) begin
-                burst_valid[i] <= 1'b0;
-            end
+            burst_valid <= '0;
         end else begin
             if (rdq_rob_valid) begin
                 burst_left[beat_sel] <= burst_left[beat_sel] - 1'b1;
@@ -146,8 +208,8 @@ module emp_rob_fv (
     // Lines held by items, and the grant order per domain
     logic [ROB_LINES-1:0]  held;
     logic [LINE_CNT_W:0]   held_count;
-    logic [SEQ_W-1:0]      grant_seq [NUM_DOMAINS];
-    logic [SEQ_W-1:0]      leave_seq [NUM_DOMAINS];
+    logic [NUM_DOMAINS-1:0][SEQ_W-1:0] grant_seq;
+    logic [NUM_DOMAINS-1:0][SEQ_W-1:0] leave_seq;
     logic [SEQ_W-1:0]      alloc_seq;
     logic [SEQ_W-1:0]      line_seq  [ROB_LINES];
 
@@ -155,10 +217,8 @@ module emp_rob_fv (
         if (!rst_n) begin
             held       <= '0;
             held_count <= '0;
-            for (int d = 0; d < NUM_DOMAINS; d++) begin
-                grant_seq[d] <= '0;
-                leave_seq[d] <= '0;
-            end
+            grant_seq  <= '0;
+            leave_seq  <= '0;
         end else begin
             if (free_push) begin
                 held[free_push_line] <= 1'b0;
@@ -216,6 +276,21 @@ bind emp_rob emp_rob_fv u_rob_fv (
     .rdq_rob_valid  (rdq_rob_valid),
     .rdq_rob_tag    (rdq_rob_tag),
     .rdq_rob_last   (rdq_rob_last),
+    .rob_lookup_valid   (rob_lookup_valid),
+    .cache_lookup_ready (cache_lookup_ready),
+    .cache_rd_valid     (cache_rd_valid),
+    .rob_cache_rd_ready (rob_cache_rd_ready),
+    .cache_rd_domain    (cache_rd_domain),
+    .cache_rd_laddr     (cache_rd_laddr),
+    .cache_rd_line      (cache_rd_line),
+    .cache_rd_row       (cache_rd_row),
+    .cache_rd_fill      (cache_rd_fill),
+    .cache_rd_mshr      (cache_rd_mshr),
+    .cache_wr_valid     (cache_wr_valid),
+    .rob_cache_wr_ready (rob_cache_wr_ready),
+    .cache_wr_line      (cache_wr_line),
+    .cache_wr_row       (cache_wr_row),
+    .cache_wr_err       (cache_wr_err),
     .free_count     (free_count),
     .alloc_step     (alloc_step),
     .alloc_line     (alloc_line),

@@ -502,6 +502,16 @@ module tb_rob;
   int        cache_writes_seen;
   int        cache_wr_stalls;
   int        answers[4];
+  int        row_source[ROB_LINES];
+  int        mixed_rows;
+  int        double_arrivals;
+  int        fill_errors_seen;
+
+  // Source of a cacheable row's lines: bit 0 for cache writes, bit 1 for R beats
+  task automatic note_source(input int row, input int source);
+    if (row_source[row] != 3 && (row_source[row] | source) == 3) mixed_rows++;
+    row_source[row] |= source;
+  endtask
 
   function automatic int find_mshr(input longint unsigned laddr, input bit merge);
     for (int m = 0; m < NUM_MSHRS; m++) begin
@@ -525,6 +535,7 @@ module tb_rob;
              p.laddr[ADDR_W-1:LINE_OFS_W], p.domain, p.jslot, p.slot);
     if (p.index == 0) begin
       if (rob_lookup_row != rob_lookup_line) $fatal(1, "first lookup of a row names another row line");
+      row_source[rob_lookup_line] = 0;
       row_first_line = rob_lookup_line;
     end else if (rob_lookup_row != row_first_line) begin
       $fatal(1, "lookup %0d of a row names row line %0d, expected %0d", p.index, rob_lookup_row, row_first_line);
@@ -619,6 +630,7 @@ module tb_rob;
       if (cache_wr_valid && !rob_cache_wr_ready) cache_wr_stalls++;
       if (cache_wr_valid && rob_cache_wr_ready) begin
         cache_writes_seen++;
+        note_source(wr_cur.row, 1);
         cache_wr_valid <= 1'b0;
       end
       if (!cache_wr_valid || rob_cache_wr_ready) begin
@@ -649,6 +661,7 @@ module tb_rob;
     bit              fill;
     int              mshr;
     int              line;
+    int              row;
   } tag_t;
 
   tag_t tags[NUM_TAGS];
@@ -659,6 +672,8 @@ module tb_rob;
   int   beat_pct;
   int   pick_tag;
   int   beat_line;
+  int   beat_row;
+  int   beat_row_seen;
   bit   beat_fill;
   int   beat_mshr;
   bit   fill_due;
@@ -687,6 +702,8 @@ module tb_rob;
       rdq_r_err       <= 1'b0;
       rdq_r_data      <= '0;
       fill_due = 1'b0;
+      beat_row = -1;
+      beat_row_seen = -1;
       for (int t = 0; t < NUM_TAGS; t++) begin
         tag_busy[t] = 1'b0;
         tag_free_cycle[t] = 0;
@@ -702,6 +719,7 @@ module tb_rob;
                  fill_mshr_exp, fill_err_exp);
         m = fill_mshr_exp;
         fills_seen++;
+        if (fill_err_exp) fill_errors_seen++;
         // Replays to the merged waiters
         for (int w = 0; w < mshrs[m].waiter_line.size(); w++) begin
           cache_op_t op;
@@ -721,6 +739,12 @@ module tb_rob;
       fill_mshr_exp = beat_mshr;
       fill_err_exp = rdq_r_err;
       fill_data_exp = rdq_r_data;
+
+      // An R beat counts at its row a cycle late, so a cache write to that row
+      // in the next cycle takes two arrivals off the row at once
+      if (cache_wr_valid && rob_cache_wr_ready && beat_row_seen >= 0 && cache_wr_row == beat_row_seen)
+        double_arrivals++;
+      beat_row_seen = beat_row;
 
       // A cache write waits only for an R beat into its bank
       if (cache_wr_valid) begin
@@ -751,6 +775,7 @@ module tb_rob;
           tags[t].fill = op.fill;
           tags[t].mshr = op.mshr;
           tags[t].line = op.line;
+          tags[t].row = op.row;
         end else begin
           if (burst_exp_q.size() == 0) $fatal(1, "unexpected burst at %h", rob_burst_addr);
           e = burst_exp_q.pop_front();
@@ -764,6 +789,7 @@ module tb_rob;
           tags[t].fill = 1'b0;
           tags[t].mshr = 0;
           tags[t].line = -1;
+          tags[t].row = -1;
         end
       end
       for (int t = 0; t < NUM_TAGS; t++) if (tag_busy[t]) tags[t].age++;
@@ -776,6 +802,7 @@ module tb_rob;
       // One beat of a random busy tag
       rdq_rob_valid <= 1'b0;
       beat_line = -1;
+      beat_row = -1;
       beat_fill = 1'b0;
       if ($urandom_range(0, 99) < beat_pct) begin
         int start;
@@ -790,6 +817,8 @@ module tb_rob;
             rdq_r_err     <= (tags[t].sent == tags[t].err_beat);
             rdq_rob_last  <= (tags[t].sent == tags[t].beats - 1);
             beat_line = tags[t].line;
+            beat_row = tags[t].row;
+            if (beat_row >= 0) note_source(beat_row, 2);
             beat_fill = tags[t].fill;
             beat_mshr = tags[t].mshr;
             tags[t].sent++;
@@ -1138,6 +1167,8 @@ module tb_rob;
     for (int a = 0; a < 4; a++) if (answers[a] == 0) $fatal(1, "cache answer %0d never used", a);
     if (merges_seen == 0 || fills_seen == 0) $fatal(1, "no fill with merged waiters (%0d fills, %0d merges)",
                                                     fills_seen, merges_seen);
+    if (fill_errors_seen == 0) $fatal(1, "no fill copy carried an error");
+    if (mixed_rows == 0) $fatal(1, "no row got lines from both R and the cache");
 
     // R beats in every cycle while hits wait for their bank
     set_rates(0, 100, 100, 100);
@@ -1146,6 +1177,7 @@ module tb_rob;
     close_jobs();
     wait_done();
     if (cache_wr_stalls == 0) $fatal(1, "no cache write waited for an R beat in its bank");
+    if (double_arrivals == 0) $fatal(1, "no row lost two arrivals in one cycle");
 
     // Domain 0 without output room holds back only its own items
     set_cache(40, 100, 10, 30, 25, 42, 3, 0);
@@ -1195,6 +1227,8 @@ module tb_rob;
              fills_seen, merges_seen);
     $display("%0d cache writes, %0d cycles a cache write waited for its bank, %0d bag starts",
              cache_writes_seen, cache_wr_stalls, bags_seen);
+    $display("%0d rows from both R and the cache, %0d double arrivals, %0d fill copies with an error",
+             mixed_rows, double_arrivals, fill_errors_seen);
     $display("TEST PASSED");
     $finish;
   end
