@@ -72,11 +72,15 @@ module emp_rob (
 
     input  wire                     clk;
     input  wire                     rst_n;
+
+    // Granted items
     input  wire                     sched_row_valid;
     output wire                     rob_row_ready;
     input  wire [RM_W-1:0]          sched_row_meta;
     input  wire [ADDR_W-1:0]        sched_row_addr;
     input  wire [ROW_LINES_W-1:0]   sched_row_split;
+
+    // Row bursts and R beats
     output wire                     rob_burst_valid;
     input  wire                     rdq_burst_ready;
     output wire [DOMAIN_W-1:0]      rob_burst_domain;
@@ -88,6 +92,8 @@ module emp_rob (
     input  wire                     rdq_rob_valid;
     input  wire [TAG_W-1:0]         rdq_rob_tag;
     input  wire                     rdq_rob_last;
+
+    // Cache lookups
     output wire                     rob_lookup_valid;
     input  wire                     cache_lookup_ready;
     output wire [DOMAIN_W-1:0]      rob_lookup_domain;
@@ -96,6 +102,8 @@ module emp_rob (
     output wire [LINE_ADDR_W-1:0]   rob_lookup_laddr;
     output wire [LINE_ID_W-1:0]     rob_lookup_line;
     output wire [LINE_ID_W-1:0]     rob_lookup_row;
+
+    // One-beat reads for the cache
     input  wire                     cache_rd_valid;
     output wire                     rob_cache_rd_ready;
     input  wire [DOMAIN_W-1:0]      cache_rd_domain;
@@ -104,25 +112,35 @@ module emp_rob (
     input  wire [LINE_ID_W-1:0]     cache_rd_row;
     input  wire                     cache_rd_fill;
     input  wire [MSHR_W-1:0]        cache_rd_mshr;
+
+    // Fill copies
     output wire                     rob_fill_valid;
     output wire [MSHR_W-1:0]        rob_fill_mshr;
     output wire                     rob_fill_err;
     output wire [LINE_BITS-1:0]     rob_fill_data;
+
+    // Cache writes into lines
     input  wire                     cache_wr_valid;
     output wire                     rob_cache_wr_ready;
     input  wire [LINE_ID_W-1:0]     cache_wr_line;
     input  wire [LINE_ID_W-1:0]     cache_wr_row;
     input  wire                     cache_wr_err;
     input  wire [LINE_BITS-1:0]     cache_wr_data;
+
+    // Line returns and job stops
     output wire                     rob_line_free_valid;
     output wire [DOMAIN_W-1:0]      rob_line_free_domain;
     output wire                     rob_stop_valid;
     output wire [JSLOT_W-1:0]       rob_stop_jslot;
+
+    // Bag starts and output room
     output wire                     rob_bag_valid;
     output wire [DOMAIN_W-1:0]      rob_bag_domain;
     output wire [JSLOT_W-1:0]       rob_bag_jslot;
     output wire [DIM_W-1:0]         rob_bag_dim;
     input  wire [NUM_DOMAINS-1:0]   wr_d_room;
+
+    // Released lines
     output wire                     rob_line_valid;
     input  wire                     deq_line_ready;
     output wire [LINE_BITS-1:0]     rob_line_data;

@@ -74,8 +74,8 @@ module emp_rob_release (
     output wire                   free_push;
     output wire [LINE_ID_W-1:0]   free_push_line;
     output wire                   sel_fire;
-    output reg  [DOMAIN_W-1:0]    sel_domain;
-    output reg  [LINE_ID_W-1:0]   sel_line;
+    output wire [DOMAIN_W-1:0]    sel_domain;
+    output wire [LINE_ID_W-1:0]   sel_line;
     output reg                    rob_line_free_valid;
     output reg  [DOMAIN_W-1:0]    rob_line_free_domain;
     output reg                    rob_stop_valid;
@@ -117,18 +117,25 @@ module emp_rob_release (
         end
     endgenerate
 
-    always @(*) begin : b_select
-        integer i;
+    // Grant to domain and head line, an OR over the one-hot grant
+    wire [DOMAIN_W-1:0]              sel_domain_or [0:NUM_DOMAINS];
+    wire [LINE_ID_W-1:0]             sel_line_or [0:NUM_DOMAINS];
 
-        sel_domain = {DOMAIN_W{1'b0}};
-        sel_line   = {LINE_ID_W{1'b0}};
-        for (i = 0; i < NUM_DOMAINS; i = i + 1) begin
-            if (dom_grant[i]) begin
-                sel_domain = sel_domain | i[DOMAIN_W-1:0];
-                sel_line   = sel_line | list_head[i*LINE_ID_W +: LINE_ID_W];
-            end
+    assign sel_domain_or[0] = {DOMAIN_W{1'b0}};
+    assign sel_line_or[0]   = {LINE_ID_W{1'b0}};
+
+    generate
+        for (g = 0; g < NUM_DOMAINS; g = g + 1) begin : g_select
+            localparam [DOMAIN_W-1:0] DOMAIN = g;
+
+            assign sel_domain_or[g+1] = sel_domain_or[g] | ({DOMAIN_W{dom_grant[g]}} & DOMAIN);
+            assign sel_line_or[g+1]   = sel_line_or[g] |
+                                        ({LINE_ID_W{dom_grant[g]}} & list_head[g*LINE_ID_W +: LINE_ID_W]);
         end
-    end
+    endgenerate
+
+    assign sel_domain = sel_domain_or[NUM_DOMAINS];
+    assign sel_line   = sel_line_or[NUM_DOMAINS];
 
     wire [LINE_ID_W-1:0]             append_tail = list_tail[alloc_domain*LINE_ID_W +: LINE_ID_W];
     wire                             append_single = (list_head[alloc_domain*LINE_ID_W +: LINE_ID_W] == append_tail);
