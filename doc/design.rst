@@ -354,6 +354,14 @@ between reads. That must be checked against the real macros before tape-out.
      - 512 x meta
      - 1R1W
      - emp_rob
+   * - Reorder row links
+     - 512 x 9
+     - 1R1W
+     - emp_rob
+   * - Reorder tags (row, fill, MSHR)
+     - 256 x 15
+     - 1R1W
+     - emp_rob
    * - Staging
      - 256 x 512
      - 1R1W

@@ -51,6 +51,7 @@ module emp_rob_lines (
 
     localparam BANK_LINES  = ROB_LINES / 2;
     localparam BANK_ADDR_W = LINE_ID_W - 1;
+    localparam TAG_RAM_W   = LINE_ID_W + 1 + MSHR_W;
 
     input  wire                   clk;
     input  wire                   rst_n;
@@ -82,9 +83,9 @@ module emp_rob_lines (
     input  wire [LINE_ID_W-1:0]   cache_wr_row;
     input  wire                   cache_wr_err;
     input  wire [LINE_BITS-1:0]   cache_wr_data;
-    output reg                    rob_fill_valid;
-    output reg  [MSHR_W-1:0]      rob_fill_mshr;
-    output reg                    rob_fill_err;
+    output wire                   rob_fill_valid;
+    output wire [MSHR_W-1:0]      rob_fill_mshr;
+    output wire                   rob_fill_err;
     output reg  [LINE_BITS-1:0]   rob_fill_data;
     output reg  [ROB_LINES-1:0]   arrived;
     output reg  [ROB_LINES-1:0]   row_err;
@@ -98,13 +99,13 @@ module emp_rob_lines (
 
     // Per-line and per-tag arrays
     // Line links are read at three lines per cycle (free head, R beat and
-    // release walk), and arrival counts change at two rows per cycle, so both
-    // stay in flops. The tag's row is read once per beat and sits in a RAM.
+    // release walk), arrival counts change at two rows per cycle, and a tag's
+    // line is read and advanced in the cycle of its beat, so these stay in
+    // flops. The rest of a tag (row, fill and MSHR) is needed only a cycle
+    // after the beat and sits in a RAM.
     reg  [ROB_LINES*LINE_ID_W-1:0]   next_line;
     reg  [ROB_LINES*ROW_LINES_W-1:0] pending;
     reg  [NUM_TAGS*LINE_ID_W-1:0]    tag_line;
-    reg  [NUM_TAGS-1:0]              tag_fill;
-    reg  [NUM_TAGS*MSHR_W-1:0]       tag_mshr;
 
     assign free_head_next = next_line[alloc_line*LINE_ID_W +: LINE_ID_W];
     assign walk_next_line = next_line[walk_line*LINE_ID_W +: LINE_ID_W];
@@ -112,31 +113,31 @@ module emp_rob_lines (
     // R beat
     wire [LINE_ID_W-1:0]  beat_line = tag_line[rdq_rob_tag*LINE_ID_W +: LINE_ID_W];
     wire [LINE_ID_W-1:0]  beat_line_next = next_line[beat_line*LINE_ID_W +: LINE_ID_W];
-    wire                  beat_fill = tag_fill[rdq_rob_tag];
-    wire [MSHR_W-1:0]     beat_mshr = tag_mshr[rdq_rob_tag*MSHR_W +: MSHR_W];
 
     // The R beat always takes its bank
     wire                  cache_wr_fire = cache_wr_valid && rob_cache_wr_ready;
 
     assign rob_cache_wr_ready = running && !(rdq_rob_valid && (beat_line[0] == cache_wr_line[0]));
 
-    // Tag row, read with the beat and used a cycle later
+    // Tag row, fill flag and MSHR, read with the beat and used a cycle later
     reg                   count_valid;
     reg                   count_err;
     wire [LINE_ID_W-1:0]  count_row;
+    wire                  count_fill;
+    wire [MSHR_W-1:0]     count_mshr;
 
     emp_ram_1r1w #(
-        .WIDTH  (LINE_ID_W),
+        .WIDTH  (TAG_RAM_W),
         .DEPTH  (NUM_TAGS),
         .ADDR_W (TAG_W)
-    ) u_tag_row_ram (
+    ) u_tag_ram (
         .clk   (clk),
         .re    (rdq_rob_valid),
         .raddr (rdq_rob_tag),
-        .rdata (count_row),
+        .rdata ({count_row, count_fill, count_mshr}),
         .we    (issue_valid),
         .waddr (rdq_burst_tag),
-        .wdata (issue_row)
+        .wdata ({issue_row, issue_fill, issue_mshr})
     );
 
     always @(posedge clk or negedge rst_n) begin
@@ -162,8 +163,6 @@ module emp_rob_lines (
             always @(posedge clk) begin
                 if (issue_valid && (rdq_burst_tag == TAG)) begin
                     tag_line[g*LINE_ID_W +: LINE_ID_W] <= issue_line;
-                    tag_fill[g]                        <= issue_fill;
-                    tag_mshr[g*MSHR_W +: MSHR_W]       <= issue_mshr;
                 end else if (rdq_rob_valid && !rdq_rob_last && (rdq_rob_tag == TAG)) begin
                     tag_line[g*LINE_ID_W +: LINE_ID_W] <= beat_line_next;
                 end
@@ -172,18 +171,14 @@ module emp_rob_lines (
     endgenerate
 
     // Fill copy for the cache
-    always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-            rob_fill_valid <= 1'b0;
-        end else begin
-            rob_fill_valid <= rdq_rob_valid && beat_fill;
-        end
-    end
+    // Every beat is copied, because whether it is a fill is known only from
+    // the tag RAM a cycle later.
+    assign rob_fill_valid = count_valid && count_fill;
+    assign rob_fill_mshr  = count_mshr;
+    assign rob_fill_err   = count_err;
 
     always @(posedge clk) begin
-        if (rdq_rob_valid && beat_fill) begin
-            rob_fill_mshr <= beat_mshr;
-            rob_fill_err  <= rdq_r_err;
+        if (rdq_rob_valid) begin
             rob_fill_data <= rdq_r_data;
         end
     end
