@@ -223,7 +223,9 @@ memory in step with it:
 Lines read for a domain are installed only into the ways of its WAY_MASK, so a
 domain that streams through the cache never evicts lines from ways that
 another domain has to itself. Lines may be shared by domains whose slots cover
-the same memory. An error response is seen only by a job whose own read got
+the same memory. A request that finds a line already being read for another
+domain waits for that read, so domains whose slots share cached memory also
+share its latency. An error response is seen only by a job whose own read got
 it: when a line read for one job fails, the other jobs waiting for that line
 read it again. The cache holds no dirty data, and a reset empties it.
 
@@ -413,8 +415,9 @@ maximum before raising the reservation.
 
 Other refusals. Bits that must be zero in a base or size, a window whose end
 ``base + size`` exceeds 2\ :sup:`48`, a stride that is not a multiple of 4, and
-a SLOT_CFG write with VALID set whose DIM is not a multiple of 8 in 8 to 512
-or whose slot has a row count of zero or a stride of zero are refused. The
+a SLOT_CFG write with VALID set whose DIM is not a multiple of 8 in 8 to 512,
+whose slot has a row count of zero or a stride of zero, or whose extent
+(from the new DIM and FORMAT) ends above 2\ :sup:`48` are refused. The
 rows and stride checks are made only on that SLOT_CFG write, so software sets
 VALID last. Reserved
 bits are ignored on write and read as zero.
