@@ -153,7 +153,9 @@ Interfaces
      - One R beat for a row tag; ``last`` is RLAST.
    * - ``rdq_tag_free_*``, ``rob_line_free_*``
      - rdq rob, sched
-     - One tag or one line returned per cycle, with its domain.
+     - One tag or one line returned per cycle, with its domain. A tag from
+       emp_rdq and one from emp_cache may return in the same cycle, also for
+       the same domain.
    * - ``rob_stop_*``
      - rob, idx
      - Stop issuing the job slot (a FAULT left the reorder buffer).
@@ -180,9 +182,10 @@ Interfaces
      - A completion record got its response: job slot, code, cookie, detail.
    * - ``sched_dfetch_room``, ``sched_idx_room``
      - sched, dfetch idx
-     - One bit per domain: the domain's holding FIFO for that source has a
-       free entry. A source offers only reads of domains whose bit is set, and
-       emp_sched takes such an offer in the cycle it is made.
+     - One bit per domain, from registers: the domain's holding FIFO for that
+       source has two free entries. A source offers only reads of domains
+       whose bit was set in the cycle before, and emp_sched takes such an
+       offer in the cycle it is made.
    * - ``rob_lookup_*``
      - rob, cache
      - One line of a cacheable ROW: domain, job slot, slot, line address, the
@@ -206,8 +209,9 @@ Interfaces
        merged waiter whose fill resolved without a read of its own.
    * - ``regs_s_inval``, ``cache_s_inval_pending``
      - regs, cache
-     - A pulse per slot starting an invalidation, and a level per slot until
-       its sweep is done.
+     - A pulse per slot starting an invalidation, in the first cycle the
+       slot's new register values are visible, and a level per slot until its
+       sweep is done.
    * - ``rob_bag_*``, ``wr_d_room``
      - rob wr, wr rob
      - A pulse with domain, job slot and dimension for every bag whose first
@@ -252,10 +256,10 @@ The cores are fixed-latency pipelines without back-pressure. ``out_valid`` is
 Resource accounting
 -------------------
 
-emp_sched charges a grant at selection: a control read takes one tag; a ROW
+emp_sched charges a grant at selection. A control read takes one tag. A ROW
 takes ``nlines`` lines and one tag, or two tags when ``split < nlines``, or
-``nlines`` tags when it is cacheable (``RM_CACHE``); every marker takes one
-line and no tag. In DWRR a ROW is charged 64 bytes a line, a
+``nlines`` tags when ``RM_CACHE`` is set (see `Row cache`_). Every marker takes
+one line and no tag. In DWRR a ROW is charged 64 bytes a line, a
 control read 64 bytes a beat and a marker 64 bytes, so a stream of markers
 cannot hold a domain's turn for free.
 
@@ -265,8 +269,13 @@ offer's domain as soon as that FIFO has room, and picks among the domains'
 held reads round robin, so a read of a domain that sits at its tag maximum
 never stops another domain's reads. A source offers a read only when its
 domain's FIFO has room (``sched_dfetch_room``, ``sched_idx_room``), so it never
-waits on a blocked domain and the other domains' reads still go out. Control reads get priority for two grants after
-each row grant, so neither class starves the other. emp_rdq returns a tag with
+waits on a blocked domain and the other domains' reads still go out. Room is
+reported while two entries are free, because a source registers its offer from
+the bit of the cycle before, and the read taken in that cycle may use the
+other entry. emp_dfetch picks a read two cycles before it offers it, so it also
+holds back the domain of the pick waiting in its request stage. Control reads
+get priority for two grants after each row grant, so neither class starves the
+other. emp_rdq returns a tag with
 ``rdq_tag_free_*`` when the burst's last beat has been routed, and emp_rob
 returns a line with ``rob_line_free_*`` when it leaves (released or dropped).
 The counters are exact, so emp_rdq and emp_rob never find their free lists
@@ -282,7 +291,8 @@ Units
 
 emp_regs
    APB slave and the register map of the interface specification, with all
-   refusal rules, the interrupt logic and the 16-entry error log.
+   refusal rules, the interrupt logic and the 16-entry error log. The setup
+   phase (decode, read data, PSTRB merge) sits in emp_regs_apb.
 
 emp_abort
    Per-queue abort sequencing: holds ``abort_q_stop`` until the queue is no
@@ -296,7 +306,8 @@ emp_sched
    One grant per cycle. Control reads and row stream items; DWRR in bytes
    between domains with the turn-holding claim on the shared pool; round robin
    between a domain's queues at bag boundaries; tag and line quotas with
-   registered counters updated in the selection cycle.
+   registered counters updated in the selection cycle. The control-read
+   holding FIFOs sit in emp_sched_ctl and the counters in emp_sched_acct.
 
 emp_idx
    Per-queue offset, index and weight streams into 16 staging lines per queue;
@@ -633,8 +644,9 @@ rules of the neighbouring units:
   flight with RLAST on the last one. At most four bursts are in flight.
 * emp_sched_acct sees static quotas that obey the quota rules of the
   register specification, at most one grant per cycle of at most 33 units
-  and only where its fit outputs allow, and returns only for a domain that
-  holds one.
+  and only where its fit outputs allow, and returns on two ports that never
+  give back more than a domain holds. Both ports may return to one domain in
+  the same cycle.
 * emp_abort needs no assumption.
 
 The properties are the following.
@@ -657,8 +669,8 @@ emp_sched
    tag counters, and at most one domain is granted per cycle. The counters
    (emp_sched_acct, proved on its own with the tag and line sizes of
    emp_sched) never exceed a domain's maximum, the free count never exceeds
-   the total, a return never finds a count of zero, and each domain's count
-   equals its grants minus its returns. For this proof the grants are
+   the total, the returns of a cycle never exceed a domain's count, and each
+   domain's count equals its grants minus its returns. For this proof the grants are
    assumed to follow the fit outputs, which the first proof shows.
 
 emp_abort

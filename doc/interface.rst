@@ -62,7 +62,9 @@ All ports are synchronous to ``clk``.
    * - ``apb_pready``
      - out
      - 1
-     - High in the access phase once the block is out of reset.
+     - High in the access phase once the block is out of reset. A write to
+       SLOT_CFG takes one wait state, so PREADY is low in its first access
+       cycle.
    * - ``apb_pslverr``
      - out
      - 1
@@ -327,6 +329,9 @@ Global registers
      - Bit ``4d + s`` stands for slot ``s`` of domain ``d``. Writing 1 starts
        an invalidation of that slot in the row cache, and writing 0 has no
        effect. A read returns the slots whose invalidation is still pending.
+       A slot reads as pending from the access after the write that requests
+       its invalidation (to CACHE_INVAL or to a slot register) until the
+       cache has swept it.
 
 Domain registers
 ~~~~~~~~~~~~~~~~

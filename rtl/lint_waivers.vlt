@@ -34,3 +34,8 @@ lint_off -rule UNUSEDSIGNAL -file "*rtl/top/emp_top.v" -match "*'regs_s_inval'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/emp_top.v" -match "*'sched_idx_room'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/emp_top.v" -match "*'dfetch_job_slot'*"
 lint_off -rule UNUSEDSIGNAL -file "*rtl/top/emp_top.v" -match "*'dfetch_job_cacheable'*"
+
+// emp_regs: PREADY is the synchronized reset gated by the SLOT_CFG wait
+// state, so the synchronizer output also drives the APB handshake as data.
+// An access held through reset must complete in the first cycle after it.
+lint_off -rule SYNCASYNCNET -file "*rtl/common/emp_rst_sync.v" -match "*'emp_top.u_rst_sync.sync'*"

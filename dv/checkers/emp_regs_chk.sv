@@ -68,10 +68,11 @@ module emp_regs_chk (
       line_sum += regs_d_line_rsv[10*d +: 10];
     end
   end
-  a_tag_sum: assert property (@(posedge clk) disable iff (!rst_n) tag_sum <= 256)
-    else $error("regs: tag reservations above the total");
-  a_line_sum: assert property (@(posedge clk) disable iff (!rst_n) line_sum <= 512)
-    else $error("regs: line reservations above the total");
+  // One largest request stays outside the reservations
+  a_tag_sum: assert property (@(posedge clk) disable iff (!rst_n) tag_sum <= 256 - 33)
+    else $error("regs: tag reservations leave no room for a largest request");
+  a_line_sum: assert property (@(posedge clk) disable iff (!rst_n) line_sum <= 512 - 33)
+    else $error("regs: line reservations leave no room for a largest request");
 
   for (genvar d = 0; d < ND; d++) begin : g_domain
     a_weight: assert property (@(posedge clk) disable iff (!rst_n) regs_d_weight[8*d +: 8] != 0)

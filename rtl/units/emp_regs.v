@@ -2,64 +2,62 @@
 // emp_regs_apb decodes an access in its setup phase and captures the read
 // data, the merged write value and the operands of the refusal rules. Here the
 // access phase evaluates the rules against current queue and domain activity
-// and commits. PREADY is high in every access phase outside reset, so there
-// are no wait states.
+// and commits. Every access completes in its first access cycle except a
+// SLOT_CFG write, which takes one wait state for the slot extent check.
 module emp_regs (
-    clk,
-    rst_n,
-    apb_psel,
-    apb_penable,
-    apb_pwrite,
-    apb_paddr,
-    apb_pwdata,
-    apb_pstrb,
-    apb_pprot,
-    apb_prdata,
-    apb_pready,
-    apb_pslverr,
-    regs_q_ring_base,
-    regs_q_cpl_base,
-    regs_q_log2size,
-    regs_q_domain,
-    regs_q_oob_fault,
-    regs_q_enable,
-    regs_q_tail,
-    regs_q_abort,
-    regs_d_weight,
-    regs_d_tag_rsv,
-    regs_d_tag_max,
-    regs_d_line_rsv,
-    regs_d_line_max,
-    regs_d_way_mask,
-    regs_w_base,
-    regs_w_size,
-    regs_s_base,
-    regs_s_rows,
-    regs_s_stride,
-    regs_s_dim,
-    regs_s_fmt,
-    regs_s_cacheable,
-    regs_s_valid,
-    regs_s_inval,
-    cache_s_inval_pending,
-    dfetch_q_head,
-    dfetch_q_busy,
-    abort_q_stop,
-    abort_q_done,
-    wr_cpl_valid,
-    wr_cpl_jslot,
-    wr_cpl_code,
-    wr_cpl_cookie,
-    wr_cpl_detail,
-    irq
+    input  wire          clk,
+    input  wire          rst_n,
+    input  wire          apb_psel,
+    input  wire          apb_penable,
+    input  wire          apb_pwrite,
+    input  wire [15:0]   apb_paddr,
+    input  wire [31:0]   apb_pwdata,
+    input  wire [3:0]    apb_pstrb,
+    input  wire [2:0]    apb_pprot,
+    output wire [31:0]   apb_prdata,
+    output wire          apb_pready,
+    output wire          apb_pslverr,
+    output reg  [767:0]  regs_q_ring_base,
+    output reg  [767:0]  regs_q_cpl_base,
+    output reg  [63:0]   regs_q_log2size,
+    output reg  [47:0]   regs_q_domain,
+    output reg  [15:0]   regs_q_oob_fault,
+    output reg  [15:0]   regs_q_enable,
+    output reg  [255:0]  regs_q_tail,
+    output reg  [15:0]   regs_q_abort,
+    output reg  [63:0]   regs_d_weight,
+    output reg  [71:0]   regs_d_tag_rsv,
+    output reg  [71:0]   regs_d_tag_max,
+    output reg  [79:0]   regs_d_line_rsv,
+    output reg  [79:0]   regs_d_line_max,
+    output reg  [31:0]   regs_d_way_mask,
+    output reg  [767:0]  regs_w_base,
+    output reg  [767:0]  regs_w_size,
+    output reg  [1535:0] regs_s_base,
+    output reg  [1023:0] regs_s_rows,
+    output reg  [639:0]  regs_s_stride,
+    output reg  [319:0]  regs_s_dim,
+    output reg  [63:0]   regs_s_fmt,
+    output reg  [31:0]   regs_s_cacheable,
+    output reg  [31:0]   regs_s_valid,
+    output reg  [31:0]   regs_s_inval,
+    input  wire [31:0]   cache_s_inval_pending,
+    input  wire [255:0]  dfetch_q_head,
+    input  wire [15:0]   dfetch_q_busy,
+    input  wire [15:0]   abort_q_stop,
+    input  wire [15:0]   abort_q_done,
+    input  wire          wr_cpl_valid,
+    input  wire [5:0]    wr_cpl_jslot,
+    input  wire [7:0]    wr_cpl_code,
+    input  wire [63:0]   wr_cpl_cookie,
+    input  wire [63:0]   wr_cpl_detail,
+    output reg  [15:0]   irq
 );
 
 `include "emp_defs.vh"
 `include "emp_regmap.vh"
 `include "emp_regs_sel.vh"
 
-    localparam STRB_W       = APB_DATA_W / 8;
-    localparam PROT_W       = 3;
     localparam WAY_MASK_W   = 4;
     localparam IRQ_W        = 3;
     localparam WIN_ID_W     = DOMAIN_W + 1;
@@ -90,53 +88,13 @@ module emp_regs (
     localparam [DIM_W-1:0]      DIM_LOW      = MIN_DIM;
     localparam [DIM_W-1:0]      DIM_TOP      = MAX_DIM;
 
-    input  wire                               clk;
-    input  wire                               rst_n;
-    input  wire                               apb_psel;
-    input  wire                               apb_penable;
-    input  wire                               apb_pwrite;
-    input  wire [APB_ADDR_W-1:0]              apb_paddr;
-    input  wire [APB_DATA_W-1:0]              apb_pwdata;
-    input  wire [STRB_W-1:0]                  apb_pstrb;
-    input  wire [PROT_W-1:0]                  apb_pprot;
-    output wire [APB_DATA_W-1:0]              apb_prdata;
-    output wire                               apb_pready;
-    output wire                               apb_pslverr;
-    output reg  [NUM_QUEUES*ADDR_W-1:0]       regs_q_ring_base;
-    output reg  [NUM_QUEUES*ADDR_W-1:0]       regs_q_cpl_base;
-    output reg  [NUM_QUEUES*RING_LOG2_W-1:0]  regs_q_log2size;
-    output reg  [NUM_QUEUES*DOMAIN_W-1:0]     regs_q_domain;
-    output reg  [NUM_QUEUES-1:0]              regs_q_oob_fault;
-    output reg  [NUM_QUEUES-1:0]              regs_q_enable;
-    output reg  [NUM_QUEUES*RING_PTR_W-1:0]   regs_q_tail;
-    output reg  [NUM_QUEUES-1:0]              regs_q_abort;
-    output reg  [NUM_DOMAINS*WEIGHT_W-1:0]    regs_d_weight;
-    output reg  [NUM_DOMAINS*TAG_CNT_W-1:0]   regs_d_tag_rsv;
-    output reg  [NUM_DOMAINS*TAG_CNT_W-1:0]   regs_d_tag_max;
-    output reg  [NUM_DOMAINS*LINE_CNT_W-1:0]  regs_d_line_rsv;
-    output reg  [NUM_DOMAINS*LINE_CNT_W-1:0]  regs_d_line_max;
-    output reg  [NUM_DOMAINS*WAY_MASK_W-1:0]  regs_d_way_mask;
-    output reg  [NUM_WINDOWS*ADDR_W-1:0]      regs_w_base;
-    output reg  [NUM_WINDOWS*ADDR_W-1:0]      regs_w_size;
-    output reg  [NUM_SLOTS*ADDR_W-1:0]        regs_s_base;
-    output reg  [NUM_SLOTS*ROWS_W-1:0]        regs_s_rows;
-    output reg  [NUM_SLOTS*STRIDE_W-1:0]      regs_s_stride;
-    output reg  [NUM_SLOTS*DIM_W-1:0]         regs_s_dim;
-    output reg  [NUM_SLOTS*FMT_W-1:0]         regs_s_fmt;
-    output reg  [NUM_SLOTS-1:0]               regs_s_cacheable;
-    output reg  [NUM_SLOTS-1:0]               regs_s_valid;
-    output reg  [NUM_SLOTS-1:0]               regs_s_inval;
-    input  wire [NUM_SLOTS-1:0]               cache_s_inval_pending;
-    input  wire [NUM_QUEUES*RING_PTR_W-1:0]   dfetch_q_head;
-    input  wire [NUM_QUEUES-1:0]              dfetch_q_busy;
-    input  wire [NUM_QUEUES-1:0]              abort_q_stop;
-    input  wire [NUM_QUEUES-1:0]              abort_q_done;
-    input  wire                               wr_cpl_valid;
-    input  wire [JSLOT_W-1:0]                 wr_cpl_jslot;
-    input  wire [CODE_W-1:0]                  wr_cpl_code;
-    input  wire [COOKIE_W-1:0]                wr_cpl_cookie;
-    input  wire [DETAIL_W-1:0]                wr_cpl_detail;
-    output reg  [NUM_QUEUES-1:0]              irq;
+    // Slot extent
+    localparam HALF_ROWS_W = ROWS_W / 2;
+    localparam PART_W      = HALF_ROWS_W + STRIDE_W;
+    localparam EXTENT_W    = ROWS_W + STRIDE_W + 2;
+    localparam ROW_BYTES_W = DIM_W + 2;
+    localparam [ROW_BYTES_W-1:0] INT8_TAIL_BYTES = 8;
+    localparam [EXTENT_W-1:0]    EXTENT_TOP      = {{(EXTENT_W-ADDR_W-1){1'b0}}, 1'b1, {ADDR_W{1'b0}}};
 
     integer i;
 
@@ -168,8 +126,8 @@ module emp_regs (
     end
 
     // ------------------------------------------------------------------
-    // Setup phase
 
+    wire                   access_s1;
     wire [SEL_W-1:0]       sel_s1;
     wire [DOMAIN_W-1:0]    dom_s1;
     wire [WIN_ID_W-1:0]    win_s1;
@@ -188,9 +146,14 @@ module emp_regs (
     wire [RING_LOG2_W-1:0] log2_s1;
     wire [2*ADDR_W-1:0]    qwin_base_s1;
     wire [2*ADDR_W-1:0]    qwin_size_s1;
+    wire [ADDR_W-1:0]      slot_base_s1;
+    wire [ROWS_W-1:0]      slot_rows_s1;
+    wire [STRIDE_W-1:0]    slot_stride_s1;
 
     emp_regs_apb u_apb (
         .clk                  (clk),
+        .apb_psel             (apb_psel),
+        .apb_penable          (apb_penable),
         .apb_pwrite           (apb_pwrite),
         .apb_paddr            (apb_paddr),
         .apb_pwdata           (apb_pwdata),
@@ -229,7 +192,9 @@ module emp_regs (
         .log_head             (log_head),
         .log_count            (log_count),
         .log_overflow         (log_overflow),
+        .regs_s_inval         (regs_s_inval),
         .cache_s_inval_pending(cache_s_inval_pending),
+        .access_s1            (access_s1),
         .sel_s1               (sel_s1),
         .dom_s1               (dom_s1),
         .win_s1               (win_s1),
@@ -247,18 +212,23 @@ module emp_regs (
         .cpl_s1               (cpl_s1),
         .log2_s1              (log2_s1),
         .qwin_base_s1         (qwin_base_s1),
-        .qwin_size_s1         (qwin_size_s1)
+        .qwin_size_s1         (qwin_size_s1),
+        .slot_base_s1         (slot_base_s1),
+        .slot_rows_s1         (slot_rows_s1),
+        .slot_stride_s1       (slot_stride_s1)
     );
 
     // ------------------------------------------------------------------
-    // Access phase: refusal rules
 
     // PREADY follows the synchronized reset rather than a flop, so an access
-    // held through reset completes in the first cycle after it.
-    assign apb_pready = rst_n;
-    assign apb_prdata = read_s1;
+    // held through reset completes once reset ends. A SLOT_CFG write is held
+    // for one wait state while the slot extent product is formed, that is in
+    // the first access cycle after its setup cycle.
+    wire cfg_first   = apb_psel && apb_penable && !access_s1 && write_s1 && (sel_s1 == SEL_SLOT_CFG);
+    wire access      = apb_psel && apb_penable && !cfg_first;
 
-    wire access = apb_psel && apb_penable && apb_pready;
+    assign apb_pready = rst_n && !cfg_first;
+    assign apb_prdata = read_s1;
 
     reg  cls_domain_frozen;
     reg  cls_queue_frozen;
@@ -321,7 +291,39 @@ module emp_regs (
                                  (new_dim < DIM_LOW) || (new_dim > DIM_TOP);
     wire             slot_empty = (regs_s_rows[slot_s1*ROWS_W +: ROWS_W] == {ROWS_W{1'b0}}) ||
                                   (regs_s_stride[slot_s1*STRIDE_W +: STRIDE_W] == {STRIDE_W{1'b0}});
-    wire             cfg_bad    = merged_s1[SLOT_CFG_VALID_BIT] && (dim_bad || slot_empty);
+
+    // Slot extent end, base + (rows - 1) * stride + row_bytes, at most 2^48.
+    // Every cycle registers the two half products of rows * stride and
+    // base + row_bytes - stride from the captured operands, and the second
+    // access cycle adds the three. A row count of zero is refused on its own,
+    // so the sum never wraps.
+    wire [FMT_W-1:0]       new_fmt = merged_s1[SLOT_CFG_FMT_LSB +: FMT_W];
+    reg  [ROW_BYTES_W-1:0] row_bytes;
+
+    always @* begin
+        case (new_fmt)
+            FMT_FP32: row_bytes = {new_dim, 2'b00};
+            FMT_INT8: row_bytes = {2'b00, new_dim} + INT8_TAIL_BYTES;
+            default:  row_bytes = {1'b0, new_dim, 1'b0};
+        endcase
+    end
+
+    reg  [PART_W-1:0]   extent_lo;
+    reg  [PART_W-1:0]   extent_hi;
+    reg  [EXTENT_W-1:0] extent_base;
+
+    always @(posedge clk) begin
+        extent_lo   <= slot_rows_s1[HALF_ROWS_W-1:0] * slot_stride_s1;
+        extent_hi   <= slot_rows_s1[ROWS_W-1:HALF_ROWS_W] * slot_stride_s1;
+        extent_base <= {{(EXTENT_W-ADDR_W){1'b0}}, slot_base_s1} +
+                       {{(EXTENT_W-ROW_BYTES_W){1'b0}}, row_bytes} -
+                       {{(EXTENT_W-STRIDE_W){1'b0}}, slot_stride_s1};
+    end
+
+    wire [EXTENT_W-1:0] extent_end = {{(EXTENT_W-PART_W-HALF_ROWS_W){1'b0}}, extent_hi, {HALF_ROWS_W{1'b0}}} +
+                                     {{(EXTENT_W-PART_W){1'b0}}, extent_lo} + extent_base;
+    wire                extent_bad = extent_end > EXTENT_TOP;
+    wire                cfg_bad    = merged_s1[SLOT_CFG_VALID_BIT] && (dim_bad || slot_empty || extent_bad);
 
     // Enable checks: both rings inside a window of the queue's domain
     wire [SHIFT_W-1:0] ring_shift = {1'b0, log2_s1} + DESC_SHIFT;
@@ -393,7 +395,6 @@ module emp_regs (
     assign apb_pslverr = access && refuse;
 
     // ------------------------------------------------------------------
-    // Domain, window and slot registers
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -442,7 +443,6 @@ module emp_regs (
     end
 
     // ------------------------------------------------------------------
-    // Cache invalidation
 
     // The pulse is registered like the slot registers, so it is asserted in
     // the first cycle the new value is visible. Only strobed bytes of a
@@ -462,7 +462,6 @@ module emp_regs (
     end
 
     // ------------------------------------------------------------------
-    // Queue registers
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -512,7 +511,6 @@ module emp_regs (
     end
 
     // ------------------------------------------------------------------
-    // Completions, interrupt status and counters
 
     wire [QUEUE_W-1:0] cpl_queue = wr_cpl_jslot[JSLOT_W-1:JSEQ_W];
     wire               cpl_error = wr_cpl_code != CODE_OK;
@@ -556,7 +554,6 @@ module emp_regs (
     end
 
     // ------------------------------------------------------------------
-    // Error log
 
     wire log_ctrl_write = write_go && (sel_s1 == SEL_LOG_CTRL);
 

@@ -130,7 +130,7 @@ module tb_regs;
   typedef enum int {
     R_OK, R_ADDR, R_PRIV, R_FROZEN_DOMAIN, R_FROZEN_QUEUE, R_WEIGHT, R_TAG_RSV_MAX, R_TAG_RSV_SUM,
     R_TAG_MAX_RANGE, R_TAG_MAX_RSV, R_LINE_RSV_MAX, R_LINE_RSV_SUM, R_LINE_MAX_RANGE,
-    R_LINE_MAX_RSV, R_ALIGN, R_WIN_END, R_STRIDE, R_CFG_DIM, R_CFG_EMPTY, R_EN_LOG2, R_EN_BUSY,
+    R_LINE_MAX_RSV, R_ALIGN, R_WIN_END, R_STRIDE, R_CFG_DIM, R_CFG_EMPTY, R_CFG_EXTENT, R_EN_LOG2, R_EN_BUSY,
     R_EN_RING, R_EN_CPL, R_TAIL, R_READ_ONLY, R_COUNT
   } reason_e;
 
@@ -161,6 +161,9 @@ module tb_regs;
   log_t             m_log[$];
   int unsigned      m_overflow;
   bit [NS-1:0]      m_inval;
+  bit [NS-1:0]      m_pend;
+  bit [NS-1:0]      inval_seen;
+  int unsigned      pend_reads;
   int unsigned      inval_writes;
   int unsigned      inval_slot_writes;
   int unsigned      inval_refused;
@@ -181,6 +184,7 @@ module tb_regs;
     m_log.delete();
     m_overflow = 0;
     m_inval = '0;
+    m_pend = '0;
   endfunction
 
   function automatic dec_t decode(bit [15:0] a);
@@ -288,7 +292,7 @@ module tb_regs;
       K_LOG_COOKIE_HI: if (m_log.size() > 0) v = m_log[0].cookie[63:32];
       K_LOG_DETAIL_LO: if (m_log.size() > 0) v = m_log[0].detail[31:0];
       K_LOG_DETAIL_HI: if (m_log.size() > 0) v = m_log[0].detail[63:32];
-      K_CACHE_INVAL:   v = cache_s_inval_pending;
+      K_CACHE_INVAL:   v = m_pend;
       K_WEIGHT:        v = m_weight[r.d];
       K_TAG_RSV:       v = m_tag_rsv[r.d];
       K_TAG_MAX:       v = m_tag_max[r.d];
@@ -335,6 +339,20 @@ module tb_regs;
     bit [31:0]   merged;
     bit [31:0]   clear;
   } effect_t;
+
+  // End of a slot's extent with the DIM and FORMAT of a SLOT_CFG value,
+  // rounded up to a line
+  function automatic longint unsigned slot_end(int s, bit [31:0] cfg);
+    longint unsigned row_bytes;
+    longint unsigned last;
+    case (cfg[17:16])
+      2'd0:    row_bytes = 4 * cfg[9:0];
+      2'd3:    row_bytes = cfg[9:0] + 8;
+      default: row_bytes = 2 * cfg[9:0];
+    endcase
+    last = m_sbase[s] + longint'(m_srows[s] - 1) * m_sstride[s] + row_bytes;
+    return (last + 63) & ~64'd63;
+  endfunction
 
   function automatic reason_e model_check(bit [15:0] a, bit [31:0] data, bit [3:0] strb, bit [2:0] prot,
                                           output bit [31:0] merged);
@@ -396,6 +414,7 @@ module tb_regs;
         if (merged[31]) begin
           if (merged[9:0] % 8 != 0 || merged[9:0] < 8 || merged[9:0] > 512) return R_CFG_DIM;
           if (m_srows[r.s] == 0 || m_sstride[r.s] == 0) return R_CFG_EMPTY;
+          if (slot_end(r.s, merged) > ADDR_TOP) return R_CFG_EXTENT;
         end
       end
       K_QCTRL: begin
@@ -424,10 +443,12 @@ module tb_regs;
     for (int b = 0; b < 4; b++) mask[8*b +: 8] = strb[b] ? 8'hFF : 8'h00;
     if (r.kind inside {K_SLOT_BASE_LO, K_SLOT_BASE_HI, K_SLOT_ROWS, K_SLOT_STRIDE, K_SLOT_CFG}) begin
       m_inval[r.s] = 1;
+      m_pend[r.s] = 1;
       inval_slot_writes++;
     end
     if (r.kind == K_CACHE_INVAL) begin
       m_inval |= data & mask;
+      m_pend |= data & mask;
       if ((data & mask) != 0) inval_writes++;
     end
     case (r.kind)
@@ -498,6 +519,7 @@ module tb_regs;
   op_t   cur;
   int    apb_state = 0;   // 0 idle, 1 setup, 2 access
   bit    last_done = 0;
+  bit    cfg_waited = 0;
   bit [31:0] snap_data;
   int    reset_cycles = 0;
   bit    start_on_release = 0;
@@ -552,9 +574,26 @@ module tb_regs;
     if (regs_s_inval !== m_inval) fail($sformatf("invalidation pulses %h expected %h", regs_s_inval, m_inval));
   endtask
 
+  // Cache stand-in. A slot is pending from the cycle after its pulse until
+  // its sweep ends some cycles later, and a sweep never ends while a pulse
+  // for the slot is in flight.
+  task automatic cache_stand_in();
+    bit [NS-1:0] finish = '0;
+    if (!rst_n) begin
+      cache_s_inval_pending = '0;
+      inval_seen = '0;
+      return;
+    end
+    if ($urandom_range(99) < 10) finish = NS'($urandom) & ~regs_s_inval & ~inval_seen;
+    cache_s_inval_pending = inval_seen | (cache_s_inval_pending & ~finish);
+    m_pend &= ~finish;
+    inval_seen = regs_s_inval;
+  endtask
+
   // Drive inputs for the cycle that starts now
   task automatic drive_events();
     int q;
+    cache_stand_in();
     wr_cpl_valid = 0;
     abort_q_done = '0;
     if (!rst_n) begin
@@ -578,7 +617,6 @@ module tb_regs;
         if ($urandom_range(999) < 2 && !abort_q_stop[q]) abort_q_done[q] = 1;
       end
     end
-    if ($urandom_range(99) < 5) cache_s_inval_pending = $urandom;
     if (events_on && $urandom_range(99) < cpl_rate) begin
       wr_cpl_valid = 1;
       wr_cpl_jslot = $urandom;
@@ -614,9 +652,13 @@ module tb_regs;
       if (regs_s_inval !== '0) fail("invalidation pulse in reset");
       snap_data = model_read(apb_paddr);
       last_done = 0;
+      cfg_waited = 0;
       return;
     end
-    if (apb_pready !== 1'b1) fail("PREADY low outside reset");
+    // Only the first access cycle of a SLOT_CFG write is a wait state
+    if (apb_pready !== !(apb_state == 2 && cur.write && decode(cur.addr).kind == K_SLOT_CFG && !cfg_waited))
+      fail($sformatf("PREADY %b in access cycle %0d of %h", apb_pready, cfg_waited + 1, apb_paddr));
+    cfg_waited = (apb_state == 2) && !apb_pready;
     check_outputs();
     m_inval = '0;
 
@@ -628,6 +670,7 @@ module tb_regs;
         bit exp_err = decode(apb_paddr).kind == K_NONE;
         if (apb_pslverr !== exp_err) fail($sformatf("read %h PSLVERR %b", apb_paddr, apb_pslverr));
         if (apb_prdata !== snap_data) fail($sformatf("read %h got %h expected %h", apb_paddr, apb_prdata, snap_data));
+        if (decode(apb_paddr).kind == K_CACHE_INVAL && apb_prdata != 0) pend_reads++;
       end else begin
         why = model_check(apb_paddr, apb_pwdata, apb_pstrb, apb_pprot, merged);
         reason_hits[why]++;
@@ -965,22 +1008,57 @@ module tb_regs;
     wr(addr_of(K_SLOT_BASE_LO, 9), 32'h0000_1000);
     drain();
 
-    // CACHE_INVAL: strobed bytes only, privileged, reads the pending inputs
+    // Slot extents at and past 2^48. Slot 13 sits 4 KB below the top, so
+    // three FP32 rows of 512 at a stride of 1 KB end exactly on 2^48.
+    wr(addr_of(K_SLOT_BASE_HI, 13), 32'h0000_FFFF);
+    wr(addr_of(K_SLOT_BASE_LO, 13), 32'hFFFF_F000);
+    wr(addr_of(K_SLOT_ROWS, 13), 3);
+    wr(addr_of(K_SLOT_STRIDE, 13), 1024);
+    wr(addr_of(K_SLOT_CFG, 13), 32'h8000_0200);
+    wr(addr_of(K_SLOT_STRIDE, 13), 1028);
+    wr(addr_of(K_SLOT_CFG, 13), 32'h8000_0200);
+    wr(addr_of(K_SLOT_CFG, 13), 32'h8001_0200);
+    wr(addr_of(K_SLOT_CFG, 13), 32'h8003_01F8);
+    wr(addr_of(K_SLOT_CFG, 13), 32'h8003_0200);
+    wr(addr_of(K_SLOT_CFG, 13), 32'h0000_0200);
+    wr(addr_of(K_SLOT_ROWS, 13), 1);
+    wr(addr_of(K_SLOT_CFG, 13), 32'h8000_0200);
+    // Products that need the high half of the row count
+    wr(addr_of(K_SLOT_BASE_HI, 14), 32'h0000_0000);
+    wr(addr_of(K_SLOT_BASE_LO, 14), 32'h0000_0000);
+    wr(addr_of(K_SLOT_STRIDE, 14), 32'h000F_FFFC);
+    wr(addr_of(K_SLOT_ROWS, 14), 32'h1000_0401);
+    wr(addr_of(K_SLOT_CFG, 14), 32'h8000_0200);
+    wr(addr_of(K_SLOT_BASE_LO, 14), 32'h0000_1000);
+    wr(addr_of(K_SLOT_CFG, 14), 32'h8000_0200);
+    wr(addr_of(K_SLOT_CFG, 14), 32'h8002_0200);
+    wr(addr_of(K_SLOT_ROWS, 14), 32'hFFFF_FFFF);
+    wr(addr_of(K_SLOT_CFG, 14), 32'h8000_0008);
+    wr(addr_of(K_SLOT_ROWS, 14), 32'h0001_0000);
+    wr(addr_of(K_SLOT_CFG, 14), 32'h8000_0008);
+    drain();
+
+    // CACHE_INVAL: strobed bytes only, privileged, and a read right behind
+    // a write already returns the slot
     wr(addr_of(K_CACHE_INVAL, 0), 32'h8000_0001);
     wr(addr_of(K_CACHE_INVAL, 0), 32'hFFFF_FFFF, 4'b0100);
     wr(addr_of(K_CACHE_INVAL, 0), 32'h0000_FF00, 4'b0001);
     wr(addr_of(K_CACHE_INVAL, 0), 32'hFFFF_FFFF, 4'hF, 3'b000);
     wr(addr_of(K_CACHE_INVAL, 0), 32'h0000_0000);
     wr(addr_of(K_CACHE_INVAL, 0), 32'h0000_0010, 4'hF, 3'b011);
-    cache_s_inval_pending = 32'h1234_5678;
     rd(addr_of(K_CACHE_INVAL, 0));
     wr(addr_of(K_SLOT_ROWS, 31), 7);
     wr(addr_of(K_SLOT_STRIDE, 31), 6);
     wr(addr_of(K_SLOT_BASE_HI, 0), 1, 4'b0001);
     wr(addr_of(K_SLOT_CFG, 17), 0);
     drain();
-    cache_s_inval_pending = 32'h8000_0001;
     rd(addr_of(K_CACHE_INVAL, 0));
+    for (int i = 0; i < 8; i++) begin
+      wr(addr_of(K_CACHE_INVAL, 0), 32'h1 << $urandom_range(31));
+      rd(addr_of(K_CACHE_INVAL, 0));
+      wr(addr_of(K_SLOT_ROWS, $urandom_range(31)), $urandom_range(100, 1));
+      rd(addr_of(K_CACHE_INVAL, 0));
+    end
     drain();
 
     // Queue enables, tail rules, freezing and aborts with the model's busy inputs
@@ -1101,7 +1179,9 @@ module tb_regs;
     $display("%0d accesses, %0d refused, %0d accepted writes", accesses, refused, reason_hits[R_OK]);
     $display("%0d CACHE_INVAL writes with pulses, %0d refused, %0d slot writes with pulses", inval_writes,
              inval_refused, inval_slot_writes);
-    if (inval_writes < 20 || inval_refused < 5 || inval_slot_writes < 100) fail("invalidation pulses not exercised");
+    $display("%0d CACHE_INVAL reads with slots pending", pend_reads);
+    if (inval_writes < 20 || inval_refused < 5 || inval_slot_writes < 100 || pend_reads < 16)
+      fail("invalidation pulses not exercised");
     $display("TEST PASSED");
     $finish;
   end
