@@ -281,6 +281,23 @@ returns a line with ``rob_line_free_*`` when it leaves (released or dropped).
 The counters are exact, so emp_rdq and emp_rob never find their free lists
 empty for a granted request.
 
+Selection. Each domain's next row stream item is picked one cycle ahead and
+held in registers with its line, tag and byte need (emp_sched_cand). The
+selection cycle then starts from flops only: the candidates, the deficits and
+the quota counters. A granted domain has no candidate in the next cycle,
+because its queue shows the next head only after the pop, so a domain issues
+at most one row item every two cycles. Other domains can be granted in that
+cycle. The turn holder keeps its turn through the gap, and a domain in its gap
+counts as ready when the turn moves on, so the gap costs it no deficit. For
+example, with two saturating domains the turn holder is granted every other
+cycle and the other domain uses the cycles between from its own reservation.
+
+A control read of a domain is held back while it would leave too few tags
+under the domain's maximum for the domain's waiting row. Without this rule a
+steady stream of control reads could keep a cacheable row of many lines from
+ever fitting. In the gap cycle after each row grant the domain has no waiting
+row, so its control reads still go out.
+
 Row addresses. A ROW's ``sched_row_addr`` is the byte address of the row
 start. Its first burst starts at that address rounded down to 64 bytes and
 has ``split`` beats; the second, if any, follows with ``nlines - split``
@@ -306,8 +323,9 @@ emp_sched
    One grant per cycle. Control reads and row stream items; DWRR in bytes
    between domains with the turn-holding claim on the shared pool; round robin
    between a domain's queues at bag boundaries; tag and line quotas with
-   registered counters updated in the selection cycle. The control-read
-   holding FIFOs sit in emp_sched_ctl and the counters in emp_sched_acct.
+   registered counters updated in the selection cycle. The row candidates
+   sit in emp_sched_cand, the control-read holding FIFOs in emp_sched_ctl and
+   the counters in emp_sched_acct.
 
 emp_idx
    Per-queue offset, index and weight streams into 16 staging lines per queue;
@@ -647,6 +665,10 @@ rules of the neighbouring units:
   and only where its fit outputs allow, and returns on two ports that never
   give back more than a domain holds. Both ports may return to one domain in
   the same cycle.
+* emp_sched sees descriptor and array reads offered only for domains whose
+  room bit was set in the cycle before, held until taken. The k-induction
+  needs three steps, because the room bit of a cycle says nothing about the
+  holding FIFO of an arbitrary earlier state.
 * emp_abort needs no assumption.
 
 The properties are the following.
@@ -666,7 +688,9 @@ emp_rob
 
 emp_sched
    A grant goes only to a domain whose row or control read fits its line and
-   tag counters, and at most one domain is granted per cycle. The counters
+   tag counters, and at most one domain is granted per cycle. A descriptor or
+   array read offered for a domain whose room bit was set in the cycle before
+   is taken in the cycle it is offered. The counters
    (emp_sched_acct, proved on its own with the tag and line sizes of
    emp_sched) never exceed a domain's maximum, the free count never exceeds
    the total, the returns of a cycle never exceed a domain's count, and each
@@ -710,6 +734,11 @@ emp_abort
      - 9 cycles
      - Pass
    * - Grants only where the counters fit, one per cycle
+     - emp_sched
+     - k-induction, smtbmc yices
+     - Unbounded
+     - Pass
+   * - An offer made with room is taken at once
      - emp_sched
      - k-induction, smtbmc yices
      - Unbounded

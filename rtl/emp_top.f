@@ -16,6 +16,7 @@ rtl/units/emp_dfetch.v
 rtl/units/emp_sched.v
 rtl/units/emp_sched_acct.v
 rtl/units/emp_sched_ctl.v
+rtl/units/emp_sched_cand.v
 rtl/units/emp_idx.v
 rtl/units/emp_idx_buf.v
 rtl/units/emp_idx_walk.v

@@ -62,6 +62,12 @@
 #define EMP_SREG_STRIDE(d, s)       (EMP_DOMAIN(d) + 0x40u + (s) * 0x20u + 0x0Cu)
 #define EMP_SREG_CFG(d, s)          (EMP_DOMAIN(d) + 0x40u + (s) * 0x20u + 0x10u)
 
+/*
+ * A SLOT_CFG write with VALID set is refused unless the slot's rows and
+ * stride are non-zero and its extent, base + (rows - 1) * stride + row bytes,
+ * ends at or below EMP_ADDR_TOP. Write base, rows and stride first.
+ */
+#define EMP_ADDR_TOP                (1ull << 48)
 #define EMP_SLOT_CFG_DIM(n)         ((uint32_t)(n) & 0x3FFu)
 #define EMP_SLOT_CFG_FMT(f)         (((uint32_t)(f) & 0x3u) << 16)
 #define EMP_SLOT_CFG_CACHEABLE      (1u << 24)

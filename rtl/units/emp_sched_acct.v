@@ -25,6 +25,7 @@ module emp_sched_acct #(
     input  wire [DOMAINS-1:0]          grant_row,
     input  wire [DOMAINS-1:0]          grant_ctl,
     output wire [DOMAINS-1:0]          row_in_max,
+    output wire [DOMAINS-1:0]          row_ctl_in_max,
     output wire [DOMAINS-1:0]          row_fit_all,
     output wire [DOMAINS-1:0]          row_fit_rsv,
     output wire [DOMAINS-1:0]          ctl_fit_all,
@@ -172,13 +173,15 @@ module emp_sched_acct #(
             wire signed [SUM_W-1:0]  ctl_w = $signed(CTL_COUNT);
             wire                     row_zero = (need == {NEED_W{1'b0}});
             wire                     row_max_ok = row_zero || (need_w <= room[g]);
+            wire                     both_max_ok = (need_w + ctl_w) <= room[g];
             wire                     row_rsv_ok = row_zero || (need_w <= left_w);
             wire                     row_pool_ok = (need_w - left_w) <= pool;
             wire                     ctl_max_ok = (CTL_NEED == 0) || (ctl_w <= room[g]);
             wire                     ctl_rsv_ok = (CTL_NEED == 0) || (ctl_w <= left_w);
             wire                     ctl_pool_ok = (ctl_w - left_w) <= pool;
 
-            assign row_in_max[g]  = row_max_ok;
+            assign row_in_max[g]     = row_max_ok;
+            assign row_ctl_in_max[g] = both_max_ok;
             assign row_fit_rsv[g] = row_max_ok && row_rsv_ok;
             assign row_fit_all[g] = row_max_ok && (row_rsv_ok || row_pool_ok);
             assign ctl_fit_rsv[g] = ctl_max_ok && ctl_rsv_ok;

@@ -463,6 +463,7 @@ module tb_sched;
         int d;
         if (!shown[q] || pending[q].size() == 0) $fatal(1, "cycle %0d: pop of queue %0d without a head", cycle, q);
         it = pending[q].pop_front();
+        shown[q] = 0;
         d = it.domain;
         if (open_queue[d] >= 0 && open_queue[d] != q)
           $fatal(1, "cycle %0d: queue %0d granted inside a bag of queue %0d (domain %0d)", cycle, q,
@@ -603,7 +604,9 @@ module tb_sched;
     bit [NUM_QUEUES-1:0] valid;
     for (int q = 0; q < NUM_QUEUES; q++) begin
       if (q_on[q] && !drain && pending[q].size() < 2) make_job(q);
-      shown[q] = (pending[q].size() != 0) && (int'($urandom % 100) >= q_bubble_pct[q]);
+      // A head may show late, but once shown it stays until it is popped,
+      // as emp_idx holds it
+      if (!shown[q]) shown[q] = (pending[q].size() != 0) && (int'($urandom % 100) >= q_bubble_pct[q]);
       valid[q] = shown[q];
       if (pending[q].size() != 0) begin
         idx_row_meta[q*RM_W+:RM_W] <= pending[q][0].meta();
