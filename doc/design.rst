@@ -155,7 +155,9 @@ Interfaces
      - One R beat for a row tag; ``last`` is RLAST.
    * - ``rdq_tag_free_*``, ``rob_line_free_*``
      - rdq rob, sched
-     - One tag or one line returned per cycle, with its domain.
+     - One tag or one line returned per cycle, with its domain. A tag from
+       emp_rdq and one from emp_cache may return in the same cycle, also for
+       the same domain.
    * - ``rob_stop_*``
      - rob, idx
      - Stop issuing the job slot (a FAULT left the reorder buffer).
@@ -182,9 +184,10 @@ Interfaces
      - A completion record got its response: job slot, code, cookie, detail.
    * - ``sched_dfetch_room``, ``sched_idx_room``
      - sched, dfetch idx
-     - One bit per domain: the domain's holding FIFO for that source has a
-       free entry. A source offers only reads of domains whose bit is set, and
-       emp_sched takes such an offer in the cycle it is made.
+     - One bit per domain, from registers: the domain's holding FIFO for that
+       source has two free entries. A source offers only reads of domains
+       whose bit was set in the cycle before, and emp_sched takes such an
+       offer in the cycle it is made.
    * - ``rob_lookup_*``
      - rob, cache
      - One line of a cacheable ROW: domain, job slot, slot, line address, the
@@ -208,8 +211,9 @@ Interfaces
        merged waiter whose fill resolved without a read of its own.
    * - ``regs_s_inval``, ``cache_s_inval_pending``
      - regs, cache
-     - A pulse per slot starting an invalidation, and a level per slot until
-       its sweep is done.
+     - A pulse per slot starting an invalidation, in the first cycle the
+       slot's new register values are visible, and a level per slot until its
+       sweep is done.
    * - ``rob_bag_*``, ``wr_d_room``
      - rob wr, wr rob
      - A pulse with domain, job slot and dimension for every bag whose first
@@ -254,10 +258,10 @@ The cores are fixed-latency pipelines without back-pressure. ``out_valid`` is
 Resource accounting
 -------------------
 
-emp_sched charges a grant at selection: a control read takes one tag; a ROW
+emp_sched charges a grant at selection. A control read takes one tag. A ROW
 takes ``nlines`` lines and one tag, or two tags when ``split < nlines``, or
-``nlines`` tags when it is cacheable (``RM_CACHE``); every marker takes one
-line and no tag. In DWRR a ROW is charged 64 bytes a line, a
+``nlines`` tags when ``RM_CACHE`` is set (see `Row cache`_). Every marker takes
+one line and no tag. In DWRR a ROW is charged 64 bytes a line, a
 control read 64 bytes a beat and a marker 64 bytes, so a stream of markers
 cannot hold a domain's turn for free.
 
@@ -267,12 +271,34 @@ offer's domain as soon as that FIFO has room, and picks among the domains'
 held reads round robin, so a read of a domain that sits at its tag maximum
 never stops another domain's reads. A source offers a read only when its
 domain's FIFO has room (``sched_dfetch_room``, ``sched_idx_room``), so it never
-waits on a blocked domain and the other domains' reads still go out. Control reads get priority for two grants after
-each row grant, so neither class starves the other. emp_rdq returns a tag with
+waits on a blocked domain and the other domains' reads still go out. Room is
+reported while two entries are free, because a source registers its offer from
+the bit of the cycle before, and the read taken in that cycle may use the
+other entry. emp_dfetch picks a read two cycles before it offers it, so it also
+holds back the domain of the pick waiting in its request stage. Control reads
+get priority for two grants after each row grant, so neither class starves the
+other. emp_rdq returns a tag with
 ``rdq_tag_free_*`` when the burst's last beat has been routed, and emp_rob
 returns a line with ``rob_line_free_*`` when it leaves (released or dropped).
 The counters are exact, so emp_rdq and emp_rob never find their free lists
 empty for a granted request.
+
+Selection. Each domain's next row stream item is picked one cycle ahead and
+held in registers with its line, tag and byte need (emp_sched_cand). The
+selection cycle then starts from flops only: the candidates, the deficits and
+the quota counters. A granted domain has no candidate in the next cycle,
+because its queue shows the next head only after the pop, so a domain issues
+at most one row item every two cycles. Other domains can be granted in that
+cycle. The turn holder keeps its turn through the gap, and a domain in its gap
+counts as ready when the turn moves on, so the gap costs it no deficit. For
+example, with two saturating domains the turn holder is granted every other
+cycle and the other domain uses the cycles between from its own reservation.
+
+A control read of a domain is held back while it would leave too few tags
+under the domain's maximum for the domain's waiting row. Without this rule a
+steady stream of control reads could keep a cacheable row of many lines from
+ever fitting. In the gap cycle after each row grant the domain has no waiting
+row, so its control reads still go out.
 
 Row addresses. A ROW's ``sched_row_addr`` is the byte address of the row
 start. Its first burst starts at that address rounded down to 64 bytes and
@@ -284,7 +310,8 @@ Units
 
 emp_regs
    APB slave and the register map of the interface specification, with all
-   refusal rules, the interrupt logic and the 16-entry error log.
+   refusal rules, the interrupt logic and the 16-entry error log. The setup
+   phase (decode, read data, PSTRB merge) sits in emp_regs_apb.
 
 emp_abort
    Per-queue abort sequencing: holds ``abort_q_stop`` until the queue is no
@@ -298,7 +325,9 @@ emp_sched
    One grant per cycle. Control reads and row stream items; DWRR in bytes
    between domains with the turn-holding claim on the shared pool; round robin
    between a domain's queues at bag boundaries; tag and line quotas with
-   registered counters updated in the selection cycle.
+   registered counters updated in the selection cycle. The row candidates
+   sit in emp_sched_cand, the control-read holding FIFOs in emp_sched_ctl and
+   the counters in emp_sched_acct.
 
 emp_idx
    Per-queue offset, index and weight streams into 16 staging lines per queue,
@@ -738,8 +767,13 @@ rules of the neighbouring units:
   The properties therefore hold whatever the cache answers.
 * emp_sched_acct sees static quotas that obey the quota rules of the
   register specification, at most one grant per cycle of at most 33 units
-  and only where its fit outputs allow, and returns only for a domain that
-  holds one.
+  and only where its fit outputs allow, and returns on two ports that never
+  give back more than a domain holds. Both ports may return to one domain in
+  the same cycle.
+* emp_sched sees descriptor and array reads offered only for domains whose
+  room bit was set in the cycle before, held until taken. The k-induction
+  needs three steps, because the room bit of a cycle says nothing about the
+  holding FIFO of an arbitrary earlier state.
 * emp_abort needs no assumption.
 
 The properties are the following.
@@ -759,11 +793,13 @@ emp_rob
 
 emp_sched
    A grant goes only to a domain whose row or control read fits its line and
-   tag counters, and at most one domain is granted per cycle. The counters
+   tag counters, and at most one domain is granted per cycle. A descriptor or
+   array read offered for a domain whose room bit was set in the cycle before
+   is taken in the cycle it is offered. The counters
    (emp_sched_acct, proved on its own with the tag and line sizes of
    emp_sched) never exceed a domain's maximum, the free count never exceeds
-   the total, a return never finds a count of zero, and each domain's count
-   equals its grants minus its returns. For this proof the grants are
+   the total, the returns of a cycle never exceed a domain's count, and each
+   domain's count equals its grants minus its returns. For this proof the grants are
    assumed to follow the fit outputs, which the first proof shows.
 
 emp_abort
@@ -803,6 +839,11 @@ emp_abort
      - 9 cycles
      - Pass
    * - Grants only where the counters fit, one per cycle
+     - emp_sched
+     - k-induction, smtbmc yices
+     - Unbounded
+     - Pass
+   * - An offer made with room is taken at once
      - emp_sched
      - k-induction, smtbmc yices
      - Unbounded

@@ -39,3 +39,8 @@ lint_off -rule UNUSEDSIGNAL -file "*/emp_cache_mshr.v" -match "*'rq_in_ready'*"
 lint_off -rule UNUSEDSIGNAL -file "*/emp_cache_mshr.v" -match "*'rq_count'*"
 // emp_cache_sweep: the extent ends on a line, so the byte offset of its end drops
 lint_off -rule UNUSEDSIGNAL -file "*/emp_cache_sweep.v" -match "*'end_bytes'[5:0]*"
+
+// emp_regs: PREADY is the synchronized reset gated by the SLOT_CFG wait
+// state, so the synchronizer output also drives the APB handshake as data.
+// An access held through reset must complete in the first cycle after it.
+lint_off -rule SYNCASYNCNET -file "*rtl/common/emp_rst_sync.v" -match "*'emp_top.u_rst_sync.sync'*"
