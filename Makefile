@@ -44,9 +44,10 @@ test:
 $(BUILD)/unit/%/Vtb: dv/unit/%/files.f $(RTL_SRC) $$(wildcard dv/unit/$$*/*) $(wildcard dv/checkers/*.sv)
 	$(VERILATOR) $(SIMFLAGS) $$(cat dv/unit/$*/build.args 2>/dev/null) -f dv/unit/$*/files.f --top-module tb_$* -Mdir $(BUILD)/unit/$* -o Vtb >$(BUILD)/unit-$*.build.log 2>&1 || (tail -n 40 $(BUILD)/unit-$*.build.log; exit 1)
 
+# RUN_ONLY=1 runs a test binary as it is, without building it first
 run-unit-%:
 	@mkdir -p $(BUILD)/unit
-	$(MAKE) --no-print-directory $(BUILD)/unit/$*/Vtb
+	$(if $(RUN_ONLY),,$(MAKE) --no-print-directory $(BUILD)/unit/$*/Vtb)
 	cd $(BUILD)/unit/$* && ./Vtb $(RUNFLAGS) $$(cat $(CURDIR)/dv/unit/$*/run.args 2>/dev/null)
 
 # Python checks: dv/py/test_NAME.py

@@ -13,7 +13,10 @@ summation order, and SoftFloat checks the three arithmetic cores bit for bit.
 
 Every simulation runs on Verilator from random initial state, with the bound
 checkers in ``dv/checkers`` asserting the handshakes, FIFO rules and unit
-invariants, and with a cycle watchdog. ``make test`` runs all of it.
+invariants, and with a cycle watchdog. ``make test`` runs all of it. It
+builds each test binary once and then runs the tests side by side. A test
+whose binary did not build is not run and fails with the build log, even when
+``dv/known_failing.txt`` lists it.
 
 Top-level tests
 ---------------
