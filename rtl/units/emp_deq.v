@@ -6,40 +6,28 @@
 // the weight, with identity operands where a step does not apply. The cores
 // cannot stall, so a chunk enters only when the output buffer has a slot.
 module emp_deq (
-    clk,
-    rst_n,
-    rob_line_valid,
-    deq_line_ready,
-    rob_line_data,
-    rob_line_meta,
-    rob_line_first,
-    rob_line_last,
-    rob_line_sb,
-    deq_chunk_valid,
-    red_chunk_ready,
-    deq_chunk_data,
-    deq_chunk_meta,
-    deq_chunk_index,
-    deq_chunk_last
+    input  wire          clk,
+    input  wire          rst_n,
+
+    // Lines from emp_rob
+    input  wire          rob_line_valid,
+    output wire          deq_line_ready,
+    input  wire [511:0]  rob_line_data,
+    input  wire [194:0]  rob_line_meta,
+    input  wire          rob_line_first,
+    input  wire          rob_line_last,
+    input  wire          rob_line_sb,
+
+    // Chunks to emp_red
+    output wire          deq_chunk_valid,
+    input  wire          red_chunk_ready,
+    output wire [1023:0] deq_chunk_data,
+    output wire [194:0]  deq_chunk_meta,
+    output wire [3:0]    deq_chunk_index,
+    output wire          deq_chunk_last
 );
 
 `include "emp_defs.vh"
-
-    input  wire                  clk;
-    input  wire                  rst_n;
-    input  wire                  rob_line_valid;
-    output wire                  deq_line_ready;
-    input  wire [LINE_BITS-1:0]  rob_line_data;
-    input  wire [RM_W-1:0]       rob_line_meta;
-    input  wire                  rob_line_first;
-    input  wire                  rob_line_last;
-    input  wire                  rob_line_sb;
-    output wire                  deq_chunk_valid;
-    input  wire                  red_chunk_ready;
-    output wire [CHUNK_W-1:0]    deq_chunk_data;
-    output wire [RM_W-1:0]       deq_chunk_meta;
-    output wire [CHUNK_ID_W-1:0] deq_chunk_index;
-    output wire                  deq_chunk_last;
 
     localparam HALF_LANES   = LANES / 2;
     localparam WIN_W        = 6;

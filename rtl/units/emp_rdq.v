@@ -5,104 +5,61 @@
 // its tags in issue order, and an R beat belongs to the head tag of its ID.
 // Beats are routed to their destination one cycle after they are accepted.
 module emp_rdq (
-    clk,
-    rst_n,
-    sched_ctl_valid,
-    rdq_ctl_ready,
-    sched_ctl_domain,
-    sched_ctl_addr,
-    sched_ctl_beats,
-    sched_ctl_dest,
-    sched_ctl_dest_id,
-    rob_burst_valid,
-    rdq_burst_ready,
-    rob_burst_domain,
-    rob_burst_addr,
-    rob_burst_beats,
-    rdq_burst_tag,
-    axi_arid,
-    axi_araddr,
-    axi_arlen,
-    axi_arsize,
-    axi_arburst,
-    axi_arlock,
-    axi_arcache,
-    axi_arprot,
-    axi_arvalid,
-    axi_arready,
-    axi_rid,
-    axi_rdata,
-    axi_rresp,
-    axi_rlast,
-    axi_rvalid,
-    axi_rready,
-    rdq_r_data,
-    rdq_r_err,
-    rdq_desc_valid,
-    rdq_desc_dslot,
-    rdq_stage_valid,
-    rdq_stage_line,
-    rdq_rob_valid,
-    rdq_rob_tag,
-    rdq_rob_last,
-    rdq_tag_free_valid,
-    rdq_tag_free_domain
+    input  wire         clk,
+    input  wire         rst_n,
+
+    // Control read grants
+    input  wire         sched_ctl_valid,
+    output wire         rdq_ctl_ready,
+    input  wire [2:0]   sched_ctl_domain,
+    input  wire [47:0]  sched_ctl_addr,
+    input  wire [2:0]   sched_ctl_beats,
+    input  wire         sched_ctl_dest,
+    input  wire [7:0]   sched_ctl_dest_id,
+
+    // Row bursts
+    input  wire         rob_burst_valid,
+    output wire         rdq_burst_ready,
+    input  wire [2:0]   rob_burst_domain,
+    input  wire [47:0]  rob_burst_addr,
+    input  wire [5:0]   rob_burst_beats,
+    output wire [7:0]   rdq_burst_tag,
+
+    // AXI read address
+    output reg  [5:0]   axi_arid,
+    output reg  [47:0]  axi_araddr,
+    output reg  [7:0]   axi_arlen,
+    output wire [2:0]   axi_arsize,
+    output wire [1:0]   axi_arburst,
+    output wire         axi_arlock,
+    output wire [3:0]   axi_arcache,
+    output wire [2:0]   axi_arprot,
+    output reg          axi_arvalid,
+    input  wire         axi_arready,
+
+    // AXI read data
+    input  wire [5:0]   axi_rid,
+    input  wire [511:0] axi_rdata,
+    input  wire [1:0]   axi_rresp,
+    input  wire         axi_rlast,
+    input  wire         axi_rvalid,
+    output reg          axi_rready,
+
+    // Routed beats
+    output reg  [511:0] rdq_r_data,
+    output reg          rdq_r_err,
+    output reg          rdq_desc_valid,
+    output reg  [4:0]   rdq_desc_dslot,
+    output reg          rdq_stage_valid,
+    output reg  [7:0]   rdq_stage_line,
+    output reg          rdq_rob_valid,
+    output reg  [7:0]   rdq_rob_tag,
+    output reg          rdq_rob_last,
+    output reg          rdq_tag_free_valid,
+    output reg  [2:0]   rdq_tag_free_domain
 );
 
 `include "emp_defs.vh"
-
-    input  wire                     clk;
-    input  wire                     rst_n;
-
-    // Control read grants
-    input  wire                     sched_ctl_valid;
-    output wire                     rdq_ctl_ready;
-    input  wire [DOMAIN_W-1:0]      sched_ctl_domain;
-    input  wire [ADDR_W-1:0]        sched_ctl_addr;
-    input  wire [CTL_BEATS_W-1:0]   sched_ctl_beats;
-    input  wire [DEST_W-1:0]        sched_ctl_dest;
-    input  wire [STAGE_ID_W-1:0]    sched_ctl_dest_id;
-
-    // Row bursts
-    input  wire                     rob_burst_valid;
-    output wire                     rdq_burst_ready;
-    input  wire [DOMAIN_W-1:0]      rob_burst_domain;
-    input  wire [ADDR_W-1:0]        rob_burst_addr;
-    input  wire [BURST_BEATS_W-1:0] rob_burst_beats;
-    output wire [TAG_W-1:0]         rdq_burst_tag;
-
-    // AXI read address
-    output reg  [AXI_ID_W-1:0]      axi_arid;
-    output reg  [ADDR_W-1:0]        axi_araddr;
-    output reg  [AXI_LEN_W-1:0]     axi_arlen;
-    output wire [2:0]               axi_arsize;
-    output wire [1:0]               axi_arburst;
-    output wire                     axi_arlock;
-    output wire [3:0]               axi_arcache;
-    output wire [2:0]               axi_arprot;
-    output reg                      axi_arvalid;
-    input  wire                     axi_arready;
-
-    // AXI read data
-    input  wire [AXI_ID_W-1:0]      axi_rid;
-    input  wire [AXI_DATA_W-1:0]    axi_rdata;
-    input  wire [1:0]               axi_rresp;
-    input  wire                     axi_rlast;
-    input  wire                     axi_rvalid;
-    output reg                      axi_rready;
-
-    // Routed beats
-    output reg  [LINE_BITS-1:0]     rdq_r_data;
-    output reg                      rdq_r_err;
-    output reg                      rdq_desc_valid;
-    output reg  [DSLOT_W-1:0]       rdq_desc_dslot;
-    output reg                      rdq_stage_valid;
-    output reg  [STAGE_ID_W-1:0]    rdq_stage_line;
-    output reg                      rdq_rob_valid;
-    output reg  [TAG_W-1:0]         rdq_rob_tag;
-    output reg                      rdq_rob_last;
-    output reg                      rdq_tag_free_valid;
-    output reg  [DOMAIN_W-1:0]      rdq_tag_free_domain;
 
     localparam NUM_IDS    = NUM_DOMAINS << AXI_SUB_W;
     localparam ROT_W      = AXI_SUB_W - 1;
@@ -125,18 +82,25 @@ module emp_rdq (
     reg                 next_valid;
     reg  [TAG_W-1:0]    next_tag;
     wire [NUM_TAGS-1:0] lowest_free = tag_free & (~tag_free + 1'b1);
-    reg  [TAG_W-1:0]    lowest_index;
+    wire [TAG_W-1:0]    lowest_index;
     reg  [TAG_W-1:0]    free_tag;
-    integer             i;
 
-    always @(*) begin
-        lowest_index = {TAG_W{1'b0}};
-        for (i = 0; i < NUM_TAGS; i = i + 1) begin
-            if (lowest_free[i]) begin
-                lowest_index = lowest_index | i[TAG_W-1:0];
+    // Index of the one-hot lowest free tag, one OR tree per bit
+    genvar index_bit;
+    genvar tag;
+    generate
+        for (index_bit = 0; index_bit < TAG_W; index_bit = index_bit + 1) begin : g_index
+            wire [NUM_TAGS-1:0] with_bit;
+
+            for (tag = 0; tag < NUM_TAGS; tag = tag + 1) begin : g_tag
+                localparam [TAG_W-1:0] TAG_ID = tag;
+
+                assign with_bit[tag] = lowest_free[tag] && TAG_ID[index_bit];
             end
+
+            assign lowest_index[index_bit] = |with_bit;
         end
-    end
+    endgenerate
 
     // Request choice, alternating when both wait
     reg  ctl_turn;
@@ -162,25 +126,23 @@ module emp_rdq (
     wire unused_offset = |take_addr[LINE_OFS_W-1:0];
 
     // Sub-ID rotation per domain
-    reg  [ROT_W-1:0]     row_rot [0:NUM_DOMAINS-1];
-    reg  [ROT_W-1:0]     ctl_rot [0:NUM_DOMAINS-1];
-    wire [AXI_SUB_W-1:0] take_sub = take_ctl ? {1'b1, ctl_rot[take_domain]} :
-                                    {1'b0, row_rot[take_domain]};
+    reg  [NUM_DOMAINS*ROT_W-1:0] row_rot;
+    reg  [NUM_DOMAINS*ROT_W-1:0] ctl_rot;
+    wire [ROT_W-1:0]     take_ctl_rot = ctl_rot[take_domain*ROT_W +: ROT_W];
+    wire [ROT_W-1:0]     take_row_rot = row_rot[take_domain*ROT_W +: ROT_W];
+    wire [AXI_SUB_W-1:0] take_sub = take_ctl ? {1'b1, take_ctl_rot} : {1'b0, take_row_rot};
     wire [AXI_ID_W-1:0]  take_id = {take_domain, take_sub};
 
     // The bitmap takes a tag back only once its free is reported, so the
     // tag cannot be handed out again before the last beat has been routed.
-    integer j;
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
             tag_free   <= {NUM_TAGS{1'b1}};
             next_valid <= 1'b0;
             next_tag   <= {TAG_W{1'b0}};
             ctl_turn   <= 1'b0;
-            for (j = 0; j < NUM_DOMAINS; j = j + 1) begin
-                row_rot[j] <= {ROT_W{1'b0}};
-                ctl_rot[j] <= {ROT_W{1'b0}};
-            end
+            row_rot    <= {NUM_DOMAINS*ROT_W{1'b0}};
+            ctl_rot    <= {NUM_DOMAINS*ROT_W{1'b0}};
         end else begin
             if (!next_valid || take) begin
                 next_valid <= |tag_free;
@@ -194,10 +156,10 @@ module emp_rdq (
             end
             if (take_ctl) begin
                 ctl_turn             <= 1'b0;
-                ctl_rot[take_domain] <= ctl_rot[take_domain] + 1'b1;
+                ctl_rot[take_domain*ROT_W +: ROT_W] <= take_ctl_rot + 1'b1;
             end else if (take_burst) begin
                 ctl_turn             <= 1'b1;
-                row_rot[take_domain] <= row_rot[take_domain] + 1'b1;
+                row_rot[take_domain*ROT_W +: ROT_W] <= take_row_rot + 1'b1;
             end
         end
     end
@@ -226,15 +188,19 @@ module emp_rdq (
     reg  [STAGE_ID_W-1:0] tag_dest  [0:NUM_TAGS-1];
     reg  [TAG_W-1:0]      tag_next  [0:NUM_TAGS-1];
     reg  [NUM_IDS-1:0]    id_busy;
-    reg  [TAG_W-1:0]      id_head   [0:NUM_IDS-1];
-    reg  [TAG_W-1:0]      id_tail   [0:NUM_IDS-1];
-    reg  [BEAT_CNT_W-1:0] id_beat   [0:NUM_IDS-1];
+    reg  [NUM_IDS*TAG_W-1:0]      id_head;
+    reg  [NUM_IDS*TAG_W-1:0]      id_tail;
+    reg  [NUM_IDS*BEAT_CNT_W-1:0] id_beat;
 
     wire                  beat = axi_rvalid && axi_rready;
     wire                  pop = beat && axi_rlast;
-    wire [TAG_W-1:0]      beat_tag = id_head[axi_rid];
-    wire                  beat_single = (id_head[axi_rid] == id_tail[axi_rid]);
-    wire                  take_single = (id_head[take_id] == id_tail[take_id]);
+    wire [TAG_W-1:0]      beat_tag = id_head[axi_rid*TAG_W +: TAG_W];
+    wire [TAG_W-1:0]      beat_tail = id_tail[axi_rid*TAG_W +: TAG_W];
+    wire [BEAT_CNT_W-1:0] beat_count = id_beat[axi_rid*BEAT_CNT_W +: BEAT_CNT_W];
+    wire                  beat_single = (beat_tag == beat_tail);
+    wire [TAG_W-1:0]      take_head = id_head[take_id*TAG_W +: TAG_W];
+    wire [TAG_W-1:0]      take_tail = id_tail[take_id*TAG_W +: TAG_W];
+    wire                  take_single = (take_head == take_tail);
     wire                  take_fresh = !id_busy[take_id] ||
                                        (pop && (axi_rid == take_id) && take_single);
 
@@ -243,37 +209,34 @@ module emp_rdq (
             tag_class[next_tag] <= take_class;
             tag_dest[next_tag]  <= sched_ctl_dest_id;
             if (!take_fresh) begin
-                tag_next[id_tail[take_id]] <= next_tag;
+                tag_next[take_tail] <= next_tag;
             end
         end
     end
 
     // The push comes after the pop so it wins when both hit one ID
-    integer k;
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
             id_busy <= {NUM_IDS{1'b0}};
-            for (k = 0; k < NUM_IDS; k = k + 1) begin
-                id_head[k] <= {TAG_W{1'b0}};
-                id_tail[k] <= {TAG_W{1'b0}};
-                id_beat[k] <= {BEAT_CNT_W{1'b0}};
-            end
+            id_head <= {NUM_IDS*TAG_W{1'b0}};
+            id_tail <= {NUM_IDS*TAG_W{1'b0}};
+            id_beat <= {NUM_IDS*BEAT_CNT_W{1'b0}};
         end else begin
             if (beat) begin
-                id_beat[axi_rid] <= axi_rlast ? {BEAT_CNT_W{1'b0}} : id_beat[axi_rid] + 1'b1;
+                id_beat[axi_rid*BEAT_CNT_W +: BEAT_CNT_W] <= axi_rlast ? {BEAT_CNT_W{1'b0}} : beat_count + 1'b1;
             end
             if (pop) begin
                 if (beat_single) begin
                     id_busy[axi_rid] <= 1'b0;
                 end else begin
-                    id_head[axi_rid] <= tag_next[beat_tag];
+                    id_head[axi_rid*TAG_W +: TAG_W] <= tag_next[beat_tag];
                 end
             end
             if (take) begin
                 id_busy[take_id] <= 1'b1;
-                id_tail[take_id] <= next_tag;
+                id_tail[take_id*TAG_W +: TAG_W] <= next_tag;
                 if (take_fresh) begin
-                    id_head[take_id] <= next_tag;
+                    id_head[take_id*TAG_W +: TAG_W] <= next_tag;
                 end
             end
         end
@@ -283,7 +246,7 @@ module emp_rdq (
     wire [CLASS_W-1:0]    beat_class = tag_class[beat_tag];
     wire [STAGE_ID_W-1:0] beat_dest = tag_dest[beat_tag];
     wire [STAGE_ID_W-1:0] beat_line = beat_dest +
-                                      {{(STAGE_ID_W-BEAT_CNT_W){1'b0}}, id_beat[axi_rid]};
+                                      {{(STAGE_ID_W-BEAT_CNT_W){1'b0}}, beat_count};
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin

@@ -72,22 +72,22 @@ module emp_red (
     wire [CHUNK_W-1:0] in_data = in_zero_row ? {CHUNK_W{1'b0}} : deq_chunk_data;
 
     // Domain contexts
-    reg [LEN_W-1:0]       rows_left [0:NUM_DOMAINS-1];
+    reg [NUM_DOMAINS*LEN_W-1:0] rows_left;
     reg [NUM_DOMAINS-1:0] row_final;
     reg [NUM_DOMAINS-1:0] claim_wait;
 
     // Bag count per domain
     // Bags of one domain seen together in the lane stages are at most four
     // apart, so three bits tell them apart.
-    reg [SEQ_W-1:0]       bag_seq   [0:NUM_DOMAINS-1];
+    reg [NUM_DOMAINS*SEQ_W-1:0] bag_seq;
 
     // Position bookkeeping
     wire             bag_start = in_row && in_first && (in_part == 2'd0);
     wire             row_start = in_row && (in_index == {CHUNK_ID_W{1'b0}});
-    wire [LEN_W-1:0] remaining = bag_start ? in_len : rows_left[in_domain];
+    wire [LEN_W-1:0] remaining = bag_start ? in_len : rows_left[in_domain*LEN_W +: LEN_W];
     wire             is_final  = row_start ? (remaining <= PARTIALS[LEN_W-1:0]) : row_final[in_domain];
     wire             bag_begin = bag_start && row_start;
-    wire [SEQ_W-1:0] in_seq    = bag_seq[in_domain] + {{(SEQ_W-1){1'b0}}, bag_begin};
+    wire [SEQ_W-1:0] in_seq    = bag_seq[in_domain*SEQ_W +: SEQ_W] + {{(SEQ_W-1){1'b0}}, bag_begin};
     wire             bag_done  = in_row && in_bag_last && in_last;
 
     // Partials a bag wrote follow from its length
@@ -104,8 +104,8 @@ module emp_red (
     reg  [FIN_SLOTS-1:0] slot_claimed;
     reg  [DOMAIN_W-1:0]  slot_domain  [0:FIN_SLOTS-1];
     reg  [PARTIALS-1:0]  slot_written [0:FIN_SLOTS-1];
-    reg  [PTR_W-1:0]     copy_ptr     [0:FIN_SLOTS*PARTIALS-1];
-    reg  [PTR_W-1:0]     copy_end     [0:FIN_SLOTS*PARTIALS-1];
+    wire [PTR_W-1:0]     copy_ptr     [0:FIN_SLOTS*PARTIALS-1];
+    wire [PTR_W-1:0]     copy_end     [0:FIN_SLOTS*PARTIALS-1];
     reg                  claim_ptr;
     reg                  free_ptr;
     wire                 fin_free_valid;
@@ -222,22 +222,19 @@ module emp_red (
     wire [PARTIALS-1:0]   claim_written = claim_direct ? in_written : queue_written;
     wire [CHUNK_ID_W-1:0] claim_last    = claim_direct ? last_chunk : queue_last;
 
-    integer d;
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            for (d = 0; d < NUM_DOMAINS; d = d + 1) begin
-                rows_left[d] <= {LEN_W{1'b0}};
-                bag_seq[d]   <= {SEQ_W{1'b0}};
-            end
+            rows_left  <= {NUM_DOMAINS*LEN_W{1'b0}};
+            bag_seq    <= {NUM_DOMAINS*SEQ_W{1'b0}};
             row_final  <= {NUM_DOMAINS{1'b0}};
             claim_wait <= {NUM_DOMAINS{1'b0}};
         end else begin
             if (accept && row_start) begin
-                rows_left[in_domain] <= remaining - 1'b1;
+                rows_left[in_domain*LEN_W +: LEN_W] <= remaining - 1'b1;
                 row_final[in_domain] <= is_final;
             end
             if (accept && bag_begin) begin
-                bag_seq[in_domain] <= in_seq;
+                bag_seq[in_domain*SEQ_W +: SEQ_W] <= in_seq;
             end
             if (claim_pop) begin
                 claim_wait[queue_domain] <= 1'b0;
@@ -249,14 +246,14 @@ module emp_red (
     end
 
     // Lane pipeline control, stage 1 is the adder input
-    reg                  valid_s  [1:OUT];
+    reg [OUT:1]          valid_s;
     reg                  row_s    [1:OUT];
     reg                  first_s  [1:OUT];
     reg                  max_s    [1:OUT];
     reg                  final_s  [1:OUT];
     reg [SEQ_W-1:0]      seq_s    [1:OUT];
     reg                  event_s  [1:OUT];
-    reg                  direct_s [1:OUT];
+    reg [OUT:1]          direct_s;
     reg                  dslot_s  [1:OUT];
     reg [FWD_ADDR_W-1:0] addr_s   [1:OUT];
     reg [RM_W-1:0]       meta_s   [1:OUT];
@@ -279,17 +276,11 @@ module emp_red (
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            for (stage = 1; stage <= OUT; stage = stage + 1) begin
-                valid_s[stage]  <= 1'b0;
-                direct_s[stage] <= 1'b0;
-            end
+            valid_s  <= {OUT{1'b0}};
+            direct_s <= {OUT{1'b0}};
         end else begin
-            valid_s[1]  <= accept;
-            direct_s[1] <= claim_tag[0];
-            for (stage = 2; stage <= OUT; stage = stage + 1) begin
-                valid_s[stage]  <= valid_s[stage-1];
-                direct_s[stage] <= direct_s[stage-1] || claim_tag[stage-1];
-            end
+            valid_s  <= {valid_s[OUT-1:1], accept};
+            direct_s <= {direct_s[OUT-1:1] | claim_tag[OUT-1:1], claim_tag[0]};
         end
     end
 
@@ -380,35 +371,15 @@ module emp_red (
     wire [PARTIALS-1:0] copy_read = copy_grant[0] | copy_grant[1];
 
     // Slot bookkeeping
-    integer s;
-    integer p;
-
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
             slot_claimed <= {FIN_SLOTS{1'b0}};
             claim_ptr    <= 1'b0;
             free_ptr     <= 1'b0;
-            for (s = 0; s < FIN_SLOTS; s = s + 1) begin
-                for (p = 0; p < PARTIALS; p = p + 1) begin
-                    copy_ptr[s*PARTIALS+p] <= {PTR_W{1'b0}};
-                    copy_end[s*PARTIALS+p] <= {PTR_W{1'b0}};
-                end
-            end
         end else begin
-            for (s = 0; s < FIN_SLOTS; s = s + 1) begin
-                for (p = 0; p < PARTIALS; p = p + 1) begin
-                    if (copy_grant[s][p]) begin
-                        copy_ptr[s*PARTIALS+p] <= copy_ptr[s*PARTIALS+p] + 1'b1;
-                    end
-                end
-            end
             if (claim) begin
                 slot_claimed[claim_ptr] <= 1'b1;
                 claim_ptr <= !claim_ptr;
-                for (p = 0; p < PARTIALS; p = p + 1) begin
-                    copy_ptr[claim_ptr*PARTIALS+p] <= {PTR_W{1'b0}};
-                    copy_end[claim_ptr*PARTIALS+p] <= claim_end[p];
-                end
             end
             if (fin_free_valid) begin
                 slot_claimed[free_ptr] <= 1'b0;
@@ -423,6 +394,33 @@ module emp_red (
             slot_written[claim_ptr] <= claim_written;
         end
     end
+
+    // Copy range per slot and partial, restarted by the claim
+    generate
+        for (slot = 0; slot < FIN_SLOTS; slot = slot + 1) begin : g_copy
+            localparam [0:0] SLOT_ID = slot;
+
+            for (part = 0; part < PARTIALS; part = part + 1) begin : g_part
+                reg [PTR_W-1:0] ptr;
+                reg [PTR_W-1:0] limit;
+
+                always @(posedge clk or negedge rst_n) begin
+                    if (!rst_n) begin
+                        ptr   <= {PTR_W{1'b0}};
+                        limit <= {PTR_W{1'b0}};
+                    end else if (claim && (claim_ptr == SLOT_ID)) begin
+                        ptr   <= {PTR_W{1'b0}};
+                        limit <= claim_end[part];
+                    end else if (copy_grant[slot][part]) begin
+                        ptr <= ptr + 1'b1;
+                    end
+                end
+
+                assign copy_ptr[slot*PARTIALS+part] = ptr;
+                assign copy_end[slot*PARTIALS+part] = limit;
+            end
+        end
+    endgenerate
 
     // Accumulator banks and lanes
     wire                           acc_write = valid_s[OUT] && row_s[OUT];
@@ -472,6 +470,7 @@ module emp_red (
     reg [PARTIALS-1:0]   copy_valid;
     reg                  copy_slot  [0:PARTIALS-1];
     reg [CHUNK_ID_W-1:0] copy_index [0:PARTIALS-1];
+    integer p;
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin

@@ -146,7 +146,7 @@ module emp_red_fin (
     endgenerate
 
     // Control pipeline, index 0 is the read data stage
-    reg                   pipe_valid   [0:PIPE_LEN-1];
+    reg [PIPE_LEN-1:0]    pipe_valid;
     reg                   pipe_bag     [0:PIPE_LEN-1];
     reg                   pipe_max     [0:PIPE_LEN-1];
     reg [FP_W-1:0]        pipe_recip   [0:MUL_STAGE];
@@ -158,14 +158,9 @@ module emp_red_fin (
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            for (stage = 0; stage < PIPE_LEN; stage = stage + 1) begin
-                pipe_valid[stage] <= 1'b0;
-            end
+            pipe_valid <= {PIPE_LEN{1'b0}};
         end else begin
-            pipe_valid[0] <= issue;
-            for (stage = 1; stage < PIPE_LEN; stage = stage + 1) begin
-                pipe_valid[stage] <= pipe_valid[stage-1];
-            end
+            pipe_valid <= {pipe_valid[PIPE_LEN-2:0], issue};
         end
     end
 
