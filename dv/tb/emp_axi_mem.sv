@@ -52,6 +52,8 @@ module emp_axi_mem (
     logic [8:0]        beats;
     logic [8:0]        beat;
     logic [63:0]       ready_at;
+    logic [8:0]        err_beat;
+    logic [1:0]        err_resp;
   } read_burst_t;
 
   typedef struct packed {
@@ -133,6 +135,7 @@ module emp_axi_mem (
 
   // Read side
   int r_id;
+  logic [1:0] r_resp;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       axi_arready <= 1'b0;
@@ -155,6 +158,7 @@ module emp_axi_mem (
         rb.beats = 9'(axi_arlen) + 9'd1;
         rb.beat = '0;
         rb.ready_at = store.cycle + 64'(store.read_latency(axi_araddr));
+        rb.err_beat = 9'(store.take_read_error_once(axi_arid, axi_araddr, 32'(axi_arlen) + 1, rb.err_resp));
         rd_q[axi_arid].push_back(rb);
         if (store.trace) $display("mem: %0d AR id %0d addr %h len %0d", store.cycle, axi_arid, axi_araddr, axi_arlen);
         store.ar_count++;
@@ -181,8 +185,10 @@ module emp_axi_mem (
           axi_rvalid <= 1'b1;
           axi_rid <= r_id[AXI_ID_W-1:0];
           axi_rdata <= store.read_line(rd_q[r_id][0].addr + ADDR_W'(rd_q[r_id][0].beat) * LINE_BYTES);
-          axi_rresp <= store.read_resp(rd_q[r_id][0].addr, rd_q[r_id][0].beat);
-          if (store.read_resp(rd_q[r_id][0].addr, rd_q[r_id][0].beat) != AXI_RESP_OKAY) store.rd_error_beats++;
+          r_resp = store.read_resp(rd_q[r_id][0].addr, rd_q[r_id][0].beat);
+          if (rd_q[r_id][0].beat == rd_q[r_id][0].err_beat) r_resp = store.worse(r_resp, rd_q[r_id][0].err_resp);
+          axi_rresp <= r_resp;
+          if (r_resp != AXI_RESP_OKAY) store.rd_error_beats++;
           axi_rlast <= (rd_q[r_id][0].beat + 9'd1 == rd_q[r_id][0].beats);
         end else begin
           axi_rvalid <= 1'b0;

@@ -287,6 +287,10 @@ package emp_tb_pkg;
       berr_addr.delete();
       berr_beat.delete();
       berr_resp.delete();
+      once_line.delete();
+      once_domain.delete();
+      once_left.delete();
+      once_resp.delete();
     endfunction
 
     function void set_window(input int d, input int w, input logic [ADDR_W-1:0] base,
@@ -338,6 +342,37 @@ package emp_tb_pkg;
       foreach (rerr_base[i]) if (line_hits(line_addr, rerr_base[i], rerr_size[i])) resp = worse(resp, rerr_resp[i]);
       foreach (berr_addr[i]) if (berr_addr[i] == burst_addr && berr_beat[i] == beat) resp = worse(resp, berr_resp[i]);
       return resp;
+    endfunction
+
+    // Errors for the next reads of one line by one domain only, taken as the AR is accepted
+    logic [ADDR_W-1:0] once_line [$];
+    int unsigned       once_domain [$];
+    int unsigned       once_left [$];
+    logic [1:0]        once_resp [$];
+
+    function void add_read_error_once(input logic [ADDR_W-1:0] line_addr, input int unsigned d,
+                                      input int unsigned count, input logic [1:0] resp);
+      once_line.push_back(line_addr & ~ADDR_W'(LINE_BYTES - 1));
+      once_domain.push_back(d);
+      once_left.push_back(count);
+      once_resp.push_back(resp);
+    endfunction
+
+    // Beat of a new burst that answers with an error, or -1
+    function int take_read_error_once(input logic [AXI_ID_W-1:0] id, input logic [ADDR_W-1:0] addr,
+                                      input int unsigned beats, output logic [1:0] resp);
+      resp = AXI_RESP_OKAY;
+      foreach (once_line[i]) begin
+        if (once_left[i] == 0 || once_domain[i] != int'(id[AXI_ID_W-1:AXI_SUB_W])) continue;
+        for (int unsigned k = 0; k < beats; k++) begin
+          if (addr + ADDR_W'(k) * LINE_BYTES == once_line[i]) begin
+            once_left[i]--;
+            resp = once_resp[i];
+            return int'(k);
+          end
+        end
+      end
+      return -1;
     endfunction
 
     function logic [1:0] write_beat_resp(input logic [ADDR_W-1:0] line_addr);
@@ -2637,6 +2672,7 @@ package emp_tb_pkg;
     endtask
 
     `include "emp_tests_stress.svh"
+    `include "emp_tests_cache.svh"
 
     // Test selection and the first reset
     task run();
@@ -2694,6 +2730,12 @@ package emp_tb_pkg;
         "wr_slow":    test_wr_slow();
         "ctl_blocked": test_ctl_blocked();
         "mean_short": test_mean_short();
+        "cache_hot":  test_cache_hot();
+        "cache_abort_merge": test_cache_abort_merge();
+        "cache_slverr_merge": test_cache_slverr_merge();
+        "cache_rewrite": test_cache_rewrite();
+        "cache_waymask": test_cache_waymask();
+        "cache_random": test_cache_random();
         default: $fatal(1, "tb: unknown test %s", test_name);
       endcase
       $display("TEST PASSED");
