@@ -92,9 +92,14 @@ module emp_cache_chk (
                                   (cache_wr_valid && !rob_cache_wr_ready) |=>
                                   (cache_wr_valid && $stable({cache_wr_line, cache_wr_row, cache_wr_err, cache_wr_data})));
 
-  // Nothing is offered or accepted in reset or in the cycle it ends
+  // Nothing is offered or accepted in reset or in the cycle it ends. The
+  // state before the first reset is random, so the check starts with it.
+  logic reset_seen;
+  initial reset_seen = 1'b0;
+  always_ff @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+
   a_reset_quiet: assert property (@(posedge clk)
-                                  (!rst_n || $rose(rst_n)) |->
+                                  (reset_seen && (!rst_n || $rose(rst_n))) |->
                                   !cache_lookup_ready && !cache_rd_valid && !cache_wr_valid && !cache_tag_free_valid);
 
   // One tag per write taken, in the next cycle and for the write's domain
