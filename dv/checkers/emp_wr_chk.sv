@@ -153,11 +153,12 @@ module emp_wr_chk (
     a_w_strobe: assert property (@(posedge clk) disable iff (!rst_n)
         axi_wvalid |-> axi_wstrb != '0);
 
-    // Output room. emp_rob releases a bag start only while its domain has
-    // room, and then no burst of a released bag and no completion record ever
-    // waits for a free entry of its queue's outstanding table.
+    // Output room. emp_rob picks a bag start only while its domain has room
+    // and sends the pulse in the next cycle, and then no burst of a released
+    // bag and no completion record ever waits for a free entry of its
+    // queue's outstanding table.
     a_room_release: assert property (@(posedge clk) disable iff (!rst_n)
-        rob_bag_valid |-> wr_d_room[rob_bag_domain]);
+        rob_bag_valid |-> $past(wr_d_room)[rob_bag_domain]);
 
     a_data_no_wait: assert property (@(posedge clk) disable iff (!rst_n)
         dataq_valid && !ungated[data_queue] |-> !table_full[data_queue]);
