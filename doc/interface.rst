@@ -62,7 +62,9 @@ All ports are synchronous to ``clk``.
    * - ``apb_pready``
      - out
      - 1
-     - High in the access phase once the block is out of reset.
+     - High in the access phase once the block is out of reset. A write to
+       SLOT_CFG takes one wait state, so PREADY is low in its first access
+       cycle.
    * - ``apb_pslverr``
      - out
      - 1
@@ -223,7 +225,9 @@ memory in step with it:
 Lines read for a domain are installed only into the ways of its WAY_MASK, so a
 domain that streams through the cache never evicts lines from ways that
 another domain has to itself. Lines may be shared by domains whose slots cover
-the same memory. An error response is seen only by a job whose own read got
+the same memory. A request that finds a line already being read for another
+domain waits for that read, so domains whose slots share cached memory also
+share its latency. An error response is seen only by a job whose own read got
 it: when a line read for one job fails, the other jobs waiting for that line
 read it again. The cache holds no dirty data, and a reset empties it.
 
@@ -325,6 +329,9 @@ Global registers
      - Bit ``4d + s`` stands for slot ``s`` of domain ``d``. Writing 1 starts
        an invalidation of that slot in the row cache, and writing 0 has no
        effect. A read returns the slots whose invalidation is still pending.
+       A slot reads as pending from the access after the write that requests
+       its invalidation (to CACHE_INVAL or to a slot register) until the
+       cache has swept it.
 
 Domain registers
 ~~~~~~~~~~~~~~~~
@@ -413,8 +420,9 @@ maximum before raising the reservation.
 
 Other refusals. Bits that must be zero in a base or size, a window whose end
 ``base + size`` exceeds 2\ :sup:`48`, a stride that is not a multiple of 4, and
-a SLOT_CFG write with VALID set whose DIM is not a multiple of 8 in 8 to 512
-or whose slot has a row count of zero or a stride of zero are refused. The
+a SLOT_CFG write with VALID set whose DIM is not a multiple of 8 in 8 to 512,
+whose slot has a row count of zero or a stride of zero, or whose extent
+(from the new DIM and FORMAT) ends above 2\ :sup:`48` are refused. The
 rows and stride checks are made only on that SLOT_CFG write, so software sets
 VALID last. Reserved
 bits are ignored on write and read as zero.
@@ -840,8 +848,11 @@ Where requests meet
 Performance
 -----------
 
-Each queue keeps up to four jobs started. A domain holds the reduction turn
-for one bag at a time, and its rows are released in issue order. The finisher
-combines partials at eight elements per cycle, so bags shorter than four rows
-are limited by the finisher rather than by the lanes: a BF16 bag of one row at
-dimension 128 takes 16 cycles to finish against 4 in the lanes.
+Each queue keeps up to four jobs started, and reads the arrays of its next
+jobs while the current job's rows are issued, so a job boundary adds no memory
+latency once the next job has started. A queue issues at most one row stream
+item per cycle. A domain holds the reduction turn for one bag at a time, and
+its rows are released in issue order. The finisher combines partials at eight
+elements per cycle, so bags shorter than four rows are limited by the finisher
+rather than by the lanes: a BF16 bag of one row at dimension 128 takes 16
+cycles to finish against 4 in the lanes.
