@@ -648,10 +648,9 @@ and the bag in the packer at most 3 more, and a queue never holds more than
 16 bag entries. With the job slots' own places, no burst and no completion
 record ever waits for a free entry. The bound checker accepts a pulse when
 the domain's bit is set in the same cycle, or in the cycle before with no
-pulse of the domain in that cycle. Queues
-join domains through the pulses themselves, which carry the domain and the
-job slot. A queue moves to another domain only while idle, when its load is
-zero.
+pulse of the domain in that cycle. Queues join domains through the pulses
+themselves, which carry the domain and the job slot. A queue moves to another
+domain only while idle, when its load is zero.
 
 Mean pooling. emp_idx computes ``RN(1/len)`` when the offsets give a bag's
 length and sends it in the ``RM_WEIGHT`` field of every item of a mean bag.

@@ -161,15 +161,17 @@ how the design answers it and which test or run covers it. Tests are named as
        and up to four bursts, so the room rule needs more bursts than a queue
        with eight may have, and the job hangs.
      - high
-     - Each queue may have 16 bursts waiting for responses.
-     - *planned*
+     - Each queue may have 16 bursts waiting for responses. A bag closes
+       bursts only for the beats it completes, so it needs at most three.
+     - ``unit-wr`` (lag phases with FP32 dimension 512; the checker bounds
+       every queue's load at 16)
    * - DR-19
      - A bag released to the writer is cut by a later SLVERR, so its bursts
        stay counted and after two such jobs the domain never gets room again.
      - medium
      - A cut bag gives its bursts back when the job's FAULT or END reaches
        emp_wr.
-     - *planned*
+     - ``unit-wr`` (cut bags, with every load back to zero after each phase)
    * - DR-20
      - Three malformed descriptors and a slow queue: the completion records
        take burst places that the room rule gave to bags, and the shared
@@ -177,7 +179,8 @@ how the design answers it and which test or run covers it. Tests are named as
      - medium
      - Completion records have a place of their own per job slot, outside
        the bag budget.
-     - *planned*
+     - ``unit-wr`` (faults, with jobs that write no vector; the checker
+       asserts that no record waits for a free entry)
    * - DR-21
      - Two domains share a cacheable table and the aggressor has 2,000-cycle
        responses. The victim merges into the aggressor's fill and waits on the

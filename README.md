@@ -122,9 +122,6 @@ cells with +1,129 ps. The whole design has not finished synthesis yet.
 - A queue starts reading its next job's arrays only after the previous job's
   END, which costs about two memory latencies per job boundary.
 - One queue alone issues at most one row item every two cycles.
-- emp_rob does not release by output room yet (the bag pulse is held low at the
-  top), so a queue with 20 writes waiting for responses stalls the writer
-  for every domain.
 - emp_sched holds four control reads per domain and source; a fifth read of a
   blocked domain stalls that source for every domain.
 - Reservations of other domains above 479 lines leave a domain with fewer than
