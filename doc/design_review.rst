@@ -163,8 +163,9 @@ how the design answers it and which test or run covers it. Tests are named as
      - high
      - Each queue may have 16 bursts waiting for responses. A bag closes
        bursts only for the beats it completes, so it needs at most three.
-     - ``unit-wr`` (lag phases with FP32 dimension 512; the checker bounds
-       every queue's load at 16)
+     - ``unit-wr`` (pages, with this FP32 bag starting 16 bytes into the last
+       beat of a 4 KB page, and the lag phases; the checker holds every bag
+       to its burst bound and every queue's load to 16)
    * - DR-19
      - A bag released to the writer is cut by a later SLVERR, so its bursts
        stay counted and after two such jobs the domain never gets room again.

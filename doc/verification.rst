@@ -112,7 +112,9 @@ one queue is cut by a FAULT or an abort after its faulting bag was released.
 After every phase the bench checks that each room bit is set and each queue's
 load has come back to zero. At the AXI ports it checks that a completion
 record is issued only after every data burst of its job has had its B
-response.
+response. The checker counts the bursts that each bag closes against the
+bound of the design document, worked out from the job's dimension and output
+format.
 
 Cover points
 ------------

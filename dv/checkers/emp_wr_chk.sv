@@ -7,6 +7,7 @@ module emp_wr_chk (
     job_capture,
     job_jslot,
     job_dim,
+    job_bf16,
     rob_bag_valid,
     rob_bag_domain,
     rob_bag_jslot,
@@ -44,6 +45,8 @@ module emp_wr_chk (
     burst_jslot,
     burst_line,
     burst_len,
+    burst_bag,
+    bag_end,
     end_push,
     end_jslot,
     rsp_valid,
@@ -63,6 +66,7 @@ module emp_wr_chk (
     input logic                          job_capture;
     input logic [JSLOT_W-1:0]            job_jslot;
     input logic [DIM_W-1:0]              job_dim;
+    input logic                          job_bf16;
     input logic                          rob_bag_valid;
     input logic [DOMAIN_W-1:0]           rob_bag_domain;
     input logic [JSLOT_W-1:0]            rob_bag_jslot;
@@ -100,6 +104,8 @@ module emp_wr_chk (
     input logic [JSLOT_W-1:0]            burst_jslot;
     input logic [ADDR_W-LINE_OFS_W-1:0]  burst_line;
     input logic [3:0]                    burst_len;
+    input logic                          burst_bag;
+    input logic                          bag_end;
     input logic                          end_push;
     input logic [JSLOT_W-1:0]            end_jslot;
     input logic                          rsp_valid;
@@ -202,6 +208,18 @@ module emp_wr_chk (
     bit          in_bag;
     int          slot_released [0:NUM_JSLOTS-1];
     logic [DIM_W-1:0] slot_dim [0:NUM_JSLOTS-1];
+    int          slot_bound [0:NUM_JSLOTS-1];
+    int          bag_bursts [0:NUM_JSLOTS-1];
+
+    // Bursts a bag may close: n = (bytes + 48) / 64 beats completed, split at
+    // 16 beats and once at a 4 KB boundary
+    function automatic int bag_burst_bound(logic [DIM_W-1:0] dim, logic bf16);
+        int bytes;
+        int beats;
+        bytes = int'(dim) * (bf16 ? 2 : 4);
+        beats = (bytes + 48) / 64;
+        return 1 + (beats - 1 + 15) / 16;
+    endfunction
     logic [DOMAIN_W-1:0] queue_domain [0:NUM_QUEUES-1];
     bit [NUM_QUEUES-1:0] ungated;
     logic [JSLOT_W-1:0]     bag_jslot;
@@ -221,6 +239,8 @@ module emp_wr_chk (
             ungated = '0;
             for (int i = 0; i < NUM_JSLOTS; i++) begin
                 slot_released[i] = 0;
+                slot_bound[i]  = 0;
+                bag_bursts[i]  = 0;
                 slot_open[i]   = 0;
                 slot_live[i]   = 1'b0;
                 slot_ended[i]  = 1'b0;
@@ -291,6 +311,15 @@ module emp_wr_chk (
             if (burst_push) begin
                 slot_open[burst_jslot]++;
             end
+            if (burst_push && burst_bag) begin
+                bag_bursts[burst_jslot]++;
+                assert (bag_bursts[burst_jslot] <= slot_bound[burst_jslot])
+                    else $error("bag of slot %0d closed %0d bursts, bound %0d", burst_jslot,
+                                bag_bursts[burst_jslot], slot_bound[burst_jslot]);
+            end
+            if (bag_end) begin
+                bag_bursts[burst_jslot] = 0;
+            end
             if (rsp_valid && !rsp_cpl) begin
                 assert (slot_open[rsp_jslot] > 0) else $error("response for slot %0d with nothing open", rsp_jslot);
                 slot_open[rsp_jslot]--;
@@ -327,6 +356,8 @@ module emp_wr_chk (
                 assert (!slot_live[job_jslot]) else $error("slot %0d captured while in use", job_jslot);
                 slot_live[job_jslot] = 1'b1;
                 slot_dim[job_jslot] = job_dim;
+                slot_bound[job_jslot] = bag_burst_bound(job_dim, job_bf16);
+                bag_bursts[job_jslot] = 0;
                 slot_released[job_jslot] = 0;
                 queue_order[job_jslot[JSLOT_W-1-:QUEUE_W]].push_back(job_jslot);
             end
@@ -341,6 +372,7 @@ bind emp_wr emp_wr_chk u_emp_wr_chk (
     .job_capture   (job_capture),
     .job_jslot     (dfetch_job_jslot),
     .job_dim       (dfetch_job_dim),
+    .job_bf16      (dfetch_job_out_bf16),
     .rob_bag_valid (rob_bag_valid),
     .rob_bag_domain(rob_bag_domain),
     .rob_bag_jslot (rob_bag_jslot),
@@ -378,6 +410,8 @@ bind emp_wr emp_wr_chk u_emp_wr_chk (
     .burst_jslot   (burst_jslot),
     .burst_line    (burst_line),
     .burst_len     (burst_len),
+    .burst_bag     (burst_bag),
+    .bag_end       (bag_end_push),
     .end_push      (end_push),
     .end_jslot     (end_jslot),
     .rsp_valid     (rsp_valid),
