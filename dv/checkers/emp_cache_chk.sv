@@ -92,9 +92,17 @@ module emp_cache_chk (
                                   (cache_wr_valid && !rob_cache_wr_ready) |=>
                                   (cache_wr_valid && $stable({cache_wr_line, cache_wr_row, cache_wr_err, cache_wr_data})));
 
-  // Nothing is offered or accepted in reset or in the cycle it ends
+  // Nothing is offered or accepted in reset or in the cycle it ends. The
+  // check starts at the first edge that sees rst_n low, because a reset that
+  // is already low at time zero gives the flops no edge before that.
+  logic armed = 1'b0;
+
+  always @(posedge clk) begin
+    if (!rst_n) armed <= 1'b1;
+  end
+
   a_reset_quiet: assert property (@(posedge clk)
-                                  (!rst_n || $rose(rst_n)) |->
+                                  armed && (!rst_n || $rose(rst_n)) |->
                                   !cache_lookup_ready && !cache_rd_valid && !cache_wr_valid && !cache_tag_free_valid);
 
   // One tag per write taken, in the next cycle and for the write's domain
