@@ -62,7 +62,9 @@ All ports are synchronous to ``clk``.
    * - ``apb_pready``
      - out
      - 1
-     - High in the access phase once the block is out of reset.
+     - High in the access phase once the block is out of reset. A write to
+       SLOT_CFG takes one wait state, so PREADY is low in its first access
+       cycle.
    * - ``apb_pslverr``
      - out
      - 1
@@ -327,6 +329,9 @@ Global registers
      - Bit ``4d + s`` stands for slot ``s`` of domain ``d``. Writing 1 starts
        an invalidation of that slot in the row cache, and writing 0 has no
        effect. A read returns the slots whose invalidation is still pending.
+       A slot reads as pending from the access after the write that requests
+       its invalidation (to CACHE_INVAL or to a slot register) until the
+       cache has swept it.
 
 Domain registers
 ~~~~~~~~~~~~~~~~
@@ -843,8 +848,11 @@ Where requests meet
 Performance
 -----------
 
-Each queue keeps up to four jobs started. A domain holds the reduction turn
-for one bag at a time, and its rows are released in issue order. The finisher
-combines partials at eight elements per cycle, so bags shorter than four rows
-are limited by the finisher rather than by the lanes: a BF16 bag of one row at
-dimension 128 takes 16 cycles to finish against 4 in the lanes.
+Each queue keeps up to four jobs started, and reads the arrays of its next
+jobs while the current job's rows are issued, so a job boundary adds no memory
+latency once the next job has started. A queue issues at most one row stream
+item per cycle. A domain holds the reduction turn for one bag at a time, and
+its rows are released in issue order. The finisher combines partials at eight
+elements per cycle, so bags shorter than four rows are limited by the finisher
+rather than by the lanes: a BF16 bag of one row at dimension 128 takes 16
+cycles to finish against 4 in the lanes.

@@ -22,13 +22,14 @@ lint_off -rule UNUSEDSIGNAL -file "*/emp_idx_out.v" -match "*'s1_prod_hi'[35:32]
 lint_off -rule UNUSEDSIGNAL -file "*/emp_idx_out.v" -match "*'s2_line_sum'[5:0]*"
 // emp_idx_setup: entries are 4-byte aligned, and a line count needs only the
 // low bits of the last line number
-lint_off -rule UNUSEDSIGNAL -file "*/emp_idx_setup.v" -match "*'s1_start'[1:0]*"
-lint_off -rule UNUSEDSIGNAL -file "*/emp_idx_setup.v" -match "*'s1_last'[47:29,5:0]*"
+lint_off -rule UNUSEDSIGNAL -file "*/emp_idx_setup.v" -match "*'s2_start'[1:0]*"
+lint_off -rule UNUSEDSIGNAL -file "*/emp_idx_setup.v" -match "*'s2_end'[47:29,1:0]*"
 
 // Shared include files declare every count and field of the block, and each
 // unit uses only some of them
 lint_off -rule UNUSEDPARAM -file "*/emp_defs.vh" -match "*"
 lint_off -rule UNUSEDPARAM -file "*/emp_regmap.vh" -match "*"
+lint_off -rule UNUSEDPARAM -file "*/emp_idx_defs.vh" -match "*"
 
 
 // emp_cache: the read queue and the fill queue have their room checked from
@@ -38,3 +39,8 @@ lint_off -rule UNUSEDSIGNAL -file "*/emp_cache_mshr.v" -match "*'rq_in_ready'*"
 lint_off -rule UNUSEDSIGNAL -file "*/emp_cache_mshr.v" -match "*'rq_count'*"
 // emp_cache_sweep: the extent ends on a line, so the byte offset of its end drops
 lint_off -rule UNUSEDSIGNAL -file "*/emp_cache_sweep.v" -match "*'end_bytes'[5:0]*"
+
+// emp_regs: PREADY is the synchronized reset gated by the SLOT_CFG wait
+// state, so the synchronizer output also drives the APB handshake as data.
+// An access held through reset must complete in the first cycle after it.
+lint_off -rule SYNCASYNCNET -file "*rtl/common/emp_rst_sync.v" -match "*'emp_top.u_rst_sync.sync'*"
