@@ -473,33 +473,42 @@ module emp_cache_lookup (
         end
     endgenerate
 
-    // Valid and LRU updates per set
-    // Hits update the order from stage 2, installs when they commit. A clear
-    // of the walk and an install into the same way leave the install valid.
+    // Valid and LRU updates
+    // The new state of the hit set, the install set and the walked set is
+    // formed once and written back to the addressed set. Hits update the order
+    // from stage 2, installs when they commit. A clear of the walk and an
+    // install into the same way leave the install valid.
+
+    wire [LRU_W-1:0]      hit_lru_q = lru_q[s2_set*LRU_W +: LRU_W];
+    wire [LRU_W-1:0]      hit_lru_new = lru_touch(hit_lru_q, s2_way);
+    wire [LRU_W-1:0]      inst_lru_new = lru_touch(inst_lru, inst_way);
+
+    wire                  inst_walk = walk1_valid && (walk1_set == inst_set);
+    wire [CACHE_WAYS-1:0] walk_valid_q = valid_q[walk1_set*CACHE_WAYS +: CACHE_WAYS];
+    wire [CACHE_WAYS-1:0] walk_valid_new = walk_valid_q & ~walk_clear;
+    wire [CACHE_WAYS-1:0] inst_valid_new = (inst_valid4 & ~(inst_walk ? walk_clear : {CACHE_WAYS{1'b0}})) |
+                                           inst_way_1h;
 
     generate
         for (g = 0; g < CACHE_SETS; g = g + 1) begin : g_set
-            wire             inst_here = inst_done && (inst_set == g[SET_W-1:0]);
-            wire             hit_here = s2_write && (s2_set == g[SET_W-1:0]);
-            wire             walk_here = walk1_valid && (walk1_set == g[SET_W-1:0]);
-            wire [LRU_W-1:0] lru_after_hit = lru_touch(lru_q[g*LRU_W +: LRU_W], s2_way);
-            wire [LRU_W-1:0] lru_after_inst = lru_touch(hit_here ? lru_after_hit : lru_q[g*LRU_W +: LRU_W],
-                                                        inst_way);
+            wire inst_here = inst_done && (inst_set == g[SET_W-1:0]);
+            wire hit_here = s2_write && (s2_set == g[SET_W-1:0]);
+            wire walk_here = walk1_valid && (walk1_set == g[SET_W-1:0]);
 
             always @(posedge clk or negedge rst_n) begin
                 if (!rst_n) begin
                     valid_q[g*CACHE_WAYS +: CACHE_WAYS] <= {CACHE_WAYS{1'b0}};
                     lru_q[g*LRU_W +: LRU_W]             <= {LRU_W{1'b0}};
                 end else begin
-                    if (inst_here || walk_here) begin
-                        valid_q[g*CACHE_WAYS +: CACHE_WAYS] <=
-                            (valid_q[g*CACHE_WAYS +: CACHE_WAYS] & ~(walk_here ? walk_clear : {CACHE_WAYS{1'b0}})) |
-                            (inst_here ? inst_way_1h : {CACHE_WAYS{1'b0}});
+                    if (inst_here) begin
+                        valid_q[g*CACHE_WAYS +: CACHE_WAYS] <= inst_valid_new;
+                    end else if (walk_here) begin
+                        valid_q[g*CACHE_WAYS +: CACHE_WAYS] <= walk_valid_new;
                     end
                     if (inst_here) begin
-                        lru_q[g*LRU_W +: LRU_W] <= lru_after_inst;
+                        lru_q[g*LRU_W +: LRU_W] <= inst_lru_new;
                     end else if (hit_here) begin
-                        lru_q[g*LRU_W +: LRU_W] <= lru_after_hit;
+                        lru_q[g*LRU_W +: LRU_W] <= hit_lru_new;
                     end
                 end
             end
