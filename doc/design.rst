@@ -507,6 +507,9 @@ more bag, without waiting for a B response. A bag that has left emp_rob can
 therefore always be written, and the shared lanes, finisher and writer never
 wait on one domain's responses. ``wr_d_room`` is registered and may lag the
 pulses by two cycles, and emp_wr keeps enough margin for two bags in that time.
+emp_rob checks the bit when it picks a domain's next item and sends the pulse
+one cycle later, with the item's meta. A domain is never picked in two
+consecutive cycles, so its pulses are at least two cycles apart.
 
 Mean pooling. emp_idx computes ``RN(1/len)`` when the offsets give a bag's
 length and sends it in the ``RM_WEIGHT`` field of every item of a mean bag.

@@ -345,6 +345,13 @@ module emp_rob_chk (
   // No item of a domain without output room starts
   a_room_gate:     assert property (@(posedge clk) disable iff (!rst_n) sel_fire |-> wr_d_room[sel_domain]);
 
+  // A domain sits out the cycle after its pick, so its bag starts are at
+  // least two cycles apart. emp_wr counts on that for the lag of wr_d_room.
+  a_pick_gap:      assert property (@(posedge clk) disable iff (!rst_n)
+                                    sel_fire |=> !(sel_fire && sel_domain == $past(sel_domain)));
+  a_bag_gap:       assert property (@(posedge clk) disable iff (!rst_n)
+                                    rob_bag_valid |=> !(rob_bag_valid && rob_bag_domain == $past(rob_bag_domain)));
+
   a_no_x:        assert property (@(posedge clk) disable iff (!rst_n)
                                   !$isunknown({rob_row_ready, rob_burst_valid, rob_line_valid,
                                                rob_line_free_valid, rob_stop_valid, rob_lookup_valid,
