@@ -507,7 +507,7 @@ module tb_rob;
   int        double_arrivals;
   int        fill_errors_seen;
 
-  // Source of a cacheable row's lines: bit 0 for cache writes, bit 1 for R beats
+  // Line sources of a cacheable row (bit 0 cache writes, bit 1 R beats)
   task automatic note_source(input int row, input int source);
     if (row_source[row] != 3 && (row_source[row] | source) == 3) mixed_rows++;
     row_source[row] |= source;
