@@ -13,7 +13,10 @@ summation order, and SoftFloat checks the three arithmetic cores bit for bit.
 
 Every simulation runs on Verilator from random initial state, with the bound
 checkers in ``dv/checkers`` asserting the handshakes, FIFO rules and unit
-invariants, and with a cycle watchdog. ``make test`` runs all of it.
+invariants, and with a cycle watchdog. ``make test`` runs all of it. It
+builds each test binary once and then runs the tests side by side. A test
+whose binary did not build is not run and fails with the build log, even when
+``dv/known_failing.txt`` lists it.
 
 Top-level tests
 ---------------
@@ -90,8 +93,24 @@ hardest units, get the most thorough ones: the scheduler bench measures the
 maximum against a saturating neighbour and a domain at its tag maximum, and
 keeps a scoreboard of every tag and line; the reduction bench computes every
 bag bit-exactly in the stated order and covers -0 rows, a bag of one after a
-bag of 32, one-chunk rows back to back with no stall, and three domains
-interleaved row by row (``red_domains``).
+bag of 32, one-chunk rows back to back with no stall, three domains
+interleaved row by row (``red_domains``) and 2,000 mean bags of one to three
+rows, for which it prints the bag rate. Mean items carry ``RN(1/len)`` in
+their meta, computed in the bench by long division.
+
+The writer bench holds every write response of one queue for 2,000 cycles
+while a queue of another domain writes short bags. The fast queue must finish
+all its jobs before the slow queue's first response. The slow domain's room
+bit must stay low for at least 1,000 cycles, while no other domain's bit and
+no ``red_out`` transfer may wait more than 100 cycles. A second phase releases
+a bag start every cycle into one domain, so the room bit falls with two pulses
+still in flight, and the checker asserts that no queue's load passes 16 and
+that no burst or record waits for a free entry. In a third phase every job of
+one queue is cut by a FAULT or an abort after its faulting bag was released.
+After every phase the bench checks that each room bit is set and each queue's
+load has come back to zero. At the AXI ports it checks that a completion
+record is issued only after every data burst of its job has had its B
+response.
 
 Cover points
 ------------

@@ -96,6 +96,7 @@ module emp_top (
     wire [NUM_SLOTS*FMT_W-1:0]        regs_s_fmt;
     wire [NUM_SLOTS-1:0]              regs_s_cacheable;
     wire [NUM_SLOTS-1:0]              regs_s_valid;
+    wire [NUM_SLOTS-1:0]              regs_s_inval;
 
     // Queue state from emp_dfetch and emp_abort
     wire [NUM_QUEUES*RING_PTR_W-1:0]  dfetch_q_head;
@@ -110,12 +111,15 @@ module emp_top (
     wire [DOMAIN_W-1:0]               dfetch_rd_domain;
     wire [ADDR_W-1:0]                 dfetch_rd_addr;
     wire [DSLOT_W-1:0]                dfetch_rd_dslot;
+    wire [NUM_DOMAINS-1:0]            sched_dfetch_room;
 
     // Jobs, emp_dfetch to emp_idx and emp_wr
     wire                              dfetch_job_valid;
     wire                              idx_job_ready;
     wire [JSLOT_W-1:0]                dfetch_job_jslot;
     wire [DOMAIN_W-1:0]               dfetch_job_domain;
+    wire [SLOT_W-1:0]                 dfetch_job_slot;
+    wire                              dfetch_job_cacheable;
     wire [CODE_W-1:0]                 dfetch_job_code;
     wire [DETAIL_W-1:0]               dfetch_job_detail;
     wire [ADDR_W-1:0]                 dfetch_job_row_base;
@@ -146,6 +150,7 @@ module emp_top (
     wire [ADDR_W-1:0]                 idx_rd_addr;
     wire [CTL_BEATS_W-1:0]            idx_rd_beats;
     wire [STAGE_ID_W-1:0]             idx_rd_sline;
+    wire [NUM_DOMAINS-1:0]            sched_idx_room;
 
     // Row request heads, emp_idx to emp_sched
     wire [NUM_QUEUES-1:0]             idx_row_valid;
@@ -208,7 +213,7 @@ module emp_top (
     wire                              rob_line_last;
     wire                              rob_line_sb;
 
-    // Cache lookups, fills and write room, emp_rob to the row cache
+    // Cache lookups and fill beats, emp_rob to the row cache
     wire                              rob_lookup_valid;
     wire [DOMAIN_W-1:0]               rob_lookup_domain;
     wire [JSLOT_W-1:0]                rob_lookup_jslot;
@@ -222,6 +227,24 @@ module emp_top (
     wire                              rob_fill_err;
     wire [LINE_BITS-1:0]              rob_fill_data;
     wire                              rob_cache_wr_ready;
+
+    // Cache answers, the row cache to emp_rob and emp_sched
+    wire                              cache_lookup_ready;
+    wire                              cache_rd_valid;
+    wire [DOMAIN_W-1:0]               cache_rd_domain;
+    wire [LINE_ADDR_W-1:0]            cache_rd_laddr;
+    wire [LINE_ID_W-1:0]              cache_rd_line;
+    wire [LINE_ID_W-1:0]              cache_rd_row;
+    wire                              cache_rd_fill;
+    wire [MSHR_W-1:0]                 cache_rd_mshr;
+    wire                              cache_wr_valid;
+    wire [LINE_ID_W-1:0]              cache_wr_line;
+    wire [LINE_ID_W-1:0]              cache_wr_row;
+    wire                              cache_wr_err;
+    wire [LINE_BITS-1:0]              cache_wr_data;
+    wire                              cache_tag_free_valid;
+    wire [DOMAIN_W-1:0]               cache_tag_free_domain;
+    wire [NUM_SLOTS-1:0]              cache_s_inval_pending;
 
     // Bag starts, emp_rob to emp_wr
     wire                              rob_bag_valid;
@@ -251,6 +274,9 @@ module emp_top (
     wire [CODE_W-1:0]                 wr_cpl_code;
     wire [COOKIE_W-1:0]               wr_cpl_cookie;
     wire [DETAIL_W-1:0]               wr_cpl_detail;
+
+    // Output room per domain, emp_wr to emp_rob
+    wire [NUM_DOMAINS-1:0]            wr_d_room;
 
     // Reset release
     emp_rst_sync u_rst_sync (
@@ -295,6 +321,8 @@ module emp_top (
         .regs_s_fmt       (regs_s_fmt),
         .regs_s_cacheable (regs_s_cacheable),
         .regs_s_valid     (regs_s_valid),
+        .regs_s_inval     (regs_s_inval),
+        .cache_s_inval_pending(cache_s_inval_pending),
         .dfetch_q_head    (dfetch_q_head),
         .dfetch_q_busy    (dfetch_q_busy),
         .abort_q_stop     (abort_q_stop),
@@ -307,7 +335,9 @@ module emp_top (
         .irq              (irq)
     );
 
-    emp_abort u_abort (
+    emp_abort #(
+        .NUM_QUEUES(NUM_QUEUES)
+    ) u_abort (
         .clk           (clk),
         .rst_n         (rst_sync_n),
         .regs_q_abort  (regs_q_abort),
@@ -333,6 +363,7 @@ module emp_top (
         .regs_s_stride          (regs_s_stride),
         .regs_s_dim             (regs_s_dim),
         .regs_s_fmt             (regs_s_fmt),
+        .regs_s_cacheable       (regs_s_cacheable),
         .regs_s_valid           (regs_s_valid),
         .abort_q_stop           (abort_q_stop),
         .dfetch_q_head          (dfetch_q_head),
@@ -343,6 +374,7 @@ module emp_top (
         .dfetch_rd_domain       (dfetch_rd_domain),
         .dfetch_rd_addr         (dfetch_rd_addr),
         .dfetch_rd_dslot        (dfetch_rd_dslot),
+        .sched_dfetch_room      (sched_dfetch_room),
         .rdq_r_data             (rdq_r_data),
         .rdq_r_err              (rdq_r_err),
         .rdq_desc_valid         (rdq_desc_valid),
@@ -351,6 +383,8 @@ module emp_top (
         .idx_job_ready          (idx_job_ready),
         .dfetch_job_jslot       (dfetch_job_jslot),
         .dfetch_job_domain      (dfetch_job_domain),
+        .dfetch_job_slot        (dfetch_job_slot),
+        .dfetch_job_cacheable   (dfetch_job_cacheable),
         .dfetch_job_code        (dfetch_job_code),
         .dfetch_job_detail      (dfetch_job_detail),
         .dfetch_job_row_base    (dfetch_job_row_base),
@@ -391,6 +425,7 @@ module emp_top (
         .dfetch_rd_domain      (dfetch_rd_domain),
         .dfetch_rd_addr        (dfetch_rd_addr),
         .dfetch_rd_dslot       (dfetch_rd_dslot),
+        .sched_dfetch_room     (sched_dfetch_room),
         .idx_rd_valid          (idx_rd_valid),
         .sched_idx_rd_ready    (sched_idx_rd_ready),
         .idx_rd_queue          (idx_rd_queue),
@@ -398,6 +433,7 @@ module emp_top (
         .idx_rd_addr           (idx_rd_addr),
         .idx_rd_beats          (idx_rd_beats),
         .idx_rd_sline          (idx_rd_sline),
+        .sched_idx_room        (sched_idx_room),
         .idx_row_valid         (idx_row_valid),
         .idx_row_meta          (idx_row_meta),
         .idx_row_addr          (idx_row_addr),
@@ -417,6 +453,8 @@ module emp_top (
         .sched_row_split       (sched_row_split),
         .rdq_tag_free_valid    (rdq_tag_free_valid),
         .rdq_tag_free_domain   (rdq_tag_free_domain),
+        .cache_tag_free_valid  (cache_tag_free_valid),
+        .cache_tag_free_domain (cache_tag_free_domain),
         .rob_line_free_valid   (rob_line_free_valid),
         .rob_line_free_domain  (rob_line_free_domain)
     );
@@ -428,6 +466,8 @@ module emp_top (
         .idx_job_ready          (idx_job_ready),
         .dfetch_job_jslot       (dfetch_job_jslot),
         .dfetch_job_domain      (dfetch_job_domain),
+        .dfetch_job_slot        (dfetch_job_slot),
+        .dfetch_job_cacheable   (dfetch_job_cacheable),
         .dfetch_job_code        (dfetch_job_code),
         .dfetch_job_detail      (dfetch_job_detail),
         .dfetch_job_row_base    (dfetch_job_row_base),
@@ -447,6 +487,7 @@ module emp_top (
         .abort_q_stop           (abort_q_stop),
         .rob_stop_valid         (rob_stop_valid),
         .rob_stop_jslot         (rob_stop_jslot),
+        .sched_idx_room         (sched_idx_room),
         .idx_rd_valid           (idx_rd_valid),
         .sched_idx_rd_ready     (sched_idx_rd_ready),
         .idx_rd_queue           (idx_rd_queue),
@@ -530,31 +571,31 @@ module emp_top (
         .rdq_rob_tag          (rdq_rob_tag),
         .rdq_rob_last         (rdq_rob_last),
         .rob_lookup_valid     (rob_lookup_valid),
-        .cache_lookup_ready   (1'b1),
+        .cache_lookup_ready   (cache_lookup_ready),
         .rob_lookup_domain    (rob_lookup_domain),
         .rob_lookup_jslot     (rob_lookup_jslot),
         .rob_lookup_slot      (rob_lookup_slot),
         .rob_lookup_laddr     (rob_lookup_laddr),
         .rob_lookup_line      (rob_lookup_line),
         .rob_lookup_row       (rob_lookup_row),
-        .cache_rd_valid       (1'b0),
+        .cache_rd_valid       (cache_rd_valid),
         .rob_cache_rd_ready   (rob_cache_rd_ready),
-        .cache_rd_domain      ({DOMAIN_W{1'b0}}),
-        .cache_rd_laddr       ({LINE_ADDR_W{1'b0}}),
-        .cache_rd_line        ({LINE_ID_W{1'b0}}),
-        .cache_rd_row         ({LINE_ID_W{1'b0}}),
-        .cache_rd_fill        (1'b0),
-        .cache_rd_mshr        ({MSHR_W{1'b0}}),
+        .cache_rd_domain      (cache_rd_domain),
+        .cache_rd_laddr       (cache_rd_laddr),
+        .cache_rd_line        (cache_rd_line),
+        .cache_rd_row         (cache_rd_row),
+        .cache_rd_fill        (cache_rd_fill),
+        .cache_rd_mshr        (cache_rd_mshr),
         .rob_fill_valid       (rob_fill_valid),
         .rob_fill_mshr        (rob_fill_mshr),
         .rob_fill_err         (rob_fill_err),
         .rob_fill_data        (rob_fill_data),
-        .cache_wr_valid       (1'b0),
+        .cache_wr_valid       (cache_wr_valid),
         .rob_cache_wr_ready   (rob_cache_wr_ready),
-        .cache_wr_line        ({LINE_ID_W{1'b0}}),
-        .cache_wr_row         ({LINE_ID_W{1'b0}}),
-        .cache_wr_err         (1'b0),
-        .cache_wr_data        ({LINE_BITS{1'b0}}),
+        .cache_wr_line        (cache_wr_line),
+        .cache_wr_row         (cache_wr_row),
+        .cache_wr_err         (cache_wr_err),
+        .cache_wr_data        (cache_wr_data),
         .rob_line_free_valid  (rob_line_free_valid),
         .rob_line_free_domain (rob_line_free_domain),
         .rob_stop_valid       (rob_stop_valid),
@@ -563,7 +604,7 @@ module emp_top (
         .rob_bag_domain       (rob_bag_domain),
         .rob_bag_jslot        (rob_bag_jslot),
         .rob_bag_dim          (rob_bag_dim),
-        .wr_d_room            ({NUM_DOMAINS{1'b1}}),
+        .wr_d_room            (wr_d_room),
         .rob_line_valid       (rob_line_valid),
         .deq_line_ready       (deq_line_ready),
         .rob_line_data        (rob_line_data),
@@ -571,6 +612,47 @@ module emp_top (
         .rob_line_first       (rob_line_first),
         .rob_line_last        (rob_line_last),
         .rob_line_sb          (rob_line_sb)
+    );
+
+    emp_cache u_cache (
+        .clk                   (clk),
+        .rst_n                 (rst_sync_n),
+        .regs_d_way_mask       (regs_d_way_mask),
+        .regs_s_base           (regs_s_base),
+        .regs_s_rows           (regs_s_rows),
+        .regs_s_stride         (regs_s_stride),
+        .regs_s_dim            (regs_s_dim),
+        .regs_s_fmt            (regs_s_fmt),
+        .regs_s_inval          (regs_s_inval),
+        .cache_s_inval_pending (cache_s_inval_pending),
+        .rob_lookup_valid      (rob_lookup_valid),
+        .cache_lookup_ready    (cache_lookup_ready),
+        .rob_lookup_domain     (rob_lookup_domain),
+        .rob_lookup_jslot      (rob_lookup_jslot),
+        .rob_lookup_slot       (rob_lookup_slot),
+        .rob_lookup_laddr      (rob_lookup_laddr),
+        .rob_lookup_line       (rob_lookup_line),
+        .rob_lookup_row        (rob_lookup_row),
+        .cache_rd_valid        (cache_rd_valid),
+        .rob_cache_rd_ready    (rob_cache_rd_ready),
+        .cache_rd_domain       (cache_rd_domain),
+        .cache_rd_laddr        (cache_rd_laddr),
+        .cache_rd_line         (cache_rd_line),
+        .cache_rd_row          (cache_rd_row),
+        .cache_rd_fill         (cache_rd_fill),
+        .cache_rd_mshr         (cache_rd_mshr),
+        .rob_fill_valid        (rob_fill_valid),
+        .rob_fill_mshr         (rob_fill_mshr),
+        .rob_fill_err          (rob_fill_err),
+        .rob_fill_data         (rob_fill_data),
+        .cache_wr_valid        (cache_wr_valid),
+        .rob_cache_wr_ready    (rob_cache_wr_ready),
+        .cache_wr_line         (cache_wr_line),
+        .cache_wr_row          (cache_wr_row),
+        .cache_wr_err          (cache_wr_err),
+        .cache_wr_data         (cache_wr_data),
+        .cache_tag_free_valid  (cache_tag_free_valid),
+        .cache_tag_free_domain (cache_tag_free_domain)
     );
 
     emp_deq u_deq (
@@ -621,6 +703,11 @@ module emp_top (
         .dfetch_job_cookie   (dfetch_job_cookie),
         .dfetch_job_cpl_addr (dfetch_job_cpl_addr),
         .dfetch_job_phase    (dfetch_job_phase),
+        .rob_bag_valid       (rob_bag_valid),
+        .rob_bag_domain      (rob_bag_domain),
+        .rob_bag_jslot       (rob_bag_jslot),
+        .rob_bag_dim         (rob_bag_dim),
+        .wr_d_room           (wr_d_room),
         .red_out_valid       (red_out_valid),
         .wr_out_ready        (wr_out_ready),
         .red_out_data        (red_out_data),

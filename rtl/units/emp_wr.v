@@ -2,7 +2,8 @@
 // beats (emp_wr_pack), which wait in the beat queue until their burst is
 // issued on AXI (emp_wr_axi). emp_wr_jobs counts each job's open writes and
 // writes its completion record once the job has ended and every earlier job
-// of its queue has had its record issued.
+// of its queue has had its record issued. emp_wr_room tells emp_rob which
+// domains may release more bags, so no burst ever waits for a B response.
 module emp_wr (
     clk,
     rst_n,
@@ -16,6 +17,11 @@ module emp_wr (
     dfetch_job_cookie,
     dfetch_job_cpl_addr,
     dfetch_job_phase,
+    rob_bag_valid,
+    rob_bag_domain,
+    rob_bag_jslot,
+    rob_bag_dim,
+    wr_d_room,
     red_out_valid,
     wr_out_ready,
     red_out_data,
@@ -57,6 +63,8 @@ module emp_wr (
     localparam BEATQ_W      = LINE_BITS + QUARTERS;
     localparam BEATQ_DEPTH  = 32;
     localparam BEATQ_PTR_W  = 5;
+    localparam TABLE_DEPTH  = 20;
+    localparam TABLE_PTR_W  = 5;
 
     input  wire                   clk;
     input  wire                   rst_n;
@@ -72,6 +80,13 @@ module emp_wr (
     input  wire [COOKIE_W-1:0]    dfetch_job_cookie;
     input  wire [ADDR_W-1:0]      dfetch_job_cpl_addr;
     input  wire                   dfetch_job_phase;
+
+    // Bag starts released by emp_rob, and room per domain
+    input  wire                   rob_bag_valid;
+    input  wire [DOMAIN_W-1:0]    rob_bag_domain;
+    input  wire [JSLOT_W-1:0]     rob_bag_jslot;
+    input  wire [DIM_W-1:0]       rob_bag_dim;
+    output wire [NUM_DOMAINS-1:0] wr_d_room;
 
     // Finished groups from emp_red
     input  wire                   red_out_valid;
@@ -112,10 +127,12 @@ module emp_wr (
     wire job_capture = dfetch_job_valid && idx_job_ready;
 
     // Every bag continues where the previous one of its job stopped, so the
-    // writer needs neither the dimension nor the group number. The bound
-    // checker looks at both. Output addresses are 16-byte aligned.
+    // packer needs no group number. The room takes each slot's dimension
+    // from the job broadcast, which keeps a bag's charge and refund equal, and
+    // the bound checker compares rob_bag_dim with it. Output addresses are
+    // 16-byte aligned.
     wire unused_inputs = &{1'b0,
-                           dfetch_job_dim,
+                           rob_bag_dim,
                            dfetch_job_out_addr[OUT_ALIGN_W-1:0],
                            red_out_group,
                            red_out_meta[RM_BAG_LSB-1:RM_DOMAIN_LSB],
@@ -132,6 +149,8 @@ module emp_wr (
     wire [JSLOT_W-1:0]     burst_jslot;
     wire [LINE_ADDR_W-1:0] burst_line;
     wire [BURST_LEN_W-1:0] burst_len;
+    wire                   burst_bag;
+    wire                   bag_end_push;
     wire                   fault_push;
     wire                   fault_ready;
     wire [JSLOT_W-1:0]     fault_jslot;
@@ -166,6 +185,8 @@ module emp_wr (
         .burst_jslot   (burst_jslot),
         .burst_line    (burst_line),
         .burst_len     (burst_len),
+        .burst_bag     (burst_bag),
+        .bag_end_push  (bag_end_push),
         .fault_push    (fault_push),
         .fault_ready   (fault_ready),
         .fault_jslot   (fault_jslot),
@@ -205,10 +226,14 @@ module emp_wr (
     wire                    rsp_valid;
     wire [JSLOT_W-1:0]      rsp_jslot;
     wire                    rsp_cpl;
+    wire                    rsp_bag;
     wire                    rsp_err;
     wire [ADDR_W-1:0]       rsp_addr;
 
-    emp_wr_axi u_axi (
+    emp_wr_axi #(
+        .TABLE_DEPTH (TABLE_DEPTH),
+        .TABLE_PTR_W (TABLE_PTR_W)
+    ) u_axi (
         .clk         (clk),
         .rst_n       (rst_n),
         .burst_push  (burst_push),
@@ -216,6 +241,7 @@ module emp_wr (
         .burst_jslot (burst_jslot),
         .burst_line  (burst_line),
         .burst_len   (burst_len),
+        .burst_bag   (burst_bag),
         .cpl_valid   (cpl_valid),
         .cpl_ready   (cpl_ready),
         .cpl_jslot   (cpl_jslot),
@@ -247,8 +273,32 @@ module emp_wr (
         .rsp_valid   (rsp_valid),
         .rsp_jslot   (rsp_jslot),
         .rsp_cpl     (rsp_cpl),
+        .rsp_bag     (rsp_bag),
         .rsp_err     (rsp_err),
         .rsp_addr    (rsp_addr)
+    );
+
+    // Output room per domain
+    emp_wr_room #(
+        .TABLE_DEPTH (TABLE_DEPTH)
+    ) u_room (
+        .clk            (clk),
+        .rst_n          (rst_n),
+        .cap_valid      (job_capture),
+        .cap_jslot      (dfetch_job_jslot),
+        .cap_dim        (dfetch_job_dim),
+        .cap_bf16       (dfetch_job_out_bf16),
+        .rob_bag_valid  (rob_bag_valid),
+        .rob_bag_domain (rob_bag_domain),
+        .rob_bag_jslot  (rob_bag_jslot),
+        .pack_burst     (burst_push && burst_bag),
+        .pack_bag_end   (bag_end_push),
+        .pack_fault     (fault_push),
+        .pack_end       (end_push),
+        .pack_jslot     (burst_jslot),
+        .rsp_bag        (rsp_valid && !rsp_cpl && rsp_bag),
+        .rsp_queue      (rsp_jslot[JSLOT_W-1-:QUEUE_W]),
+        .wr_d_room      (wr_d_room)
     );
 
     emp_wr_jobs u_jobs (

@@ -42,7 +42,7 @@ module emp_wr_jobs (
 `include "emp_defs.vh"
 
     localparam QUARTER_BITS = 8 * OUT_ALIGN_BYTES;
-    localparam JOB_CNT_W    = 5;
+    localparam JOB_CNT_W    = 6;
     localparam PARAM_W      = COUNT_W + 1 + ADDR_W + COOKIE_W;
     localparam STATUS_W     = BAG_W + DETAIL_W + CODE_W;
     localparam FINAL_W      = ADDR_W + COOKIE_W + DETAIL_W + CODE_W;
@@ -93,8 +93,6 @@ module emp_wr_jobs (
     output reg  [COOKIE_W-1:0]     wr_cpl_cookie;
     output reg  [DETAIL_W-1:0]     wr_cpl_detail;
 
-    integer                        slot;
-    integer                        queue;
     integer                        head_queue;
     reg  [JSLOT_W-1:0]             head_slot;
     integer                        grant_index;
@@ -246,12 +244,6 @@ module emp_wr_jobs (
             job_ended     <= {NUM_JSLOTS{1'b0}};
             job_fault     <= {NUM_JSLOTS{1'b0}};
             job_werr      <= {NUM_JSLOTS{1'b0}};
-            for (slot = 0; slot < NUM_JSLOTS; slot = slot + 1) begin
-                job_count[slot] <= {JOB_CNT_W{1'b0}};
-            end
-            for (queue = 0; queue < NUM_QUEUES; queue = queue + 1) begin
-                queue_head[queue] <= {JSEQ_W{1'b0}};
-            end
             valid_c1      <= 1'b0;
             status_c1     <= 1'b0;
             fault_c1      <= 1'b0;
@@ -265,15 +257,6 @@ module emp_wr_jobs (
             wr_cpl_cookie <= {COOKIE_W{1'b0}};
             wr_cpl_detail <= {DETAIL_W{1'b0}};
         end else begin
-            // Outstanding data bursts
-            for (slot = 0; slot < NUM_JSLOTS; slot = slot + 1) begin
-                if (burst_push && (burst_jslot == slot[JSLOT_W-1:0]) && !(data_rsp && (rsp_jslot == slot[JSLOT_W-1:0]))) begin
-                    job_count[slot] <= job_count[slot] + 1'b1;
-                end else if (data_rsp && (rsp_jslot == slot[JSLOT_W-1:0]) && !(burst_push && (burst_jslot == slot[JSLOT_W-1:0]))) begin
-                    job_count[slot] <= job_count[slot] - 1'b1;
-                end
-            end
-
             // Flags
             if (end_push) begin
                 job_ended[end_jslot] <= 1'b1;
@@ -288,10 +271,9 @@ module emp_wr_jobs (
 
             // Completion pick
             if (fire_c0) begin
-                queue_head[grant_queue] <= queue_head[grant_queue] + 1'b1;
-                jslot_c1                <= jslot_c0;
-                status_c1               <= job_fault[jslot_c0] || job_werr[jslot_c0];
-                fault_c1                <= job_fault[jslot_c0];
+                jslot_c1  <= jslot_c0;
+                status_c1 <= job_fault[jslot_c0] || job_werr[jslot_c0];
+                fault_c1  <= job_fault[jslot_c0];
             end
             if (fire_c0) begin
                 valid_c1 <= 1'b1;
@@ -299,15 +281,12 @@ module emp_wr_jobs (
                 valid_c1 <= 1'b0;
             end
 
-            // Capture, after the pick so it wins on the head
+            // Capture, after the pick so it wins
             if (cap_valid) begin
                 job_live[cap_jslot]  <= 1'b1;
                 job_ended[cap_jslot] <= 1'b0;
                 job_fault[cap_jslot] <= 1'b0;
                 job_werr[cap_jslot]  <= 1'b0;
-                if (cap_others == {JOBS_PER_QUEUE{1'b0}}) begin
-                    queue_head[cap_queue] <= cap_jslot[JSEQ_W-1:0];
-                end
             end
 
             // Record responses
@@ -326,5 +305,43 @@ module emp_wr_jobs (
             end
         end
     end
+
+    // Outstanding data bursts per slot
+    genvar s;
+    generate
+        for (s = 0; s < NUM_JSLOTS; s = s + 1) begin : g_slot
+            wire [JSLOT_W-1:0] slot_id  = s;
+            wire               closed   = burst_push && (burst_jslot == slot_id);
+            wire               answered = data_rsp && (rsp_jslot == slot_id);
+
+            always @(posedge clk or negedge rst_n) begin
+                if (!rst_n) begin
+                    job_count[s] <= {JOB_CNT_W{1'b0}};
+                end else if (closed && !answered) begin
+                    job_count[s] <= job_count[s] + 1'b1;
+                end else if (answered && !closed) begin
+                    job_count[s] <= job_count[s] - 1'b1;
+                end
+            end
+        end
+    endgenerate
+
+    // Queue heads. A capture into an idle queue wins over the pick.
+    genvar q;
+    generate
+        for (q = 0; q < NUM_QUEUES; q = q + 1) begin : g_queue
+            wire [QUEUE_W-1:0] queue_id = q;
+
+            always @(posedge clk or negedge rst_n) begin
+                if (!rst_n) begin
+                    queue_head[q] <= {JSEQ_W{1'b0}};
+                end else if (cap_valid && (cap_queue == queue_id) && (cap_others == {JOBS_PER_QUEUE{1'b0}})) begin
+                    queue_head[q] <= cap_jslot[JSEQ_W-1:0];
+                end else if (fire_c0 && (grant_queue == queue_id)) begin
+                    queue_head[q] <= queue_head[q] + 1'b1;
+                end
+            end
+        end
+    endgenerate
 
 endmodule
