@@ -578,7 +578,9 @@ with ``rob_bag_*``. emp_wr clears the domain's bit while its queues could not
 issue every burst of the bags already released, plus one more bag, without
 waiting for a B response. A bag that has left emp_rob can therefore always be
 written, and the shared lanes, finisher and writer never wait on one domain's
-responses.
+responses. emp_rob checks the bit when it picks a domain's next item and sends
+the pulse one cycle later, with the item's meta. A domain is never picked in
+two consecutive cycles, so its pulses are at least two cycles apart.
 
 Every write of a queue takes an entry of the queue's table of writes waiting
 for B, which has 20 entries. Each queue may have 16 bag bursts waiting, and
