@@ -159,7 +159,7 @@ bind emp_top emp_cover u_cover (
     .regs_q_abort     (regs_q_abort),
     .dfetch_job_busy  (u_dfetch.job_busy),
     .sched_claim      (u_sched.claim),
-    .sched_dom_any    (u_sched.dom_any),
+    .sched_dom_any    (u_sched.cand_valid),
     .sched_line_in_max(u_sched.line_in_max),
     .sched_row_valid  (sched_row_valid),
     .rob_row_ready    (rob_row_ready),

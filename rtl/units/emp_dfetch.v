@@ -4,67 +4,67 @@
 // next job slot is free, it becomes a job: HEAD moves on at that point and the
 // descriptor goes through the validation pipeline to the job broadcast.
 module emp_dfetch (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire [767:0]  regs_q_ring_base,
-    input  wire [767:0]  regs_q_cpl_base,
-    input  wire [63:0]   regs_q_log2size,
-    input  wire [47:0]   regs_q_domain,
-    input  wire [15:0]   regs_q_oob_fault,
-    input  wire [15:0]   regs_q_enable,
-    input  wire [255:0]  regs_q_tail,
-    input  wire [767:0]  regs_w_base,
-    input  wire [767:0]  regs_w_size,
-    input  wire [1535:0] regs_s_base,
-    input  wire [1023:0] regs_s_rows,
-    input  wire [639:0]  regs_s_stride,
-    input  wire [319:0]  regs_s_dim,
-    input  wire [63:0]   regs_s_fmt,
-    input  wire [31:0]   regs_s_cacheable,
-    input  wire [31:0]   regs_s_valid,
-    input  wire [15:0]   abort_q_stop,
-    output reg  [255:0]  dfetch_q_head,
-    output reg  [15:0]   dfetch_q_busy,
-    output reg           dfetch_rd_valid,
-    input  wire          sched_dfetch_rd_ready,
-    output reg  [3:0]    dfetch_rd_queue,
-    output reg  [2:0]    dfetch_rd_domain,
-    output reg  [47:0]   dfetch_rd_addr,
-    output reg  [4:0]    dfetch_rd_dslot,
-    input  wire [7:0]    sched_dfetch_room,
-    input  wire [511:0]  rdq_r_data,
-    input  wire          rdq_r_err,
-    input  wire          rdq_desc_valid,
-    input  wire [4:0]    rdq_desc_dslot,
-    output wire          dfetch_job_valid,
-    input  wire          idx_job_ready,
-    output wire [5:0]    dfetch_job_jslot,
-    output wire [2:0]    dfetch_job_domain,
-    output wire [1:0]    dfetch_job_slot,
-    output wire          dfetch_job_cacheable,
-    output wire [7:0]    dfetch_job_code,
-    output wire [63:0]   dfetch_job_detail,
-    output wire [47:0]   dfetch_job_row_base,
-    output wire [31:0]   dfetch_job_rows,
-    output wire [19:0]   dfetch_job_stride,
-    output wire [9:0]    dfetch_job_dim,
-    output wire [1:0]    dfetch_job_fmt,
-    output wire [1:0]    dfetch_job_mode,
-    output wire          dfetch_job_idx64,
-    output wire          dfetch_job_off64,
-    output wire          dfetch_job_oob_fault,
-    output wire [23:0]   dfetch_job_num_bags,
-    output wire [23:0]   dfetch_job_num_indices,
-    output wire [47:0]   dfetch_job_index_addr,
-    output wire [47:0]   dfetch_job_offset_addr,
-    output wire [47:0]   dfetch_job_weight_addr,
-    output wire [47:0]   dfetch_job_out_addr,
-    output wire          dfetch_job_out_bf16,
-    output wire [63:0]   dfetch_job_cookie,
-    output wire [47:0]   dfetch_job_cpl_addr,
-    output wire          dfetch_job_phase,
-    input  wire          wr_cpl_valid,
-    input  wire [5:0]    wr_cpl_jslot
+    clk,
+    rst_n,
+    regs_q_ring_base,
+    regs_q_cpl_base,
+    regs_q_log2size,
+    regs_q_domain,
+    regs_q_oob_fault,
+    regs_q_enable,
+    regs_q_tail,
+    regs_w_base,
+    regs_w_size,
+    regs_s_base,
+    regs_s_rows,
+    regs_s_stride,
+    regs_s_dim,
+    regs_s_fmt,
+    regs_s_cacheable,
+    regs_s_valid,
+    abort_q_stop,
+    dfetch_q_head,
+    dfetch_q_busy,
+    dfetch_rd_valid,
+    sched_dfetch_rd_ready,
+    dfetch_rd_queue,
+    dfetch_rd_domain,
+    dfetch_rd_addr,
+    dfetch_rd_dslot,
+    sched_dfetch_room,
+    rdq_r_data,
+    rdq_r_err,
+    rdq_desc_valid,
+    rdq_desc_dslot,
+    dfetch_job_valid,
+    idx_job_ready,
+    dfetch_job_jslot,
+    dfetch_job_domain,
+    dfetch_job_slot,
+    dfetch_job_cacheable,
+    dfetch_job_code,
+    dfetch_job_detail,
+    dfetch_job_row_base,
+    dfetch_job_rows,
+    dfetch_job_stride,
+    dfetch_job_dim,
+    dfetch_job_fmt,
+    dfetch_job_mode,
+    dfetch_job_idx64,
+    dfetch_job_off64,
+    dfetch_job_oob_fault,
+    dfetch_job_num_bags,
+    dfetch_job_num_indices,
+    dfetch_job_index_addr,
+    dfetch_job_offset_addr,
+    dfetch_job_weight_addr,
+    dfetch_job_out_addr,
+    dfetch_job_out_bf16,
+    dfetch_job_cookie,
+    dfetch_job_cpl_addr,
+    dfetch_job_phase,
+    wr_cpl_valid,
+    wr_cpl_jslot
 );
 
 `include "emp_defs.vh"
@@ -73,6 +73,68 @@ module emp_dfetch (
     localparam DSEL_W      = DSLOT_W - QUEUE_W;
     localparam DESC_SHIFT  = $clog2(DESC_BYTES);
     localparam [FETCH_CNT_W-1:0] PREFETCH_MAX = DSLOTS_PER_QUEUE;
+
+    input  wire                            clk;
+    input  wire                            rst_n;
+    input  wire [NUM_QUEUES*ADDR_W-1:0]      regs_q_ring_base;
+    input  wire [NUM_QUEUES*ADDR_W-1:0]      regs_q_cpl_base;
+    input  wire [NUM_QUEUES*RING_LOG2_W-1:0] regs_q_log2size;
+    input  wire [NUM_QUEUES*DOMAIN_W-1:0]    regs_q_domain;
+    input  wire [NUM_QUEUES-1:0]             regs_q_oob_fault;
+    input  wire [NUM_QUEUES-1:0]             regs_q_enable;
+    input  wire [NUM_QUEUES*RING_PTR_W-1:0]  regs_q_tail;
+    input  wire [NUM_WINDOWS*ADDR_W-1:0]     regs_w_base;
+    input  wire [NUM_WINDOWS*ADDR_W-1:0]     regs_w_size;
+    input  wire [NUM_SLOTS*ADDR_W-1:0]       regs_s_base;
+    input  wire [NUM_SLOTS*ROWS_W-1:0]       regs_s_rows;
+    input  wire [NUM_SLOTS*STRIDE_W-1:0]     regs_s_stride;
+    input  wire [NUM_SLOTS*DIM_W-1:0]        regs_s_dim;
+    input  wire [NUM_SLOTS*FMT_W-1:0]        regs_s_fmt;
+    input  wire [NUM_SLOTS-1:0]              regs_s_cacheable;
+    input  wire [NUM_SLOTS-1:0]              regs_s_valid;
+    input  wire [NUM_QUEUES-1:0]             abort_q_stop;
+    output reg  [NUM_QUEUES*RING_PTR_W-1:0]  dfetch_q_head;
+    output reg  [NUM_QUEUES-1:0]             dfetch_q_busy;
+    output reg                               dfetch_rd_valid;
+    input  wire                              sched_dfetch_rd_ready;
+    output reg  [QUEUE_W-1:0]                dfetch_rd_queue;
+    output reg  [DOMAIN_W-1:0]               dfetch_rd_domain;
+    output reg  [ADDR_W-1:0]                 dfetch_rd_addr;
+    output reg  [DSLOT_W-1:0]                dfetch_rd_dslot;
+    input  wire [NUM_DOMAINS-1:0]            sched_dfetch_room;
+    input  wire [LINE_BITS-1:0]              rdq_r_data;
+    input  wire                              rdq_r_err;
+    input  wire                              rdq_desc_valid;
+    input  wire [DSLOT_W-1:0]                rdq_desc_dslot;
+    output wire                              dfetch_job_valid;
+    input  wire                              idx_job_ready;
+    output wire [JSLOT_W-1:0]                dfetch_job_jslot;
+    output wire [DOMAIN_W-1:0]               dfetch_job_domain;
+    output wire [SLOT_W-1:0]                 dfetch_job_slot;
+    output wire                              dfetch_job_cacheable;
+    output wire [CODE_W-1:0]                 dfetch_job_code;
+    output wire [DETAIL_W-1:0]               dfetch_job_detail;
+    output wire [ADDR_W-1:0]                 dfetch_job_row_base;
+    output wire [ROWS_W-1:0]                 dfetch_job_rows;
+    output wire [STRIDE_W-1:0]               dfetch_job_stride;
+    output wire [DIM_W-1:0]                  dfetch_job_dim;
+    output wire [FMT_W-1:0]                  dfetch_job_fmt;
+    output wire [MODE_W-1:0]                 dfetch_job_mode;
+    output wire                              dfetch_job_idx64;
+    output wire                              dfetch_job_off64;
+    output wire                              dfetch_job_oob_fault;
+    output wire [COUNT_W-1:0]                dfetch_job_num_bags;
+    output wire [COUNT_W-1:0]                dfetch_job_num_indices;
+    output wire [ADDR_W-1:0]                 dfetch_job_index_addr;
+    output wire [ADDR_W-1:0]                 dfetch_job_offset_addr;
+    output wire [ADDR_W-1:0]                 dfetch_job_weight_addr;
+    output wire [ADDR_W-1:0]                 dfetch_job_out_addr;
+    output wire                              dfetch_job_out_bf16;
+    output wire [COOKIE_W-1:0]               dfetch_job_cookie;
+    output wire [ADDR_W-1:0]                 dfetch_job_cpl_addr;
+    output wire                              dfetch_job_phase;
+    input  wire                              wr_cpl_valid;
+    input  wire [JSLOT_W-1:0]                wr_cpl_jslot;
 
     integer i;
 
@@ -96,6 +158,7 @@ module emp_dfetch (
     wire advance = !dfetch_job_valid || idx_job_ready;
 
     // ------------------------------------------------------------------
+    // Room for descriptor reads per domain
 
     // A pick reaches emp_sched two cycles later, and the scheduler's room bit
     // already allows for the one read on offer now. We therefore also hold
@@ -109,6 +172,7 @@ module emp_dfetch (
     wire [NUM_DOMAINS-1:0] fetch_room = sched_dfetch_room & ~pick_onehot;
 
     // ------------------------------------------------------------------
+    // Queue conditions
 
     reg  [NUM_QUEUES-1:0]            q_rise;
     reg  [NUM_QUEUES-1:0]            q_run;
@@ -150,6 +214,7 @@ module emp_dfetch (
     end
 
     // ------------------------------------------------------------------
+    // Descriptor reads: arbitration stage, then the request register
 
     reg  [DSLOT_W-1:0]     pick_dslot;
     reg  [RING_PTR_W-1:0]  pick_index;
@@ -216,6 +281,7 @@ module emp_dfetch (
     end
 
     // ------------------------------------------------------------------
+    // Job selection: the head descriptor of one queue enters validation
 
     wire [NUM_QUEUES-1:0] job_grant;
     wire                  job_any;
@@ -290,6 +356,7 @@ module emp_dfetch (
     end
 
     // ------------------------------------------------------------------
+    // Queue and slot state
 
     reg [NUM_QUEUES*RING_PTR_W-1:0]  head_next;
     reg [NUM_QUEUES*RING_PTR_W-1:0]  fetch_next;
@@ -408,6 +475,7 @@ module emp_dfetch (
     endgenerate
 
     // ------------------------------------------------------------------
+    // Validation and broadcast
 
     emp_dfetch_check u_check (
         .clk                    (clk),

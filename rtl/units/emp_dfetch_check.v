@@ -4,54 +4,54 @@
 // and of both windows of the domain, stage 3 compares them and picks the code.
 // The whole pipeline moves together and holds while the job output waits.
 module emp_dfetch_check (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire          advance,
-    input  wire          valid_s1,
-    input  wire [5:0]    jslot_s1,
-    input  wire [2:0]    domain_s1,
-    input  wire [15:0]   index_s1,
-    input  wire          phase_s1,
-    input  wire          err_s1,
-    input  wire          oob_fault_s1,
-    input  wire [47:0]   ring_base_s1,
-    input  wire [47:0]   cpl_base_s1,
-    input  wire [511:0]  desc_s1,
-    input  wire [767:0]  regs_w_base,
-    input  wire [767:0]  regs_w_size,
-    input  wire [1535:0] regs_s_base,
-    input  wire [1023:0] regs_s_rows,
-    input  wire [639:0]  regs_s_stride,
-    input  wire [319:0]  regs_s_dim,
-    input  wire [63:0]   regs_s_fmt,
-    input  wire [31:0]   regs_s_cacheable,
-    input  wire [31:0]   regs_s_valid,
-    output reg           dfetch_job_valid,
-    output reg  [5:0]    dfetch_job_jslot,
-    output reg  [2:0]    dfetch_job_domain,
-    output reg  [1:0]    dfetch_job_slot,
-    output reg           dfetch_job_cacheable,
-    output reg  [7:0]    dfetch_job_code,
-    output reg  [63:0]   dfetch_job_detail,
-    output reg  [47:0]   dfetch_job_row_base,
-    output reg  [31:0]   dfetch_job_rows,
-    output reg  [19:0]   dfetch_job_stride,
-    output reg  [9:0]    dfetch_job_dim,
-    output reg  [1:0]    dfetch_job_fmt,
-    output reg  [1:0]    dfetch_job_mode,
-    output reg           dfetch_job_idx64,
-    output reg           dfetch_job_off64,
-    output reg           dfetch_job_oob_fault,
-    output reg  [23:0]   dfetch_job_num_bags,
-    output reg  [23:0]   dfetch_job_num_indices,
-    output reg  [47:0]   dfetch_job_index_addr,
-    output reg  [47:0]   dfetch_job_offset_addr,
-    output reg  [47:0]   dfetch_job_weight_addr,
-    output reg  [47:0]   dfetch_job_out_addr,
-    output reg           dfetch_job_out_bf16,
-    output reg  [63:0]   dfetch_job_cookie,
-    output reg  [47:0]   dfetch_job_cpl_addr,
-    output reg           dfetch_job_phase
+    clk,
+    rst_n,
+    advance,
+    valid_s1,
+    jslot_s1,
+    domain_s1,
+    index_s1,
+    phase_s1,
+    err_s1,
+    oob_fault_s1,
+    ring_base_s1,
+    cpl_base_s1,
+    desc_s1,
+    regs_w_base,
+    regs_w_size,
+    regs_s_base,
+    regs_s_rows,
+    regs_s_stride,
+    regs_s_dim,
+    regs_s_fmt,
+    regs_s_cacheable,
+    regs_s_valid,
+    dfetch_job_valid,
+    dfetch_job_jslot,
+    dfetch_job_domain,
+    dfetch_job_slot,
+    dfetch_job_cacheable,
+    dfetch_job_code,
+    dfetch_job_detail,
+    dfetch_job_row_base,
+    dfetch_job_rows,
+    dfetch_job_stride,
+    dfetch_job_dim,
+    dfetch_job_fmt,
+    dfetch_job_mode,
+    dfetch_job_idx64,
+    dfetch_job_off64,
+    dfetch_job_oob_fault,
+    dfetch_job_num_bags,
+    dfetch_job_num_indices,
+    dfetch_job_index_addr,
+    dfetch_job_offset_addr,
+    dfetch_job_weight_addr,
+    dfetch_job_out_addr,
+    dfetch_job_out_bf16,
+    dfetch_job_cookie,
+    dfetch_job_cpl_addr,
+    dfetch_job_phase
 );
 
 `include "emp_defs.vh"
@@ -70,7 +70,57 @@ module emp_dfetch_check (
     localparam OUT_ALIGN_W = $clog2(OUT_ALIGN_BYTES);
     localparam [DWORD_W-1:0] RSVD_CTRL = {{WORD_W{1'b0}}, DESC_CTRL_RSVD_MASK};
 
+    input  wire                          clk;
+    input  wire                          rst_n;
+    input  wire                          advance;
+    input  wire                          valid_s1;
+    input  wire [JSLOT_W-1:0]            jslot_s1;
+    input  wire [DOMAIN_W-1:0]           domain_s1;
+    input  wire [RING_PTR_W-1:0]         index_s1;
+    input  wire                          phase_s1;
+    input  wire                          err_s1;
+    input  wire                          oob_fault_s1;
+    input  wire [ADDR_W-1:0]             ring_base_s1;
+    input  wire [ADDR_W-1:0]             cpl_base_s1;
+    input  wire [LINE_BITS-1:0]          desc_s1;
+    input  wire [NUM_WINDOWS*ADDR_W-1:0] regs_w_base;
+    input  wire [NUM_WINDOWS*ADDR_W-1:0] regs_w_size;
+    input  wire [NUM_SLOTS*ADDR_W-1:0]   regs_s_base;
+    input  wire [NUM_SLOTS*ROWS_W-1:0]   regs_s_rows;
+    input  wire [NUM_SLOTS*STRIDE_W-1:0] regs_s_stride;
+    input  wire [NUM_SLOTS*DIM_W-1:0]    regs_s_dim;
+    input  wire [NUM_SLOTS*FMT_W-1:0]    regs_s_fmt;
+    input  wire [NUM_SLOTS-1:0]          regs_s_cacheable;
+    input  wire [NUM_SLOTS-1:0]          regs_s_valid;
+    output reg                           dfetch_job_valid;
+    output reg  [JSLOT_W-1:0]            dfetch_job_jslot;
+    output reg  [DOMAIN_W-1:0]           dfetch_job_domain;
+    output reg  [SLOT_W-1:0]             dfetch_job_slot;
+    output reg                           dfetch_job_cacheable;
+    output reg  [CODE_W-1:0]             dfetch_job_code;
+    output reg  [DETAIL_W-1:0]           dfetch_job_detail;
+    output reg  [ADDR_W-1:0]             dfetch_job_row_base;
+    output reg  [ROWS_W-1:0]             dfetch_job_rows;
+    output reg  [STRIDE_W-1:0]           dfetch_job_stride;
+    output reg  [DIM_W-1:0]              dfetch_job_dim;
+    output reg  [FMT_W-1:0]              dfetch_job_fmt;
+    output reg  [MODE_W-1:0]             dfetch_job_mode;
+    output reg                           dfetch_job_idx64;
+    output reg                           dfetch_job_off64;
+    output reg                           dfetch_job_oob_fault;
+    output reg  [COUNT_W-1:0]            dfetch_job_num_bags;
+    output reg  [COUNT_W-1:0]            dfetch_job_num_indices;
+    output reg  [ADDR_W-1:0]             dfetch_job_index_addr;
+    output reg  [ADDR_W-1:0]             dfetch_job_offset_addr;
+    output reg  [ADDR_W-1:0]             dfetch_job_weight_addr;
+    output reg  [ADDR_W-1:0]             dfetch_job_out_addr;
+    output reg                           dfetch_job_out_bf16;
+    output reg  [COOKIE_W-1:0]           dfetch_job_cookie;
+    output reg  [ADDR_W-1:0]             dfetch_job_cpl_addr;
+    output reg                           dfetch_job_phase;
+
     // ------------------------------------------------------------------
+    // Stage 1: parse and simple checks
 
     // A beat that came back with an error carries no usable fields
     wire [LINE_BITS-1:0] desc = err_s1 ? {LINE_BITS{1'b0}} : desc_s1;
@@ -204,6 +254,7 @@ module emp_dfetch_check (
     end
 
     // ------------------------------------------------------------------
+    // Stage 2: range and window ends
 
     wire [OUT_LEN_W-1:0] out_len = out_bf16_s2 ? {1'b0, out_prod_s2, 1'b0} : {out_prod_s2, 2'b00};
     wire [ADDR_W-1:0]    win0_base = regs_w_base[{domain_s2, 1'b0}*ADDR_W +: ADDR_W];
@@ -301,6 +352,7 @@ module emp_dfetch_check (
     end
 
     // ------------------------------------------------------------------
+    // Stage 3: window compares and the code
 
     wire [END_W-1:0] idx_start = {1'b0, index_addr_s3};
     wire [END_W-1:0] off_start = {1'b0, offset_addr_s3};

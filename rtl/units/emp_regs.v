@@ -5,59 +5,61 @@
 // and commits. Every access completes in its first access cycle except a
 // SLOT_CFG write, which takes one wait state for the slot extent check.
 module emp_regs (
-    input  wire          clk,
-    input  wire          rst_n,
-    input  wire          apb_psel,
-    input  wire          apb_penable,
-    input  wire          apb_pwrite,
-    input  wire [15:0]   apb_paddr,
-    input  wire [31:0]   apb_pwdata,
-    input  wire [3:0]    apb_pstrb,
-    input  wire [2:0]    apb_pprot,
-    output wire [31:0]   apb_prdata,
-    output wire          apb_pready,
-    output wire          apb_pslverr,
-    output reg  [767:0]  regs_q_ring_base,
-    output reg  [767:0]  regs_q_cpl_base,
-    output reg  [63:0]   regs_q_log2size,
-    output reg  [47:0]   regs_q_domain,
-    output reg  [15:0]   regs_q_oob_fault,
-    output reg  [15:0]   regs_q_enable,
-    output reg  [255:0]  regs_q_tail,
-    output reg  [15:0]   regs_q_abort,
-    output reg  [63:0]   regs_d_weight,
-    output reg  [71:0]   regs_d_tag_rsv,
-    output reg  [71:0]   regs_d_tag_max,
-    output reg  [79:0]   regs_d_line_rsv,
-    output reg  [79:0]   regs_d_line_max,
-    output reg  [31:0]   regs_d_way_mask,
-    output reg  [767:0]  regs_w_base,
-    output reg  [767:0]  regs_w_size,
-    output reg  [1535:0] regs_s_base,
-    output reg  [1023:0] regs_s_rows,
-    output reg  [639:0]  regs_s_stride,
-    output reg  [319:0]  regs_s_dim,
-    output reg  [63:0]   regs_s_fmt,
-    output reg  [31:0]   regs_s_cacheable,
-    output reg  [31:0]   regs_s_valid,
-    output reg  [31:0]   regs_s_inval,
-    input  wire [31:0]   cache_s_inval_pending,
-    input  wire [255:0]  dfetch_q_head,
-    input  wire [15:0]   dfetch_q_busy,
-    input  wire [15:0]   abort_q_stop,
-    input  wire [15:0]   abort_q_done,
-    input  wire          wr_cpl_valid,
-    input  wire [5:0]    wr_cpl_jslot,
-    input  wire [7:0]    wr_cpl_code,
-    input  wire [63:0]   wr_cpl_cookie,
-    input  wire [63:0]   wr_cpl_detail,
-    output reg  [15:0]   irq
+    clk,
+    rst_n,
+    apb_psel,
+    apb_penable,
+    apb_pwrite,
+    apb_paddr,
+    apb_pwdata,
+    apb_pstrb,
+    apb_pprot,
+    apb_prdata,
+    apb_pready,
+    apb_pslverr,
+    regs_q_ring_base,
+    regs_q_cpl_base,
+    regs_q_log2size,
+    regs_q_domain,
+    regs_q_oob_fault,
+    regs_q_enable,
+    regs_q_tail,
+    regs_q_abort,
+    regs_d_weight,
+    regs_d_tag_rsv,
+    regs_d_tag_max,
+    regs_d_line_rsv,
+    regs_d_line_max,
+    regs_d_way_mask,
+    regs_w_base,
+    regs_w_size,
+    regs_s_base,
+    regs_s_rows,
+    regs_s_stride,
+    regs_s_dim,
+    regs_s_fmt,
+    regs_s_cacheable,
+    regs_s_valid,
+    regs_s_inval,
+    cache_s_inval_pending,
+    dfetch_q_head,
+    dfetch_q_busy,
+    abort_q_stop,
+    abort_q_done,
+    wr_cpl_valid,
+    wr_cpl_jslot,
+    wr_cpl_code,
+    wr_cpl_cookie,
+    wr_cpl_detail,
+    irq
 );
 
 `include "emp_defs.vh"
 `include "emp_regmap.vh"
 `include "emp_regs_sel.vh"
 
+    localparam STRB_W       = APB_DATA_W / 8;
+    localparam PROT_W       = 3;
     localparam WAY_MASK_W   = 4;
     localparam IRQ_W        = 3;
     localparam WIN_ID_W     = DOMAIN_W + 1;
@@ -96,6 +98,54 @@ module emp_regs (
     localparam [ROW_BYTES_W-1:0] INT8_TAIL_BYTES = 8;
     localparam [EXTENT_W-1:0]    EXTENT_TOP      = {{(EXTENT_W-ADDR_W-1){1'b0}}, 1'b1, {ADDR_W{1'b0}}};
 
+    input  wire                               clk;
+    input  wire                               rst_n;
+    input  wire                               apb_psel;
+    input  wire                               apb_penable;
+    input  wire                               apb_pwrite;
+    input  wire [APB_ADDR_W-1:0]              apb_paddr;
+    input  wire [APB_DATA_W-1:0]              apb_pwdata;
+    input  wire [STRB_W-1:0]                  apb_pstrb;
+    input  wire [PROT_W-1:0]                  apb_pprot;
+    output wire [APB_DATA_W-1:0]              apb_prdata;
+    output wire                               apb_pready;
+    output wire                               apb_pslverr;
+    output reg  [NUM_QUEUES*ADDR_W-1:0]       regs_q_ring_base;
+    output reg  [NUM_QUEUES*ADDR_W-1:0]       regs_q_cpl_base;
+    output reg  [NUM_QUEUES*RING_LOG2_W-1:0]  regs_q_log2size;
+    output reg  [NUM_QUEUES*DOMAIN_W-1:0]     regs_q_domain;
+    output reg  [NUM_QUEUES-1:0]              regs_q_oob_fault;
+    output reg  [NUM_QUEUES-1:0]              regs_q_enable;
+    output reg  [NUM_QUEUES*RING_PTR_W-1:0]   regs_q_tail;
+    output reg  [NUM_QUEUES-1:0]              regs_q_abort;
+    output reg  [NUM_DOMAINS*WEIGHT_W-1:0]    regs_d_weight;
+    output reg  [NUM_DOMAINS*TAG_CNT_W-1:0]   regs_d_tag_rsv;
+    output reg  [NUM_DOMAINS*TAG_CNT_W-1:0]   regs_d_tag_max;
+    output reg  [NUM_DOMAINS*LINE_CNT_W-1:0]  regs_d_line_rsv;
+    output reg  [NUM_DOMAINS*LINE_CNT_W-1:0]  regs_d_line_max;
+    output reg  [NUM_DOMAINS*WAY_MASK_W-1:0]  regs_d_way_mask;
+    output reg  [NUM_WINDOWS*ADDR_W-1:0]      regs_w_base;
+    output reg  [NUM_WINDOWS*ADDR_W-1:0]      regs_w_size;
+    output reg  [NUM_SLOTS*ADDR_W-1:0]        regs_s_base;
+    output reg  [NUM_SLOTS*ROWS_W-1:0]        regs_s_rows;
+    output reg  [NUM_SLOTS*STRIDE_W-1:0]      regs_s_stride;
+    output reg  [NUM_SLOTS*DIM_W-1:0]         regs_s_dim;
+    output reg  [NUM_SLOTS*FMT_W-1:0]         regs_s_fmt;
+    output reg  [NUM_SLOTS-1:0]               regs_s_cacheable;
+    output reg  [NUM_SLOTS-1:0]               regs_s_valid;
+    output reg  [NUM_SLOTS-1:0]               regs_s_inval;
+    input  wire [NUM_SLOTS-1:0]               cache_s_inval_pending;
+    input  wire [NUM_QUEUES*RING_PTR_W-1:0]   dfetch_q_head;
+    input  wire [NUM_QUEUES-1:0]              dfetch_q_busy;
+    input  wire [NUM_QUEUES-1:0]              abort_q_stop;
+    input  wire [NUM_QUEUES-1:0]              abort_q_done;
+    input  wire                               wr_cpl_valid;
+    input  wire [JSLOT_W-1:0]                 wr_cpl_jslot;
+    input  wire [CODE_W-1:0]                  wr_cpl_code;
+    input  wire [COOKIE_W-1:0]                wr_cpl_cookie;
+    input  wire [DETAIL_W-1:0]                wr_cpl_detail;
+    output reg  [NUM_QUEUES-1:0]              irq;
+
     integer i;
 
     // Status and counters
@@ -126,6 +176,7 @@ module emp_regs (
     end
 
     // ------------------------------------------------------------------
+    // Setup phase
 
     wire                   access_s1;
     wire [SEL_W-1:0]       sel_s1;
@@ -219,6 +270,7 @@ module emp_regs (
     );
 
     // ------------------------------------------------------------------
+    // Access phase: refusal rules
 
     // PREADY follows the synchronized reset rather than a flop, so an access
     // held through reset completes once reset ends. A SLOT_CFG write is held
@@ -395,6 +447,7 @@ module emp_regs (
     assign apb_pslverr = access && refuse;
 
     // ------------------------------------------------------------------
+    // Domain, window and slot registers
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -443,6 +496,7 @@ module emp_regs (
     end
 
     // ------------------------------------------------------------------
+    // Cache invalidation
 
     // The pulse is registered like the slot registers, so it is asserted in
     // the first cycle the new value is visible. Only strobed bytes of a
@@ -462,6 +516,7 @@ module emp_regs (
     end
 
     // ------------------------------------------------------------------
+    // Queue registers
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -511,6 +566,7 @@ module emp_regs (
     end
 
     // ------------------------------------------------------------------
+    // Completions, interrupt status and counters
 
     wire [QUEUE_W-1:0] cpl_queue = wr_cpl_jslot[JSLOT_W-1:JSEQ_W];
     wire               cpl_error = wr_cpl_code != CODE_OK;
@@ -554,6 +610,7 @@ module emp_regs (
     end
 
     // ------------------------------------------------------------------
+    // Error log
 
     wire log_ctrl_write = write_go && (sel_s1 == SEL_LOG_CTRL);
 

@@ -3,77 +3,71 @@
 // operands of the refusal rules, so the access phase in emp_regs only checks
 // the rules against current activity and commits.
 module emp_regs_apb (
-    input  wire          clk,
-    input  wire          apb_psel,
-    input  wire          apb_penable,
-    input  wire          apb_pwrite,
-    input  wire [15:0]   apb_paddr,
-    input  wire [31:0]   apb_pwdata,
-    input  wire [3:0]    apb_pstrb,
-    input  wire [2:0]    apb_pprot,
-
-    // Register values
-    input  wire [767:0]  regs_q_ring_base,
-    input  wire [767:0]  regs_q_cpl_base,
-    input  wire [63:0]   regs_q_log2size,
-    input  wire [47:0]   regs_q_domain,
-    input  wire [15:0]   regs_q_oob_fault,
-    input  wire [15:0]   regs_q_enable,
-    input  wire [255:0]  regs_q_tail,
-    input  wire [63:0]   regs_d_weight,
-    input  wire [71:0]   regs_d_tag_rsv,
-    input  wire [71:0]   regs_d_tag_max,
-    input  wire [79:0]   regs_d_line_rsv,
-    input  wire [79:0]   regs_d_line_max,
-    input  wire [31:0]   regs_d_way_mask,
-    input  wire [767:0]  regs_w_base,
-    input  wire [767:0]  regs_w_size,
-    input  wire [1535:0] regs_s_base,
-    input  wire [1023:0] regs_s_rows,
-    input  wire [639:0]  regs_s_stride,
-    input  wire [319:0]  regs_s_dim,
-    input  wire [63:0]   regs_s_fmt,
-    input  wire [31:0]   regs_s_cacheable,
-    input  wire [31:0]   regs_s_valid,
-
-    // Status
-    input  wire [255:0]  dfetch_q_head,
-    input  wire [15:0]   dfetch_q_busy,
-    input  wire [15:0]   queue_aborting,
-    input  wire [15:0]   irq,
-    input  wire [47:0]   irq_status,
-    input  wire [47:0]   irq_enable,
-    input  wire [511:0]  cpl_count,
-    input  wire          log_head_valid,
-    input  wire [139:0]  log_head,
-    input  wire [4:0]    log_count,
-    input  wire [15:0]   log_overflow,
-    input  wire [31:0]   regs_s_inval,
-    input  wire [31:0]   cache_s_inval_pending,
-
-    // Captured access
-    output reg           access_s1,
-    output reg  [5:0]    sel_s1,
-    output reg  [2:0]    dom_s1,
-    output reg  [3:0]    win_s1,
-    output reg  [4:0]    slot_s1,
-    output reg  [3:0]    queue_s1,
-    output reg           write_s1,
-    output reg           priv_s1,
-    output reg  [31:0]   read_s1,
-    output reg  [31:0]   merged_s1,
-    output reg  [31:0]   strobed_s1,
-    output reg  [47:0]   wide_new_s1,
-    output reg  [47:0]   win_base_new_s1,
-    output reg  [47:0]   win_size_new_s1,
-    output reg  [47:0]   ring_s1,
-    output reg  [47:0]   cpl_s1,
-    output reg  [3:0]    log2_s1,
-    output reg  [95:0]   qwin_base_s1,
-    output reg  [95:0]   qwin_size_s1,
-    output reg  [47:0]   slot_base_s1,
-    output reg  [31:0]   slot_rows_s1,
-    output reg  [19:0]   slot_stride_s1
+    clk,
+    apb_psel,
+    apb_penable,
+    apb_pwrite,
+    apb_paddr,
+    apb_pwdata,
+    apb_pstrb,
+    apb_pprot,
+    regs_q_ring_base,
+    regs_q_cpl_base,
+    regs_q_log2size,
+    regs_q_domain,
+    regs_q_oob_fault,
+    regs_q_enable,
+    regs_q_tail,
+    regs_d_weight,
+    regs_d_tag_rsv,
+    regs_d_tag_max,
+    regs_d_line_rsv,
+    regs_d_line_max,
+    regs_d_way_mask,
+    regs_w_base,
+    regs_w_size,
+    regs_s_base,
+    regs_s_rows,
+    regs_s_stride,
+    regs_s_dim,
+    regs_s_fmt,
+    regs_s_cacheable,
+    regs_s_valid,
+    dfetch_q_head,
+    dfetch_q_busy,
+    queue_aborting,
+    irq,
+    irq_status,
+    irq_enable,
+    cpl_count,
+    log_head_valid,
+    log_head,
+    log_count,
+    log_overflow,
+    regs_s_inval,
+    cache_s_inval_pending,
+    access_s1,
+    sel_s1,
+    dom_s1,
+    win_s1,
+    slot_s1,
+    queue_s1,
+    write_s1,
+    priv_s1,
+    read_s1,
+    merged_s1,
+    strobed_s1,
+    wide_new_s1,
+    win_base_new_s1,
+    win_size_new_s1,
+    ring_s1,
+    cpl_s1,
+    log2_s1,
+    qwin_base_s1,
+    qwin_size_s1,
+    slot_base_s1,
+    slot_rows_s1,
+    slot_stride_s1
 );
 
 `include "emp_defs.vh"
@@ -81,6 +75,7 @@ module emp_regs_apb (
 `include "emp_regs_sel.vh"
 
     localparam STRB_W       = APB_DATA_W / 8;
+    localparam PROT_W       = 3;
     localparam WAY_MASK_W   = 4;
     localparam IRQ_W        = 3;
     localparam HALF_W       = 16;
@@ -108,6 +103,78 @@ module emp_regs_apb (
     localparam [OFS_W-1:0] SLOT_END = DREG_SLOT_BASE + SLOTS_PER_DOMAIN * DREG_SLOT_STRIDE;
     localparam [OFS_W-1:0] WIN_REG_MASK  = DREG_WIN_STRIDE - 8'd1;
     localparam [OFS_W-1:0] SLOT_REG_MASK = DREG_SLOT_STRIDE - 8'd1;
+
+    input  wire                               clk;
+    input  wire                               apb_psel;
+    input  wire                               apb_penable;
+    input  wire                               apb_pwrite;
+    input  wire [APB_ADDR_W-1:0]              apb_paddr;
+    input  wire [APB_DATA_W-1:0]              apb_pwdata;
+    input  wire [STRB_W-1:0]                  apb_pstrb;
+    input  wire [PROT_W-1:0]                  apb_pprot;
+
+    // Register values
+    input  wire [NUM_QUEUES*ADDR_W-1:0]       regs_q_ring_base;
+    input  wire [NUM_QUEUES*ADDR_W-1:0]       regs_q_cpl_base;
+    input  wire [NUM_QUEUES*RING_LOG2_W-1:0]  regs_q_log2size;
+    input  wire [NUM_QUEUES*DOMAIN_W-1:0]     regs_q_domain;
+    input  wire [NUM_QUEUES-1:0]              regs_q_oob_fault;
+    input  wire [NUM_QUEUES-1:0]              regs_q_enable;
+    input  wire [NUM_QUEUES*RING_PTR_W-1:0]   regs_q_tail;
+    input  wire [NUM_DOMAINS*WEIGHT_W-1:0]    regs_d_weight;
+    input  wire [NUM_DOMAINS*TAG_CNT_W-1:0]   regs_d_tag_rsv;
+    input  wire [NUM_DOMAINS*TAG_CNT_W-1:0]   regs_d_tag_max;
+    input  wire [NUM_DOMAINS*LINE_CNT_W-1:0]  regs_d_line_rsv;
+    input  wire [NUM_DOMAINS*LINE_CNT_W-1:0]  regs_d_line_max;
+    input  wire [NUM_DOMAINS*WAY_MASK_W-1:0]  regs_d_way_mask;
+    input  wire [NUM_WINDOWS*ADDR_W-1:0]      regs_w_base;
+    input  wire [NUM_WINDOWS*ADDR_W-1:0]      regs_w_size;
+    input  wire [NUM_SLOTS*ADDR_W-1:0]        regs_s_base;
+    input  wire [NUM_SLOTS*ROWS_W-1:0]        regs_s_rows;
+    input  wire [NUM_SLOTS*STRIDE_W-1:0]      regs_s_stride;
+    input  wire [NUM_SLOTS*DIM_W-1:0]         regs_s_dim;
+    input  wire [NUM_SLOTS*FMT_W-1:0]         regs_s_fmt;
+    input  wire [NUM_SLOTS-1:0]               regs_s_cacheable;
+    input  wire [NUM_SLOTS-1:0]               regs_s_valid;
+
+    // Status
+    input  wire [NUM_QUEUES*RING_PTR_W-1:0]   dfetch_q_head;
+    input  wire [NUM_QUEUES-1:0]              dfetch_q_busy;
+    input  wire [NUM_QUEUES-1:0]              queue_aborting;
+    input  wire [NUM_QUEUES-1:0]              irq;
+    input  wire [NUM_QUEUES*IRQ_W-1:0]        irq_status;
+    input  wire [NUM_QUEUES*IRQ_W-1:0]        irq_enable;
+    input  wire [NUM_QUEUES*CPL_COUNT_W-1:0]  cpl_count;
+    input  wire                               log_head_valid;
+    input  wire [LOG_ENTRY_W-1:0]             log_head;
+    input  wire [LOG_COUNT_W-1:0]             log_count;
+    input  wire [OVERFLOW_W-1:0]              log_overflow;
+    input  wire [NUM_SLOTS-1:0]               regs_s_inval;
+    input  wire [NUM_SLOTS-1:0]               cache_s_inval_pending;
+
+    // Captured access
+    output reg                                access_s1;
+    output reg  [SEL_W-1:0]                   sel_s1;
+    output reg  [DOMAIN_W-1:0]                dom_s1;
+    output reg  [WIN_ID_W-1:0]                win_s1;
+    output reg  [SLOT_ID_W-1:0]               slot_s1;
+    output reg  [QUEUE_W-1:0]                 queue_s1;
+    output reg                                write_s1;
+    output reg                                priv_s1;
+    output reg  [APB_DATA_W-1:0]              read_s1;
+    output reg  [APB_DATA_W-1:0]              merged_s1;
+    output reg  [APB_DATA_W-1:0]              strobed_s1;
+    output reg  [ADDR_W-1:0]                  wide_new_s1;
+    output reg  [ADDR_W-1:0]                  win_base_new_s1;
+    output reg  [ADDR_W-1:0]                  win_size_new_s1;
+    output reg  [ADDR_W-1:0]                  ring_s1;
+    output reg  [ADDR_W-1:0]                  cpl_s1;
+    output reg  [RING_LOG2_W-1:0]             log2_s1;
+    output reg  [2*ADDR_W-1:0]                qwin_base_s1;
+    output reg  [2*ADDR_W-1:0]                qwin_size_s1;
+    output reg  [ADDR_W-1:0]                  slot_base_s1;
+    output reg  [ROWS_W-1:0]                  slot_rows_s1;
+    output reg  [STRIDE_W-1:0]                slot_stride_s1;
 
     integer i;
 

@@ -6,69 +6,116 @@
 // so the selection starts from registered candidates and counters, and a
 // second stage only drives the outputs.
 module emp_sched (
-    input  wire          clk,
-    input  wire          rst_n,
-
-    // Configuration
-    input  wire [47:0]   regs_q_domain,
-    input  wire [63:0]   regs_d_weight,
-    input  wire [71:0]   regs_d_tag_rsv,
-    input  wire [71:0]   regs_d_tag_max,
-    input  wire [79:0]   regs_d_line_rsv,
-    input  wire [79:0]   regs_d_line_max,
-
-    // Descriptor reads
-    input  wire          dfetch_rd_valid,
-    output wire          sched_dfetch_rd_ready,
-    input  wire [3:0]    dfetch_rd_queue,
-    input  wire [2:0]    dfetch_rd_domain,
-    input  wire [47:0]   dfetch_rd_addr,
-    input  wire [4:0]    dfetch_rd_dslot,
-    output wire [7:0]    sched_dfetch_room,
-
-    // Array reads
-    input  wire          idx_rd_valid,
-    output wire          sched_idx_rd_ready,
-    input  wire [3:0]    idx_rd_queue,
-    input  wire [2:0]    idx_rd_domain,
-    input  wire [47:0]   idx_rd_addr,
-    input  wire [2:0]    idx_rd_beats,
-    input  wire [7:0]    idx_rd_sline,
-    output wire [7:0]    sched_idx_room,
-
-    // Row stream heads
-    input  wire [15:0]   idx_row_valid,
-    input  wire [3119:0] idx_row_meta,
-    input  wire [767:0]  idx_row_addr,
-    input  wire [95:0]   idx_row_split,
-    output wire [15:0]   sched_row_pop,
-
-    // Control read grants
-    output reg           sched_ctl_valid,
-    input  wire          rdq_ctl_ready,
-    output reg  [2:0]    sched_ctl_domain,
-    output reg  [47:0]   sched_ctl_addr,
-    output reg  [2:0]    sched_ctl_beats,
-    output reg  [0:0]    sched_ctl_dest,
-    output reg  [7:0]    sched_ctl_dest_id,
-
-    // Row grants
-    output reg           sched_row_valid,
-    input  wire          rob_row_ready,
-    output reg  [194:0]  sched_row_meta,
-    output reg  [47:0]   sched_row_addr,
-    output reg  [5:0]    sched_row_split,
-
-    // Resource returns
-    input  wire          rdq_tag_free_valid,
-    input  wire [2:0]    rdq_tag_free_domain,
-    input  wire          cache_tag_free_valid,
-    input  wire [2:0]    cache_tag_free_domain,
-    input  wire          rob_line_free_valid,
-    input  wire [2:0]    rob_line_free_domain
+    clk,
+    rst_n,
+    regs_q_domain,
+    regs_d_weight,
+    regs_d_tag_rsv,
+    regs_d_tag_max,
+    regs_d_line_rsv,
+    regs_d_line_max,
+    dfetch_rd_valid,
+    sched_dfetch_rd_ready,
+    dfetch_rd_queue,
+    dfetch_rd_domain,
+    dfetch_rd_addr,
+    dfetch_rd_dslot,
+    sched_dfetch_room,
+    idx_rd_valid,
+    sched_idx_rd_ready,
+    idx_rd_queue,
+    idx_rd_domain,
+    idx_rd_addr,
+    idx_rd_beats,
+    idx_rd_sline,
+    sched_idx_room,
+    idx_row_valid,
+    idx_row_meta,
+    idx_row_addr,
+    idx_row_split,
+    sched_row_pop,
+    sched_ctl_valid,
+    rdq_ctl_ready,
+    sched_ctl_domain,
+    sched_ctl_addr,
+    sched_ctl_beats,
+    sched_ctl_dest,
+    sched_ctl_dest_id,
+    sched_row_valid,
+    rob_row_ready,
+    sched_row_meta,
+    sched_row_addr,
+    sched_row_split,
+    rdq_tag_free_valid,
+    rdq_tag_free_domain,
+    cache_tag_free_valid,
+    cache_tag_free_domain,
+    rob_line_free_valid,
+    rob_line_free_domain
 );
 
 `include "emp_defs.vh"
+
+    input  wire                              clk;
+    input  wire                              rst_n;
+
+    // Configuration
+    input  wire [NUM_QUEUES*DOMAIN_W-1:0]    regs_q_domain;
+    input  wire [NUM_DOMAINS*WEIGHT_W-1:0]   regs_d_weight;
+    input  wire [NUM_DOMAINS*TAG_CNT_W-1:0]  regs_d_tag_rsv;
+    input  wire [NUM_DOMAINS*TAG_CNT_W-1:0]  regs_d_tag_max;
+    input  wire [NUM_DOMAINS*LINE_CNT_W-1:0] regs_d_line_rsv;
+    input  wire [NUM_DOMAINS*LINE_CNT_W-1:0] regs_d_line_max;
+
+    // Descriptor reads
+    input  wire                              dfetch_rd_valid;
+    output wire                              sched_dfetch_rd_ready;
+    input  wire [QUEUE_W-1:0]                dfetch_rd_queue;
+    input  wire [DOMAIN_W-1:0]               dfetch_rd_domain;
+    input  wire [ADDR_W-1:0]                 dfetch_rd_addr;
+    input  wire [DSLOT_W-1:0]                dfetch_rd_dslot;
+    output wire [NUM_DOMAINS-1:0]            sched_dfetch_room;
+
+    // Array reads
+    input  wire                              idx_rd_valid;
+    output wire                              sched_idx_rd_ready;
+    input  wire [QUEUE_W-1:0]                idx_rd_queue;
+    input  wire [DOMAIN_W-1:0]               idx_rd_domain;
+    input  wire [ADDR_W-1:0]                 idx_rd_addr;
+    input  wire [CTL_BEATS_W-1:0]            idx_rd_beats;
+    input  wire [STAGE_ID_W-1:0]             idx_rd_sline;
+    output wire [NUM_DOMAINS-1:0]            sched_idx_room;
+
+    // Row stream heads
+    input  wire [NUM_QUEUES-1:0]             idx_row_valid;
+    input  wire [NUM_QUEUES*RM_W-1:0]        idx_row_meta;
+    input  wire [NUM_QUEUES*ADDR_W-1:0]      idx_row_addr;
+    input  wire [NUM_QUEUES*ROW_LINES_W-1:0] idx_row_split;
+    output wire [NUM_QUEUES-1:0]             sched_row_pop;
+
+    // Control read grants
+    output reg                               sched_ctl_valid;
+    input  wire                              rdq_ctl_ready;
+    output reg  [DOMAIN_W-1:0]               sched_ctl_domain;
+    output reg  [ADDR_W-1:0]                 sched_ctl_addr;
+    output reg  [CTL_BEATS_W-1:0]            sched_ctl_beats;
+    output reg  [DEST_W-1:0]                 sched_ctl_dest;
+    output reg  [STAGE_ID_W-1:0]             sched_ctl_dest_id;
+
+    // Row grants
+    output reg                               sched_row_valid;
+    input  wire                              rob_row_ready;
+    output reg  [RM_W-1:0]                   sched_row_meta;
+    output reg  [ADDR_W-1:0]                 sched_row_addr;
+    output reg  [ROW_LINES_W-1:0]            sched_row_split;
+
+    // Resource returns
+    input  wire                              rdq_tag_free_valid;
+    input  wire [DOMAIN_W-1:0]               rdq_tag_free_domain;
+    input  wire                              cache_tag_free_valid;
+    input  wire [DOMAIN_W-1:0]               cache_tag_free_domain;
+    input  wire                              rob_line_free_valid;
+    input  wire [DOMAIN_W-1:0]               rob_line_free_domain;
 
     localparam NEED_W  = ROW_LINES_W;
     localparam BYTES_W = ROW_LINES_W + LINE_OFS_W;

@@ -6,29 +6,42 @@
 // no candidate in the next, because its popped queue shows its new head only
 // then, and we flag it as waiting so the domain keeps its turn.
 module emp_sched_cand (
-    input  wire          clk,
-    input  wire          rst_n,
-
-    // Configuration
-    input  wire [47:0]   regs_q_domain,
-
-    // Row stream heads
-    input  wire [15:0]   idx_row_valid,
-    input  wire [3119:0] idx_row_meta,
-    input  wire [95:0]   idx_row_split,
-
-    // Row grant of this cycle, one bit per domain
-    input  wire [7:0]    grant_row_dom,
-
-    // Registered candidates, one per domain
-    output wire [7:0]    cand_valid,
-    output wire [7:0]    cand_wait,
-    output wire [127:0]  cand_pick,
-    output wire [47:0]   cand_lines,
-    output wire [47:0]   cand_tags
+    clk,
+    rst_n,
+    regs_q_domain,
+    idx_row_valid,
+    idx_row_meta,
+    idx_row_split,
+    grant_row_dom,
+    cand_valid,
+    cand_wait,
+    cand_pick,
+    cand_lines,
+    cand_tags
 );
 
 `include "emp_defs.vh"
+
+    input  wire                               clk;
+    input  wire                               rst_n;
+
+    // Configuration
+    input  wire [NUM_QUEUES*DOMAIN_W-1:0]     regs_q_domain;
+
+    // Row stream heads
+    input  wire [NUM_QUEUES-1:0]              idx_row_valid;
+    input  wire [NUM_QUEUES*RM_W-1:0]         idx_row_meta;
+    input  wire [NUM_QUEUES*ROW_LINES_W-1:0]  idx_row_split;
+
+    // Row grant of this cycle, one bit per domain
+    input  wire [NUM_DOMAINS-1:0]             grant_row_dom;
+
+    // Registered candidates, one per domain
+    output wire [NUM_DOMAINS-1:0]             cand_valid;
+    output wire [NUM_DOMAINS-1:0]             cand_wait;
+    output wire [NUM_DOMAINS*NUM_QUEUES-1:0]  cand_pick;
+    output wire [NUM_DOMAINS*ROW_LINES_W-1:0] cand_lines;
+    output wire [NUM_DOMAINS*ROW_LINES_W-1:0] cand_tags;
 
     localparam NEED_W = ROW_LINES_W;
 

@@ -5,36 +5,30 @@
 // reads. An offer can also be granted in the cycle it arrives while its source
 // holds nothing.
 module emp_sched_ctl (
-    input  wire        clk,
-    input  wire        rst_n,
-
-    // Descriptor reads
-    input  wire        dfetch_rd_valid,
-    output wire        sched_dfetch_rd_ready,
-    input  wire [2:0]  dfetch_rd_domain,
-    input  wire [47:0] dfetch_rd_addr,
-    input  wire [4:0]  dfetch_rd_dslot,
-    output wire [7:0]  sched_dfetch_room,
-
-    // Array reads
-    input  wire        idx_rd_valid,
-    output wire        sched_idx_rd_ready,
-    input  wire [2:0]  idx_rd_domain,
-    input  wire [47:0] idx_rd_addr,
-    input  wire [2:0]  idx_rd_beats,
-    input  wire [7:0]  idx_rd_sline,
-    output wire [7:0]  sched_idx_room,
-
-    // Choice
-    input  wire [7:0]  ctl_fit,
-    input  wire        grant_ctl,
-    output wire        ctl_any,
-    output wire [7:0]  ctl_dom_pick,
-    output reg  [2:0]  ctl_domain,
-    output wire        ctl_is_idx,
-    output wire [2:0]  ctl_beats,
-    output wire [41:0] ctl_laddr,
-    output wire [7:0]  ctl_dest_id
+    clk,
+    rst_n,
+    dfetch_rd_valid,
+    sched_dfetch_rd_ready,
+    dfetch_rd_domain,
+    dfetch_rd_addr,
+    dfetch_rd_dslot,
+    sched_dfetch_room,
+    idx_rd_valid,
+    sched_idx_rd_ready,
+    idx_rd_domain,
+    idx_rd_addr,
+    idx_rd_beats,
+    idx_rd_sline,
+    sched_idx_room,
+    ctl_fit,
+    grant_ctl,
+    ctl_any,
+    ctl_dom_pick,
+    ctl_domain,
+    ctl_is_idx,
+    ctl_beats,
+    ctl_laddr,
+    ctl_dest_id
 );
 
 `include "emp_defs.vh"
@@ -49,6 +43,37 @@ module emp_sched_ctl (
     // registers from this cycle's bit still finds one next cycle.
     localparam [HOLD_CNT_W-1:0] HOLD_FULL = HOLD_DEPTH;
     localparam [HOLD_CNT_W-1:0] ROOM_MAX  = HOLD_DEPTH - 2;
+
+    input  wire                         clk;
+    input  wire                         rst_n;
+
+    // Descriptor reads
+    input  wire                         dfetch_rd_valid;
+    output wire                         sched_dfetch_rd_ready;
+    input  wire [DOMAIN_W-1:0]          dfetch_rd_domain;
+    input  wire [ADDR_W-1:0]            dfetch_rd_addr;
+    input  wire [DSLOT_W-1:0]           dfetch_rd_dslot;
+    output wire [NUM_DOMAINS-1:0]       sched_dfetch_room;
+
+    // Array reads
+    input  wire                         idx_rd_valid;
+    output wire                         sched_idx_rd_ready;
+    input  wire [DOMAIN_W-1:0]          idx_rd_domain;
+    input  wire [ADDR_W-1:0]            idx_rd_addr;
+    input  wire [CTL_BEATS_W-1:0]       idx_rd_beats;
+    input  wire [STAGE_ID_W-1:0]        idx_rd_sline;
+    output wire [NUM_DOMAINS-1:0]       sched_idx_room;
+
+    // Choice
+    input  wire [NUM_DOMAINS-1:0]       ctl_fit;
+    input  wire                         grant_ctl;
+    output wire                         ctl_any;
+    output wire [NUM_DOMAINS-1:0]       ctl_dom_pick;
+    output reg  [DOMAIN_W-1:0]          ctl_domain;
+    output wire                         ctl_is_idx;
+    output wire [CTL_BEATS_W-1:0]       ctl_beats;
+    output wire [LADDR_W-1:0]           ctl_laddr;
+    output wire [STAGE_ID_W-1:0]        ctl_dest_id;
 
     reg accept_en;
     reg idx_first;
