@@ -101,11 +101,9 @@ module emp_sched_ctl_chk (
       (grant_idx && idx_waiting != 8'd0) |-> ($onehot(idx_pop) && (idx_pop & ~idx_waiting) == 8'd0));
   a_idx_pop_grant: assert property (@(posedge clk) disable iff (!rst_n) (idx_pop != 8'd0) |-> grant_idx);
 
-  // With nothing held, only the read on offer can be granted
-  a_desc_live: assert property (@(posedge clk) disable iff (!rst_n)
-      (grant_desc && desc_waiting == 8'd0) |-> sched_dfetch_rd_ready);
-  a_idx_live: assert property (@(posedge clk) disable iff (!rst_n)
-      (grant_idx && idx_waiting == 8'd0) |-> sched_idx_rd_ready);
+  // Grants come from held reads only
+  a_desc_held: assert property (@(posedge clk) disable iff (!rst_n) grant_desc |-> desc_waiting != 8'd0);
+  a_idx_held: assert property (@(posedge clk) disable iff (!rst_n) grant_idx |-> idx_waiting != 8'd0);
   a_dfetch_valid: assert property (@(posedge clk) disable iff (!rst_n) sched_dfetch_rd_ready |-> dfetch_rd_valid);
   a_idx_valid: assert property (@(posedge clk) disable iff (!rst_n) sched_idx_rd_ready |-> idx_rd_valid);
 

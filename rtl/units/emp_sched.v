@@ -157,6 +157,34 @@ module emp_sched (
     // ------------------------------------------------------------------
     // Tag and line accounting
 
+    // Returns are registered first and counted a cycle late, which only
+    // holds a tag or line a cycle longer. It keeps the input ports off the
+    // pool sum.
+    reg                    rdq_free_q;
+    reg  [DOMAIN_W-1:0]    rdq_free_domain_q;
+    reg                    cache_free_q;
+    reg  [DOMAIN_W-1:0]    cache_free_domain_q;
+    reg                    line_free_q;
+    reg  [DOMAIN_W-1:0]    line_free_domain_q;
+
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            rdq_free_q          <= 1'b0;
+            rdq_free_domain_q   <= {DOMAIN_W{1'b0}};
+            cache_free_q        <= 1'b0;
+            cache_free_domain_q <= {DOMAIN_W{1'b0}};
+            line_free_q         <= 1'b0;
+            line_free_domain_q  <= {DOMAIN_W{1'b0}};
+        end else begin
+            rdq_free_q          <= rdq_tag_free_valid;
+            rdq_free_domain_q   <= rdq_tag_free_domain;
+            cache_free_q        <= cache_tag_free_valid;
+            cache_free_domain_q <= cache_tag_free_domain;
+            line_free_q         <= rob_line_free_valid;
+            line_free_domain_q  <= rob_line_free_domain;
+        end
+    end
+
     wire [NUM_DOMAINS-1:0] grant_ctl_dom;
     wire [NUM_DOMAINS-1:0] line_in_max;
     wire [NUM_DOMAINS-1:0] line_ctl_in_max;
@@ -183,8 +211,8 @@ module emp_sched (
         .rst_n       (rst_n),
         .cfg_rsv     (regs_d_line_rsv),
         .cfg_max     (regs_d_line_max),
-        .free_valid  (rob_line_free_valid),
-        .free_domain (rob_line_free_domain),
+        .free_valid  (line_free_q),
+        .free_domain (line_free_domain_q),
         .free2_valid (1'b0),
         .free2_domain({DOMAIN_W{1'b0}}),
         .row_need    (cand_lines),
@@ -210,10 +238,10 @@ module emp_sched (
         .rst_n       (rst_n),
         .cfg_rsv     (regs_d_tag_rsv),
         .cfg_max     (regs_d_tag_max),
-        .free_valid  (rdq_tag_free_valid),
-        .free_domain (rdq_tag_free_domain),
-        .free2_valid (cache_tag_free_valid),
-        .free2_domain(cache_tag_free_domain),
+        .free_valid  (rdq_free_q),
+        .free_domain (rdq_free_domain_q),
+        .free2_valid (cache_free_q),
+        .free2_domain(cache_free_domain_q),
         .row_need    (cand_tags),
         .grant_row   (grant_row_dom),
         .grant_ctl   (grant_ctl_dom),

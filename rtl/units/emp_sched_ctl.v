@@ -2,8 +2,8 @@
 // while its domain's four-entry FIFO has room is taken in that cycle, and the
 // held reads of each source are picked round robin between domains whose tag
 // counters fit, so a domain at its tag maximum never stops another domain's
-// reads. An offer can also be granted in the cycle it arrives while its source
-// holds nothing.
+// reads. Grants come from the FIFO heads only, so no offer reaches the grant
+// in the cycle it arrives.
 module emp_sched_ctl (
     clk,
     rst_n,
@@ -97,8 +97,6 @@ module emp_sched_ctl (
     wire [IDX_HOLD_W-1:0]              idx_entry = {idx_rd_addr[ADDR_W-1:LINE_OFS_W], idx_rd_beats, idx_rd_sline};
     wire                               grant_desc;
     wire                               grant_idx;
-    wire                               desc_live_grant;
-    wire                               idx_live_grant;
 
     genvar gd;
     generate
@@ -113,7 +111,7 @@ module emp_sched_ctl (
             ) u_desc_hold (
                 .clk      (clk),
                 .rst_n    (rst_n),
-                .in_valid (desc_take && !desc_live_grant && (dfetch_rd_domain == gd)),
+                .in_valid (desc_take && (dfetch_rd_domain == gd)),
                 .in_ready (desc_in_ready[gd]),
                 .in_data  (desc_entry),
                 .out_valid(desc_waiting[gd]),
@@ -129,7 +127,7 @@ module emp_sched_ctl (
             ) u_idx_hold (
                 .clk      (clk),
                 .rst_n    (rst_n),
-                .in_valid (idx_take && !idx_live_grant && (idx_rd_domain == gd)),
+                .in_valid (idx_take && (idx_rd_domain == gd)),
                 .in_ready (idx_in_ready[gd]),
                 .in_data  (idx_entry),
                 .out_valid(idx_waiting[gd]),
@@ -150,21 +148,13 @@ module emp_sched_ctl (
     assign sched_dfetch_room = desc_room;
     assign sched_idx_room    = idx_room;
 
-    // Domain choice per source, a held read first
+    // Domain choice per source
     wire [NUM_DOMAINS-1:0] desc_req = desc_waiting & ctl_fit;
     wire [NUM_DOMAINS-1:0] idx_req = idx_waiting & ctl_fit;
     wire [NUM_DOMAINS-1:0] desc_dom_pick;
     wire [NUM_DOMAINS-1:0] idx_dom_pick;
-    wire                   desc_held_any;
-    wire                   idx_held_any;
-    wire                   desc_from_held = |desc_waiting;
-    wire                   idx_from_held = |idx_waiting;
-    wire [NUM_DOMAINS-1:0] desc_live_dom = {{(NUM_DOMAINS-1){1'b0}}, 1'b1} << dfetch_rd_domain;
-    wire [NUM_DOMAINS-1:0] idx_live_dom = {{(NUM_DOMAINS-1){1'b0}}, 1'b1} << idx_rd_domain;
-    wire                   desc_live = desc_take && !desc_from_held && ctl_fit[dfetch_rd_domain];
-    wire                   idx_live = idx_take && !idx_from_held && ctl_fit[idx_rd_domain];
-    wire                   desc_any = desc_held_any || desc_live;
-    wire                   idx_any = idx_held_any || idx_live;
+    wire                   desc_any;
+    wire                   idx_any;
 
     emp_rr_arb #(
         .N(NUM_DOMAINS)
@@ -174,7 +164,7 @@ module emp_sched_ctl (
         .req     (desc_req),
         .advance (grant_desc),
         .grant   (desc_dom_pick),
-        .any     (desc_held_any)
+        .any     (desc_any)
     );
 
     emp_rr_arb #(
@@ -185,7 +175,7 @@ module emp_sched_ctl (
         .req     (idx_req),
         .advance (grant_idx),
         .grant   (idx_dom_pick),
-        .any     (idx_held_any)
+        .any     (idx_any)
     );
 
     // Source choice, alternating while both have a read
@@ -193,10 +183,8 @@ module emp_sched_ctl (
     assign ctl_is_idx      = idx_any && (!desc_any || idx_first);
     assign grant_desc      = grant_ctl && !ctl_is_idx;
     assign grant_idx       = grant_ctl && ctl_is_idx;
-    assign desc_live_grant = grant_desc && !desc_from_held;
-    assign idx_live_grant  = grant_idx && !idx_from_held;
-    assign desc_pop        = (grant_desc && desc_from_held) ? desc_dom_pick : {NUM_DOMAINS{1'b0}};
-    assign idx_pop         = (grant_idx && idx_from_held) ? idx_dom_pick : {NUM_DOMAINS{1'b0}};
+    assign desc_pop        = grant_desc ? desc_dom_pick : {NUM_DOMAINS{1'b0}};
+    assign idx_pop         = grant_idx ? idx_dom_pick : {NUM_DOMAINS{1'b0}};
 
     assign sched_dfetch_rd_ready = desc_take;
     assign sched_idx_rd_ready    = idx_take;
@@ -206,8 +194,7 @@ module emp_sched_ctl (
     reg  [IDX_HOLD_W-1:0]  idx_held_entry;
     integer                s;
 
-    assign ctl_dom_pick = ctl_is_idx ? (idx_from_held ? idx_dom_pick : idx_live_dom) :
-                          (desc_from_held ? desc_dom_pick : desc_live_dom);
+    assign ctl_dom_pick = ctl_is_idx ? idx_dom_pick : desc_dom_pick;
 
     always @(*) begin
         ctl_domain      = {DOMAIN_W{1'b0}};
@@ -226,14 +213,11 @@ module emp_sched_ctl (
         end
     end
 
-    wire [DESC_HOLD_W-1:0] desc_grant = desc_from_held ? desc_held_entry : desc_entry;
-    wire [IDX_HOLD_W-1:0]  idx_grant = idx_from_held ? idx_held_entry : idx_entry;
-
-    assign ctl_beats   = ctl_is_idx ? idx_grant[STAGE_ID_W+:CTL_BEATS_W] : {{(CTL_BEATS_W-1){1'b0}}, 1'b1};
-    assign ctl_laddr   = ctl_is_idx ? idx_grant[IDX_HOLD_W-1:CTL_BEATS_W+STAGE_ID_W] :
-                         desc_grant[DESC_HOLD_W-1:DSLOT_W];
-    assign ctl_dest_id = ctl_is_idx ? idx_grant[STAGE_ID_W-1:0] :
-                         {{(STAGE_ID_W-DSLOT_W){1'b0}}, desc_grant[DSLOT_W-1:0]};
+    assign ctl_beats   = ctl_is_idx ? idx_held_entry[STAGE_ID_W+:CTL_BEATS_W] : {{(CTL_BEATS_W-1){1'b0}}, 1'b1};
+    assign ctl_laddr   = ctl_is_idx ? idx_held_entry[IDX_HOLD_W-1:CTL_BEATS_W+STAGE_ID_W] :
+                         desc_held_entry[DESC_HOLD_W-1:DSLOT_W];
+    assign ctl_dest_id = ctl_is_idx ? idx_held_entry[STAGE_ID_W-1:0] :
+                         {{(STAGE_ID_W-DSLOT_W){1'b0}}, desc_held_entry[DSLOT_W-1:0]};
 
     // Takes start one cycle after reset, and the sources alternate
     always @(posedge clk or negedge rst_n) begin

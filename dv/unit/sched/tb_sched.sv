@@ -383,6 +383,9 @@ module tb_sched;
     end
     tag_ready.delete();
     line_ready.delete();
+    rdq_seen = 0;
+    cache_seen = 0;
+    line_seen = 0;
     for (int d = 0; d < NUM_DOMAINS; d++) begin
       tags_used[d] = 0;
       lines_used[d] = 0;
@@ -571,13 +574,27 @@ module tb_sched;
     end
   endtask
 
-  // Returns that the scheduler saw in the cycle just ended
+  // Returns that the scheduler saw in the cycle before the one just ended.
+  // It registers them and counts them a cycle after they arrive.
+  bit                rdq_seen;
+  bit                cache_seen;
+  bit                line_seen;
+  bit [DOMAIN_W-1:0] rdq_seen_domain;
+  bit [DOMAIN_W-1:0] cache_seen_domain;
+  bit [DOMAIN_W-1:0] line_seen_domain;
+
   task automatic apply_returns();
     bit rdq_go;
     bit cache_go;
-    if (rdq_tag_free_valid) tags_used[rdq_tag_free_domain]--;
-    if (cache_tag_free_valid) tags_used[cache_tag_free_domain]--;
-    if (rob_line_free_valid) lines_used[rob_line_free_domain]--;
+    if (rdq_seen) tags_used[rdq_seen_domain]--;
+    if (cache_seen) tags_used[cache_seen_domain]--;
+    if (line_seen) lines_used[line_seen_domain]--;
+    rdq_seen = rdq_tag_free_valid;
+    cache_seen = cache_tag_free_valid;
+    line_seen = rob_line_free_valid;
+    rdq_seen_domain = rdq_tag_free_domain;
+    cache_seen_domain = cache_tag_free_domain;
+    line_seen_domain = rob_line_free_domain;
     if (measure && rdq_tag_free_valid && cache_tag_free_valid) begin
       n_dual++;
       if (rdq_tag_free_domain == cache_tag_free_domain) n_dual_same++;
