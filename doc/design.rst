@@ -278,8 +278,10 @@ get priority for two grants after each row grant, so neither class starves the
 other. emp_rdq returns a tag with
 ``rdq_tag_free_*`` when the burst's last beat has been routed, and emp_rob
 returns a line with ``rob_line_free_*`` when it leaves (released or dropped).
-The counters are exact, so emp_rdq and emp_rob never find their free lists
-empty for a granted request.
+emp_sched registers each return and counts it in the next cycle, so a tag or
+line stays charged one cycle after it is free. The counters are exact apart
+from that cycle, and they never count less than is in use, so emp_rdq and
+emp_rob never find their free lists empty for a granted request.
 
 Selection. Each domain's next row stream item is picked one cycle ahead and
 held in registers with its line, tag and byte need (emp_sched_cand). The
