@@ -311,7 +311,11 @@ Units
 emp_regs
    APB slave and the register map of the interface specification, with all
    refusal rules, the interrupt logic and the 16-entry error log. The setup
-   phase (decode, read data, PSTRB merge) sits in emp_regs_apb.
+   phase (decode, read data, PSTRB merge) sits in emp_regs_apb. A SLOT_CFG
+   write takes one wait state for its extent check: the first access cycle
+   registers the two halves of rows times stride and base plus row bytes less
+   one stride, and the second adds the three and compares the end with
+   2\ :sup:`48`.
 
 emp_abort
    Per-queue abort sequencing: holds ``abort_q_stop`` until the queue is no
