@@ -280,8 +280,10 @@ get priority for two grants after each row grant, so neither class starves the
 other. emp_rdq returns a tag with
 ``rdq_tag_free_*`` when the burst's last beat has been routed, and emp_rob
 returns a line with ``rob_line_free_*`` when it leaves (released or dropped).
-The counters are exact, so emp_rdq and emp_rob never find their free lists
-empty for a granted request.
+emp_sched registers each return and counts it in the next cycle, so a tag or
+line stays charged one cycle after it is free. The counters are exact apart
+from that cycle, and they never count less than is in use, so emp_rdq and
+emp_rob never find their free lists empty for a granted request.
 
 Selection. Each domain's next row stream item is picked one cycle ahead and
 held in registers with its line, tag and byte need (emp_sched_cand). The
@@ -311,7 +313,11 @@ Units
 emp_regs
    APB slave and the register map of the interface specification, with all
    refusal rules, the interrupt logic and the 16-entry error log. The setup
-   phase (decode, read data, PSTRB merge) sits in emp_regs_apb.
+   phase (decode, read data, PSTRB merge) sits in emp_regs_apb. A SLOT_CFG
+   write takes one wait state for its extent check: the first access cycle
+   registers the two halves of rows times stride and base plus row bytes less
+   one stride, and the second adds the three and compares the end with
+   2\ :sup:`48`.
 
 emp_abort
    Per-queue abort sequencing: holds ``abort_q_stop`` until the queue is no
