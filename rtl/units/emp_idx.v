@@ -214,9 +214,7 @@ module emp_idx (
     always @(*) begin
         load_queue = {QUEUE_W{1'b0}};
         for (q = 0; q < NUM_QUEUES; q = q + 1) begin
-            if (load_grant[q]) begin
-                load_queue = q[QUEUE_W-1:0];
-            end
+            load_queue = load_queue | ({QUEUE_W{load_grant[q]}} & q[QUEUE_W-1:0]);
         end
     end
 
@@ -516,10 +514,8 @@ module emp_idx (
         recip_len = {LEN_W{1'b0}};
         recip_tag = {RECIP_TAG_W{1'b0}};
         for (q = 0; q < NUM_QUEUES; q = q + 1) begin
-            if (rec_grant[q]) begin
-                recip_len = rec_len[q*LEN_W+:LEN_W];
-                recip_tag = {q[QUEUE_W-1:0], rec_slot[q*BAG_PTR_W+:BAG_PTR_W]};
-            end
+            recip_len = recip_len | ({LEN_W{rec_grant[q]}} & rec_len[q*LEN_W+:LEN_W]);
+            recip_tag = recip_tag | ({RECIP_TAG_W{rec_grant[q]}} & {q[QUEUE_W-1:0], rec_slot[q*BAG_PTR_W+:BAG_PTR_W]});
         end
     end
 

@@ -239,20 +239,19 @@ module emp_idx_fetch (
         for (q = 0; q < NUM_QUEUES; q = q + 1) begin
             for (s = 0; s < STREAMS; s = s + 1) begin
                 i = q * STREAMS + s;
-                if (take[i]) begin
-                    alloc_queue = q[QUEUE_W-1:0];
-                    alloc_pos = pos_all[i*RING_W+:RING_W];
-                    alloc_count = want_all[i*CTL_BEATS_W+:CTL_BEATS_W];
-                    alloc_seq = seg_seq[i*JSEQ_W+:JSEQ_W];
-                    alloc_head = seg_head[i];
-                    alloc_first = seg_first[i*ENTRY_W+:ENTRY_W];
-                    alloc_tail = (lines_left[i*LINES_W+:LINES_W] == {{(LINES_W - CTL_BEATS_W) {1'b0}},
-                                                     want_all[i*CTL_BEATS_W+:CTL_BEATS_W]});
-                    alloc_last = seg_last[i*ENTRY_W+:ENTRY_W];
-                    alloc_wide = seg_wide[i];
-                    alloc_line = next_line[i*LADDR_W+:LADDR_W];
-                    pick_domain = queue_domain[q*DOMAIN_W+:DOMAIN_W];
-                end
+                alloc_queue = alloc_queue | ({QUEUE_W{take[i]}} & q[QUEUE_W-1:0]);
+                alloc_pos = alloc_pos | ({RING_W{take[i]}} & pos_all[i*RING_W+:RING_W]);
+                alloc_count = alloc_count | ({CTL_BEATS_W{take[i]}} & want_all[i*CTL_BEATS_W+:CTL_BEATS_W]);
+                alloc_seq = alloc_seq | ({JSEQ_W{take[i]}} & seg_seq[i*JSEQ_W+:JSEQ_W]);
+                alloc_head = alloc_head | (take[i] & seg_head[i]);
+                alloc_first = alloc_first | ({ENTRY_W{take[i]}} & seg_first[i*ENTRY_W+:ENTRY_W]);
+                alloc_tail = alloc_tail | (take[i] & (lines_left[i*LINES_W+:LINES_W] ==
+                                                      {{(LINES_W - CTL_BEATS_W) {1'b0}},
+                                                       want_all[i*CTL_BEATS_W+:CTL_BEATS_W]}));
+                alloc_last = alloc_last | ({ENTRY_W{take[i]}} & seg_last[i*ENTRY_W+:ENTRY_W]);
+                alloc_wide = alloc_wide | (take[i] & seg_wide[i]);
+                alloc_line = alloc_line | ({LADDR_W{take[i]}} & next_line[i*LADDR_W+:LADDR_W]);
+                pick_domain = pick_domain | ({DOMAIN_W{take[i]}} & queue_domain[q*DOMAIN_W+:DOMAIN_W]);
             end
         end
     end

@@ -230,15 +230,13 @@ module emp_idx_fill (
         for (q = 0; q < NUM_QUEUES; q = q + 1) begin
             for (s = 0; s < STREAMS; s = s + 1) begin
                 i = q * STREAMS + s;
-                if (take[i]) begin
-                    pick_queue = q[QUEUE_W-1:0];
-                    pick_stream = s[STREAM_W-1:0];
-                    pick_pos = pos_all[i*RING_W+:RING_W];
-                    pick_entry = entry_all[i*ENTRY_W+:ENTRY_W];
-                    pick_count = count_all[i*GROUP_W+:GROUP_W];
-                    pick_done = done_all[i];
-                    pick_discard = discard_all[i];
-                end
+                pick_queue = pick_queue | ({QUEUE_W{take[i]}} & q[QUEUE_W-1:0]);
+                pick_stream = pick_stream | ({STREAM_W{take[i]}} & s[STREAM_W-1:0]);
+                pick_pos = pick_pos | ({RING_W{take[i]}} & pos_all[i*RING_W+:RING_W]);
+                pick_entry = pick_entry | ({ENTRY_W{take[i]}} & entry_all[i*ENTRY_W+:ENTRY_W]);
+                pick_count = pick_count | ({GROUP_W{take[i]}} & count_all[i*GROUP_W+:GROUP_W]);
+                pick_done = pick_done | (take[i] & done_all[i]);
+                pick_discard = pick_discard | (take[i] & discard_all[i]);
             end
         end
     end

@@ -95,12 +95,10 @@ module emp_idx_out (
         pick_base = {ADDR_W{1'b0}};
         pick_stride = {STRIDE_W{1'b0}};
         for (q = 0; q < NUM_QUEUES; q = q + 1) begin
-            if (item_grant[q]) begin
-                pick_queue = q[QUEUE_W-1:0];
-                pick_meta = item_meta[q*RM_W+:RM_W];
-                pick_base = item_base[q*ADDR_W+:ADDR_W];
-                pick_stride = item_stride[q*STRIDE_W+:STRIDE_W];
-            end
+            pick_queue = pick_queue | ({QUEUE_W{item_grant[q]}} & q[QUEUE_W-1:0]);
+            pick_meta = pick_meta | ({RM_W{item_grant[q]}} & item_meta[q*RM_W+:RM_W]);
+            pick_base = pick_base | ({ADDR_W{item_grant[q]}} & item_base[q*ADDR_W+:ADDR_W]);
+            pick_stride = pick_stride | ({STRIDE_W{item_grant[q]}} & item_stride[q*STRIDE_W+:STRIDE_W]);
         end
     end
 

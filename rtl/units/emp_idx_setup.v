@@ -114,31 +114,39 @@ module emp_idx_setup (
         .any    (queue_any)
     );
 
+    // Request kind and job of each queue
+    reg  [NUM_QUEUES*2-1:0]      kind_all;
+    reg  [NUM_QUEUES*JSEQ_W-1:0] seq_all;
+    integer q;
+    always @(*) begin
+        for (q = 0; q < NUM_QUEUES; q = q + 1) begin
+            if (load_req[q]) begin
+                kind_all[q*2+:2] = KIND_LOAD;
+                seq_all[q*JSEQ_W+:JSEQ_W] = load_seq[q*JSEQ_W+:JSEQ_W];
+            end else if (off_req[q]) begin
+                kind_all[q*2+:2] = S_OFF;
+                seq_all[q*JSEQ_W+:JSEQ_W] = off_seq[q*JSEQ_W+:JSEQ_W];
+            end else begin
+                kind_all[q*2+:2] = idx_req[q] ? S_IDX : S_WGT;
+                seq_all[q*JSEQ_W+:JSEQ_W] = pend_seq[q*JSEQ_W+:JSEQ_W];
+            end
+        end
+    end
+
     reg  [QUEUE_W-1:0]  pick_queue;
     reg  [1:0]          pick_kind;
     reg  [JSEQ_W-1:0]   pick_seq;
     reg  [OFS_W-1:0]    pick_start;
-    integer q;
     always @(*) begin
         pick_queue = {QUEUE_W{1'b0}};
-        pick_kind = S_OFF;
+        pick_kind = 2'd0;
         pick_seq = {JSEQ_W{1'b0}};
         pick_start = {OFS_W{1'b0}};
         for (q = 0; q < NUM_QUEUES; q = q + 1) begin
-            if (queue_grant[q]) begin
-                pick_queue = q[QUEUE_W-1:0];
-                pick_start = pend_start[q*OFS_W+:OFS_W];
-                if (load_req[q]) begin
-                    pick_kind = KIND_LOAD;
-                    pick_seq = load_seq[q*JSEQ_W+:JSEQ_W];
-                end else if (off_req[q]) begin
-                    pick_kind = S_OFF;
-                    pick_seq = off_seq[q*JSEQ_W+:JSEQ_W];
-                end else begin
-                    pick_kind = idx_req[q] ? S_IDX : S_WGT;
-                    pick_seq = pend_seq[q*JSEQ_W+:JSEQ_W];
-                end
-            end
+            pick_queue = pick_queue | ({QUEUE_W{queue_grant[q]}} & q[QUEUE_W-1:0]);
+            pick_kind = pick_kind | ({2{queue_grant[q]}} & kind_all[q*2+:2]);
+            pick_seq = pick_seq | ({JSEQ_W{queue_grant[q]}} & seq_all[q*JSEQ_W+:JSEQ_W]);
+            pick_start = pick_start | ({OFS_W{queue_grant[q]}} & pend_start[q*OFS_W+:OFS_W]);
         end
     end
 
