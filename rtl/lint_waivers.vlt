@@ -2,16 +2,19 @@
 // Each waiver names the file and the reason.
 
 // PPROT bits 2:1 are ignored by the register block
-lint_off -rule UNUSEDSIGNAL -file "*rtl/units/emp_regs.v" -match "*'apb_pprot'*"
+lint_off -rule UNUSEDSIGNAL -file "*rtl/units/emp_regs_apb.v" -match "*'apb_pprot'*"
 // The register block takes only the queue from a completion's job slot
 lint_off -rule UNUSEDSIGNAL -file "*rtl/units/emp_regs.v" -match "*'wr_cpl_jslot'*"
 
 // emp_rob: the line address drops the byte offset, because skip in the meta
 // already gives the row start inside the first line
-lint_off -rule UNUSEDSIGNAL -file "*/emp_rob.v" -match "*'sched_row_addr'[5:0]*"
-// emp_rob: every push into the burst, row and output queues has its room
-// reserved a cycle ahead, so the queues' in_ready is not needed
-lint_off -rule UNUSEDSIGNAL -file "*/emp_rob.v" -match "*_in_ready'*"
+lint_off -rule UNUSEDSIGNAL -file "*/emp_rob_alloc.v" -match "*'sched_row_addr'[5:0]*"
+// emp_rob: every push into the burst, cache read, row and output queues has
+// its room reserved a cycle ahead, so the queues' in_ready is not needed
+lint_off -rule UNUSEDSIGNAL -file "*/emp_rob_alloc.v" -match "*_in_ready'*"
+lint_off -rule UNUSEDSIGNAL -file "*/emp_rob_release.v" -match "*_in_ready'*"
+// emp_rob: the release pick is brought out for the bound checker and proof
+lint_off -rule UNUSEDSIGNAL -file "*/emp_rob.v" -match "*'sel_*'*"
 
 // emp_idx_out: product bits at and above 2^48 fall outside the row address
 lint_off -rule UNUSEDSIGNAL -file "*/emp_idx_out.v" -match "*'s1_prod_hi'[35:32]*"
@@ -28,6 +31,16 @@ lint_off -rule UNUSEDPARAM -file "*/emp_defs.vh" -match "*"
 lint_off -rule UNUSEDPARAM -file "*/emp_regmap.vh" -match "*"
 lint_off -rule UNUSEDPARAM -file "*/emp_idx_defs.vh" -match "*"
 
-// The row cache is not built yet, so way masks and cacheable bits have no consumer
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/emp_top.v" -match "*'regs_d_way_mask'*"
-lint_off -rule UNUSEDSIGNAL -file "*rtl/top/emp_top.v" -match "*'regs_s_cacheable'*"
+
+// emp_cache: the read queue and the fill queue have their room checked from
+// the count a cycle ahead, and the fill queue holds each MSHR at most once
+lint_off -rule UNUSEDSIGNAL -file "*/emp_cache.v" -match "*'rdq_in_ready'*"
+lint_off -rule UNUSEDSIGNAL -file "*/emp_cache_mshr.v" -match "*'rq_in_ready'*"
+lint_off -rule UNUSEDSIGNAL -file "*/emp_cache_mshr.v" -match "*'rq_count'*"
+// emp_cache_sweep: the extent ends on a line, so the byte offset of its end drops
+lint_off -rule UNUSEDSIGNAL -file "*/emp_cache_sweep.v" -match "*'end_bytes'[5:0]*"
+
+// emp_regs: PREADY is the synchronized reset gated by the SLOT_CFG wait
+// state, so the synchronizer output also drives the APB handshake as data.
+// An access held through reset must complete in the first cycle after it.
+lint_off -rule SYNCASYNCNET -file "*rtl/common/emp_rst_sync.v" -match "*'emp_top.u_rst_sync.sync'*"

@@ -287,6 +287,10 @@ package emp_tb_pkg;
       berr_addr.delete();
       berr_beat.delete();
       berr_resp.delete();
+      once_line.delete();
+      once_domain.delete();
+      once_left.delete();
+      once_resp.delete();
     endfunction
 
     function void set_window(input int d, input int w, input logic [ADDR_W-1:0] base,
@@ -338,6 +342,37 @@ package emp_tb_pkg;
       foreach (rerr_base[i]) if (line_hits(line_addr, rerr_base[i], rerr_size[i])) resp = worse(resp, rerr_resp[i]);
       foreach (berr_addr[i]) if (berr_addr[i] == burst_addr && berr_beat[i] == beat) resp = worse(resp, berr_resp[i]);
       return resp;
+    endfunction
+
+    // Errors for the next reads of one line by one domain only, taken as the AR is accepted
+    logic [ADDR_W-1:0] once_line [$];
+    int unsigned       once_domain [$];
+    int unsigned       once_left [$];
+    logic [1:0]        once_resp [$];
+
+    function void add_read_error_once(input logic [ADDR_W-1:0] line_addr, input int unsigned d,
+                                      input int unsigned count, input logic [1:0] resp);
+      once_line.push_back(line_addr & ~ADDR_W'(LINE_BYTES - 1));
+      once_domain.push_back(d);
+      once_left.push_back(count);
+      once_resp.push_back(resp);
+    endfunction
+
+    // Beat of a new burst that answers with an error, or -1
+    function int take_read_error_once(input logic [AXI_ID_W-1:0] id, input logic [ADDR_W-1:0] addr,
+                                      input int unsigned beats, output logic [1:0] resp);
+      resp = AXI_RESP_OKAY;
+      foreach (once_line[i]) begin
+        if (once_left[i] == 0 || once_domain[i] != int'(id[AXI_ID_W-1:AXI_SUB_W])) continue;
+        for (int unsigned k = 0; k < beats; k++) begin
+          if (addr + ADDR_W'(k) * LINE_BYTES == once_line[i]) begin
+            once_left[i]--;
+            resp = once_resp[i];
+            return int'(k);
+          end
+        end
+      end
+      return -1;
     endfunction
 
     function logic [1:0] write_beat_resp(input logic [ADDR_W-1:0] line_addr);
@@ -1022,8 +1057,23 @@ package emp_tb_pkg;
       if (value !== expected) $fatal(1, "tb: %s (%h) reads %h, model %h", name, addr, value, expected);
     endtask
 
+    // Pending invalidations are not predicted, but an idle block must finish them
+    task wait_cache_inval();
+      logic [31:0] pending;
+      int waits;
+      waits = 0;
+      forever begin
+        read_reg(REG_CACHE_INVAL, pending);
+        if (pending == 0) break;
+        wait_cycles(50);
+        waits += 50;
+        if (waits > 20000) $fatal(1, "tb: CACHE_INVAL still reads %h on an idle block", pending);
+      end
+    endtask
+
     task check_registers();
       logic [31:0] pending;
+      wait_cache_inval();
       compare_reg(REG_ID, "ID");
       compare_reg(REG_IRQ_PENDING, "IRQ_PENDING");
       compare_reg(REG_LOG_STATUS, "LOG_STATUS");
@@ -2621,9 +2671,17 @@ package emp_tb_pkg;
       if (share < 45.0) $fatal(1, "tb: victim kept %.2f%% of read bytes, below 45%%", share);
     endtask
 
+    `include "emp_tests_stress.svh"
+    `include "emp_tests_cache.svh"
+
     // Test selection and the first reset
     task run();
       int unsigned seed;
+
+      // Reset starts with a falling edge, because an asynchronous reset that is low from time 0
+      // gives the simulator no event and the flops keep their random initial values
+      vif.rst_n = 1'b1;
+      #1;
       vif.rst_n = 1'b0;
       vif.apb_psel = 1'b0;
       vif.apb_penable = 1'b0;
@@ -2668,6 +2726,16 @@ package emp_tb_pkg;
         "fairness":   test_fairness(1'b0);
         "fairness_mixed": test_fairness(1'b1);
         "isolation":  test_isolation();
+        "util_one_queue": test_util_one_queue();
+        "wr_slow":    test_wr_slow();
+        "ctl_blocked": test_ctl_blocked();
+        "mean_short": test_mean_short();
+        "cache_hot":  test_cache_hot();
+        "cache_abort_merge": test_cache_abort_merge();
+        "cache_slverr_merge": test_cache_slverr_merge();
+        "cache_rewrite": test_cache_rewrite();
+        "cache_waymask": test_cache_waymask();
+        "cache_random": test_cache_random();
         default: $fatal(1, "tb: unknown test %s", test_name);
       endcase
       $display("TEST PASSED");
