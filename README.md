@@ -84,6 +84,7 @@ Working and covered by the tests of `make test`:
 | Figure | Target | Measured | Command |
 | --- | --- | --- | --- |
 | Read-bus utilization, BF16 dim 128, sum, bags of 32, 150 to 250 cycle latency | at least 90% | 98.6% | `make run-top-util` |
+| The same from one queue, jobs of 64 bags and jobs of 4 bags | at least 90% | 100.0% and 100.0% | `make run-top-util_one_queue` |
 | Two saturating domains weighted 3:1, share of read bytes over 200,000 cycles | 75% / 25% within 3 points | 74.4% / 25.6% | `make run-top-fairness` |
 | The same with 4-line rows against 33-line rows | 75% / 25% within 3 points | 74.3% / 25.7% | `make run-top-fairness_mixed` |
 | Victim at half the aggressor's weight, aggressor FP32 dim 512, 2,000-cycle latency, half its indices out of bounds | at least 45% | 88.5% | `make run-top-isolation` |
@@ -119,9 +120,6 @@ cells with +1,129 ps. The whole design has not finished synthesis yet.
   too short to reach a second burst on one ID. Only simulation checks it.
 - Two surviving mutants (M15, M17) are waived with bounded equivalence checks
   only; their reasons are in `dv/mutants/waivers.tsv`.
-- A queue starts reading its next job's arrays only after the previous job's
-  END, which costs about two memory latencies per job boundary.
-- One queue alone issues at most one row item every two cycles.
 - emp_rob does not release by output room yet (the bag pulse is held low at the
   top), so a queue with 20 writes waiting for responses stalls the writer
   for every domain.
