@@ -317,7 +317,9 @@ emp_cache
    buffer, replays, installs under the way masks, and the invalidation sweep.
 
 emp_deq
-   Realignment, widening, INT8 dequantization and the weight multiply.
+   Realignment, widening, INT8 dequantization and the weight multiply. Chunks
+   wait for emp_red in a 16-entry output buffer whose RAM read register is the
+   output stage, so an entry is read only when the output is empty or taken.
 
 emp_red
    32 FP32 lanes, the four-bank accumulator, the finish buffer and the
@@ -363,6 +365,10 @@ between reads. That must be checked against the real macros before tape-out.
      - 32 x 512
      - 1R1W
      - emp_dfetch
+   * - Chunk output buffer
+     - 16 x 1,024
+     - 1R1W
+     - emp_deq
    * - Accumulator
      - 4 banks of 128 x 1,024
      - 1R1W

@@ -6,28 +6,44 @@
 // the weight, with identity operands where a step does not apply. The cores
 // cannot stall, so a chunk enters only when the output buffer has a slot.
 module emp_deq (
-    input  wire          clk,
-    input  wire          rst_n,
-
-    // Lines from emp_rob
-    input  wire          rob_line_valid,
-    output wire          deq_line_ready,
-    input  wire [511:0]  rob_line_data,
-    input  wire [194:0]  rob_line_meta,
-    input  wire          rob_line_first,
-    input  wire          rob_line_last,
-    input  wire          rob_line_sb,
-
-    // Chunks to emp_red
-    output wire          deq_chunk_valid,
-    input  wire          red_chunk_ready,
-    output wire [1023:0] deq_chunk_data,
-    output wire [194:0]  deq_chunk_meta,
-    output wire [3:0]    deq_chunk_index,
-    output wire          deq_chunk_last
+    clk,
+    rst_n,
+    rob_line_valid,
+    deq_line_ready,
+    rob_line_data,
+    rob_line_meta,
+    rob_line_first,
+    rob_line_last,
+    rob_line_sb,
+    deq_chunk_valid,
+    red_chunk_ready,
+    deq_chunk_data,
+    deq_chunk_meta,
+    deq_chunk_index,
+    deq_chunk_last
 );
 
 `include "emp_defs.vh"
+
+    input  wire                  clk;
+    input  wire                  rst_n;
+
+    // Lines from emp_rob
+    input  wire                  rob_line_valid;
+    output wire                  deq_line_ready;
+    input  wire [LINE_BITS-1:0]  rob_line_data;
+    input  wire [RM_W-1:0]       rob_line_meta;
+    input  wire                  rob_line_first;
+    input  wire                  rob_line_last;
+    input  wire                  rob_line_sb;
+
+    // Chunks to emp_red
+    output wire                  deq_chunk_valid;
+    input  wire                  red_chunk_ready;
+    output wire [CHUNK_W-1:0]    deq_chunk_data;
+    output wire [RM_W-1:0]       deq_chunk_meta;
+    output wire [CHUNK_ID_W-1:0] deq_chunk_index;
+    output wire                  deq_chunk_last;
 
     localparam HALF_LANES   = LANES / 2;
     localparam WIN_W        = 6;
@@ -41,6 +57,7 @@ module emp_deq (
     localparam SIDE_W       = RM_W + CHUNK_ID_W + 1 + LANE_CNT_W;
     localparam MUL_LATENCY  = 3;
     localparam ADD_LATENCY  = 4;
+    localparam INT8_ZERO_BITS = 16;
 
     localparam [FP_W-1:0] FP32_ONE      = 32'h3F80_0000;
     localparam [FP_W-1:0] FP32_NEG_ZERO = 32'h8000_0000;
@@ -284,7 +301,8 @@ module emp_deq (
 
     reg                    x_valid;
     reg  [CHUNK_W-1:0]     x_lanes;
-    reg  [FP_W-1:0]        x_mul_b;
+    reg                    x_int8;
+    reg  [FP_W-1:0]        x_scale;
     reg  [FP_W-1:0]        x_add_b;
     reg  [FP_W-1:0]        x_weight;
 
@@ -316,7 +334,8 @@ module emp_deq (
                     endcase
                 end
             end
-            x_mul_b  <= (!is_zero && (row_fmt == FMT_INT8)) ? row_scale : FP32_ONE;
+            x_int8   <= !is_zero && (row_fmt == FMT_INT8);
+            x_scale  <= row_scale;
             x_add_b  <= (!is_zero && (row_fmt == FMT_INT8)) ? row_bias : FP32_NEG_ZERO;
             x_weight <= row_weight;
         end
@@ -344,12 +363,20 @@ module emp_deq (
 
     generate
         for (g = 0; g < LANES; g = g + 1) begin : g_lane
+            wire [FP_W-1:0] lane_x = x_lanes[g*FP_W +: FP_W];
+
+            // An INT8 value has at most eight significant bits. We give it to
+            // the multiplier with the low 16 fraction bits tied to zero, so
+            // synthesis trims the array, and other formats multiply 1.0 by x.
+            wire [FP_W-1:0] scale_a = x_int8 ? {lane_x[FP_W-1:INT8_ZERO_BITS], {INT8_ZERO_BITS{1'b0}}} : FP32_ONE;
+            wire [FP_W-1:0] scale_b = x_int8 ? x_scale : lane_x;
+
             emp_fp32_mul u_scale (
                 .clk       (clk),
                 .rst_n     (rst_n),
                 .in_valid  (x_valid),
-                .a         (x_lanes[g*FP_W +: FP_W]),
-                .b         (x_mul_b),
+                .a         (scale_a),
+                .b         (scale_b),
                 .out_valid (scaled_valid[g]),
                 .prod      (scaled[g*FP_W +: FP_W])
             );
@@ -376,17 +403,24 @@ module emp_deq (
         end
     endgenerate
 
-    // Output buffer. Side fields are written at allocation, data at the pipe exit.
-
+    // Output buffer
+    // Side fields are written to flops at allocation and data to the RAM at
+    // the pipe exit. The RAM read register is the output stage, because the
+    // wrapper holds read data until the next read, so we read the next entry
+    // only when the output is empty or being taken.
     reg  [BUF_DEPTH*SIDE_W-1:0]  side_mem;
-    reg  [BUF_DEPTH*CHUNK_W-1:0] data_mem;
     reg  [BUF_PTR_W-1:0]         alloc_ptr;
     reg  [BUF_PTR_W-1:0]         exit_ptr;
-    reg  [BUF_PTR_W-1:0]         out_ptr;
+    reg  [BUF_PTR_W-1:0]         read_ptr;
     reg  [BUF_CNT_W-1:0]         buf_done;
+    reg                          out_valid;
+    reg  [SIDE_W-1:0]            out_side;
+    wire [CHUNK_W-1:0]           out_data;
 
     wire                   exit_valid = &weighted_valid;
-    wire                   out_take = deq_chunk_valid && red_chunk_ready;
+    wire                   out_take = out_valid && red_chunk_ready;
+    wire [BUF_CNT_W-1:0]   stored = buf_done - {{(BUF_CNT_W-1){1'b0}}, out_valid};
+    wire                   read_go = (stored != {BUF_CNT_W{1'b0}}) && (!out_valid || red_chunk_ready);
 
     // Lanes that hold elements of the row
     wire [DIM_W:0]         op_first_elem = {2'b00, op_chunk, {CHUNK_SHIFT{1'b0}}};
@@ -400,9 +434,10 @@ module emp_deq (
         if (!rst_n) begin
             alloc_ptr <= {BUF_PTR_W{1'b0}};
             exit_ptr  <= {BUF_PTR_W{1'b0}};
-            out_ptr   <= {BUF_PTR_W{1'b0}};
+            read_ptr  <= {BUF_PTR_W{1'b0}};
             buf_used  <= {BUF_CNT_W{1'b0}};
             buf_done  <= {BUF_CNT_W{1'b0}};
+            out_valid <= 1'b0;
         end else begin
             if (alloc) begin
                 alloc_ptr <= alloc_ptr + 1'b1;
@@ -410,8 +445,13 @@ module emp_deq (
             if (exit_valid) begin
                 exit_ptr <= exit_ptr + 1'b1;
             end
-            if (out_take) begin
-                out_ptr <= out_ptr + 1'b1;
+            if (read_go) begin
+                read_ptr <= read_ptr + 1'b1;
+            end
+            if (read_go) begin
+                out_valid <= 1'b1;
+            end else if (out_take) begin
+                out_valid <= 1'b0;
             end
             if (alloc && !out_take) begin
                 buf_used <= buf_used + 1'b1;
@@ -426,24 +466,36 @@ module emp_deq (
         end
     end
 
-    always @(posedge clk) begin : b_buffer
+    always @(posedge clk) begin : b_side
         integer i;
 
         for (i = 0; i < BUF_DEPTH; i = i + 1) begin
             if (alloc && (alloc_ptr == i[BUF_PTR_W-1:0])) begin
                 side_mem[i*SIDE_W +: SIDE_W] <= {hold_meta, op_chunk, op_last_chunk, op_lanes};
             end
-            if (exit_valid && (exit_ptr == i[BUF_PTR_W-1:0])) begin
-                data_mem[i*CHUNK_W +: CHUNK_W] <= weighted;
-            end
+        end
+        if (read_go) begin
+            out_side <= side_mem[read_ptr*SIDE_W +: SIDE_W];
         end
     end
 
-    wire [SIDE_W-1:0]      out_side = side_mem[out_ptr*SIDE_W +: SIDE_W];
-    wire [CHUNK_W-1:0]     out_data = data_mem[out_ptr*CHUNK_W +: CHUNK_W];
+    emp_ram_1r1w #(
+        .WIDTH  (CHUNK_W),
+        .DEPTH  (BUF_DEPTH),
+        .ADDR_W (BUF_PTR_W)
+    ) u_out_ram (
+        .clk   (clk),
+        .re    (read_go),
+        .raddr (read_ptr),
+        .rdata (out_data),
+        .we    (exit_valid),
+        .waddr (exit_ptr),
+        .wdata (weighted)
+    );
+
     wire [LANE_CNT_W-1:0]  out_lanes = out_side[LANE_CNT_W-1:0];
 
-    assign deq_chunk_valid = (buf_done != {BUF_CNT_W{1'b0}});
+    assign deq_chunk_valid = out_valid;
     assign deq_chunk_meta  = out_side[SIDE_W-1 -: RM_W];
     assign deq_chunk_index = out_side[LANE_CNT_W+1 +: CHUNK_ID_W];
     assign deq_chunk_last  = out_side[LANE_CNT_W];

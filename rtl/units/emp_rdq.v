@@ -5,61 +5,104 @@
 // its tags in issue order, and an R beat belongs to the head tag of its ID.
 // Beats are routed to their destination one cycle after they are accepted.
 module emp_rdq (
-    input  wire         clk,
-    input  wire         rst_n,
-
-    // Control read grants
-    input  wire         sched_ctl_valid,
-    output wire         rdq_ctl_ready,
-    input  wire [2:0]   sched_ctl_domain,
-    input  wire [47:0]  sched_ctl_addr,
-    input  wire [2:0]   sched_ctl_beats,
-    input  wire         sched_ctl_dest,
-    input  wire [7:0]   sched_ctl_dest_id,
-
-    // Row bursts
-    input  wire         rob_burst_valid,
-    output wire         rdq_burst_ready,
-    input  wire [2:0]   rob_burst_domain,
-    input  wire [47:0]  rob_burst_addr,
-    input  wire [5:0]   rob_burst_beats,
-    output wire [7:0]   rdq_burst_tag,
-
-    // AXI read address
-    output reg  [5:0]   axi_arid,
-    output reg  [47:0]  axi_araddr,
-    output reg  [7:0]   axi_arlen,
-    output wire [2:0]   axi_arsize,
-    output wire [1:0]   axi_arburst,
-    output wire         axi_arlock,
-    output wire [3:0]   axi_arcache,
-    output wire [2:0]   axi_arprot,
-    output reg          axi_arvalid,
-    input  wire         axi_arready,
-
-    // AXI read data
-    input  wire [5:0]   axi_rid,
-    input  wire [511:0] axi_rdata,
-    input  wire [1:0]   axi_rresp,
-    input  wire         axi_rlast,
-    input  wire         axi_rvalid,
-    output reg          axi_rready,
-
-    // Routed beats
-    output reg  [511:0] rdq_r_data,
-    output reg          rdq_r_err,
-    output reg          rdq_desc_valid,
-    output reg  [4:0]   rdq_desc_dslot,
-    output reg          rdq_stage_valid,
-    output reg  [7:0]   rdq_stage_line,
-    output reg          rdq_rob_valid,
-    output reg  [7:0]   rdq_rob_tag,
-    output reg          rdq_rob_last,
-    output reg          rdq_tag_free_valid,
-    output reg  [2:0]   rdq_tag_free_domain
+    clk,
+    rst_n,
+    sched_ctl_valid,
+    rdq_ctl_ready,
+    sched_ctl_domain,
+    sched_ctl_addr,
+    sched_ctl_beats,
+    sched_ctl_dest,
+    sched_ctl_dest_id,
+    rob_burst_valid,
+    rdq_burst_ready,
+    rob_burst_domain,
+    rob_burst_addr,
+    rob_burst_beats,
+    rdq_burst_tag,
+    axi_arid,
+    axi_araddr,
+    axi_arlen,
+    axi_arsize,
+    axi_arburst,
+    axi_arlock,
+    axi_arcache,
+    axi_arprot,
+    axi_arvalid,
+    axi_arready,
+    axi_rid,
+    axi_rdata,
+    axi_rresp,
+    axi_rlast,
+    axi_rvalid,
+    axi_rready,
+    rdq_r_data,
+    rdq_r_err,
+    rdq_desc_valid,
+    rdq_desc_dslot,
+    rdq_stage_valid,
+    rdq_stage_line,
+    rdq_rob_valid,
+    rdq_rob_tag,
+    rdq_rob_last,
+    rdq_tag_free_valid,
+    rdq_tag_free_domain
 );
 
 `include "emp_defs.vh"
+
+    input  wire                     clk;
+    input  wire                     rst_n;
+
+    // Control read grants
+    input  wire                     sched_ctl_valid;
+    output wire                     rdq_ctl_ready;
+    input  wire [DOMAIN_W-1:0]      sched_ctl_domain;
+    input  wire [ADDR_W-1:0]        sched_ctl_addr;
+    input  wire [CTL_BEATS_W-1:0]   sched_ctl_beats;
+    input  wire [DEST_W-1:0]        sched_ctl_dest;
+    input  wire [STAGE_ID_W-1:0]    sched_ctl_dest_id;
+
+    // Row bursts
+    input  wire                     rob_burst_valid;
+    output wire                     rdq_burst_ready;
+    input  wire [DOMAIN_W-1:0]      rob_burst_domain;
+    input  wire [ADDR_W-1:0]        rob_burst_addr;
+    input  wire [BURST_BEATS_W-1:0] rob_burst_beats;
+    output wire [TAG_W-1:0]         rdq_burst_tag;
+
+    // AXI read address
+    output reg  [AXI_ID_W-1:0]      axi_arid;
+    output reg  [ADDR_W-1:0]        axi_araddr;
+    output reg  [AXI_LEN_W-1:0]     axi_arlen;
+    output wire [2:0]               axi_arsize;
+    output wire [1:0]               axi_arburst;
+    output wire                     axi_arlock;
+    output wire [3:0]               axi_arcache;
+    output wire [2:0]               axi_arprot;
+    output reg                      axi_arvalid;
+    input  wire                     axi_arready;
+
+    // AXI read data
+    input  wire [AXI_ID_W-1:0]      axi_rid;
+    input  wire [AXI_DATA_W-1:0]    axi_rdata;
+    input  wire [1:0]               axi_rresp;
+    input  wire                     axi_rlast;
+    input  wire                     axi_rvalid;
+    output reg                      axi_rready;
+
+    // Routed beats
+    output reg  [LINE_BITS-1:0]     rdq_r_data;
+    output reg                      rdq_r_err;
+    output reg                      rdq_desc_valid;
+    output reg  [DSLOT_W-1:0]       rdq_desc_dslot;
+    output reg                      rdq_stage_valid;
+    output reg  [STAGE_ID_W-1:0]    rdq_stage_line;
+    output reg                      rdq_rob_valid;
+    output reg  [TAG_W-1:0]         rdq_rob_tag;
+    output reg                      rdq_rob_last;
+    output reg                      rdq_tag_free_valid;
+    output reg  [DOMAIN_W-1:0]      rdq_tag_free_domain;
 
     localparam NUM_IDS    = NUM_DOMAINS << AXI_SUB_W;
     localparam ROT_W      = AXI_SUB_W - 1;

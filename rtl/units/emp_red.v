@@ -7,27 +7,42 @@
 // copied from the accumulator banks in cycles the lanes leave a bank's read
 // port free.
 module emp_red (
-    input  wire          clk,
-    input  wire          rst_n,
-
-    // Chunks from emp_deq
-    input  wire          deq_chunk_valid,
-    output wire          red_chunk_ready,
-    input  wire [1023:0] deq_chunk_data,
-    input  wire [194:0]  deq_chunk_meta,
-    input  wire [3:0]    deq_chunk_index,
-    input  wire          deq_chunk_last,
-
-    // Finished groups to emp_wr
-    output wire          red_out_valid,
-    input  wire          wr_out_ready,
-    output wire [255:0]  red_out_data,
-    output wire [5:0]    red_out_group,
-    output wire          red_out_last,
-    output wire [194:0]  red_out_meta
+    clk,
+    rst_n,
+    deq_chunk_valid,
+    red_chunk_ready,
+    deq_chunk_data,
+    deq_chunk_meta,
+    deq_chunk_index,
+    deq_chunk_last,
+    red_out_valid,
+    wr_out_ready,
+    red_out_data,
+    red_out_group,
+    red_out_last,
+    red_out_meta
 );
 
 `include "emp_defs.vh"
+
+    input  wire                   clk;
+    input  wire                   rst_n;
+
+    // Chunks from emp_deq
+    input  wire                   deq_chunk_valid;
+    output wire                   red_chunk_ready;
+    input  wire [CHUNK_W-1:0]     deq_chunk_data;
+    input  wire [RM_W-1:0]        deq_chunk_meta;
+    input  wire [CHUNK_ID_W-1:0]  deq_chunk_index;
+    input  wire                   deq_chunk_last;
+
+    // Finished groups to emp_wr
+    output wire                   red_out_valid;
+    input  wire                   wr_out_ready;
+    output wire [FIN_W-1:0]       red_out_data;
+    output wire [FIN_GROUP_W-1:0] red_out_group;
+    output wire                   red_out_last;
+    output wire [RM_W-1:0]        red_out_meta;
 
     localparam FIN_SLOTS   = 2;
     localparam ACC_ADDR_W  = DOMAIN_W + CHUNK_ID_W;

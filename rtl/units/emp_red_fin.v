@@ -6,38 +6,58 @@
 // field. Max runs through the same adders with -0 as the other operand, which
 // passes every value unchanged.
 module emp_red_fin (
-    input  wire          clk,
-    input  wire          rst_n,
-
-    // Events in lane order
-    input  wire          event_push,
-    input  wire [194:0]  event_meta,
-    output wire          event_pop,
-
-    // Finish buffer writes, one port per partial
-    input  wire [3:0]    buf_we,
-    input  wire [19:0]   buf_waddr,
-    input  wire [4095:0] buf_wdata,
-
-    // Finish slots
-    input  wire          read_slot,
-    input  wire [1:0]    slot_ready,
-    input  wire [7:0]    slot_written,
-    output wire          free_valid,
-
-    // Finished groups to emp_wr
-    output wire          red_out_valid,
-    input  wire          wr_out_ready,
-    output wire [255:0]  red_out_data,
-    output wire [5:0]    red_out_group,
-    output wire          red_out_last,
-    output wire [194:0]  red_out_meta
+    clk,
+    rst_n,
+    event_push,
+    event_meta,
+    event_pop,
+    buf_we,
+    buf_waddr,
+    buf_wdata,
+    read_slot,
+    slot_ready,
+    slot_written,
+    free_valid,
+    red_out_valid,
+    wr_out_ready,
+    red_out_data,
+    red_out_group,
+    red_out_last,
+    red_out_meta
 );
 
 `include "emp_defs.vh"
 
     localparam FIN_SLOTS    = 2;
     localparam BUF_ADDR_W   = 1 + CHUNK_ID_W;
+
+    input  wire                           clk;
+    input  wire                           rst_n;
+
+    // Events in lane order
+    input  wire                           event_push;
+    input  wire [RM_W-1:0]                event_meta;
+    output wire                           event_pop;
+
+    // Finish buffer writes, one port per partial
+    input  wire [PARTIALS-1:0]            buf_we;
+    input  wire [PARTIALS*BUF_ADDR_W-1:0] buf_waddr;
+    input  wire [PARTIALS*CHUNK_W-1:0]    buf_wdata;
+
+    // Finish slots
+    input  wire                           read_slot;
+    input  wire [FIN_SLOTS-1:0]           slot_ready;
+    input  wire [FIN_SLOTS*PARTIALS-1:0]  slot_written;
+    output wire                           free_valid;
+
+    // Finished groups to emp_wr
+    output wire                           red_out_valid;
+    input  wire                           wr_out_ready;
+    output wire [FIN_W-1:0]               red_out_data;
+    output wire [FIN_GROUP_W-1:0]         red_out_group;
+    output wire                           red_out_last;
+    output wire [RM_W-1:0]                red_out_meta;
+
     localparam BUF_DEPTH    = FIN_SLOTS * CHUNKS_PER_ROW;
     localparam SUBS         = CHUNK_W / FIN_W;
     localparam SUB_W        = 2;

@@ -3,27 +3,19 @@
 // adder output or the write-through register when that partial is still on
 // its way to the bank. Results go back to the bank four cycles later.
 module emp_red_lanes (
-    input  wire          clk,
-    input  wire          rst_n,
-
-    // Adder input stage
-    input  wire          add_valid,
-    input  wire          add_first,
-    input  wire          add_max,
-    input  wire [8:0]    add_addr,
-    input  wire [1023:0] add_data,
-
-    // Adder output stage
-    input  wire          result_write,
-    input  wire [8:0]    result_addr,
-
-    // Bank read ports, shared by the lanes and the finish slot copies
-    input  wire [3:0]    bank_read,
-    input  wire [27:0]   bank_raddr,
-    output wire [4095:0] bank_rdata,
-
-    // Results a cycle after the adder output
-    output reg  [1023:0] through_data
+    clk,
+    rst_n,
+    add_valid,
+    add_first,
+    add_max,
+    add_addr,
+    add_data,
+    result_write,
+    result_addr,
+    bank_read,
+    bank_raddr,
+    bank_rdata,
+    through_data
 );
 
 `include "emp_defs.vh"
@@ -31,6 +23,29 @@ module emp_red_lanes (
     localparam ACC_ADDR_W = DOMAIN_W + CHUNK_ID_W;
     localparam ACC_DEPTH  = NUM_DOMAINS * CHUNKS_PER_ROW;
     localparam FWD_ADDR_W = 2 + ACC_ADDR_W;
+
+    input  wire                           clk;
+    input  wire                           rst_n;
+
+    // Adder input stage
+    input  wire                           add_valid;
+    input  wire                           add_first;
+    input  wire                           add_max;
+    input  wire [FWD_ADDR_W-1:0]          add_addr;
+    input  wire [CHUNK_W-1:0]             add_data;
+
+    // Adder output stage
+    input  wire                           result_write;
+    input  wire [FWD_ADDR_W-1:0]          result_addr;
+
+    // Bank read ports, shared by the lanes and the finish slot copies
+    input  wire [PARTIALS-1:0]            bank_read;
+    input  wire [PARTIALS*ACC_ADDR_W-1:0] bank_raddr;
+    output wire [PARTIALS*CHUNK_W-1:0]    bank_rdata;
+
+    // Results a cycle after the adder output
+    output reg  [CHUNK_W-1:0]             through_data;
+
     localparam [FP_W-1:0] POS_ZERO = 32'h0000_0000;
     localparam [FP_W-1:0] NEG_ZERO = 32'h8000_0000;
 

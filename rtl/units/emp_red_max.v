@@ -1,11 +1,15 @@
 // FP32 maximum for pooling: -0 ranks below +0 and any NaN gives 0x7FC00000.
 module emp_red_max (
-    input  wire [31:0] a,
-    input  wire [31:0] b,
-    output wire [31:0] larger
+    a,
+    b,
+    larger
 );
 
 `include "emp_defs.vh"
+
+    input  wire [FP_W-1:0] a;
+    input  wire [FP_W-1:0] b;
+    output wire [FP_W-1:0] larger;
 
     localparam EXP_W  = 8;
     localparam FRAC_W = 23;

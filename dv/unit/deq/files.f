@@ -1,6 +1,7 @@
 +incdir+rtl/include
 rtl/common/emp_fp32_mul.v
 rtl/common/emp_fp32_add.v
+rtl/common/emp_ram_1r1w.v
 rtl/units/emp_deq.v
 dv/checkers/emp_deq_chk.sv
 dv/unit/deq/tb_deq.sv
