@@ -363,7 +363,7 @@
     endtask
 
     // Domain 0 keeps a hot set in ways 0 and 1 while domain 1 streams a large
-    // table through ways 2 and 3. The second pass over the hot set, run while
+    // table through ways 2 and 3. The last pass over the hot set, run while
     // domain 1 streams again, reads little from memory.
     task test_cache_waymask();
       desc_t desc;
@@ -371,6 +371,7 @@
       longint cold[$];
       int watch;
       longint unsigned first_pass;
+      longint unsigned warm_pass;
       longint unsigned second_pass;
       longint unsigned start;
       setup_domain(0);
@@ -394,7 +395,16 @@
       wait_idle();
       first_pass = watched_bytes(watch) - start;
 
-      // Domain 1 alone, then together with domain 0's second pass
+      // A warm pass alone shows what the hot set reads once installed
+      start = watched_bytes(watch);
+      for (int j = 0; j < 3; j++) begin
+        cache_pool_job(0, 0, hot, 16, 8, desc);
+        post_job(desc);
+      end
+      wait_idle();
+      warm_pass = watched_bytes(watch) - start;
+
+      // Domain 1 alone, then together with domain 0's next pass
       for (int j = 0; j < 4; j++) begin
         cache_pool_job(1, 0, cold, 16, 16, desc);
         post_job(desc);
@@ -415,12 +425,15 @@
       second_pass = watched_bytes(watch) - start;
 
       check_all();
-      $display("cache_waymask: hot table read bytes %0d on the first pass, %0d on the second while domain 1 streamed",
-               first_pass, second_pass);
+      $display("cache_waymask: hot table read bytes %0d on the first pass, %0d on a warm pass, %0d while domain 1 streamed",
+               first_pass, warm_pass, second_pass);
       if (first_pass == 0) $fatal(1, "tb: no hot table reads counted");
       if (second_pass * 4 > first_pass)
-        $fatal(1, "tb: the second pass over the hot set read %0d bytes, more than a quarter of the first pass (%0d)",
+        $fatal(1, "tb: the pass over the hot set read %0d bytes while domain 1 streamed, more than a quarter of the first pass (%0d)",
                second_pass, first_pass);
+      if (second_pass > 2 * warm_pass + 16 * LINE_BYTES)
+        $fatal(1, "tb: the hot set read %0d bytes while domain 1 streamed against %0d on the warm pass, so domain 1 evicted it",
+               second_pass, warm_pass);
     endtask
 
     // Random jobs on several queues and domains, some slots cacheable, one
