@@ -82,6 +82,33 @@ whole memory image, the registers and the error log with the model.
    * - ``isolation``
      - A victim at half the weight of an aggressor with FP32 dimension 512
        rows, 2,000-cycle latency and half its indices out of bounds.
+   * - ``cache_hot``
+     - Six jobs over 16 hot rows, run through a slot with CACHEABLE clear and
+       again through a cacheable slot on the same table. The table read bytes
+       of both runs are printed, and the cached run must read at most a
+       quarter of the other.
+   * - ``cache_abort_merge``
+     - Domain 0 misses on hot rows with 1,500 to 2,500 cycles of latency,
+       domain 1 reads the same rows, and domain 0's queue is aborted with the
+       fills out. The second queue of each domain keeps running.
+   * - ``cache_slverr_merge``
+     - Memory fails one read of the third line of a four-line row, made for
+       domain 0, while domain 1 waits on the same line. Only domain 0's job
+       faults.
+   * - ``cache_rewrite``
+     - The table changes between jobs, then the slots are rewritten (queues
+       disabled) or invalidated through CACHE_INVAL. The pending bits must
+       read back set, and jobs posted at once see only the new rows.
+   * - ``cache_waymask``
+     - Domain 0 keeps 256 hot lines in ways 0 and 1 while domain 1 streams a
+       2,048-row table through ways 2 and 3. The hot set must read no more
+       under streaming than on a warm pass alone.
+   * - ``cache_random``
+     - The ``multi`` workload with random cacheable slots, one table shared
+       by four domains, random way masks and CACHE_INVAL writes.
+
+A cache test can also be run by hand with ``+CACHE_OFF``, which clears
+CACHEABLE in every slot, to tell a cache failure from one elsewhere.
 
 Unit testbenches
 ----------------
@@ -111,6 +138,54 @@ After every phase the bench checks that each room bit is set and each queue's
 load has come back to zero. At the AXI ports it checks that a completion
 record is issued only after every data burst of its job has had its B
 response.
+
+The cache bench (``dv/unit/cache``) stands in for emp_rob, emp_rdq and
+memory. It keeps a version per memory line and checks every delivered line
+against the versions that were current between its lookup and its delivery,
+so stale data is caught wherever it comes from. It also checks that every
+lookup is answered exactly once, that each cache write returns its tag in the
+next cycle, and that nothing is served from the cache while the slot's
+invalidation is pending. Each of the following runs alone with ``+TEST=``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Case
+     - What it shows
+   * - ``random``
+     - Random rows over five shared sets of eight tags, private tables, INT8
+       and 72-byte-stride slots, with errors and slow ports.
+   * - ``mshr_full``, ``waiters``, ``mask_empty``
+     - The 33rd miss, the ninth request for one line (the allocator and seven
+       merged waiters fill the list) and a domain with WAY_MASK zero all go
+       uncached and install nothing.
+   * - ``waymask``
+     - Installs stay in the allocating domain's ways, lowest invalid way
+       first, then least recently used.
+   * - ``hit_under_fill``
+     - Hits on installed lines go on while a fill is held, and lookups of the
+       held line wait in its MSHR.
+   * - ``hit_fill``, ``merge_install``, ``inval_pending``, ``marked_mshr``,
+       ``err_owner``, ``abort_alloc``, ``abort_waiter``
+     - The seven counterexamples of the line protocol in the design document.
+   * - ``wr_stall``
+     - The reorder write port held low for up to 400 cycles while R beats take
+       its banks. The lookup pipeline must stall and nothing is lost.
+   * - ``rr_domain``
+     - 112 replays of one domain against hits of another, which must be
+       written while the replays are still going.
+   * - ``tag_free``
+     - Hits, replays and error writes in every domain with random write
+       back-pressure, one tag per write.
+   * - ``sweep_load``
+     - A sweep under a lookup in every cycle ends within 1,056 cycles.
+   * - ``sweep_rerequest``
+     - A slot moved onto installed lines and invalidated again while its first
+       sweep runs. The last sweep clears the new extent.
+   * - ``inval_fill``, ``extent``, ``reset``
+     - Invalidations with fills in flight, the first and last lines of odd
+       extents, and reset in mid-traffic.
 
 Cover points
 ------------
