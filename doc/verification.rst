@@ -79,6 +79,36 @@ whole memory image, the registers and the error log with the model.
    * - ``isolation``
      - A victim at half the weight of an aggressor with FP32 dimension 512
        rows, 2,000-cycle latency and half its indices out of bounds.
+   * - ``util_one_queue``
+     - The ``util`` workload posted to a single queue, once as jobs of 64 bags
+       and once as jobs of 4 bags. Each must reach 90% read-bus utilization.
+   * - ``wr_slow``
+     - An aggressor writes short bags whose write responses take 2,000
+       cycles. A victim in another domain with the same weight must keep at
+       least half of the read bus and finish a job in every 5,000 cycles.
+   * - ``ctl_blocked``
+     - One domain held at its tag maximum by slow reads, with twelve queues
+       waiting for descriptor and array reads. Jobs of three other domains
+       must finish within the shortest latency of the blocked domain.
+   * - ``mean_short``
+     - Mean bags of one to three rows back to back in every format, printing
+       bags per 1,000 cycles.
+   * - ``rsv_limit``
+     - Quota writes at and past the reservation limits (223 tags and 479
+       lines in all), then 33-line rows from a domain that reserves one tag
+       and three lines while the other domains hold the rest.
+   * - ``stress_long_s1`` to ``_s3``
+     - Random traffic on all 16 queues in 8 domains on three fixed seeds,
+       about 500,000 cycles each. Slots cover every format with packed,
+       padded and overlapping strides, some cacheable and one table shared by
+       two domains. Jobs use every mode and both output formats. Memory
+       reorders and delays responses with backpressure on every channel and
+       fails rows, arrays, descriptors, output writes and record writes.
+       Every 50 rounds two or three queues are drained, disabled, given jobs
+       the model does not see and aborted at a random time. The model then
+       runs the jobs the block started, and the aborted queue's records,
+       outputs and log entries are checked by the abort rules. Everything
+       else is compared bit for bit. The log is drained as the run goes.
 
 Unit testbenches
 ----------------

@@ -21,9 +21,13 @@ void emp_model_mem_write(unsigned long long addr, unsigned long long data);
 unsigned long long emp_model_mem_read(unsigned long long addr);
 void emp_model_set_read_error(unsigned long long base, unsigned long long size, unsigned int resp);
 void emp_model_set_write_error(unsigned long long base, unsigned long long size, unsigned int resp);
+void emp_model_set_read_error_domain(unsigned long long base, unsigned long long size, unsigned int resp,
+                                     int domain);
 int emp_model_apb_write(unsigned int addr, unsigned int data, unsigned int strb, unsigned int prot);
 unsigned int emp_model_apb_read(unsigned int addr);
 int emp_model_log_count(void);
+int emp_model_history_count(void);
+void emp_model_history_get(int idx, unsigned int *info, unsigned long long *cookie, unsigned long long *detail);
 void emp_model_log_get(int idx, unsigned int *info, unsigned long long *cookie,
                        unsigned long long *detail);
 int emp_model_job(unsigned int q, unsigned int n, unsigned long long *cpl_addr,
@@ -200,10 +204,13 @@ typedef struct {
     uint64_t detail;
 } log_entry;
 
+#define ANY_DOMAIN (-1)
+
 typedef struct {
     uint64_t base;
     uint64_t size;
     uint32_t resp;
+    int domain;
 } error_region;
 
 typedef struct {
@@ -226,8 +233,12 @@ static queue_state queues[NUM_QUEUES];
 static log_entry log_entries[LOG_DEPTH];
 static int log_count;
 static uint32_t log_overflow;
+static log_entry *history;
+static size_t history_count;
+static size_t history_capacity;
 static region_list read_errors;
 static region_list write_errors;
+static int reading_domain;
 static page_slot *pages;
 static size_t page_capacity;
 static size_t page_count;
@@ -355,7 +366,7 @@ static void mem_store(uint64_t addr, uint64_t value, int n)
 // ---------------------------------------------------------------------------
 // Error regions
 
-static void region_set(region_list *list, uint64_t base, uint64_t size, uint32_t resp)
+static void region_set(region_list *list, uint64_t base, uint64_t size, uint32_t resp, int domain)
 {
     size_t i;
 
@@ -375,7 +386,7 @@ static void region_set(region_list *list, uint64_t base, uint64_t size, uint32_t
     }
 
     for (i = 0; i < list->count; i++) {
-        if (list->items[i].base == base && list->items[i].size == size) {
+        if (list->items[i].base == base && list->items[i].size == size && list->items[i].domain == domain) {
             list->items[i].resp = resp;
             return;
         }
@@ -391,15 +402,18 @@ static void region_set(region_list *list, uint64_t base, uint64_t size, uint32_t
     list->items[list->count].base = base;
     list->items[list->count].size = size;
     list->items[list->count].resp = resp;
+    list->items[list->count].domain = domain;
     list->count++;
 }
 
-// Response of the 64-byte line at line_addr, zero for OKAY
+// Response of the 64-byte line at line_addr to a read of reading_domain (any write), zero for OKAY
 static uint32_t line_resp(const region_list *list, uint64_t line_addr)
 {
     size_t i;
     for (i = 0; i < list->count; i++) {
         const error_region *r = &list->items[i];
+        if (r->domain != ANY_DOMAIN && r->domain != reading_domain)
+            continue;
         if (r->size && r->base < line_addr + LINE_BYTES && line_addr < r->base + r->size)
             return r->resp;
     }
@@ -525,6 +539,20 @@ static uint32_t round_bf16(uint32_t a)
 
 static void log_push(int queue, uint32_t code, uint64_t cookie, uint64_t detail)
 {
+    // Every entry also goes to the history, which never overflows
+    if (history_count == history_capacity) {
+        history_capacity = history_capacity ? history_capacity * 2 : 256;
+        history = (log_entry *)realloc(history, history_capacity * sizeof(log_entry));
+        if (!history) {
+            fprintf(stderr, "emp_model: out of memory\n");
+            abort();
+        }
+    }
+    history[history_count].info = (code & 0xFF) | ((uint32_t)queue << 8);
+    history[history_count].cookie = cookie;
+    history[history_count].detail = detail;
+    history_count++;
+
     if (log_count == LOG_DEPTH) {
         if (log_overflow < LOG_OVERFLOW_MAX)
             log_overflow++;
@@ -929,6 +957,7 @@ static void run_descriptor(int queue, uint32_t ring_index)
     memset(&res, 0, sizeof(res));
     memset(&record, 0, sizeof(record));
     job.queue = queue;
+    reading_domain = (int)queue_domain(q);
     job.desc_addr = (q->ring + DESC_BYTES * ring_index) & ADDR_MASK;
     record.cpl_addr = cpl_addr;
 
@@ -1019,6 +1048,7 @@ static void reset_registers(void)
     memset(log_entries, 0, sizeof(log_entries));
     log_count = 0;
     log_overflow = 0;
+    history_count = 0;
 }
 
 static void ensure_ready(void)
@@ -1056,13 +1086,20 @@ unsigned long long emp_model_mem_read(unsigned long long addr)
 void emp_model_set_read_error(unsigned long long base, unsigned long long size, unsigned int resp)
 {
     ensure_ready();
-    region_set(&read_errors, base, size, resp);
+    region_set(&read_errors, base, size, resp, ANY_DOMAIN);
 }
 
 void emp_model_set_write_error(unsigned long long base, unsigned long long size, unsigned int resp)
 {
     ensure_ready();
-    region_set(&write_errors, base, size, resp);
+    region_set(&write_errors, base, size, resp, ANY_DOMAIN);
+}
+
+void emp_model_set_read_error_domain(unsigned long long base, unsigned long long size, unsigned int resp,
+                                     int domain)
+{
+    ensure_ready();
+    region_set(&read_errors, base, size, resp, domain);
 }
 
 // ---------------------------------------------------------------------------
@@ -1518,6 +1555,26 @@ void emp_model_log_get(int idx, unsigned int *info, unsigned long long *cookie, 
     *info = log_entries[idx].info;
     *cookie = log_entries[idx].cookie;
     *detail = log_entries[idx].detail;
+}
+
+int emp_model_history_count(void)
+{
+    ensure_ready();
+    return (int)history_count;
+}
+
+void emp_model_history_get(int idx, unsigned int *info, unsigned long long *cookie, unsigned long long *detail)
+{
+    ensure_ready();
+    if (idx < 0 || (size_t)idx >= history_count) {
+        *info = 0;
+        *cookie = 0;
+        *detail = 0;
+        return;
+    }
+    *info = history[idx].info;
+    *cookie = history[idx].cookie;
+    *detail = history[idx].detail;
 }
 
 int emp_model_job(unsigned int q, unsigned int n, unsigned long long *cpl_addr, unsigned long long *out_addr,

@@ -20,6 +20,12 @@ import "DPI-C" function void emp_model_set_write_error(input longint unsigned ba
                                                        input longint unsigned size,
                                                        input int unsigned resp);
 
+// Read error region that answers only reads issued for queues of one domain
+import "DPI-C" function void emp_model_set_read_error_domain(input longint unsigned base,
+                                                             input longint unsigned size,
+                                                             input int unsigned resp,
+                                                             input int domain);
+
 // Register access. The return value of a write is the expected PSLVERR, taking
 // every queue as idle unless enabled. CACHE_INVAL reads as zero, because the
 // model has no cache and so nothing pending.
@@ -35,6 +41,13 @@ import "DPI-C" function void emp_model_log_get(input int idx,
                                                output int unsigned info,
                                                output longint unsigned cookie,
                                                output longint unsigned detail);
+
+// Every log entry since reset in the same order, kept even when the log was full
+import "DPI-C" function int emp_model_history_count();
+import "DPI-C" function void emp_model_history_get(input int idx,
+                                                   output int unsigned info,
+                                                   output longint unsigned cookie,
+                                                   output longint unsigned detail);
 
 // Job n (counted from 0 since the queue was last enabled) of queue q as the
 // model ran it. bag_bytes is dim times the output element size.

@@ -127,12 +127,13 @@ module emp_axi_mem (
       end
     end
     b.ready_at = store.cycle + 64'(store.write_latency(aw.addr));
-    b.log_index = 32'(store.log_write(aw.id, aw.addr, aw.beats, aw.aw_cycle));
+    b.log_index = 32'(store.log_write(aw.id, aw.addr, aw.beats, aw.aw_cycle, b.resp));
     b_q[aw.id].push_back(b);
   endfunction
 
   // Read side
   int r_id;
+  logic [1:0] r_resp;
   always @(posedge clk or negedge rst_n) begin
     if (!rst_n) begin
       axi_arready <= 1'b0;
@@ -181,8 +182,9 @@ module emp_axi_mem (
           axi_rvalid <= 1'b1;
           axi_rid <= r_id[AXI_ID_W-1:0];
           axi_rdata <= store.read_line(rd_q[r_id][0].addr + ADDR_W'(rd_q[r_id][0].beat) * LINE_BYTES);
-          axi_rresp <= store.read_resp(rd_q[r_id][0].addr, rd_q[r_id][0].beat);
-          if (store.read_resp(rd_q[r_id][0].addr, rd_q[r_id][0].beat) != AXI_RESP_OKAY) store.rd_error_beats++;
+          r_resp = store.read_resp(rd_q[r_id][0].addr, rd_q[r_id][0].beat, r_id[AXI_ID_W-1:AXI_SUB_W]);
+          axi_rresp <= r_resp;
+          if (r_resp != AXI_RESP_OKAY) store.rd_error_beats++;
           axi_rlast <= (rd_q[r_id][0].beat + 9'd1 == rd_q[r_id][0].beats);
         end else begin
           axi_rvalid <= 1'b0;

@@ -55,6 +55,7 @@ package emp_tb_pkg;
     logic [ADDR_W-1:0] rerr_base [$];
     logic [ADDR_W:0]   rerr_size [$];
     logic [1:0]        rerr_resp [$];
+    int                rerr_domain [$];
     logic [ADDR_W-1:0] werr_base [$];
     logic [ADDR_W:0]   werr_size [$];
     logic [1:0]        werr_resp [$];
@@ -103,6 +104,7 @@ package emp_tb_pkg;
     longint unsigned wlog_aw_cycle [$];
     longint unsigned wlog_done_cycle [$];
     longint unsigned wlog_b_cycle [$];
+    logic [1:0]      wlog_resp [$];
 
     function int unsigned urand(input int unsigned n);
       return (n == 0) ? 0 : ($urandom % n);
@@ -245,8 +247,9 @@ package emp_tb_pkg;
     endfunction
 
     function int log_write(input logic [5:0] id, input logic [ADDR_W-1:0] addr, input int unsigned beats,
-                           input longint unsigned aw_cycle);
+                           input longint unsigned aw_cycle, input logic [1:0] resp);
       if (!write_log) return -1;
+      wlog_resp.push_back(resp);
       wlog_id.push_back(id);
       wlog_addr.push_back(addr);
       wlog_beats.push_back(beats);
@@ -258,9 +261,16 @@ package emp_tb_pkg;
 
     function void add_read_error(input logic [ADDR_W-1:0] base, input logic [ADDR_W:0] size,
                                            input logic [1:0] resp);
+      add_read_error_domain(base, size, resp, -1);
+    endfunction
+
+    // Fails only reads whose ID carries the domain, every read when the domain is -1
+    function void add_read_error_domain(input logic [ADDR_W-1:0] base, input logic [ADDR_W:0] size,
+                                        input logic [1:0] resp, input int domain);
       rerr_base.push_back(base);
       rerr_size.push_back(size);
       rerr_resp.push_back(resp);
+      rerr_domain.push_back(domain);
     endfunction
 
     function void add_write_error(input logic [ADDR_W-1:0] base, input logic [ADDR_W:0] size,
@@ -281,6 +291,7 @@ package emp_tb_pkg;
       rerr_base.delete();
       rerr_size.delete();
       rerr_resp.delete();
+      rerr_domain.delete();
       werr_base.delete();
       werr_size.delete();
       werr_resp.delete();
@@ -330,12 +341,15 @@ package emp_tb_pkg;
       return AXI_RESP_OKAY;
     endfunction
 
-    function logic [1:0] read_resp(input logic [ADDR_W-1:0] burst_addr, input int unsigned beat);
+    function logic [1:0] read_resp(input logic [ADDR_W-1:0] burst_addr, input int unsigned beat,
+                                   input logic [DOMAIN_W-1:0] domain);
       logic [1:0] resp;
       logic [ADDR_W-1:0] line_addr;
       resp = AXI_RESP_OKAY;
       line_addr = burst_addr + ADDR_W'(beat) * LINE_BYTES;
-      foreach (rerr_base[i]) if (line_hits(line_addr, rerr_base[i], rerr_size[i])) resp = worse(resp, rerr_resp[i]);
+      foreach (rerr_base[i])
+        if ((rerr_domain[i] < 0 || rerr_domain[i] == int'(domain)) && line_hits(line_addr, rerr_base[i], rerr_size[i]))
+          resp = worse(resp, rerr_resp[i]);
       foreach (berr_addr[i]) if (berr_addr[i] == burst_addr && berr_beat[i] == beat) resp = worse(resp, berr_resp[i]);
       return resp;
     endfunction
@@ -590,6 +604,26 @@ package emp_tb_pkg;
       byte unsigned data[$];
       for (int unsigned i = 0; i < bytes; i++) data.push_back(8'($urandom));
       mem_write_bytes(addr, data);
+    endfunction
+
+    // Error regions in the AXI memory and the model together
+    function void inject_read_error(input logic [47:0] base, input int unsigned bytes, input logic [1:0] resp,
+                                    input int domain = -1);
+      mem.add_read_error_domain(base, 49'(bytes), resp, domain);
+      if (domain < 0) emp_model_set_read_error(64'(base), 64'(bytes), 32'(resp));
+      else emp_model_set_read_error_domain(64'(base), 64'(bytes), 32'(resp), domain);
+    endfunction
+
+    function void inject_write_error(input logic [47:0] base, input int unsigned bytes, input logic [1:0] resp);
+      mem.add_write_error(base, 49'(bytes), resp);
+      emp_model_set_write_error(64'(base), 64'(bytes), 32'(resp));
+    endfunction
+
+    // Removes every error region from both
+    function void clear_injected_errors();
+      mem.clear_errors();
+      emp_model_set_read_error(64'd0, 64'h1_0000_0000_0000, 32'd0);
+      emp_model_set_write_error(64'd0, 64'h1_0000_0000_0000, 32'd0);
     endfunction
 
     function void watch_region(input logic [47:0] base, input int unsigned bytes);
@@ -2637,6 +2671,7 @@ package emp_tb_pkg;
     endtask
 
     `include "emp_tests_stress.svh"
+    `include "emp_tests_long.svh"
 
     // Test selection and the first reset
     task run();
@@ -2694,6 +2729,8 @@ package emp_tb_pkg;
         "wr_slow":    test_wr_slow();
         "ctl_blocked": test_ctl_blocked();
         "mean_short": test_mean_short();
+        "rsv_limit":  test_rsv_limit();
+        "stress_long_s1", "stress_long_s2", "stress_long_s3": test_stress_long();
         default: $fatal(1, "tb: unknown test %s", test_name);
       endcase
       $display("TEST PASSED");

@@ -285,3 +285,81 @@
       $display("mean_short: %0d mean bags of 1 to 3 rows, dimension 128, in %0d cycles, %.1f bags per 1,000 cycles",
                total_bags, vif.cycle - cycle0, rate);
     endtask
+
+    // Quota write whose outcome the test states on its own, besides the model's check in apb_write
+    task quota_write(input int d, input int ofs, input int unsigned value, input bit refused);
+      logic [31:0] rdata;
+      logic err;
+      int expected;
+      expected = emp_model_apb_write(32'(dreg(d, ofs)), value, 32'hF, 32'(PRIV));
+      apb_xfer(1'b1, dreg(d, ofs), value, 4'hF, PRIV, rdata, err);
+      if (err !== refused || expected != int'(refused))
+        $fatal(1, "tb: domain %0d register %h = %0d gave PSLVERR %0d, model %0d, expected %0d", d, ofs, value, err,
+               expected, refused);
+      if (!err) shadow[32'(dreg(d, ofs))] = value;
+      compare_reg(dreg(d, ofs), $sformatf("domain %0d register %h", d, ofs));
+    endtask
+
+    // Reservations may not eat into the last largest request of the shared pool, and a domain
+    // without a reservation still runs 33-line rows when the others have reserved everything
+    task test_rsv_limit();
+      desc_t desc;
+      int unsigned lens[$];
+      longint rows[$];
+      for (int d = 0; d < NUM_DOMAINS; d++) setup_domain(d);
+
+      // Maximums and reservations of one domain
+      quota_write(0, DREG_TAG_MAX, 32, 1'b1);
+      quota_write(0, DREG_TAG_MAX, 257, 1'b1);
+      quota_write(0, DREG_TAG_MAX, 33, 1'b0);
+      quota_write(0, DREG_TAG_RSV, 34, 1'b1);
+      quota_write(0, DREG_TAG_RSV, 33, 1'b0);
+      quota_write(0, DREG_TAG_MAX, 32, 1'b1);
+      quota_write(0, DREG_TAG_RSV, 0, 1'b0);
+      quota_write(0, DREG_TAG_MAX, 256, 1'b0);
+      quota_write(0, DREG_LINE_MAX, 32, 1'b1);
+      quota_write(0, DREG_LINE_MAX, 513, 1'b1);
+      quota_write(0, DREG_LINE_MAX, 40, 1'b0);
+      quota_write(0, DREG_LINE_RSV, 41, 1'b1);
+      quota_write(0, DREG_LINE_MAX, 512, 1'b0);
+
+      // Tag reservations up to 256 - 33 = 223 in all
+      for (int d = 0; d < 6; d++) quota_write(d, DREG_TAG_RSV, 32, 1'b0);
+      quota_write(6, DREG_TAG_RSV, 32, 1'b1);
+      quota_write(6, DREG_TAG_RSV, 31, 1'b0);
+      quota_write(7, DREG_TAG_RSV, 1, 1'b1);
+      quota_write(5, DREG_TAG_RSV, 33, 1'b1);
+      quota_write(5, DREG_TAG_RSV, 31, 1'b0);
+      quota_write(7, DREG_TAG_RSV, 1, 1'b0);
+
+      // Line reservations up to 512 - 33 = 479 in all
+      for (int d = 0; d < 7; d++) quota_write(d, DREG_LINE_RSV, 68, 1'b0);
+      quota_write(7, DREG_LINE_RSV, 4, 1'b1);
+      quota_write(7, DREG_LINE_RSV, 3, 1'b0);
+      quota_write(0, DREG_LINE_RSV, 69, 1'b1);
+
+      // Domain 7 reserves one tag and three lines, less than one of its rows, while domain 0
+      // saturates the bus with its reservation and the rest of the pool
+      setup_slot(0, 0, 512, 256, 128, FMT_BF16);
+      setup_slot(7, 0, 96, 2052, 512, FMT_FP32);
+      setup_queue(0, 0, 5);
+      setup_queue(1, 0, 5);
+      setup_queue(15, 7, 4);
+      for (int j = 0; j < 12; j++) begin
+        for (int q = 0; q < 2; q++) begin
+          random_job(q, 0, desc, 16, 32);
+          post_job(desc, 1'b0);
+        end
+      end
+      ring_doorbell(0);
+      ring_doorbell(1);
+      wait_cycles(2000);
+      for (int j = 0; j < 6; j++) begin
+        lens = '{8, 8};
+        rows.delete();
+        for (int i = 0; i < 16; i++) rows.push_back(urand(96));
+        build_job(15, 0, j % 4, 1'b0, 1'b0, j % 2, lens, rows, desc);
+        post_job(desc);
+      end
+      check_all();
+    endtask

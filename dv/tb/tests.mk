@@ -2,6 +2,7 @@
 TOP_TESTS := bf16_sum bag_one multi dims empty_one oob_zero stride72 negzero malformed rowerr reset util log_overflow \
              abort abort_one abort_idle fault_order cpl_order fairness fairness_mixed isolation \
              util_one_queue wr_slow ctl_blocked mean_short
+TOP_TESTS += rsv_limit stress_long_s1 stress_long_s2 stress_long_s3
 
 TOP_TB      := dv/tb/emp_tb_if.sv dv/tb/emp_tb_pkg.sv dv/tb/emp_axi_mem.sv dv/tb/tb_top.sv
 TOP_INC     := $(wildcard dv/tb/*.svh)
@@ -23,5 +24,5 @@ $(BUILD)/top/Vtb_top: $(RTL_SRC) $(RTL_F) $(TOP_TB) $(TOP_CHK) $(TOP_INC) dv/mod
 
 run-top-%:
 	@mkdir -p $(BUILD)/top
-	$(MAKE) --no-print-directory $(BUILD)/top/Vtb_top
+	$(if $(RUN_ONLY),,$(MAKE) --no-print-directory $(BUILD)/top/Vtb_top)
 	cd $(BUILD)/top && ./Vtb_top +TEST=$* $(RUNFLAGS)
