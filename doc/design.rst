@@ -60,8 +60,10 @@ issue order. Each item carries a row meta word (``RM_*`` fields):
 
 Other fields: ``jslot`` and ``domain`` of the job; ``bag`` and ``len`` (bag
 length); ``part`` (position mod 4), ``first`` (position below 4) and ``last``
-(last row of the bag, also set on EMPTY); the ``weight`` (1.0 unless weighted
-sum); ``dim``, ``fmt`` and ``mode`` of the job.
+(last row of the bag, also set on EMPTY); the ``weight`` (the sample weight in
+weighted sum, ``RN(1/len)`` on the rows of a mean bag, otherwise 1.0); ``dim``,
+``fmt`` and ``mode`` of the job; ``cache`` and ``slot``, the table slot and
+whether its rows take the cache path.
 
 Job faults ride the stream. emp_idx stops issuing a job's rows when it finds a
 fault and emits FAULT then END. emp_rob turns a row with an error response into
@@ -153,7 +155,9 @@ Interfaces
      - One R beat for a row tag; ``last`` is RLAST.
    * - ``rdq_tag_free_*``, ``rob_line_free_*``
      - rdq rob, sched
-     - One tag or one line returned per cycle, with its domain.
+     - One tag or one line returned per cycle, with its domain. A tag from
+       emp_rdq and one from emp_cache may return in the same cycle, also for
+       the same domain.
    * - ``rob_stop_*``
      - rob, idx
      - Stop issuing the job slot (a FAULT left the reorder buffer).
@@ -180,9 +184,10 @@ Interfaces
      - A completion record got its response: job slot, code, cookie, detail.
    * - ``sched_dfetch_room``, ``sched_idx_room``
      - sched, dfetch idx
-     - One bit per domain: the domain's holding FIFO for that source has a
-       free entry. A source offers only reads of domains whose bit is set, and
-       emp_sched takes such an offer in the cycle it is made.
+     - One bit per domain, from registers: the domain's holding FIFO for that
+       source has two free entries. A source offers only reads of domains
+       whose bit was set in the cycle before, and emp_sched takes such an
+       offer in the cycle it is made.
    * - ``rob_lookup_*``
      - rob, cache
      - One line of a cacheable ROW: domain, job slot, slot, line address, the
@@ -206,8 +211,9 @@ Interfaces
        merged waiter whose fill resolved without a read of its own.
    * - ``regs_s_inval``, ``cache_s_inval_pending``
      - regs, cache
-     - A pulse per slot starting an invalidation, and a level per slot until
-       its sweep is done.
+     - A pulse per slot starting an invalidation, in the first cycle the
+       slot's new register values are visible, and a level per slot until its
+       sweep is done.
    * - ``rob_bag_*``, ``wr_d_room``
      - rob wr, wr rob
      - A pulse with domain, job slot and dimension for every bag whose first
@@ -252,9 +258,10 @@ The cores are fixed-latency pipelines without back-pressure. ``out_valid`` is
 Resource accounting
 -------------------
 
-emp_sched charges a grant at selection: a control read takes one tag; a ROW
-takes ``nlines`` lines and one tag, or two tags when ``split < nlines``; every
-marker takes one line and no tag. In DWRR a ROW is charged 64 bytes a line, a
+emp_sched charges a grant at selection. A control read takes one tag. A ROW
+takes ``nlines`` lines and one tag, or two tags when ``split < nlines``, or
+``nlines`` tags when ``RM_CACHE`` is set (see `Row cache`_). Every marker takes
+one line and no tag. In DWRR a ROW is charged 64 bytes a line, a
 control read 64 bytes a beat and a marker 64 bytes, so a stream of markers
 cannot hold a domain's turn for free.
 
@@ -264,12 +271,34 @@ offer's domain as soon as that FIFO has room, and picks among the domains'
 held reads round robin, so a read of a domain that sits at its tag maximum
 never stops another domain's reads. A source offers a read only when its
 domain's FIFO has room (``sched_dfetch_room``, ``sched_idx_room``), so it never
-waits on a blocked domain and the other domains' reads still go out. Control reads get priority for two grants after
-each row grant, so neither class starves the other. emp_rdq returns a tag with
+waits on a blocked domain and the other domains' reads still go out. Room is
+reported while two entries are free, because a source registers its offer from
+the bit of the cycle before, and the read taken in that cycle may use the
+other entry. emp_dfetch picks a read two cycles before it offers it, so it also
+holds back the domain of the pick waiting in its request stage. Control reads
+get priority for two grants after each row grant, so neither class starves the
+other. emp_rdq returns a tag with
 ``rdq_tag_free_*`` when the burst's last beat has been routed, and emp_rob
 returns a line with ``rob_line_free_*`` when it leaves (released or dropped).
 The counters are exact, so emp_rdq and emp_rob never find their free lists
 empty for a granted request.
+
+Selection. Each domain's next row stream item is picked one cycle ahead and
+held in registers with its line, tag and byte need (emp_sched_cand). The
+selection cycle then starts from flops only: the candidates, the deficits and
+the quota counters. A granted domain has no candidate in the next cycle,
+because its queue shows the next head only after the pop, so a domain issues
+at most one row item every two cycles. Other domains can be granted in that
+cycle. The turn holder keeps its turn through the gap, and a domain in its gap
+counts as ready when the turn moves on, so the gap costs it no deficit. For
+example, with two saturating domains the turn holder is granted every other
+cycle and the other domain uses the cycles between from its own reservation.
+
+A control read of a domain is held back while it would leave too few tags
+under the domain's maximum for the domain's waiting row. Without this rule a
+steady stream of control reads could keep a cacheable row of many lines from
+ever fitting. In the gap cycle after each row grant the domain has no waiting
+row, so its control reads still go out.
 
 Row addresses. A ROW's ``sched_row_addr`` is the byte address of the row
 start. Its first burst starts at that address rounded down to 64 bytes and
@@ -281,7 +310,8 @@ Units
 
 emp_regs
    APB slave and the register map of the interface specification, with all
-   refusal rules, the interrupt logic and the 16-entry error log.
+   refusal rules, the interrupt logic and the 16-entry error log. The setup
+   phase (decode, read data, PSTRB merge) sits in emp_regs_apb.
 
 emp_abort
    Per-queue abort sequencing: holds ``abort_q_stop`` until the queue is no
@@ -295,12 +325,15 @@ emp_sched
    One grant per cycle. Control reads and row stream items; DWRR in bytes
    between domains with the turn-holding claim on the shared pool; round robin
    between a domain's queues at bag boundaries; tag and line quotas with
-   registered counters updated in the selection cycle.
+   registered counters updated in the selection cycle. The row candidates
+   sit in emp_sched_cand, the control-read holding FIFOs in emp_sched_ctl and
+   the counters in emp_sched_acct.
 
 emp_idx
-   Per-queue offset, index and weight streams into 16 staging lines per queue;
-   bag splitting, bounds checks, fault detection in position order, row
-   address multiply and the per-queue row stream FIFOs.
+   Per-queue offset, index and weight streams into 16 staging lines per queue,
+   read ahead across job boundaries; bag splitting, bounds checks, fault
+   detection in position order, mean reciprocals, row address multiply and the
+   per-queue row stream FIFOs. See `Index streams`_.
 
 emp_rdq
    256 tags over 64 IDs, per-ID tag lists, AR issue and R routing by tag.
@@ -323,10 +356,18 @@ emp_red
    finisher.
 
 emp_wr
-   Output rounding, beat packing per job, AW/W/B, per-job write counts and
-   the completion records in ring order per queue. A burst closes at 16 beats,
-   at a 4 KB boundary and at the end of every bag. Each queue can have eight
-   bursts waiting for their responses.
+   Output rounding, beat packing per job behind a two-entry skid buffer,
+   AW/W/B, per-job write counts, the completion records in ring order per
+   queue and the output room per domain. A burst closes at 16 beats, at a 4 KB
+   boundary and at the end of every bag. Each queue can have 16 bag bursts
+   waiting for their responses, and each job slot one more write for its flush
+   or its record.
+
+Port headers. Every size and field width of the block is a localparam in
+``rtl/include/emp_defs.vh``. In Verilog-2005 a localparam is visible only after
+its declaration, so a unit whose ports use these widths lists its port names in
+the module header and declares them, with named widths, after the include. The
+common cells and emp_abort take their sizes as parameters and use ANSI headers.
 
 RAMs
 ----
@@ -352,6 +393,14 @@ between reads. That must be checked against the real macros before tape-out.
      - emp_rob
    * - Reorder meta
      - 512 x meta
+     - 1R1W
+     - emp_rob
+   * - Reorder row links
+     - 512 x 9
+     - 1R1W
+     - emp_rob
+   * - Reorder tags (row, fill, MSHR)
+     - 256 x 15
      - 1R1W
      - emp_rob
    * - Staging
@@ -390,8 +439,20 @@ between reads. That must be checked against the real macros before tape-out.
      - 32 x 512
      - 1R1W
      - emp_cache
+   * - MSHR waiter lists
+     - 256 x 27
+     - 1R1W
+     - emp_cache
+   * - Cache output queues
+     - 32 x 512
+     - 1R1W
+     - emp_cache
    * - Job parameters, status, record results
      - 64 x 137, 64 x 96, 64 x 184
+     - 1R1W
+     - emp_wr
+   * - Outstanding writes
+     - 320 x 48
      - 1R1W
      - emp_wr
 
@@ -420,28 +481,40 @@ one of four outcomes:
      - What happens
    * - Hit
      - The data RAM of the hitting way is read and the line is written into
-       the requester's reorder line. The line's tag is returned at once.
+       the requester's reorder line.
    * - Allocate
      - A free MSHR takes the line, the requester becomes its first waiter and
        a one-beat fill read goes out through emp_rob on the requester's own
        tag, so the fill is charged to the allocating domain.
    * - Merge
-     - The line has an MSHR that accepts waiters and its list has room. The
-       requester joins it and keeps its reserved tag until the fill resolves.
+     - The line has an MSHR whose fill has not arrived, which is not marked,
+       and whose list has room. The requester joins it and keeps its reserved
+       tag until the fill resolves. A merge in the cycle the fill arrives
+       joins that fill.
    * - Uncached
-     - No MSHR is free, the matching MSHR is full, marked or has failed, the
-       domain's way mask is empty, or the slot has an invalidation pending.
+     - No MSHR is free, the matching MSHR is full, marked or already has its
+       fill, the domain's way mask is empty, or the slot has an invalidation
+       pending.
        A one-beat read goes out on the requester's tag into its own line and
        is never installed.
 
-The lookup pipeline never waits for memory. It stalls only when the buffers
-of hits, replays and outgoing reads are full.
+The lookup pipeline never waits for memory. Stage 1 holds its lookup only
+while the buffers of hits, replays and outgoing reads are full, for one cycle
+when an install writes the data RAM of the way that a hit must read, and in a
+cycle that the invalidation walk takes. A held lookup reads its set's tags
+again, so it always decides on tags at most one install old.
 
 Fills. The fill's R beat lands in the first waiter's reorder line through the
 ordinary R path, and emp_rob copies it to the cache one cycle later
 (``rob_fill_*``). The cache writes it into the MSHR's fill buffer (32 x 512,
-1R1W), replays it to the other waiters one at a time and installs it. Each
-replay returns the waiter's tag. The install picks a way allowed by the
+1R1W) and queues the MSHR for the fill engine. The engine takes one MSHR at a
+time, installs the line in its first cycle and then replays it to the other
+waiters one per cycle. Each replay returns the waiter's tag. A lookup that
+merges in the cycle the fill arrives is counted in and replayed like the
+others. From the next cycle the MSHR takes no new waiter, because it may be
+freed before a late waiter could be replayed, and a lookup that matches it
+goes uncached until the installed line is visible in the tags. The install
+picks a way allowed by the
 allocating domain's WAY_MASK: the lowest-numbered invalid allowed way, else
 the least recently used allowed way. LRU order is kept per set in flops and
 updated by hits and installs. The MSHR is freed when its replays are done and
@@ -471,17 +544,26 @@ the cache.
 Invalidation. A slot is invalidated when any of its registers is written and
 when software writes its bit to CACHE_INVAL. ``regs_s_inval`` sets the slot's
 pending bit. The sweep takes one pending slot at a time, computes its extent
-from the slot registers as they are at the start, marks every MSHR whose line
-lies in the extent, and then walks the 256 sets in lookup cycles that are
-otherwise idle, clearing every valid line in the extent. A marked MSHR
-delivers its fill to its waiters but never installs it and takes no new
-waiter. While a slot's pending bit is set, lookups of that slot go uncached.
-A new request for a slot whose sweep is running keeps its pending bit set and
-runs the sweep again, so the last sweep always sees the final registers.
+from the slot registers as they are at the start, and then walks the 256 sets
+through the tag read port, clearing every valid line in the extent. The walk
+uses lookup cycles that are otherwise idle. Idle cycles alone would let a
+steady lookup stream hold a sweep off indefinitely, so after three cycles
+without one the walk takes the fourth. The walk of one slot therefore ends
+within 1,024 cycles under any load, and the whole sweep within 1,056 cycles of
+its request when no other slot is pending. During the first 32 cycles of the
+walk the sweep also reads every MSHR and marks those whose line lies in the
+extent. Installs wait until the last mark has landed, because an install of a
+fill not yet marked could otherwise land in a set the walk has already passed.
+A marked MSHR delivers its fill to its waiters but never installs it and takes
+no new waiter. While a slot's pending bit is set, lookups of that slot go
+uncached, starting in the cycle of the request. A new request for a slot whose
+sweep is running keeps its pending bit set and runs the sweep again, so the
+last sweep always sees the final registers.
 
-Tags. The scheduler charges a cacheable ROW ``nlines`` tags at grant. A line
-that hits or whose merged fill is replayed returns its tag through
-``cache_tag_free_*``. An allocating line's fill, an uncached line and a
+Tags. The scheduler charges a cacheable ROW ``nlines`` tags at grant. Every
+write that emp_rob takes on ``cache_wr_*`` (a hit, a replay or an error for a
+waiter) returns that line's tag through ``cache_tag_free_*`` in the next
+cycle, so the cache returns at most one tag per cycle. An allocating line's fill, an uncached line and a
 re-issued waiter each hold a physical emp_rdq tag, returned by emp_rdq when the
 beat has been routed. So the scheduler's counts always cover the physical tags
 in use, and the quota proofs hold as before.
@@ -490,20 +572,150 @@ Output room
 -----------
 
 A domain whose write responses come back slowly must hold back only its own
-output. emp_wr keeps, per queue, the bursts it has issued that wait for their
-B response. Before emp_rob releases a domain's next item it checks
-``wr_d_room`` for the domain, and each time it releases a bag's first line it
-tells emp_wr with ``rob_bag_*``. emp_wr clears the domain's bit while its
-queues could not issue every burst of the bags already released, plus one
-more bag, without waiting for a B response. A bag that has left emp_rob can
-therefore always be written, and the shared lanes, finisher and writer never
-wait on one domain's responses. ``wr_d_room`` is registered and may lag the
-pulses by two cycles, and emp_wr keeps enough margin for two bags in that time.
+output. Before emp_rob releases a domain's next item it checks ``wr_d_room``
+for the domain, and each time it releases a bag's first line it tells emp_wr
+with ``rob_bag_*``. emp_wr clears the domain's bit while its queues could not
+issue every burst of the bags already released, plus one more bag, without
+waiting for a B response. A bag that has left emp_rob can therefore always be
+written, and the shared lanes, finisher and writer never wait on one domain's
+responses.
+
+Every write of a queue takes an entry of the queue's table of writes waiting
+for B, which has 20 entries. Each queue may have 16 bag bursts waiting, and
+each job slot has a place of its own outside that budget for its flush burst
+and then its completion record. A job never has both open at once, because
+its record goes out only after the B of its last burst, so the four job slots
+need four places.
+
+Burst bound. A bag closes bursts only for the beats it completes. Its last,
+partly filled beat goes out with the job's next bag, or as the flush when the
+job's FAULT or END arrives. A bag of ``b`` bytes that starts 48 bytes into a
+beat completes the most beats, ``n = floor((b + 48) / 64)``. A run of ``n``
+beats splits at 16 beats and at most once at a 4 KB boundary, so it needs at
+most ``1 + ceil((n - 1) / 16)`` bursts. emp_wr works out this bound per job
+slot from the dimension and output format of the job broadcast.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Output
+     - Dimension
+     - Bursts per bag
+   * - BF16
+     - 8 to 32
+     - 1
+   * - BF16
+     - 40 to 512
+     - 2
+   * - FP32
+     - 8 to 16
+     - 1
+   * - FP32
+     - 24 to 272
+     - 2
+   * - FP32
+     - 280 to 512
+     - 3
+
+For example, an FP32 bag at dimension 512 that starts 16 bytes into a beat
+touches 33 beats and completes 32. If the first of them is the last beat of a
+4 KB page, it closes bursts of 1, 16 and 15 beats, and the 33rd beat leaves
+with the next bag.
+
+Load. The load of a queue is the bound of every bag that emp_rob has released
+and the packer has not finished, plus every closed bag burst still waiting
+for its B response. A pulse adds the bag's bound, and the bag gives it back
+when its last group leaves the packer, so a bag in the packer is counted
+twice for a while, once by its bound and once by the bursts it has closed. A
+released bag that a FAULT or an abort cuts is never written, and it gives its
+bound back when the job's FAULT or END reaches the packer. Bags of one slot
+reach the packer in release order and a FAULT or END cuts at most one of
+them, so a bag is still charged exactly when the slot has seen an odd number
+of pulses and finished bags, and one bit per slot tracks it.
+
+Room. A domain has room while every one of its queues has a load of at most
+``16 - 3 * 3 = 7``, which leaves room for three bags of the largest bound. Two
+of them cover the pulses that emp_rob can send while the registered bit still
+shows the old load, and the third covers the bag in the packer, whose closed
+bursts are counted on top of its bound. The bit seen with a pulse in cycle
+``t`` reflects the loads up to cycle ``t - 2``. So a load is at most 7 two
+cycles before a pulse, the pulses of cycles ``t - 1`` and ``t`` add at most 6,
+and the bag in the packer at most 3 more, and a queue never holds more than 16
+bag entries. With the job slots' own places, no burst and no completion
+record ever waits for a free entry. Queues
+join domains through the pulses themselves, which carry the domain and the
+job slot. A queue moves to another domain only while idle, when its load is
+zero.
 
 Mean pooling. emp_idx computes ``RN(1/len)`` when the offsets give a bag's
 length and sends it in the ``RM_WEIGHT`` field of every item of a mean bag.
 emp_deq applies the weight only in weighted sum, so the finisher reads the
-reciprocal from the bag's meta and never waits for it.
+reciprocal from the bag's meta and never waits for it. An EMPTY item carries 1.0.
+
+Index streams
+-------------
+
+emp_idx keeps each queue's row stream running across job boundaries, so a
+queue with short jobs still keeps the bus busy. A job is written into two job
+RAMs (array fields and walk fields, 64 entries by job slot) when it is
+broadcast, and from then on every stage of the queue works through its jobs in
+ring order, each running ahead of the next stage. The stages per queue are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 18 82
+
+   * - Stage
+     - What it does
+   * - Offset fetch
+     - Reads the offsets of the queue's jobs in order, up to three jobs ahead
+       of the walker. A malformed job is skipped.
+   * - Splitter
+     - Turns offsets into bag records (length, or a fault) in a 16-entry FIFO.
+       At a job's first offset it starts the job's index and weight streams
+       at ``offsets[0]``.
+   * - Fill
+     - Copies entries out of arrived staging lines into six-entry buffers per
+       stream, with the bounds check of every index.
+   * - Walker
+     - Pairs bag records with index and weight entries and emits one item per
+       cycle: ROW, ZERO, EMPTY or FAULT, then END.
+   * - Output
+     - Computes the row address, ``nlines`` and ``split`` in two stages and
+       keeps four items per queue. The head drives ``idx_row_*``.
+
+The 16 staging lines of a queue are three rings: offsets in lines 0 to 3 and
+indices in lines 4 to 15. In weighted sum the index ring is lines 4 to 11 and
+the weights take lines 12 to 15. The layout changes only when the index and
+weight rings are empty, so a queue that alternates between weighted sum and
+another mode waits for its rings to drain at each change. A stream reads its
+part of an array in line-aligned pieces of up to four lines that stay inside
+a 256-byte block and inside the ring, and offers a piece only when all of its
+lines are free. The next job's segment starts where the last one ended in the
+ring, so the index stream of job ``n+1`` is read while job ``n`` is still
+walking its last bags. For example, with bags of 32 int32 indices the index
+ring holds six bags, so the next job's first index lines are requested about
+six bags before the current job's END, and its offsets long before that.
+
+Array reads are offered one at a time, round robin between queues whose
+domain has its ``sched_idx_room`` bit set. The offer is registered, so a
+queue is not picked while an offer for its domain is still on the bus, which
+keeps two offers of one domain from taking its last holding entry twice.
+
+Mean bags. One shared ``emp_fp32_recip`` (latency 27) serves all queues, one
+bag per cycle, round robin. The splitter sends a mean bag's length to it when
+it writes the bag record, and the record is not handed to the walker until the
+reciprocal has come back. The 16-entry FIFO covers the latency for bags of two
+rows at one item per cycle.
+
+Cuts. A queue abort (``abort_q_stop``, registered) makes the walker emit
+FAULT(ABORTED) at its current position and END. Every later job of the queue,
+prefetched or not, is loaded and gets FAULT(ABORTED) and END with no row, and
+no new array read is offered for the queue. A stop from emp_rob (``rob_stop_*``)
+emits only END, because the FAULT is already in the stream. In both cases the
+walker drains the job before its END: staging lines, entries and bag records
+of the job are dropped, and reads still in flight are waited for, so a beat
+never lands in a line that a later job owns.
 
 Cache line protocol
 -------------------
@@ -614,11 +826,20 @@ rules of the neighbouring units:
   holds at most eight reads in flight and keeps ARREADY low while full.
 * emp_rob sees items with a legal kind, ``nlines`` and ``split``, a tag per
   burst that no burst in flight holds, and row beats only for bursts in
-  flight with RLAST on the last one. At most four bursts are in flight.
+  flight with RLAST on the last one. At most four bursts are in flight,
+  the cache's one-beat reads included. The cache side is free: lookups may
+  be refused in any cycle, and one-beat reads and cache writes may name any
+  line and row, with only the rule that a request holds until it is taken.
+  The properties therefore hold whatever the cache answers.
 * emp_sched_acct sees static quotas that obey the quota rules of the
   register specification, at most one grant per cycle of at most 33 units
-  and only where its fit outputs allow, and returns only for a domain that
-  holds one.
+  and only where its fit outputs allow, and returns on two ports that never
+  give back more than a domain holds. Both ports may return to one domain in
+  the same cycle.
+* emp_sched sees descriptor and array reads offered only for domains whose
+  room bit was set in the cycle before, held until taken. The k-induction
+  needs three steps, because the room bit of a cycle says nothing about the
+  holding FIFO of an arbitrary earlier state.
 * emp_abort needs no assumption.
 
 The properties are the following.
@@ -638,11 +859,13 @@ emp_rob
 
 emp_sched
    A grant goes only to a domain whose row or control read fits its line and
-   tag counters, and at most one domain is granted per cycle. The counters
+   tag counters, and at most one domain is granted per cycle. A descriptor or
+   array read offered for a domain whose room bit was set in the cycle before
+   is taken in the cycle it is offered. The counters
    (emp_sched_acct, proved on its own with the tag and line sizes of
    emp_sched) never exceed a domain's maximum, the free count never exceeds
-   the total, a return never finds a count of zero, and each domain's count
-   equals its grants minus its returns. For this proof the grants are
+   the total, the returns of a cycle never exceed a domain's count, and each
+   domain's count equals its grants minus its returns. For this proof the grants are
    assumed to follow the fit outputs, which the first proof shows.
 
 emp_abort
@@ -682,6 +905,11 @@ emp_abort
      - 9 cycles
      - Pass
    * - Grants only where the counters fit, one per cycle
+     - emp_sched
+     - k-induction, smtbmc yices
+     - Unbounded
+     - Pass
+   * - An offer made with room is taken at once
      - emp_sched
      - k-induction, smtbmc yices
      - Unbounded

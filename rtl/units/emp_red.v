@@ -7,27 +7,30 @@
 // copied from the accumulator banks in cycles the lanes leave a bank's read
 // port free.
 module emp_red (
-    clk,
-    rst_n,
-    deq_chunk_valid,
-    red_chunk_ready,
-    deq_chunk_data,
-    deq_chunk_meta,
-    deq_chunk_index,
-    deq_chunk_last,
-    red_out_valid,
-    wr_out_ready,
-    red_out_data,
-    red_out_group,
-    red_out_last,
-    red_out_meta
+    input  wire          clk,
+    input  wire          rst_n,
+
+    // Chunks from emp_deq
+    input  wire          deq_chunk_valid,
+    output wire          red_chunk_ready,
+    input  wire [1023:0] deq_chunk_data,
+    input  wire [194:0]  deq_chunk_meta,
+    input  wire [3:0]    deq_chunk_index,
+    input  wire          deq_chunk_last,
+
+    // Finished groups to emp_wr
+    output wire          red_out_valid,
+    input  wire          wr_out_ready,
+    output wire [255:0]  red_out_data,
+    output wire [5:0]    red_out_group,
+    output wire          red_out_last,
+    output wire [194:0]  red_out_meta
 );
 
 `include "emp_defs.vh"
 
     localparam FIN_SLOTS   = 2;
     localparam ACC_ADDR_W  = DOMAIN_W + CHUNK_ID_W;
-    localparam ACC_DEPTH   = NUM_DOMAINS * CHUNKS_PER_ROW;
     localparam FWD_ADDR_W  = 2 + ACC_ADDR_W;
     localparam BUF_ADDR_W  = 1 + CHUNK_ID_W;
     localparam PTR_W       = CHUNK_ID_W + 1;
@@ -36,25 +39,7 @@ module emp_red (
     localparam SEQ_W       = 3;
     localparam CLAIM_W     = DOMAIN_W + SEQ_W + PARTIALS + CHUNK_ID_W;
     localparam ADD_LAT     = 4;
-    localparam RECIP_LAT   = 28;
     localparam OUT         = ADD_LAT + 1;
-    localparam [FP_W-1:0] POS_ZERO = 32'h0000_0000;
-    localparam [FP_W-1:0] NEG_ZERO = 32'h8000_0000;
-
-    input  wire                    clk;
-    input  wire                    rst_n;
-    input  wire                    deq_chunk_valid;
-    output wire                    red_chunk_ready;
-    input  wire [CHUNK_W-1:0]      deq_chunk_data;
-    input  wire [RM_W-1:0]         deq_chunk_meta;
-    input  wire [CHUNK_ID_W-1:0]   deq_chunk_index;
-    input  wire                    deq_chunk_last;
-    output wire                    red_out_valid;
-    input  wire                    wr_out_ready;
-    output wire [FIN_W-1:0]        red_out_data;
-    output wire [FIN_GROUP_W-1:0]  red_out_group;
-    output wire                    red_out_last;
-    output wire [RM_W-1:0]         red_out_meta;
 
     // ZERO expansion
     // A ZERO row may arrive as one item. We replay it as zero chunks up to the
@@ -87,22 +72,22 @@ module emp_red (
     wire [CHUNK_W-1:0] in_data = in_zero_row ? {CHUNK_W{1'b0}} : deq_chunk_data;
 
     // Domain contexts
-    reg [LEN_W-1:0]       rows_left [0:NUM_DOMAINS-1];
+    reg [NUM_DOMAINS*LEN_W-1:0] rows_left;
     reg [NUM_DOMAINS-1:0] row_final;
     reg [NUM_DOMAINS-1:0] claim_wait;
 
     // Bag count per domain
     // Bags of one domain seen together in the lane stages are at most four
     // apart, so three bits tell them apart.
-    reg [SEQ_W-1:0]       bag_seq   [0:NUM_DOMAINS-1];
+    reg [NUM_DOMAINS*SEQ_W-1:0] bag_seq;
 
     // Position bookkeeping
     wire             bag_start = in_row && in_first && (in_part == 2'd0);
     wire             row_start = in_row && (in_index == {CHUNK_ID_W{1'b0}});
-    wire [LEN_W-1:0] remaining = bag_start ? in_len : rows_left[in_domain];
+    wire [LEN_W-1:0] remaining = bag_start ? in_len : rows_left[in_domain*LEN_W +: LEN_W];
     wire             is_final  = row_start ? (remaining <= PARTIALS[LEN_W-1:0]) : row_final[in_domain];
     wire             bag_begin = bag_start && row_start;
-    wire [SEQ_W-1:0] in_seq    = bag_seq[in_domain] + {{(SEQ_W-1){1'b0}}, bag_begin};
+    wire [SEQ_W-1:0] in_seq    = bag_seq[in_domain*SEQ_W +: SEQ_W] + {{(SEQ_W-1){1'b0}}, bag_begin};
     wire             bag_done  = in_row && in_bag_last && in_last;
 
     // Partials a bag wrote follow from its length
@@ -119,8 +104,8 @@ module emp_red (
     reg  [FIN_SLOTS-1:0] slot_claimed;
     reg  [DOMAIN_W-1:0]  slot_domain  [0:FIN_SLOTS-1];
     reg  [PARTIALS-1:0]  slot_written [0:FIN_SLOTS-1];
-    reg  [PTR_W-1:0]     copy_ptr     [0:FIN_SLOTS*PARTIALS-1];
-    reg  [PTR_W-1:0]     copy_end     [0:FIN_SLOTS*PARTIALS-1];
+    wire [PTR_W-1:0]     copy_ptr     [0:FIN_SLOTS*PARTIALS-1];
+    wire [PTR_W-1:0]     copy_end     [0:FIN_SLOTS*PARTIALS-1];
     reg                  claim_ptr;
     reg                  free_ptr;
     wire                 fin_free_valid;
@@ -237,22 +222,19 @@ module emp_red (
     wire [PARTIALS-1:0]   claim_written = claim_direct ? in_written : queue_written;
     wire [CHUNK_ID_W-1:0] claim_last    = claim_direct ? last_chunk : queue_last;
 
-    integer d;
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            for (d = 0; d < NUM_DOMAINS; d = d + 1) begin
-                rows_left[d] <= {LEN_W{1'b0}};
-                bag_seq[d]   <= {SEQ_W{1'b0}};
-            end
+            rows_left  <= {NUM_DOMAINS*LEN_W{1'b0}};
+            bag_seq    <= {NUM_DOMAINS*SEQ_W{1'b0}};
             row_final  <= {NUM_DOMAINS{1'b0}};
             claim_wait <= {NUM_DOMAINS{1'b0}};
         end else begin
             if (accept && row_start) begin
-                rows_left[in_domain] <= remaining - 1'b1;
+                rows_left[in_domain*LEN_W +: LEN_W] <= remaining - 1'b1;
                 row_final[in_domain] <= is_final;
             end
             if (accept && bag_begin) begin
-                bag_seq[in_domain] <= in_seq;
+                bag_seq[in_domain*SEQ_W +: SEQ_W] <= in_seq;
             end
             if (claim_pop) begin
                 claim_wait[queue_domain] <= 1'b0;
@@ -263,52 +245,15 @@ module emp_red (
         end
     end
 
-    // Reciprocal of the bag length, started with the bag's last chunk
-    wire            recip_start = accept && bag_done && (in_mode == MODE_MEAN);
-    wire            recip_done;
-    wire [FP_W-1:0] recip_value;
-    wire            recip_valid;
-    wire [FP_W-1:0] recip_head;
-    wire            recip_pop;
-    wire            recip_ready_unused;
-    wire [EVENT_CNT_W-1:0] recip_count_unused;
-
-    emp_fp32_recip #(
-        .LATENCY (RECIP_LAT)
-    ) u_recip (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .in_valid  (recip_start),
-        .len       (in_len),
-        .out_valid (recip_done),
-        .recip     (recip_value)
-    );
-
-    emp_fifo #(
-        .WIDTH (FP_W),
-        .DEPTH (EVENT_DEPTH),
-        .CNT_W (EVENT_CNT_W)
-    ) u_recip_fifo (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .in_valid  (recip_done),
-        .in_ready  (recip_ready_unused),
-        .in_data   (recip_value),
-        .out_valid (recip_valid),
-        .out_ready (recip_pop),
-        .out_data  (recip_head),
-        .count     (recip_count_unused)
-    );
-
     // Lane pipeline control, stage 1 is the adder input
-    reg                  valid_s  [1:OUT];
+    reg [OUT:1]          valid_s;
     reg                  row_s    [1:OUT];
     reg                  first_s  [1:OUT];
     reg                  max_s    [1:OUT];
     reg                  final_s  [1:OUT];
     reg [SEQ_W-1:0]      seq_s    [1:OUT];
     reg                  event_s  [1:OUT];
-    reg                  direct_s [1:OUT];
+    reg [OUT:1]          direct_s;
     reg                  dslot_s  [1:OUT];
     reg [FWD_ADDR_W-1:0] addr_s   [1:OUT];
     reg [RM_W-1:0]       meta_s   [1:OUT];
@@ -331,17 +276,11 @@ module emp_red (
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            for (stage = 1; stage <= OUT; stage = stage + 1) begin
-                valid_s[stage]  <= 1'b0;
-                direct_s[stage] <= 1'b0;
-            end
+            valid_s  <= {OUT{1'b0}};
+            direct_s <= {OUT{1'b0}};
         end else begin
-            valid_s[1]  <= accept;
-            direct_s[1] <= claim_tag[0];
-            for (stage = 2; stage <= OUT; stage = stage + 1) begin
-                valid_s[stage]  <= valid_s[stage-1];
-                direct_s[stage] <= direct_s[stage-1] || claim_tag[stage-1];
-            end
+            valid_s  <= {valid_s[OUT-1:1], accept};
+            direct_s <= {direct_s[OUT-1:1] | claim_tag[OUT-1:1], claim_tag[0]};
         end
     end
 
@@ -369,9 +308,7 @@ module emp_red (
         end
     end
 
-    wire [1:0]            part_s1      = addr_s[1][FWD_ADDR_W-1:ACC_ADDR_W];
-    wire [1:0]            part_out     = addr_s[OUT][FWD_ADDR_W-1:ACC_ADDR_W];
-    wire [ACC_ADDR_W-1:0] acc_addr_out = addr_s[OUT][ACC_ADDR_W-1:0];
+    wire [1:0] part_out = addr_s[OUT][FWD_ADDR_W-1:ACC_ADDR_W];
 
     // Copy range of the claiming bag
     // A written partial is copied from chunk 0 up to its first chunk still in
@@ -434,35 +371,15 @@ module emp_red (
     wire [PARTIALS-1:0] copy_read = copy_grant[0] | copy_grant[1];
 
     // Slot bookkeeping
-    integer s;
-    integer p;
-
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
             slot_claimed <= {FIN_SLOTS{1'b0}};
             claim_ptr    <= 1'b0;
             free_ptr     <= 1'b0;
-            for (s = 0; s < FIN_SLOTS; s = s + 1) begin
-                for (p = 0; p < PARTIALS; p = p + 1) begin
-                    copy_ptr[s*PARTIALS+p] <= {PTR_W{1'b0}};
-                    copy_end[s*PARTIALS+p] <= {PTR_W{1'b0}};
-                end
-            end
         end else begin
-            for (s = 0; s < FIN_SLOTS; s = s + 1) begin
-                for (p = 0; p < PARTIALS; p = p + 1) begin
-                    if (copy_grant[s][p]) begin
-                        copy_ptr[s*PARTIALS+p] <= copy_ptr[s*PARTIALS+p] + 1'b1;
-                    end
-                end
-            end
             if (claim) begin
                 slot_claimed[claim_ptr] <= 1'b1;
                 claim_ptr <= !claim_ptr;
-                for (p = 0; p < PARTIALS; p = p + 1) begin
-                    copy_ptr[claim_ptr*PARTIALS+p] <= {PTR_W{1'b0}};
-                    copy_end[claim_ptr*PARTIALS+p] <= claim_end[p];
-                end
             end
             if (fin_free_valid) begin
                 slot_claimed[free_ptr] <= 1'b0;
@@ -478,12 +395,41 @@ module emp_red (
         end
     end
 
-    // Accumulator banks, one per partial
-    wire [CHUNK_W-1:0]  lane_result;
-    wire [CHUNK_W-1:0]  acc_rdata [0:PARTIALS-1];
-    wire                acc_write = valid_s[OUT] && row_s[OUT];
-    wire [DOMAIN_W-1:0] copy_domain [0:PARTIALS-1];
-    wire [PTR_W-1:0]    copy_chunk  [0:PARTIALS-1];
+    // Copy range per slot and partial, restarted by the claim
+    generate
+        for (slot = 0; slot < FIN_SLOTS; slot = slot + 1) begin : g_copy
+            localparam [0:0] SLOT_ID = slot;
+
+            for (part = 0; part < PARTIALS; part = part + 1) begin : g_part
+                reg [PTR_W-1:0] ptr;
+                reg [PTR_W-1:0] limit;
+
+                always @(posedge clk or negedge rst_n) begin
+                    if (!rst_n) begin
+                        ptr   <= {PTR_W{1'b0}};
+                        limit <= {PTR_W{1'b0}};
+                    end else if (claim && (claim_ptr == SLOT_ID)) begin
+                        ptr   <= {PTR_W{1'b0}};
+                        limit <= claim_end[part];
+                    end else if (copy_grant[slot][part]) begin
+                        ptr <= ptr + 1'b1;
+                    end
+                end
+
+                assign copy_ptr[slot*PARTIALS+part] = ptr;
+                assign copy_end[slot*PARTIALS+part] = limit;
+            end
+        end
+    endgenerate
+
+    // Accumulator banks and lanes
+    wire                           acc_write = valid_s[OUT] && row_s[OUT];
+    wire [DOMAIN_W-1:0]            copy_domain [0:PARTIALS-1];
+    wire [PTR_W-1:0]               copy_chunk  [0:PARTIALS-1];
+    wire [PARTIALS-1:0]            bank_read = lane_read | copy_read;
+    wire [PARTIALS*ACC_ADDR_W-1:0] bank_raddr;
+    wire [PARTIALS*CHUNK_W-1:0]    bank_rdata;
+    wire [CHUNK_W-1:0]             through_data;
 
     generate
         for (part = 0; part < PARTIALS; part = part + 1) begin : g_bank
@@ -492,77 +438,27 @@ module emp_red (
 
             assign copy_domain[part] = slot_domain[source];
             assign copy_chunk[part]  = copy_ptr[{source, PART_ID}];
-
-            emp_ram_1r1w #(
-                .WIDTH  (CHUNK_W),
-                .DEPTH  (ACC_DEPTH),
-                .ADDR_W (ACC_ADDR_W)
-            ) u_acc (
-                .clk   (clk),
-                .re    (lane_read[part] || copy_read[part]),
-                .raddr (lane_read[part] ? {in_domain, in_index} : {copy_domain[part], copy_chunk[part][CHUNK_ID_W-1:0]}),
-                .rdata (acc_rdata[part]),
-                .we    (acc_write && (part_out == part)),
-                .waddr (acc_addr_out),
-                .wdata (lane_result)
-            );
+            assign bank_raddr[part*ACC_ADDR_W +: ACC_ADDR_W] = lane_read[part] ?
+                                                               {in_domain, in_index} :
+                                                               {copy_domain[part], copy_chunk[part][CHUNK_ID_W-1:0]};
         end
     endgenerate
 
-    // Forwarding
-    // The chunk four items ahead is on the adder output and the one five
-    // ahead is being written, so neither is in the RAM data yet.
-    reg                  wt_valid;
-    reg [FWD_ADDR_W-1:0] wt_addr;
-    reg [CHUNK_W-1:0]    wt_data;
-
-    always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-            wt_valid <= 1'b0;
-        end else begin
-            wt_valid <= acc_write;
-        end
-    end
-
-    always @(posedge clk) begin
-        wt_addr <= addr_s[OUT];
-        wt_data <= lane_result;
-    end
-
-    wire fwd_adder = acc_write && (addr_s[OUT] == addr_s[1]);
-    wire fwd_write = wt_valid && (wt_addr == addr_s[1]);
-    wire [CHUNK_W-1:0] acc_word = fwd_adder ? lane_result :
-                                  fwd_write ? wt_data : acc_rdata[part_s1];
-
-    // Lanes
-    wire [LANES-1:0] lane_valid_unused;
-
-    genvar lane;
-    generate
-        for (lane = 0; lane < LANES; lane = lane + 1) begin : g_lane
-            wire [FP_W-1:0] x    = data_s1[lane*FP_W +: FP_W];
-            wire [FP_W-1:0] acc  = acc_word[lane*FP_W +: FP_W];
-            wire [FP_W-1:0] peer = first_s[1] ? x : acc;
-            wire [FP_W-1:0] larger;
-
-            emp_red_max u_max (
-                .a      (x),
-                .b      (peer),
-                .larger (larger)
-            );
-
-            // Max passes through the adder with -0, the first sum row adds +0
-            emp_fp32_add u_add (
-                .clk       (clk),
-                .rst_n     (rst_n),
-                .in_valid  (valid_s[1] && row_s[1]),
-                .a         (max_s[1] ? larger : x),
-                .b         (max_s[1] ? NEG_ZERO : (first_s[1] ? POS_ZERO : acc)),
-                .out_valid (lane_valid_unused[lane]),
-                .sum       (lane_result[lane*FP_W +: FP_W])
-            );
-        end
-    endgenerate
+    emp_red_lanes u_lanes (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .add_valid    (valid_s[1] && row_s[1]),
+        .add_first    (first_s[1]),
+        .add_max      (max_s[1]),
+        .add_addr     (addr_s[1]),
+        .add_data     (data_s1),
+        .result_write (acc_write),
+        .result_addr  (addr_s[OUT]),
+        .bank_read    (bank_read),
+        .bank_raddr   (bank_raddr),
+        .bank_rdata   (bank_rdata),
+        .through_data (through_data)
+    );
 
     // Finish buffer writes
     // Direct chunks are written from the write-through register a cycle
@@ -574,6 +470,7 @@ module emp_red (
     reg [PARTIALS-1:0]   copy_valid;
     reg                  copy_slot  [0:PARTIALS-1];
     reg [CHUNK_ID_W-1:0] copy_index [0:PARTIALS-1];
+    integer p;
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -607,7 +504,7 @@ module emp_red (
             assign buf_waddr[part*BUF_ADDR_W +: BUF_ADDR_W] = copy_valid[part] ?
                                                               {copy_slot[part], copy_index[part]} :
                                                               {direct_slot, direct_chunk};
-            assign buf_wdata[part*CHUNK_W +: CHUNK_W] = copy_valid[part] ? acc_rdata[part] : wt_data;
+            assign buf_wdata[part*CHUNK_W +: CHUNK_W] = copy_valid[part] ? bank_rdata[part*CHUNK_W +: CHUNK_W] : through_data;
         end
     endgenerate
 
@@ -650,9 +547,6 @@ module emp_red (
         .read_slot     (free_ptr),
         .slot_ready    (slot_ready),
         .slot_written  ({slot_written[1], slot_written[0]}),
-        .recip_valid   (recip_valid),
-        .recip_value   (recip_head),
-        .recip_pop     (recip_pop),
         .free_valid    (fin_free_valid),
         .red_out_valid (red_out_valid),
         .wr_out_ready  (wr_out_ready),

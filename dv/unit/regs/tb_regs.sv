@@ -50,6 +50,8 @@ module tb_regs;
   wire [NS*FMT_W-1:0]       regs_s_fmt;
   wire [NS-1:0]             regs_s_cacheable;
   wire [NS-1:0]             regs_s_valid;
+  wire [NS-1:0]             regs_s_inval;
+  logic [NS-1:0]            cache_s_inval_pending = '0;
   logic [NQ*RING_PTR_W-1:0] dfetch_q_head = '0;
   logic [NQ-1:0]            dfetch_q_busy = '0;
   logic [NQ-1:0]            abort_q_stop = '0;
@@ -97,6 +99,8 @@ module tb_regs;
     .regs_s_fmt       (regs_s_fmt),
     .regs_s_cacheable (regs_s_cacheable),
     .regs_s_valid     (regs_s_valid),
+    .regs_s_inval     (regs_s_inval),
+    .cache_s_inval_pending(cache_s_inval_pending),
     .dfetch_q_head    (dfetch_q_head),
     .dfetch_q_busy    (dfetch_q_busy),
     .abort_q_stop     (abort_q_stop),
@@ -114,7 +118,7 @@ module tb_regs;
 
   typedef enum int {
     K_NONE, K_ID, K_IRQ_PENDING, K_LOG_STATUS, K_LOG_INFO, K_LOG_COOKIE_LO, K_LOG_COOKIE_HI,
-    K_LOG_DETAIL_LO, K_LOG_DETAIL_HI, K_LOG_CTRL,
+    K_LOG_DETAIL_LO, K_LOG_DETAIL_HI, K_LOG_CTRL, K_CACHE_INVAL,
     K_WEIGHT, K_TAG_RSV, K_TAG_MAX, K_LINE_RSV, K_LINE_MAX, K_WAY_MASK,
     K_WIN_BASE_LO, K_WIN_BASE_HI, K_WIN_SIZE_LO, K_WIN_SIZE_HI,
     K_SLOT_BASE_LO, K_SLOT_BASE_HI, K_SLOT_ROWS, K_SLOT_STRIDE, K_SLOT_CFG,
@@ -126,7 +130,7 @@ module tb_regs;
   typedef enum int {
     R_OK, R_ADDR, R_PRIV, R_FROZEN_DOMAIN, R_FROZEN_QUEUE, R_WEIGHT, R_TAG_RSV_MAX, R_TAG_RSV_SUM,
     R_TAG_MAX_RANGE, R_TAG_MAX_RSV, R_LINE_RSV_MAX, R_LINE_RSV_SUM, R_LINE_MAX_RANGE,
-    R_LINE_MAX_RSV, R_ALIGN, R_WIN_END, R_STRIDE, R_CFG_DIM, R_CFG_EMPTY, R_EN_LOG2, R_EN_BUSY,
+    R_LINE_MAX_RSV, R_ALIGN, R_WIN_END, R_STRIDE, R_CFG_DIM, R_CFG_EMPTY, R_CFG_EXTENT, R_EN_LOG2, R_EN_BUSY,
     R_EN_RING, R_EN_CPL, R_TAIL, R_READ_ONLY, R_COUNT
   } reason_e;
 
@@ -156,6 +160,13 @@ module tb_regs;
   int unsigned      m_count[NQ];
   log_t             m_log[$];
   int unsigned      m_overflow;
+  bit [NS-1:0]      m_inval;
+  bit [NS-1:0]      m_pend;
+  bit [NS-1:0]      inval_seen;
+  int unsigned      pend_reads;
+  int unsigned      inval_writes;
+  int unsigned      inval_slot_writes;
+  int unsigned      inval_refused;
   int unsigned      reason_hits[R_COUNT];
 
   function automatic void model_reset();
@@ -172,6 +183,8 @@ module tb_regs;
     end
     m_log.delete();
     m_overflow = 0;
+    m_inval = '0;
+    m_pend = '0;
   endfunction
 
   function automatic dec_t decode(bit [15:0] a);
@@ -190,6 +203,7 @@ module tb_regs;
         16'h0030: r.kind = K_LOG_DETAIL_LO;
         16'h0034: r.kind = K_LOG_DETAIL_HI;
         16'h0038: r.kind = K_LOG_CTRL;
+        16'h0040: r.kind = K_CACHE_INVAL;
         default: ;
       endcase
     end else if (a < 16'h1800) begin
@@ -278,6 +292,7 @@ module tb_regs;
       K_LOG_COOKIE_HI: if (m_log.size() > 0) v = m_log[0].cookie[63:32];
       K_LOG_DETAIL_LO: if (m_log.size() > 0) v = m_log[0].detail[31:0];
       K_LOG_DETAIL_HI: if (m_log.size() > 0) v = m_log[0].detail[63:32];
+      K_CACHE_INVAL:   v = m_pend;
       K_WEIGHT:        v = m_weight[r.d];
       K_TAG_RSV:       v = m_tag_rsv[r.d];
       K_TAG_MAX:       v = m_tag_max[r.d];
@@ -325,6 +340,20 @@ module tb_regs;
     bit [31:0]   clear;
   } effect_t;
 
+  // End of a slot's extent with the DIM and FORMAT of a SLOT_CFG value,
+  // rounded up to a line
+  function automatic longint unsigned slot_end(int s, bit [31:0] cfg);
+    longint unsigned row_bytes;
+    longint unsigned last;
+    case (cfg[17:16])
+      2'd0:    row_bytes = 4 * cfg[9:0];
+      2'd3:    row_bytes = cfg[9:0] + 8;
+      default: row_bytes = 2 * cfg[9:0];
+    endcase
+    last = m_sbase[s] + longint'(m_srows[s] - 1) * m_sstride[s] + row_bytes;
+    return (last + 63) & ~64'd63;
+  endfunction
+
   function automatic reason_e model_check(bit [15:0] a, bit [31:0] data, bit [3:0] strb, bit [2:0] prot,
                                           output bit [31:0] merged);
     dec_t r = decode(a);
@@ -351,7 +380,7 @@ module tb_regs;
         if (merged[8:0] > m_tag_max[r.d]) return R_TAG_RSV_MAX;
         sum = merged[8:0];
         for (int d = 0; d < ND; d++) if (d != r.d) sum += m_tag_rsv[d];
-        if (sum > 256) return R_TAG_RSV_SUM;
+        if (sum > 256 - 33) return R_TAG_RSV_SUM;
       end
       K_TAG_MAX: begin
         if (merged[8:0] < 33 || merged[8:0] > 256) return R_TAG_MAX_RANGE;
@@ -361,7 +390,7 @@ module tb_regs;
         if (merged[9:0] > m_line_max[r.d]) return R_LINE_RSV_MAX;
         sum = merged[9:0];
         for (int d = 0; d < ND; d++) if (d != r.d) sum += m_line_rsv[d];
-        if (sum > 512) return R_LINE_RSV_SUM;
+        if (sum > 512 - 33) return R_LINE_RSV_SUM;
       end
       K_LINE_MAX: begin
         if (merged[9:0] < 33 || merged[9:0] > 512) return R_LINE_MAX_RANGE;
@@ -385,6 +414,7 @@ module tb_regs;
         if (merged[31]) begin
           if (merged[9:0] % 8 != 0 || merged[9:0] < 8 || merged[9:0] > 512) return R_CFG_DIM;
           if (m_srows[r.s] == 0 || m_sstride[r.s] == 0) return R_CFG_EMPTY;
+          if (slot_end(r.s, merged) > ADDR_TOP) return R_CFG_EXTENT;
         end
       end
       K_QCTRL: begin
@@ -409,6 +439,18 @@ module tb_regs;
 
   function automatic void model_commit(bit [15:0] a, bit [31:0] merged, bit [31:0] data, bit [3:0] strb);
     dec_t r = decode(a);
+    bit [31:0] mask;
+    for (int b = 0; b < 4; b++) mask[8*b +: 8] = strb[b] ? 8'hFF : 8'h00;
+    if (r.kind inside {K_SLOT_BASE_LO, K_SLOT_BASE_HI, K_SLOT_ROWS, K_SLOT_STRIDE, K_SLOT_CFG}) begin
+      m_inval[r.s] = 1;
+      m_pend[r.s] = 1;
+      inval_slot_writes++;
+    end
+    if (r.kind == K_CACHE_INVAL) begin
+      m_inval |= data & mask;
+      m_pend |= data & mask;
+      if ((data & mask) != 0) inval_writes++;
+    end
     case (r.kind)
       K_WEIGHT:        m_weight[r.d] = merged[7:0];
       K_TAG_RSV:       m_tag_rsv[r.d] = merged[8:0];
@@ -477,6 +519,7 @@ module tb_regs;
   op_t   cur;
   int    apb_state = 0;   // 0 idle, 1 setup, 2 access
   bit    last_done = 0;
+  bit    cfg_waited = 0;
   bit [31:0] snap_data;
   int    reset_cycles = 0;
   bit    start_on_release = 0;
@@ -507,7 +550,7 @@ module tb_regs;
       if (regs_q_abort[q] != m_abort[q]) fail($sformatf("abort pulse q%0d", q));
     end
     for (int d = 0; d < ND; d++) begin
-      if (regs_d_weight[d*8 +: 8] != m_weight[d]) fail($sformatf("weight d%0d", d));
+      if (regs_d_weight[d*8 +: 8] != m_weight[d]) fail($sformatf("weight d%0d: %h expected %h", d, regs_d_weight[d*8 +: 8], m_weight[d]));
       if (regs_d_tag_rsv[d*9 +: 9] != m_tag_rsv[d]) fail($sformatf("tag rsv d%0d", d));
       if (regs_d_tag_max[d*9 +: 9] != m_tag_max[d]) fail($sformatf("tag max d%0d", d));
       if (regs_d_line_rsv[d*10 +: 10] != m_line_rsv[d]) fail($sformatf("line rsv d%0d", d));
@@ -528,11 +571,29 @@ module tb_regs;
       if (regs_s_valid[s] != m_svalid[s]) fail($sformatf("slot valid %0d", s));
     end
     if (irq !== model_irq()) fail($sformatf("irq %h expected %h", irq, model_irq()));
+    if (regs_s_inval !== m_inval) fail($sformatf("invalidation pulses %h expected %h", regs_s_inval, m_inval));
+  endtask
+
+  // Cache stand-in. A slot is pending from the cycle after its pulse until
+  // its sweep ends some cycles later, and a sweep never ends while a pulse
+  // for the slot is in flight.
+  task automatic cache_stand_in();
+    bit [NS-1:0] finish = '0;
+    if (!rst_n) begin
+      cache_s_inval_pending = '0;
+      inval_seen = '0;
+      return;
+    end
+    if ($urandom_range(99) < 10) finish = NS'($urandom) & ~regs_s_inval & ~inval_seen;
+    cache_s_inval_pending = inval_seen | (cache_s_inval_pending & ~finish);
+    m_pend &= ~finish;
+    inval_seen = regs_s_inval;
   endtask
 
   // Drive inputs for the cycle that starts now
   task automatic drive_events();
     int q;
+    cache_stand_in();
     wr_cpl_valid = 0;
     abort_q_done = '0;
     if (!rst_n) begin
@@ -588,12 +649,18 @@ module tb_regs;
     if (!rst_n) begin
       if (apb_pready !== 1'b0) fail("PREADY high in reset");
       if (irq !== '0) fail("irq high in reset");
+      if (regs_s_inval !== '0) fail("invalidation pulse in reset");
       snap_data = model_read(apb_paddr);
       last_done = 0;
+      cfg_waited = 0;
       return;
     end
-    if (apb_pready !== 1'b1) fail("PREADY low outside reset");
+    // Only the first access cycle of a SLOT_CFG write is a wait state
+    if (apb_pready !== !(apb_state == 2 && cur.write && decode(cur.addr).kind == K_SLOT_CFG && !cfg_waited))
+      fail($sformatf("PREADY %b in access cycle %0d of %h", apb_pready, cfg_waited + 1, apb_paddr));
+    cfg_waited = (apb_state == 2) && !apb_pready;
     check_outputs();
+    m_inval = '0;
 
     last_done = 0;
     if (apb_psel && apb_penable && apb_pready) begin
@@ -603,12 +670,14 @@ module tb_regs;
         bit exp_err = decode(apb_paddr).kind == K_NONE;
         if (apb_pslverr !== exp_err) fail($sformatf("read %h PSLVERR %b", apb_paddr, apb_pslverr));
         if (apb_prdata !== snap_data) fail($sformatf("read %h got %h expected %h", apb_paddr, apb_prdata, snap_data));
+        if (decode(apb_paddr).kind == K_CACHE_INVAL && apb_prdata != 0) pend_reads++;
       end else begin
         why = model_check(apb_paddr, apb_pwdata, apb_pstrb, apb_pprot, merged);
         reason_hits[why]++;
         if (apb_pslverr !== (why != R_OK))
           fail($sformatf("write %h data %h strb %h prot %0d: PSLVERR %b, model reason %s",
                          apb_paddr, apb_pwdata, apb_pstrb, apb_pprot, apb_pslverr, why.name()));
+        if (why != R_OK && decode(apb_paddr).kind == K_CACHE_INVAL) inval_refused++;
         if (why != R_OK) refused++;
         else model_commit(apb_paddr, merged, apb_pwdata, apb_pstrb);
       end
@@ -708,6 +777,7 @@ module tb_regs;
       K_LOG_DETAIL_LO: return 16'h0030;
       K_LOG_DETAIL_HI: return 16'h0034;
       K_LOG_CTRL:      return 16'h0038;
+      K_CACHE_INVAL:   return 16'h0040;
       K_WEIGHT:        return 16'h1000 + d * 256 + 'h00;
       K_TAG_RSV:       return 16'h1000 + d * 256 + 'h04;
       K_TAG_MAX:       return 16'h1000 + d * 256 + 'h08;
@@ -886,9 +956,13 @@ module tb_regs;
     wr(addr_of(K_TAG_RSV, 0), 38);
     wr(addr_of(K_TAG_MAX, 0), 36);
     wr(addr_of(K_TAG_RSV, 0), 33);
-    for (int d = 1; d < ND; d++) wr(addr_of(K_TAG_RSV, d), 33);
-    wr(addr_of(K_TAG_RSV, 7), 256 - 33 * 7 + 1);
-    wr(addr_of(K_TAG_RSV, 7), 256 - 33 * 7);
+    // Reservations may sum to 256 - 33 = 223 tags and 512 - 33 = 479 lines
+    for (int d = 1; d < ND - 1; d++) wr(addr_of(K_TAG_RSV, d), 33);
+    wr(addr_of(K_TAG_RSV, 7), 223 - 33 * 6 + 1);
+    wr(addr_of(K_TAG_RSV, 7), 223 - 33 * 6);
+    wr(addr_of(K_TAG_RSV, 6), 34);
+    wr(addr_of(K_TAG_RSV, 6), 32);
+    wr(addr_of(K_TAG_RSV, 7), 223 - 33 * 6 + 1);
     wr(addr_of(K_LINE_MAX, 1), 32);
     wr(addr_of(K_LINE_MAX, 1), 513);
     wr(addr_of(K_LINE_MAX, 1), 33);
@@ -899,9 +973,12 @@ module tb_regs;
     wr(addr_of(K_LINE_RSV, 1), 50);
     wr(addr_of(K_LINE_MAX, 1), 40);
     wr(addr_of(K_LINE_RSV, 1), 33);
-    for (int d = 2; d < ND; d++) wr(addr_of(K_LINE_RSV, d), 79);
-    wr(addr_of(K_LINE_RSV, 0), 512 - 33 - 79 * 6 + 1);
-    wr(addr_of(K_LINE_RSV, 0), 512 - 33 - 79 * 6);
+    for (int d = 2; d < ND - 1; d++) wr(addr_of(K_LINE_RSV, d), 79);
+    wr(addr_of(K_LINE_RSV, 0), 479 - 33 - 79 * 5 + 1);
+    wr(addr_of(K_LINE_RSV, 0), 479 - 33 - 79 * 5);
+    wr(addr_of(K_LINE_RSV, 7), 1);
+    wr(addr_of(K_LINE_RSV, 0), 479 - 33 - 79 * 5 - 1);
+    wr(addr_of(K_LINE_RSV, 7), 1);
     wr(addr_of(K_WEIGHT, 2), 0);
     wr(addr_of(K_WEIGHT, 2), 32'h0000_0100);
     wr(addr_of(K_WEIGHT, 2), 32'h0000_0300, 4'b0010);
@@ -929,6 +1006,59 @@ module tb_regs;
     wr(addr_of(K_SLOT_CFG, 9), 32'h8103_0008);
     wr(addr_of(K_SLOT_BASE_LO, 9), 32'h0000_0004);
     wr(addr_of(K_SLOT_BASE_LO, 9), 32'h0000_1000);
+    drain();
+
+    // Slot extents at and past 2^48. Slot 13 sits 4 KB below the top, so
+    // three FP32 rows of 512 at a stride of 1 KB end exactly on 2^48.
+    wr(addr_of(K_SLOT_BASE_HI, 13), 32'h0000_FFFF);
+    wr(addr_of(K_SLOT_BASE_LO, 13), 32'hFFFF_F000);
+    wr(addr_of(K_SLOT_ROWS, 13), 3);
+    wr(addr_of(K_SLOT_STRIDE, 13), 1024);
+    wr(addr_of(K_SLOT_CFG, 13), 32'h8000_0200);
+    wr(addr_of(K_SLOT_STRIDE, 13), 1028);
+    wr(addr_of(K_SLOT_CFG, 13), 32'h8000_0200);
+    wr(addr_of(K_SLOT_CFG, 13), 32'h8001_0200);
+    wr(addr_of(K_SLOT_CFG, 13), 32'h8003_01F8);
+    wr(addr_of(K_SLOT_CFG, 13), 32'h8003_0200);
+    wr(addr_of(K_SLOT_CFG, 13), 32'h0000_0200);
+    wr(addr_of(K_SLOT_ROWS, 13), 1);
+    wr(addr_of(K_SLOT_CFG, 13), 32'h8000_0200);
+    // Products that need the high half of the row count
+    wr(addr_of(K_SLOT_BASE_HI, 14), 32'h0000_0000);
+    wr(addr_of(K_SLOT_BASE_LO, 14), 32'h0000_0000);
+    wr(addr_of(K_SLOT_STRIDE, 14), 32'h000F_FFFC);
+    wr(addr_of(K_SLOT_ROWS, 14), 32'h1000_0401);
+    wr(addr_of(K_SLOT_CFG, 14), 32'h8000_0200);
+    wr(addr_of(K_SLOT_BASE_LO, 14), 32'h0000_1000);
+    wr(addr_of(K_SLOT_CFG, 14), 32'h8000_0200);
+    wr(addr_of(K_SLOT_CFG, 14), 32'h8002_0200);
+    wr(addr_of(K_SLOT_ROWS, 14), 32'hFFFF_FFFF);
+    wr(addr_of(K_SLOT_CFG, 14), 32'h8000_0008);
+    wr(addr_of(K_SLOT_ROWS, 14), 32'h0001_0000);
+    wr(addr_of(K_SLOT_CFG, 14), 32'h8000_0008);
+    drain();
+
+    // CACHE_INVAL: strobed bytes only, privileged, and a read right behind
+    // a write already returns the slot
+    wr(addr_of(K_CACHE_INVAL, 0), 32'h8000_0001);
+    wr(addr_of(K_CACHE_INVAL, 0), 32'hFFFF_FFFF, 4'b0100);
+    wr(addr_of(K_CACHE_INVAL, 0), 32'h0000_FF00, 4'b0001);
+    wr(addr_of(K_CACHE_INVAL, 0), 32'hFFFF_FFFF, 4'hF, 3'b000);
+    wr(addr_of(K_CACHE_INVAL, 0), 32'h0000_0000);
+    wr(addr_of(K_CACHE_INVAL, 0), 32'h0000_0010, 4'hF, 3'b011);
+    rd(addr_of(K_CACHE_INVAL, 0));
+    wr(addr_of(K_SLOT_ROWS, 31), 7);
+    wr(addr_of(K_SLOT_STRIDE, 31), 6);
+    wr(addr_of(K_SLOT_BASE_HI, 0), 1, 4'b0001);
+    wr(addr_of(K_SLOT_CFG, 17), 0);
+    drain();
+    rd(addr_of(K_CACHE_INVAL, 0));
+    for (int i = 0; i < 8; i++) begin
+      wr(addr_of(K_CACHE_INVAL, 0), 32'h1 << $urandom_range(31));
+      rd(addr_of(K_CACHE_INVAL, 0));
+      wr(addr_of(K_SLOT_ROWS, $urandom_range(31)), $urandom_range(100, 1));
+      rd(addr_of(K_CACHE_INVAL, 0));
+    end
     drain();
 
     // Queue enables, tail rules, freezing and aborts with the model's busy inputs
@@ -1047,6 +1177,11 @@ module tb_regs;
       if (reason_hits[r] == 0) fail($sformatf("refusal rule %s never exercised", rr.name()));
     end
     $display("%0d accesses, %0d refused, %0d accepted writes", accesses, refused, reason_hits[R_OK]);
+    $display("%0d CACHE_INVAL writes with pulses, %0d refused, %0d slot writes with pulses", inval_writes,
+             inval_refused, inval_slot_writes);
+    $display("%0d CACHE_INVAL reads with slots pending", pend_reads);
+    if (inval_writes < 20 || inval_refused < 5 || inval_slot_writes < 100 || pend_reads < 16)
+      fail("invalidation pulses not exercised");
     $display("TEST PASSED");
     $finish;
   end
