@@ -417,7 +417,7 @@ bind emp_rob emp_rob_chk u_rob_chk (
     .rob_line_sb         (rob_line_sb),
     .rob_line_free_valid (rob_line_free_valid),
     .rob_stop_valid      (rob_stop_valid),
-    .free_count          (free_count),
+    .free_count          (ROB_LINES[LINE_CNT_W-1:0] - init_line + free_ram_count + LINE_CNT_W'(free_head_valid)),
     .alloc_step          (alloc_step),
     .alloc_line          (alloc_line),
     .alloc_at_first      (alloc_at_first),

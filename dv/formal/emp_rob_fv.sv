@@ -291,7 +291,7 @@ bind emp_rob emp_rob_fv u_rob_fv (
     .cache_wr_line      (cache_wr_line),
     .cache_wr_row       (cache_wr_row),
     .cache_wr_err       (cache_wr_err),
-    .free_count     (free_count),
+    .free_count     (ROB_LINES[LINE_CNT_W-1:0] - init_line + free_ram_count + LINE_CNT_W'(free_head_valid)),
     .alloc_step     (alloc_step),
     .alloc_line     (alloc_line),
     .alloc_at_first (alloc_at_first),

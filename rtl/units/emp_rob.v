@@ -160,42 +160,69 @@ module emp_rob (
         end
     end
 
-    // Free list, linked through the line links
+    // Free list
+    // After reset the lines are handed out in order from a counter. Every
+    // freed line then goes through a FIFO in RAM whose head is read ahead, so
+    // a line freed in cycle t can be taken again from cycle t + 2.
 
-    reg  [LINE_ID_W-1:0]   free_head;
-    reg  [LINE_ID_W-1:0]   free_tail;
-    reg  [LINE_CNT_W-1:0]  free_count;
+    reg  [LINE_CNT_W-1:0]  init_line;
+    reg  [LINE_ID_W-1:0]   free_wr_ptr;
+    reg  [LINE_ID_W-1:0]   free_rd_ptr;
+    reg  [LINE_CNT_W-1:0]  free_ram_count;
+    reg                    free_head_valid;
 
     wire                   alloc_step;
     wire                   free_push;
     wire [LINE_ID_W-1:0]   free_push_line;
-    wire [LINE_ID_W-1:0]   free_head_next;
+    wire [LINE_ID_W-1:0]   free_head_line;
 
-    wire                   free_pop = alloc_step;
-    wire                   free_last_one = (free_count == {{(LINE_CNT_W-1){1'b0}}, 1'b1});
-    wire                   free_empty = (free_count == {LINE_CNT_W{1'b0}});
-    // No link is written when the pushed line becomes the whole list
-    wire                   free_link = free_push && !free_empty && !(free_last_one && free_pop);
-    wire [LINE_ID_W-1:0]   alloc_line = free_head;
+    wire                   init_left = (init_line != ROB_LINES[LINE_CNT_W-1:0]);
+    wire                   free_empty = !init_left && !free_head_valid;
+    wire [LINE_ID_W-1:0]   alloc_line = init_left ? init_line[LINE_ID_W-1:0] : free_head_line;
+    wire                   free_pop = alloc_step && !init_left;
+    wire                   free_load = (!free_head_valid || free_pop) &&
+                                       (free_ram_count != {LINE_CNT_W{1'b0}});
+
+    emp_ram_1r1w #(
+        .WIDTH  (LINE_ID_W),
+        .DEPTH  (ROB_LINES),
+        .ADDR_W (LINE_ID_W)
+    ) u_free_ram (
+        .clk   (clk),
+        .re    (free_load),
+        .raddr (free_rd_ptr),
+        .rdata (free_head_line),
+        .we    (free_push),
+        .waddr (free_wr_ptr),
+        .wdata (free_push_line)
+    );
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            free_head  <= {LINE_ID_W{1'b0}};
-            free_tail  <= ROB_LINES[LINE_ID_W-1:0] - 1'b1;
-            free_count <= ROB_LINES[LINE_CNT_W-1:0];
+            init_line       <= {LINE_CNT_W{1'b0}};
+            free_wr_ptr     <= {LINE_ID_W{1'b0}};
+            free_rd_ptr     <= {LINE_ID_W{1'b0}};
+            free_ram_count  <= {LINE_CNT_W{1'b0}};
+            free_head_valid <= 1'b0;
         end else begin
-            if (free_pop) begin
-                free_head <= (free_last_one && free_push) ? free_push_line : free_head_next;
-            end else if (free_push && free_empty) begin
-                free_head <= free_push_line;
+            if (alloc_step && init_left) begin
+                init_line <= init_line + 1'b1;
             end
             if (free_push) begin
-                free_tail <= free_push_line;
+                free_wr_ptr <= free_wr_ptr + 1'b1;
             end
-            if (free_push && !free_pop) begin
-                free_count <= free_count + 1'b1;
-            end else if (free_pop && !free_push) begin
-                free_count <= free_count - 1'b1;
+            if (free_load) begin
+                free_rd_ptr <= free_rd_ptr + 1'b1;
+            end
+            if (free_push && !free_load) begin
+                free_ram_count <= free_ram_count + 1'b1;
+            end else if (free_load && !free_push) begin
+                free_ram_count <= free_ram_count - 1'b1;
+            end
+            if (free_load) begin
+                free_head_valid <= 1'b1;
+            end else if (free_pop) begin
+                free_head_valid <= 1'b0;
             end
         end
     end
@@ -284,10 +311,7 @@ module emp_rob (
         .alloc_prev_line    (alloc_prev_line),
         .alloc_is_row       (alloc_is_row),
         .alloc_lines        (alloc_lines),
-        .free_head_next     (free_head_next),
-        .free_link          (free_link),
-        .free_tail          (free_tail),
-        .free_push_line     (free_push_line),
+        .walk_read          (free_push),
         .issue_valid        (issue_valid),
         .rdq_burst_tag      (rdq_burst_tag),
         .issue_line         (issue_line),

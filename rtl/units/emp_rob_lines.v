@@ -13,10 +13,7 @@ module emp_rob_lines (
     alloc_prev_line,
     alloc_is_row,
     alloc_lines,
-    free_head_next,
-    free_link,
-    free_tail,
-    free_push_line,
+    walk_read,
     issue_valid,
     rdq_burst_tag,
     issue_line,
@@ -62,10 +59,7 @@ module emp_rob_lines (
     input  wire [LINE_ID_W-1:0]   alloc_prev_line;
     input  wire                   alloc_is_row;
     input  wire [ROW_LINES_W-1:0] alloc_lines;
-    output wire [LINE_ID_W-1:0]   free_head_next;
-    input  wire                   free_link;
-    input  wire [LINE_ID_W-1:0]   free_tail;
-    input  wire [LINE_ID_W-1:0]   free_push_line;
+    input  wire                   walk_read;
     input  wire                   issue_valid;
     input  wire [TAG_W-1:0]       rdq_burst_tag;
     input  wire [LINE_ID_W-1:0]   issue_line;
@@ -107,8 +101,22 @@ module emp_rob_lines (
     reg  [ROB_LINES*ROW_LINES_W-1:0] pending;
     reg  [NUM_TAGS*LINE_ID_W-1:0]    tag_line;
 
-    assign free_head_next = next_line[alloc_line*LINE_ID_W +: LINE_ID_W];
-    assign walk_next_line = next_line[walk_line*LINE_ID_W +: LINE_ID_W];
+    wire                  link_write = alloc_step && !alloc_at_first;
+
+    // Release walk copy of the line links
+    emp_ram_1r1w #(
+        .WIDTH  (LINE_ID_W),
+        .DEPTH  (ROB_LINES),
+        .ADDR_W (LINE_ID_W)
+    ) u_walk_link_ram (
+        .clk   (clk),
+        .re    (walk_read),
+        .raddr (walk_line),
+        .rdata (walk_next_line),
+        .we    (link_write),
+        .waddr (alloc_prev_line),
+        .wdata (alloc_line)
+    );
 
     // R beat
     wire [LINE_ID_W-1:0]  beat_line = tag_line[rdq_rob_tag*LINE_ID_W +: LINE_ID_W];
@@ -183,8 +191,7 @@ module emp_rob_lines (
         end
     end
 
-    // Line links
-    // At reset every line is free and linked to the next one.
+    // Row links and arrival counts
     generate
         for (g = 0; g < ROB_LINES; g = g + 1) begin : g_line
             localparam [LINE_ID_W-1:0] LINE = g;
@@ -195,13 +202,9 @@ module emp_rob_lines (
             wire [ROW_LINES_W-1:0] dec = {{(ROW_LINES_W-1){1'b0}}, dec_r} + {{(ROW_LINES_W-1){1'b0}}, dec_c};
             wire [ROW_LINES_W-1:0] left = pending[g*ROW_LINES_W +: ROW_LINES_W];
 
-            always @(posedge clk or negedge rst_n) begin
-                if (!rst_n) begin
-                    next_line[g*LINE_ID_W +: LINE_ID_W] <= LINE + 1'b1;
-                end else if (alloc_step && !alloc_at_first && (alloc_prev_line == LINE)) begin
+            always @(posedge clk) begin
+                if (link_write && (alloc_prev_line == LINE)) begin
                     next_line[g*LINE_ID_W +: LINE_ID_W] <= alloc_line;
-                end else if (free_link && (free_tail == LINE)) begin
-                    next_line[g*LINE_ID_W +: LINE_ID_W] <= free_push_line;
                 end
             end
 

@@ -346,7 +346,6 @@ module emp_rob_release (
 
     reg  [SB_CNT_W-1:0]              walk_sb;
     reg  [ROW_LINES_W-1:0]           walk_index;
-    reg  [LINE_ID_W-1:0]             walk_next;
 
     wire [OUTQ_CNT_W-1:0]            outq_count;
     reg                              read_valid_s1;
@@ -358,7 +357,7 @@ module emp_rob_release (
     wire                             step_sb = (walk_sb != head_sb_cnt);
     wire                             step_row_first = (walk_index == {ROW_LINES_W{1'b0}});
     wire [LINE_ID_W-1:0]             step_line = step_sb ? ((walk_sb == 2'd0) ? head_sb0 : head_sb1) :
-                                                 (step_row_first ? head_line : walk_next);
+                                                 (step_row_first ? head_line : walk_next_line);
     wire                             step_final = !step_sb && (walk_index == head_lines - 1'b1);
     wire                             step_send = step_sb || (head_act == ACT_SEND) ||
                                                  ((head_act == ACT_MARK) && step_row_first);
@@ -394,9 +393,6 @@ module emp_rob_release (
     end
 
     always @(posedge clk) begin
-        if (step_go && !step_sb) begin
-            walk_next <= walk_next_line;
-        end
         if (data_re) begin
             read_meta_s1  <= head_meta;
             read_first_s1 <= !step_sb && step_row_first;
