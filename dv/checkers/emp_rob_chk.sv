@@ -47,6 +47,9 @@ module emp_rob_chk (
     pending,
     count_valid,
     count_row,
+    beat_fresh,
+    beat_bypass_s2,
+    beat_bypass_written,
     rob_line_valid,
     deq_line_ready,
     rob_line_data,
@@ -116,6 +119,9 @@ module emp_rob_chk (
   input logic [ROB_LINES*ROW_LINES_W-1:0] pending;
   input logic count_valid;
   input logic [LINE_ID_W-1:0] count_row;
+  input logic beat_fresh;
+  input logic beat_bypass_s2;
+  input logic beat_bypass_written;
   input logic rob_line_valid;
   input logic deq_line_ready;
   input logic [LINE_BITS-1:0] rob_line_data;
@@ -201,6 +207,14 @@ module emp_rob_chk (
                                       alloc_step |-> !held_line[alloc_line]);
   a_free_held_line:  assert property (@(posedge clk) disable iff (!rst_n)
                                       free_push |-> held_line[free_push_line]);
+  a_beat_held_line:  assert property (@(posedge clk) disable iff (!rst_n)
+                                      count_valid |-> held_line[beat_line]);
+
+  // Beats that take their line from the pipeline rather than the RAM
+  c_beat_bypass_s2:      cover property (@(posedge clk) disable iff (!rst_n)
+                                         count_valid && !beat_fresh && beat_bypass_s2);
+  c_beat_bypass_written: cover property (@(posedge clk) disable iff (!rst_n)
+                                         count_valid && !beat_fresh && !beat_bypass_s2 && beat_bypass_written);
 
   // Items of a domain are released in grant order
   logic [7:0] grant_seq [NUM_DOMAINS];
@@ -251,12 +265,13 @@ module emp_rob_chk (
                                     rob_fill_valid |-> (rob_fill_data == $past(rdq_r_data) &&
                                                         rob_fill_err == $past(rdq_r_err)));
 
-  // A cache write waits only for an R beat into its bank
+  // A cache write waits only for an R beat into its bank. The beat is
+  // written in the cycle after it arrives, when its line is known.
   a_cache_wr_bank: assert property (@(posedge clk) disable iff (!rst_n)
                                     (cache_wr_valid && running && !rob_cache_wr_ready) |->
-                                    (rdq_rob_valid && beat_line[0] == cache_wr_line[0]));
+                                    (count_valid && beat_line[0] == cache_wr_line[0]));
   a_cache_wr_r:    assert property (@(posedge clk) disable iff (!rst_n)
-                                    (cache_wr_valid && rob_cache_wr_ready && rdq_rob_valid) |->
+                                    (cache_wr_valid && rob_cache_wr_ready && count_valid) |->
                                     (beat_line[0] != cache_wr_line[0]));
 
   // Every lookup line is written exactly once before it leaves
@@ -273,7 +288,7 @@ module emp_rob_chk (
       lookup_state <= '{default: LK_IDLE};
     end else begin
       if (free_push) lookup_state[free_push_line] <= LK_IDLE;
-      if (rdq_rob_valid && lookup_state[beat_line] == LK_WAIT) lookup_state[beat_line] <= LK_WRITTEN;
+      if (count_valid && lookup_state[beat_line] == LK_WAIT) lookup_state[beat_line] <= LK_WRITTEN;
       if (cache_write) lookup_state[cache_wr_line] <= LK_WRITTEN;
       if (lookup_take) lookup_state[rob_lookup_line] <= LK_WAIT;
     end
@@ -284,7 +299,7 @@ module emp_rob_chk (
   a_cache_wr_line: assert property (@(posedge clk) disable iff (!rst_n)
                                     cache_write |-> lookup_state[cache_wr_line] == LK_WAIT);
   a_r_once:        assert property (@(posedge clk) disable iff (!rst_n)
-                                    rdq_rob_valid |-> lookup_state[beat_line] != LK_WRITTEN);
+                                    count_valid |-> lookup_state[beat_line] != LK_WRITTEN);
   a_free_written:  assert property (@(posedge clk) disable iff (!rst_n)
                                     free_push |-> lookup_state[free_push_line] != LK_WAIT);
   a_cache_rd_line: assert property (@(posedge clk) disable iff (!rst_n)
@@ -408,6 +423,9 @@ bind emp_rob emp_rob_chk u_rob_chk (
     .pending             (u_lines.pending),
     .count_valid         (u_lines.count_valid),
     .count_row           (u_lines.count_row),
+    .beat_fresh          (u_lines.beat_fresh_s1),
+    .beat_bypass_s2      (u_lines.bypass_s2),
+    .beat_bypass_written (u_lines.bypass_written),
     .rob_line_valid      (rob_line_valid),
     .deq_line_ready      (deq_line_ready),
     .rob_line_data       (rob_line_data),

@@ -1,8 +1,8 @@
-// Line state of the reorder buffer: the line links, the tag table and the data
-// banks. An R beat is written into the line its tag points at, and the tag
-// then moves one line along the row. The row's arrival count at its first line
-// drops one cycle later, when the tag's row comes out of the tag RAM. Cache
-// writes go to the other data bank in the same cycle.
+// Line state of the reorder buffer: line links, tag lines, arrival counts and
+// the data banks. An R beat finds its line from its tag a cycle after it
+// arrives, is written there, and moves its tag one line along the row. The
+// row's arrival count at its first line drops in that same cycle, and a cache
+// write takes the data bank that the beat leaves free.
 module emp_rob_lines (
     clk,
     rst_n,
@@ -48,7 +48,7 @@ module emp_rob_lines (
 
     localparam BANK_LINES  = ROB_LINES / 2;
     localparam BANK_ADDR_W = LINE_ID_W - 1;
-    localparam TAG_RAM_W   = LINE_ID_W + 1 + MSHR_W;
+    localparam ISSUE_RAM_W = 2 * LINE_ID_W + 1 + MSHR_W;
 
     input  wire                   clk;
     input  wire                   rst_n;
@@ -91,15 +91,11 @@ module emp_rob_lines (
 
     genvar g;
 
-    // Per-line and per-tag arrays
-    // Line links are read at three lines per cycle (free head, R beat and
-    // release walk), arrival counts change at two rows per cycle, and a tag's
-    // line is read and advanced in the cycle of its beat, so these stay in
-    // flops. The rest of a tag (row, fill and MSHR) is needed only a cycle
-    // after the beat and sits in a RAM.
-    reg  [ROB_LINES*LINE_ID_W-1:0]   next_line;
+    // Arrival counts
+    // A row's count can drop for an R beat and a cache write in one cycle,
+    // which would need two read-modify-writes of a RAM, so the counts stay in
+    // flops.
     reg  [ROB_LINES*ROW_LINES_W-1:0] pending;
-    reg  [NUM_TAGS*LINE_ID_W-1:0]    tag_line;
 
     wire                  link_write = alloc_step && !alloc_at_first;
 
@@ -118,35 +114,74 @@ module emp_rob_lines (
         .wdata (alloc_line)
     );
 
-    // R beat
-    wire [LINE_ID_W-1:0]  beat_line = tag_line[rdq_rob_tag*LINE_ID_W +: LINE_ID_W];
-    wire [LINE_ID_W-1:0]  beat_line_next = next_line[beat_line*LINE_ID_W +: LINE_ID_W];
-
-    // The R beat always takes its bank
-    wire                  cache_wr_fire = cache_wr_valid && rob_cache_wr_ready;
-
-    assign rob_cache_wr_ready = running && !(rdq_rob_valid && (beat_line[0] == cache_wr_line[0]));
-
-    // Tag row, fill flag and MSHR, read with the beat and used a cycle later
+    // Beat stage 0: tag reads
+    // The first beat after a burst is issued takes the burst's first line
+    // from the issue RAM. Every later beat takes the line that the beat
+    // before it advanced to, from the current-line RAM or from one of the two
+    // bypasses below.
+    reg  [NUM_TAGS-1:0]   tag_fresh;
     reg                   count_valid;
     reg                   count_err;
+    reg  [TAG_W-1:0]      beat_tag_s1;
+    reg                   beat_last_s1;
+    reg                   beat_fresh_s1;
+    wire [LINE_ID_W-1:0]  issue_first_line;
     wire [LINE_ID_W-1:0]  count_row;
     wire                  count_fill;
     wire [MSHR_W-1:0]     count_mshr;
+    wire [LINE_ID_W-1:0]  current_line;
+
+    reg                   advance_valid_s2;
+    reg  [TAG_W-1:0]      advance_tag_s2;
+    wire [LINE_ID_W-1:0]  advance_line_s2;
+    reg                   written_valid;
+    reg  [TAG_W-1:0]      written_tag;
+    reg  [LINE_ID_W-1:0]  written_line;
 
     emp_ram_1r1w #(
-        .WIDTH  (TAG_RAM_W),
+        .WIDTH  (ISSUE_RAM_W),
         .DEPTH  (NUM_TAGS),
         .ADDR_W (TAG_W)
-    ) u_tag_ram (
+    ) u_issue_ram (
         .clk   (clk),
         .re    (rdq_rob_valid),
         .raddr (rdq_rob_tag),
-        .rdata ({count_row, count_fill, count_mshr}),
+        .rdata ({issue_first_line, count_row, count_fill, count_mshr}),
         .we    (issue_valid),
         .waddr (rdq_burst_tag),
-        .wdata ({issue_row, issue_fill, issue_mshr})
+        .wdata ({issue_line, issue_row, issue_fill, issue_mshr})
     );
+
+    emp_ram_1r1w #(
+        .WIDTH  (LINE_ID_W),
+        .DEPTH  (NUM_TAGS),
+        .ADDR_W (TAG_W)
+    ) u_current_ram (
+        .clk   (clk),
+        .re    (rdq_rob_valid),
+        .raddr (rdq_rob_tag),
+        .rdata (current_line),
+        .we    (advance_valid_s2),
+        .waddr (advance_tag_s2),
+        .wdata (advance_line_s2)
+    );
+
+    // A new burst on a tag overrides what is left of its previous burst
+    generate
+        for (g = 0; g < NUM_TAGS; g = g + 1) begin : g_tag
+            localparam [TAG_W-1:0] TAG = g;
+
+            always @(posedge clk or negedge rst_n) begin
+                if (!rst_n) begin
+                    tag_fresh[g] <= 1'b0;
+                end else if (issue_valid && (rdq_burst_tag == TAG)) begin
+                    tag_fresh[g] <= 1'b1;
+                end else if (rdq_rob_valid && (rdq_rob_tag == TAG)) begin
+                    tag_fresh[g] <= 1'b0;
+                end
+            end
+        end
+    endgenerate
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -158,40 +193,73 @@ module emp_rob_lines (
 
     always @(posedge clk) begin
         if (rdq_rob_valid) begin
-            count_err <= rdq_r_err;
-        end
-    end
-
-    // Tag table
-    // A new burst on a tag overrides the advance of its previous burst.
-    generate
-        for (g = 0; g < NUM_TAGS; g = g + 1) begin : g_tag
-            localparam [TAG_W-1:0] TAG = g;
-
-            always @(posedge clk) begin
-                if (issue_valid && (rdq_burst_tag == TAG)) begin
-                    tag_line[g*LINE_ID_W +: LINE_ID_W] <= issue_line;
-                end else if (rdq_rob_valid && !rdq_rob_last && (rdq_rob_tag == TAG)) begin
-                    tag_line[g*LINE_ID_W +: LINE_ID_W] <= beat_line_next;
-                end
-            end
-        end
-    endgenerate
-
-    // Fill copy for the cache
-    // Every beat is copied, because whether it is a fill is known only from
-    // the tag RAM a cycle later.
-    assign rob_fill_valid = count_valid && count_fill;
-    assign rob_fill_mshr  = count_mshr;
-    assign rob_fill_err   = count_err;
-
-    always @(posedge clk) begin
-        if (rdq_rob_valid) begin
+            count_err     <= rdq_r_err;
+            beat_tag_s1   <= rdq_rob_tag;
+            beat_last_s1  <= rdq_rob_last;
+            beat_fresh_s1 <= tag_fresh[rdq_rob_tag];
             rob_fill_data <= rdq_r_data;
         end
     end
 
-    // Row links and arrival counts
+    // Beat stage 1: line, data write and link read
+    // The RAMs return the line as it was a cycle before the read, so the
+    // advances of the two beats ahead of this one are taken from stage 2 and
+    // from the write register.
+    wire                  bypass_s2 = advance_valid_s2 && (advance_tag_s2 == beat_tag_s1);
+    wire                  bypass_written = written_valid && (written_tag == beat_tag_s1);
+    wire [LINE_ID_W-1:0]  beat_line = beat_fresh_s1 ? issue_first_line :
+                                      bypass_s2 ? advance_line_s2 :
+                                      bypass_written ? written_line : current_line;
+    wire                  beat_advance = count_valid && !beat_last_s1;
+
+    emp_ram_1r1w #(
+        .WIDTH  (LINE_ID_W),
+        .DEPTH  (ROB_LINES),
+        .ADDR_W (LINE_ID_W)
+    ) u_beat_link_ram (
+        .clk   (clk),
+        .re    (beat_advance),
+        .raddr (beat_line),
+        .rdata (advance_line_s2),
+        .we    (link_write),
+        .waddr (alloc_prev_line),
+        .wdata (alloc_line)
+    );
+
+    // Beat stage 2: current line write
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            advance_valid_s2 <= 1'b0;
+            written_valid    <= 1'b0;
+        end else begin
+            advance_valid_s2 <= beat_advance;
+            written_valid    <= advance_valid_s2;
+        end
+    end
+
+    always @(posedge clk) begin
+        if (beat_advance) begin
+            advance_tag_s2 <= beat_tag_s1;
+        end
+        if (advance_valid_s2) begin
+            written_tag  <= advance_tag_s2;
+            written_line <= advance_line_s2;
+        end
+    end
+
+    // The R beat always takes its bank
+    wire                  cache_wr_fire = cache_wr_valid && rob_cache_wr_ready;
+
+    assign rob_cache_wr_ready = running && !(count_valid && (beat_line[0] == cache_wr_line[0]));
+
+    // Fill copy for the cache
+    // Every beat is copied, because whether it is a fill is known only from
+    // the issue RAM a cycle later.
+    assign rob_fill_valid = count_valid && count_fill;
+    assign rob_fill_mshr  = count_mshr;
+    assign rob_fill_err   = count_err;
+
+    // Arrival counts and error flags, kept at the row's first line
     generate
         for (g = 0; g < ROB_LINES; g = g + 1) begin : g_line
             localparam [LINE_ID_W-1:0] LINE = g;
@@ -202,13 +270,6 @@ module emp_rob_lines (
             wire [ROW_LINES_W-1:0] dec = {{(ROW_LINES_W-1){1'b0}}, dec_r} + {{(ROW_LINES_W-1){1'b0}}, dec_c};
             wire [ROW_LINES_W-1:0] left = pending[g*ROW_LINES_W +: ROW_LINES_W];
 
-            always @(posedge clk) begin
-                if (link_write && (alloc_prev_line == LINE)) begin
-                    next_line[g*LINE_ID_W +: LINE_ID_W] <= alloc_line;
-                end
-            end
-
-            // Arrival count and error flag, kept at the row's first line
             always @(posedge clk) begin
                 if (start) begin
                     pending[g*ROW_LINES_W +: ROW_LINES_W] <= alloc_is_row ? alloc_lines : {ROW_LINES_W{1'b0}};
@@ -237,7 +298,7 @@ module emp_rob_lines (
 
     generate
         for (g = 0; g < 2; g = g + 1) begin : g_bank
-            wire r_we = rdq_rob_valid && (beat_line[0] == g[0]);
+            wire r_we = count_valid && (beat_line[0] == g[0]);
             wire c_we = cache_wr_fire && (cache_wr_line[0] == g[0]);
 
             emp_ram_1r1w #(
@@ -251,7 +312,7 @@ module emp_rob_lines (
                 .rdata (bank_rdata[g]),
                 .we    (r_we || c_we),
                 .waddr (r_we ? beat_line[LINE_ID_W-1:1] : cache_wr_line[LINE_ID_W-1:1]),
-                .wdata (r_we ? rdq_r_data : cache_wr_data)
+                .wdata (r_we ? rob_fill_data : cache_wr_data)
             );
         end
     endgenerate

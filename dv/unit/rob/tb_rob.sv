@@ -674,6 +674,8 @@ module tb_rob;
   int   beat_line;
   int   beat_row;
   int   beat_row_seen;
+  bit   write_beat_valid;
+  int   write_beat_line;
   bit   beat_fill;
   int   beat_mshr;
   bit   fill_due;
@@ -704,6 +706,8 @@ module tb_rob;
       fill_due = 1'b0;
       beat_row = -1;
       beat_row_seen = -1;
+      write_beat_valid = 1'b0;
+      write_beat_line = -1;
       for (int t = 0; t < NUM_TAGS; t++) begin
         tag_busy[t] = 1'b0;
         tag_free_cycle[t] = 0;
@@ -746,14 +750,17 @@ module tb_rob;
         double_arrivals++;
       beat_row_seen = beat_row;
 
-      // A cache write waits only for an R beat into its bank
+      // A cache write waits only for an R beat into its bank. The beat is
+      // written a cycle after it arrives.
       if (cache_wr_valid) begin
-        if (!rdq_rob_valid && !rob_cache_wr_ready) $fatal(1, "cache write refused without an R beat");
-        if (rdq_rob_valid && beat_line >= 0 &&
-            rob_cache_wr_ready != (beat_line[0] != cache_wr_line[0]))
+        if (!write_beat_valid && !rob_cache_wr_ready) $fatal(1, "cache write refused without an R beat");
+        if (write_beat_valid && write_beat_line >= 0 &&
+            rob_cache_wr_ready != (write_beat_line[0] != cache_wr_line[0]))
           $fatal(1, "cache write ready %b with an R beat into line %0d and a write into line %0d",
-                 rob_cache_wr_ready, beat_line, cache_wr_line);
+                 rob_cache_wr_ready, write_beat_line, cache_wr_line);
       end
+      write_beat_valid = rdq_rob_valid;
+      write_beat_line = beat_line;
 
       // Burst handshake
       if (rob_burst_valid && rdq_burst_ready) begin
