@@ -345,7 +345,7 @@ emp_rdq
    256 tags over 64 IDs, per-ID tag lists, AR issue and R routing by tag.
 
 emp_rob
-   512 lines in two banks of one-read, one-write RAM, free list, per-domain
+   512 lines in two banks of one-read, one-write RAM, a free list FIFO, per-domain
    lists in issue order, line allocation for granted items, per-line cache
    lookups for cacheable rows, per-row arrival counts, release round robin
    between ready domains with room for their output, one line per cycle.
@@ -407,8 +407,20 @@ between reads. That must be checked against the real macros before tape-out.
      - 512 x 9
      - 1R1W
      - emp_rob
-   * - Reorder tags (row, fill, MSHR)
-     - 256 x 15
+   * - Reorder line links (R path and release walk copies)
+     - 2 x 512 x 9
+     - 1R1W
+     - emp_rob
+   * - Reorder free list
+     - 512 x 9
+     - 1R1W
+     - emp_rob
+   * - Reorder tags (first line, row, fill, MSHR)
+     - 256 x 24
+     - 1R1W
+     - emp_rob
+   * - Reorder tag current lines
+     - 256 x 9
      - 1R1W
      - emp_rob
    * - Staging
@@ -467,6 +479,33 @@ between reads. That must be checked against the real macros before tape-out.
      - 320 x 48
      - 1R1W
      - emp_wr
+
+Reorder lines
+-------------
+
+A granted item takes its lines from the free list, one per cycle, and each
+line is linked to the one before it, so a row's bursts and its release both
+follow the links. After reset the lines are handed out in order from a
+counter. A freed line then goes through a FIFO in RAM whose head is read
+ahead, so it can be taken again two cycles after it was freed. The links are
+written once per line but read by the R path and by the release walk, so
+there are two copies.
+
+An R beat carries only its tag. In the cycle after the beat, emp_rob looks up
+the tag's current line, writes the data there, lowers the row's arrival count
+and reads the line's link. In the cycle after that the link is written back
+as the tag's current line, unless the beat was the burst's last. The first
+beat after an issue takes the burst's first line from the tag RAM instead,
+because a per-tag flag is set at issue. The current-line RAM returns a word as
+it was before the write of the same cycle, so a beat that follows another beat
+of its tag closely takes its line from the pipeline. For example, with beats
+of one tag in cycles 10, 11 and 13, the beat of cycle 11 takes the link read
+in cycle 12, and the beat of cycle 13 takes the line from the register that
+holds the write of cycle 13.
+
+The arrival counts, error flags and arrived bits stay in flops. An R beat and
+a cache write can lower the counts of two rows in the same cycle, and the
+release checks the arrived bit of every domain's head row each cycle.
 
 Row cache
 ---------
