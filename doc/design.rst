@@ -345,8 +345,8 @@ emp_rdq
    256 tags over 64 IDs, per-ID tag lists, AR issue and R routing by tag.
 
 emp_rob
-   512 lines in two banks of one-read, one-write RAM, a free list FIFO, per-domain
-   lists in issue order, line allocation for granted items, per-line cache
+   512 lines in two banks of one-read, one-write RAM, a free list FIFO,
+   per-domain lists in issue order, line allocation for granted items, per-line cache
    lookups for cacheable rows, per-row arrival counts, release round robin
    between ready domains with room for their output, one line per cycle.
 
@@ -499,9 +499,9 @@ beat after an issue takes the burst's first line from the tag RAM instead,
 because a per-tag flag is set at issue. The current-line RAM returns a word as
 it was before the write of the same cycle, so a beat that follows another beat
 of its tag closely takes its line from the pipeline. For example, with beats
-of one tag in cycles 10, 11 and 13, the beat of cycle 11 takes the link read
-in cycle 12, and the beat of cycle 13 takes the line from the register that
-holds the write of cycle 13.
+of one tag in cycles 10, 11 and 13, the beat of cycle 11 takes the link of
+the line of cycle 10 as it comes out of the RAM in cycle 12. The beat of cycle
+13 takes the line from the register that holds the write of cycle 13.
 
 The arrival counts, error flags and arrived bits stay in flops. An R beat and
 a cache write can lower the counts of two rows in the same cycle, and the
