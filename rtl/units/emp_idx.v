@@ -186,11 +186,18 @@ module emp_idx (
     end
 
     // Row counts by job slot, for the bounds check of index entries
-    always @(posedge clk) begin
-        if (job_take) begin
-            rows_all[dfetch_job_jslot*ROWS_W+:ROWS_W] <= dfetch_job_rows;
+    genvar g;
+    generate
+        for (g = 0; g < NUM_JSLOTS; g = g + 1) begin : g_rows
+            localparam [JSLOT_W-1:0] JSLOT_ID = g;
+
+            always @(posedge clk) begin
+                if (job_take && (dfetch_job_jslot == JSLOT_ID)) begin
+                    rows_all[g*ROWS_W+:ROWS_W] <= dfetch_job_rows;
+                end
+            end
         end
-    end
+    endgenerate
 
     // Walk records: one walker load per cycle
     wire [NUM_QUEUES-1:0] load_grant;
@@ -267,7 +274,6 @@ module emp_idx (
     wire [NUM_QUEUES-1:0]        fetch_clear;
     wire [NUM_QUEUES-1:0]        fill_clear;
 
-    genvar g;
     generate
         for (g = 0; g < NUM_QUEUES; g = g + 1) begin : g_ctl
             localparam [QUEUE_W-1:0] GQ = g;

@@ -156,12 +156,20 @@ module emp_idx_fill (
                                     (GS == 1) ? (layout_wsum[GQ] ? IDX_LINES_WSUM : IDX_LINES) : WGT_LINES;
             wire [RING_W-1:0] base = (GS == 0) ? OFF_BASE : (GS == 1) ? IDX_BASE : WGT_BASE;
             wire [RING_W-1:0] pos = base + rd_ptr[g*RING_W+:RING_W];
-            wire [STAGE_ID_W-1:0] line = {GQ[QUEUE_W-1:0], pos};
-            wire [ENTRY_W-1:0] entry = started[g] ? entry_ptr[g*ENTRY_W+:ENTRY_W] : line_first[line*ENTRY_W+:ENTRY_W];
-            wire [ENTRY_W-1:0] last = line_last[line*ENTRY_W+:ENTRY_W];
+            // Line records of this queue
+            wire [STAGE_LINES_PER_QUEUE*ENTRY_W-1:0] queue_first =
+                line_first[GQ*STAGE_LINES_PER_QUEUE*ENTRY_W+:STAGE_LINES_PER_QUEUE*ENTRY_W];
+            wire [STAGE_LINES_PER_QUEUE*ENTRY_W-1:0] queue_last =
+                line_last[GQ*STAGE_LINES_PER_QUEUE*ENTRY_W+:STAGE_LINES_PER_QUEUE*ENTRY_W];
+            wire [STAGE_LINES_PER_QUEUE*JSEQ_W-1:0] queue_seq =
+                line_seq[GQ*STAGE_LINES_PER_QUEUE*JSEQ_W+:STAGE_LINES_PER_QUEUE*JSEQ_W];
+            wire [STAGE_LINES_PER_QUEUE-1:0] queue_arrived = arrived[GQ*STAGE_LINES_PER_QUEUE+:STAGE_LINES_PER_QUEUE];
+
+            wire [ENTRY_W-1:0] entry = started[g] ? entry_ptr[g*ENTRY_W+:ENTRY_W] : queue_first[pos*ENTRY_W+:ENTRY_W];
+            wire [ENTRY_W-1:0] last = queue_last[pos*ENTRY_W+:ENTRY_W];
             wire two = (last > entry);
             wire [ENTRY_W-1:0] entry_next = entry + 1'b1;
-            wire ours = (line_seq[line*JSEQ_W+:JSEQ_W] == walk_seq[GQ*JSEQ_W+:JSEQ_W]);
+            wire ours = (queue_seq[pos*JSEQ_W+:JSEQ_W] == walk_seq[GQ*JSEQ_W+:JSEQ_W]);
             wire [ENTRY_CNT_W+1:0] held = {2'b00, used_all[g*ENTRY_CNT_W+:ENTRY_CNT_W]} +
                                           ((s1_valid && (s1_queue == GQ[QUEUE_W-1:0]) &&
                                             (s1_stream == GS[STREAM_W-1:0])) ?
@@ -175,7 +183,7 @@ module emp_idx_fill (
             // The weight ring's lines belong to the index ring outside weighted sum
             wire active = (GS != 2) || layout_wsum[GQ];
 
-            assign want[g] = active && arrived[line] && (discard_all[g] || (held <= HELD_MAX));
+            assign want[g] = active && queue_arrived[pos] && (discard_all[g] || (held <= HELD_MAX));
             assign pos_all[g*RING_W+:RING_W] = pos;
             assign entry_all[g*ENTRY_W+:ENTRY_W] = entry;
             assign count_all[g*GROUP_W+:GROUP_W] = two ? 2'd2 : 2'd1;
@@ -290,50 +298,45 @@ module emp_idx_fill (
         end
     endgenerate
 
-    // Line records: written when a piece is offered, arrival on landing
-    reg  [STAGE_LINES-1:0]          arrived_next;
-    wire [MAX_CTL_BEATS*RING_W-1:0] alloc_at;
-
+    // Line records, written when a piece is offered, arrival on landing
     generate
-        for (g = 0; g < MAX_CTL_BEATS; g = g + 1) begin : g_at
-            localparam [RING_W-1:0] GA = g;
-            assign alloc_at[g*RING_W+:RING_W] = alloc_pos + GA;
-        end
-    endgenerate
-    always @(*) begin
-        arrived_next = arrived;
-        if (free_valid) begin
-            arrived_next[pick_line] = 1'b0;
-        end
-        if (rdq_stage_valid) begin
-            arrived_next[rdq_stage_line] = 1'b1;
-        end
-    end
+        for (g = 0; g < STAGE_LINES; g = g + 1) begin : g_line
+            localparam [31:0] LQ = g / STAGE_LINES_PER_QUEUE;
+            localparam [31:0] LP = g % STAGE_LINES_PER_QUEUE;
+            localparam [STAGE_ID_W-1:0] LINE_ID = g;
 
-    always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-            arrived <= {STAGE_LINES{1'b0}};
-        end else begin
-            arrived <= arrived_next;
-        end
-    end
+            // Place of this line in the offered piece
+            wire [RING_W-1:0] place = LP[RING_W-1:0] - alloc_pos;
+            wire alloc_here = alloc_valid && (alloc_queue == LQ[QUEUE_W-1:0]) && ({1'b0, place} < {2'b00, alloc_count});
+            wire piece_first = (place == {RING_W{1'b0}});
+            wire piece_last = ({1'b0, place} == {2'b00, alloc_count} - 1'b1);
+            wire land_here = rdq_stage_valid && (rdq_stage_line == LINE_ID);
+            wire free_here = free_valid && (pick_line == LINE_ID);
 
-    always @(posedge clk) begin
-        if (rdq_stage_valid) begin
-            line_err[rdq_stage_line] <= rdq_r_err;
-        end
-        for (i = 0; i < MAX_CTL_BEATS; i = i + 1) begin
-            if (alloc_valid && (i[CTL_BEATS_W-1:0] < alloc_count)) begin
-                line_seq[{alloc_queue, alloc_at[i*RING_W+:RING_W]}*JSEQ_W+:JSEQ_W] <= alloc_seq;
-                line_wide[{alloc_queue, alloc_at[i*RING_W+:RING_W]}] <= alloc_wide;
-                line_first[{alloc_queue, alloc_at[i*RING_W+:RING_W]}*ENTRY_W+:ENTRY_W] <=
-                    (alloc_head && (i == 0)) ? alloc_first : {ENTRY_W{1'b0}};
-                line_last[{alloc_queue, alloc_at[i*RING_W+:RING_W]}*ENTRY_W+:ENTRY_W] <=
-                    (alloc_tail && (i[CTL_BEATS_W-1:0] == alloc_count - 1'b1)) ? alloc_last :
-                    alloc_wide ? LAST_WIDE : LAST_NARROW;
+            always @(posedge clk or negedge rst_n) begin
+                if (!rst_n) begin
+                    arrived[g] <= 1'b0;
+                end else if (land_here) begin
+                    arrived[g] <= 1'b1;
+                end else if (free_here) begin
+                    arrived[g] <= 1'b0;
+                end
+            end
+
+            always @(posedge clk) begin
+                if (land_here) begin
+                    line_err[g] <= rdq_r_err;
+                end
+                if (alloc_here) begin
+                    line_seq[g*JSEQ_W+:JSEQ_W] <= alloc_seq;
+                    line_wide[g] <= alloc_wide;
+                    line_first[g*ENTRY_W+:ENTRY_W] <= (alloc_head && piece_first) ? alloc_first : {ENTRY_W{1'b0}};
+                    line_last[g*ENTRY_W+:ENTRY_W] <= (alloc_tail && piece_last) ? alloc_last :
+                                                     alloc_wide ? LAST_WIDE : LAST_NARROW;
+                end
             end
         end
-    end
+    endgenerate
 
     // Read pointers
     always @(posedge clk or negedge rst_n) begin

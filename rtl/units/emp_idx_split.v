@@ -153,22 +153,27 @@ module emp_idx_split (
 
     // Head
     wire [BAG_PTR_W-1:0] head_at = rd[BAG_PTR_W-1:0];
+    wire [BAG_PTR_W-1:0] tail_at = wr[BAG_PTR_W-1:0];
+    reg  [BAG_ENTRY_W-1:0] head_entry;
+    integer e;
+    always @(*) begin
+        head_entry = {BAG_ENTRY_W{1'b0}};
+        for (e = 0; e < BAG_DEPTH; e = e + 1) begin
+            head_entry = head_entry | ({BAG_ENTRY_W{head_at == e[BAG_PTR_W-1:0]}} & entries[e*BAG_ENTRY_W+:BAG_ENTRY_W]);
+        end
+    end
+
     assign bag_present = (wr != rd);
     assign bag_done = done[head_at];
-    assign bag_head = entries[head_at*BAG_ENTRY_W+:BAG_ENTRY_W];
+    assign bag_head = head_entry;
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
             wr <= {FILL_W{1'b0}};
             rd <= {FILL_W{1'b0}};
-            done <= {BAG_DEPTH{1'b0}};
         end else begin
             if (push) begin
                 wr <= wr + 1'b1;
-                done[wr[BAG_PTR_W-1:0]] <= !need_recip || first_take;
-            end
-            if (done_valid) begin
-                done[done_slot] <= 1'b1;
             end
             if (bag_pop) begin
                 rd <= rd + 1'b1;
@@ -176,15 +181,35 @@ module emp_idx_split (
         end
     end
 
-    // Entries are not reset
-    always @(posedge clk) begin
-        if (push) begin
-            entries[wr[BAG_PTR_W-1:0]*BAG_ENTRY_W+:BAG_ENTRY_W] <= {seq, push_kind, push_len, push_word};
+    // Bag records, one decoded write per slot. A returning reciprocal takes
+    // priority over a push to the same slot. Entries are not reset.
+    genvar ge;
+    generate
+        for (ge = 0; ge < BAG_DEPTH; ge = ge + 1) begin : g_entry
+            localparam [BAG_PTR_W-1:0] SLOT_ID = ge;
+            wire push_here = push && (tail_at == SLOT_ID);
+            wire done_here = done_valid && (done_slot == SLOT_ID);
+
+            always @(posedge clk or negedge rst_n) begin
+                if (!rst_n) begin
+                    done[ge] <= 1'b0;
+                end else if (done_here) begin
+                    done[ge] <= 1'b1;
+                end else if (push_here) begin
+                    done[ge] <= !need_recip || first_take;
+                end
+            end
+
+            always @(posedge clk) begin
+                if (push_here) begin
+                    entries[ge*BAG_ENTRY_W+:BAG_ENTRY_W] <= {seq, push_kind, push_len, push_word};
+                end
+                if (done_here) begin
+                    entries[ge*BAG_ENTRY_W+:FP_W] <= done_recip;
+                end
+            end
         end
-        if (done_valid) begin
-            entries[done_slot*BAG_ENTRY_W+:FP_W] <= done_recip;
-        end
-    end
+    endgenerate
 
     // Job walk
     always @(posedge clk or negedge rst_n) begin
