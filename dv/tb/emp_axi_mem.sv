@@ -129,7 +129,7 @@ module emp_axi_mem (
       end
     end
     b.ready_at = store.cycle + 64'(store.write_latency(aw.addr));
-    b.log_index = 32'(store.log_write(aw.id, aw.addr, aw.beats, aw.aw_cycle));
+    b.log_index = 32'(store.log_write(aw.id, aw.addr, aw.beats, aw.aw_cycle, b.resp));
     b_q[aw.id].push_back(b);
   endfunction
 
@@ -185,7 +185,7 @@ module emp_axi_mem (
           axi_rvalid <= 1'b1;
           axi_rid <= r_id[AXI_ID_W-1:0];
           axi_rdata <= store.read_line(rd_q[r_id][0].addr + ADDR_W'(rd_q[r_id][0].beat) * LINE_BYTES);
-          r_resp = store.read_resp(rd_q[r_id][0].addr, rd_q[r_id][0].beat);
+          r_resp = store.read_resp(rd_q[r_id][0].addr, rd_q[r_id][0].beat, r_id[AXI_ID_W-1:AXI_SUB_W]);
           if (rd_q[r_id][0].beat == rd_q[r_id][0].err_beat) r_resp = store.worse(r_resp, rd_q[r_id][0].err_resp);
           axi_rresp <= r_resp;
           if (r_resp != AXI_RESP_OKAY) store.rd_error_beats++;
