@@ -172,28 +172,44 @@ module emp_idx (
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
             accept_en <= 1'b0;
-            wr_ptr <= {(NUM_QUEUES * JPTR_W) {1'b0}};
-            queue_domain <= {(NUM_QUEUES * DOMAIN_W) {1'b0}};
-            job_bad <= {NUM_JSLOTS{1'b0}};
         end else begin
             accept_en <= 1'b1;
-            if (job_take) begin
-                wr_ptr[in_queue*JPTR_W+:JPTR_W] <= wr_ptr[in_queue*JPTR_W+:JPTR_W] + 1'b1;
-                queue_domain[in_queue*DOMAIN_W+:DOMAIN_W] <= dfetch_job_domain;
-                job_bad[dfetch_job_jslot] <= (dfetch_job_code != CODE_OK);
-            end
         end
     end
 
-    // Row counts by job slot, for the bounds check of index entries
+    // Job slot records: bad flag and row count for the bounds check
     genvar g;
     generate
-        for (g = 0; g < NUM_JSLOTS; g = g + 1) begin : g_rows
+        for (g = 0; g < NUM_JSLOTS; g = g + 1) begin : g_jslot
             localparam [JSLOT_W-1:0] JSLOT_ID = g;
+            wire slot_take = job_take && (dfetch_job_jslot == JSLOT_ID);
+
+            always @(posedge clk or negedge rst_n) begin
+                if (!rst_n) begin
+                    job_bad[g] <= 1'b0;
+                end else if (slot_take) begin
+                    job_bad[g] <= (dfetch_job_code != CODE_OK);
+                end
+            end
 
             always @(posedge clk) begin
-                if (job_take && (dfetch_job_jslot == JSLOT_ID)) begin
+                if (slot_take) begin
                     rows_all[g*ROWS_W+:ROWS_W] <= dfetch_job_rows;
+                end
+            end
+        end
+
+        // Job pointers and domain per queue
+        for (g = 0; g < NUM_QUEUES; g = g + 1) begin : g_intake
+            localparam [QUEUE_W-1:0] QUEUE_ID = g;
+
+            always @(posedge clk or negedge rst_n) begin
+                if (!rst_n) begin
+                    wr_ptr[g*JPTR_W+:JPTR_W] <= {JPTR_W{1'b0}};
+                    queue_domain[g*DOMAIN_W+:DOMAIN_W] <= {DOMAIN_W{1'b0}};
+                end else if (job_take && (in_queue == QUEUE_ID)) begin
+                    wr_ptr[g*JPTR_W+:JPTR_W] <= wr_ptr[g*JPTR_W+:JPTR_W] + 1'b1;
+                    queue_domain[g*DOMAIN_W+:DOMAIN_W] <= dfetch_job_domain;
                 end
             end
         end
@@ -297,20 +313,16 @@ module emp_idx (
 
             assign drain_clear[g] = !setup_busy[g] && (off_at != walk_at) &&
                                     (split_ptr[g*JPTR_W+:JPTR_W] != walk_at) && fetch_clear[g] && fill_clear[g];
-        end
-    endgenerate
 
-    always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-            off_ptr <= {(NUM_QUEUES * JPTR_W) {1'b0}};
-        end else begin
-            for (q = 0; q < NUM_QUEUES; q = q + 1) begin
-                if (off_ack[q] || off_skip[q]) begin
-                    off_ptr[q*JPTR_W+:JPTR_W] <= off_ptr[q*JPTR_W+:JPTR_W] + 1'b1;
+            always @(posedge clk or negedge rst_n) begin
+                if (!rst_n) begin
+                    off_ptr[g*JPTR_W+:JPTR_W] <= {JPTR_W{1'b0}};
+                end else if (off_ack[g] || off_skip[g]) begin
+                    off_ptr[g*JPTR_W+:JPTR_W] <= off_at + 1'b1;
                 end
             end
         end
-    end
+    endgenerate
 
     // Stream setup
     wire                setup_valid;

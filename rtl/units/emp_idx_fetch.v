@@ -127,7 +127,6 @@ module emp_idx_fetch (
     wire [NUM_STREAMS*CTL_BEATS_W-1:0] want_all;
     wire [NUM_STREAMS*RING_W-1:0]      pos_all;
     wire [NUM_STREAMS-1:0]             take;
-    wire [NUM_STREAMS*CTL_BEATS_W-1:0] step_all;
     wire [NUM_STREAMS*RING_W-1:0]      wr_after_all;
     wire [NUM_STREAMS-1:0]             freed_all;
     wire [NUM_STREAMS-1:0]             setup_all;
@@ -166,7 +165,6 @@ module emp_idx_fetch (
             wire [CTL_BEATS_W-1:0] step = (load && take[g]) ? want : {CTL_BEATS_W{1'b0}};
             wire [USE_W-1:0] wr_sum = {1'b0, wr_ptr[g*RING_W+:RING_W]} + {2'b00, step};
 
-            assign step_all[g*CTL_BEATS_W+:CTL_BEATS_W] = step;
             assign wr_after_all[g*RING_W+:RING_W] = (wr_sum == size) ? {RING_W{1'b0}} : wr_sum[RING_W-1:0];
             assign freed_all[g] = free_valid && (free_queue == GQ[QUEUE_W-1:0]) &&
                                   (free_stream == GS[STREAM_W-1:0]);
@@ -179,6 +177,48 @@ module emp_idx_fetch (
             assign want_all[g*CTL_BEATS_W+:CTL_BEATS_W] = want;
             assign pos_all[g*RING_W+:RING_W] = base + wr_ptr[g*RING_W+:RING_W];
             assign in_use_all[g*USE_W+:USE_W] = in_use[g*USE_W+:USE_W];
+
+            // Segment, ring pointer and line count
+            always @(posedge clk or negedge rst_n) begin
+                if (!rst_n) begin
+                    seg_head[g] <= 1'b0;
+                    seg_wide[g] <= 1'b0;
+                    lines_left[g*LINES_W+:LINES_W] <= {LINES_W{1'b0}};
+                    next_line[g*LADDR_W+:LADDR_W] <= {LADDR_W{1'b0}};
+                    seg_seq[g*JSEQ_W+:JSEQ_W] <= {JSEQ_W{1'b0}};
+                    seg_first[g*ENTRY_W+:ENTRY_W] <= {ENTRY_W{1'b0}};
+                    seg_last[g*ENTRY_W+:ENTRY_W] <= {ENTRY_W{1'b0}};
+                    wr_ptr[g*RING_W+:RING_W] <= {RING_W{1'b0}};
+                    in_use[g*USE_W+:USE_W] <= {USE_W{1'b0}};
+                end else begin
+                    in_use[g*USE_W+:USE_W] <= in_use[g*USE_W+:USE_W] + {2'b00, step} -
+                                              {{(USE_W - 1) {1'b0}}, freed_all[g]};
+
+                    if (setup_all[g]) begin
+                        lines_left[g*LINES_W+:LINES_W] <= setup_lines;
+                        next_line[g*LADDR_W+:LADDR_W] <= setup_line;
+                        seg_seq[g*JSEQ_W+:JSEQ_W] <= setup_seq;
+                        seg_head[g] <= 1'b1;
+                        seg_first[g*ENTRY_W+:ENTRY_W] <= setup_first;
+                        seg_last[g*ENTRY_W+:ENTRY_W] <= setup_last;
+                        seg_wide[g] <= setup_wide;
+                    end else if (cut_all[g]) begin
+                        lines_left[g*LINES_W+:LINES_W] <= {LINES_W{1'b0}};
+                    end else if (step != {CTL_BEATS_W{1'b0}}) begin
+                        lines_left[g*LINES_W+:LINES_W] <= lines_left[g*LINES_W+:LINES_W] -
+                                                          {{(LINES_W - CTL_BEATS_W) {1'b0}}, step};
+                        next_line[g*LADDR_W+:LADDR_W] <= next_line[g*LADDR_W+:LADDR_W] +
+                                                         {{(LADDR_W - CTL_BEATS_W) {1'b0}}, step};
+                        seg_head[g] <= 1'b0;
+                    end
+
+                    if (reset_all[g]) begin
+                        wr_ptr[g*RING_W+:RING_W] <= {RING_W{1'b0}};
+                    end else begin
+                        wr_ptr[g*RING_W+:RING_W] <= wr_after_all[g*RING_W+:RING_W];
+                    end
+                end
+            end
         end
 
         // Offsets first, then indices, then weights
@@ -204,6 +244,20 @@ module emp_idx_fetch (
             assign clear[g] = !(busy_all[g*STREAMS] && cut_all[g*STREAMS]) &&
                               !(busy_all[g*STREAMS+1] && cut_all[g*STREAMS+1]) &&
                               !(busy_all[g*STREAMS+2] && cut_all[g*STREAMS+2]);
+
+            // Ring layout, and lines in flight from offer to landing
+            always @(posedge clk or negedge rst_n) begin
+                if (!rst_n) begin
+                    layout_wsum[g] <= 1'b0;
+                    pending[g*USE_W+:USE_W] <= {USE_W{1'b0}};
+                end else begin
+                    if (reset_hit && (setup_queue == g)) begin
+                        layout_wsum[g] <= setup_wsum;
+                    end
+                    pending[g*USE_W+:USE_W] <= pending[g*USE_W+:USE_W] + issued[g*USE_W+:USE_W] -
+                                               {{(USE_W - 1) {1'b0}}, landed[g]};
+                end
+            end
         end
     endgenerate
 
@@ -276,64 +330,6 @@ module emp_idx_fetch (
             idx_rd_addr <= {alloc_line, {LINE_OFS_W{1'b0}}};
             idx_rd_beats <= alloc_count;
             idx_rd_sline <= {alloc_queue, alloc_pos};
-        end
-    end
-
-    // Segments, ring pointers and line counts
-    always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-            layout_wsum <= {NUM_QUEUES{1'b0}};
-            seg_head <= {NUM_STREAMS{1'b0}};
-            seg_wide <= {NUM_STREAMS{1'b0}};
-            lines_left <= {(NUM_STREAMS * LINES_W) {1'b0}};
-            next_line <= {(NUM_STREAMS * LADDR_W) {1'b0}};
-            seg_seq <= {(NUM_STREAMS * JSEQ_W) {1'b0}};
-            seg_first <= {(NUM_STREAMS * ENTRY_W) {1'b0}};
-            seg_last <= {(NUM_STREAMS * ENTRY_W) {1'b0}};
-            wr_ptr <= {(NUM_STREAMS * RING_W) {1'b0}};
-            in_use <= {(NUM_STREAMS * USE_W) {1'b0}};
-        end else begin
-            if (reset_hit) begin
-                layout_wsum[setup_queue] <= setup_wsum;
-            end
-            for (i = 0; i < NUM_STREAMS; i = i + 1) begin
-                in_use[i*USE_W+:USE_W] <= in_use[i*USE_W+:USE_W] + {2'b00, step_all[i*CTL_BEATS_W+:CTL_BEATS_W]} -
-                                          {{(USE_W - 1) {1'b0}}, freed_all[i]};
-                if (setup_all[i]) begin
-                    lines_left[i*LINES_W+:LINES_W] <= setup_lines;
-                    next_line[i*LADDR_W+:LADDR_W] <= setup_line;
-                    seg_seq[i*JSEQ_W+:JSEQ_W] <= setup_seq;
-                    seg_head[i] <= 1'b1;
-                    seg_first[i*ENTRY_W+:ENTRY_W] <= setup_first;
-                    seg_last[i*ENTRY_W+:ENTRY_W] <= setup_last;
-                    seg_wide[i] <= setup_wide;
-                end else if (cut_all[i]) begin
-                    lines_left[i*LINES_W+:LINES_W] <= {LINES_W{1'b0}};
-                end else if (step_all[i*CTL_BEATS_W+:CTL_BEATS_W] != {CTL_BEATS_W{1'b0}}) begin
-                    lines_left[i*LINES_W+:LINES_W] <= lines_left[i*LINES_W+:LINES_W] -
-                        {{(LINES_W - CTL_BEATS_W) {1'b0}}, step_all[i*CTL_BEATS_W+:CTL_BEATS_W]};
-                    next_line[i*LADDR_W+:LADDR_W] <= next_line[i*LADDR_W+:LADDR_W] +
-                        {{(LADDR_W - CTL_BEATS_W) {1'b0}}, step_all[i*CTL_BEATS_W+:CTL_BEATS_W]};
-                    seg_head[i] <= 1'b0;
-                end
-                if (reset_all[i]) begin
-                    wr_ptr[i*RING_W+:RING_W] <= {RING_W{1'b0}};
-                end else begin
-                    wr_ptr[i*RING_W+:RING_W] <= wr_after_all[i*RING_W+:RING_W];
-                end
-            end
-        end
-    end
-
-    // Lines in flight per queue, from offer to landing
-    always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-            pending <= {(NUM_QUEUES * USE_W) {1'b0}};
-        end else begin
-            for (q = 0; q < NUM_QUEUES; q = q + 1) begin
-                pending[q*USE_W+:USE_W] <= pending[q*USE_W+:USE_W] + issued[q*USE_W+:USE_W] -
-                                           {{(USE_W - 1) {1'b0}}, landed[q]};
-            end
         end
     end
 
