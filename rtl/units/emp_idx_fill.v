@@ -137,6 +137,10 @@ module emp_idx_fill (
     wire [NUM_STREAMS-1:0]             done_all;
     wire [NUM_STREAMS*RING_W-1:0]      pos_all;
     wire [NUM_STREAMS*ENTRY_W-1:0]     entry_all;
+    wire [NUM_STREAMS*JSEQ_W-1:0]      seq_all;
+    wire [NUM_STREAMS-1:0]             wide_all;
+    wire [NUM_STREAMS-1:0]             err_all;
+    wire [NUM_QUEUES*ROWS_W-1:0]       queue_rows;
     wire [NUM_STREAMS*GROUP_W-1:0]     count_all;
     wire [NUM_STREAMS*RING_W-1:0]      rd_after_all;
     wire [NUM_STREAMS-1:0]             reset_all;
@@ -164,12 +168,15 @@ module emp_idx_fill (
             wire [STAGE_LINES_PER_QUEUE*JSEQ_W-1:0] queue_seq =
                 line_seq[GQ*STAGE_LINES_PER_QUEUE*JSEQ_W+:STAGE_LINES_PER_QUEUE*JSEQ_W];
             wire [STAGE_LINES_PER_QUEUE-1:0] queue_arrived = arrived[GQ*STAGE_LINES_PER_QUEUE+:STAGE_LINES_PER_QUEUE];
+            wire [STAGE_LINES_PER_QUEUE-1:0] queue_wide = line_wide[GQ*STAGE_LINES_PER_QUEUE+:STAGE_LINES_PER_QUEUE];
+            wire [STAGE_LINES_PER_QUEUE-1:0] queue_err = line_err[GQ*STAGE_LINES_PER_QUEUE+:STAGE_LINES_PER_QUEUE];
 
             wire [ENTRY_W-1:0] entry = started[g] ? entry_ptr[g*ENTRY_W+:ENTRY_W] : queue_first[pos*ENTRY_W+:ENTRY_W];
             wire [ENTRY_W-1:0] last = queue_last[pos*ENTRY_W+:ENTRY_W];
             wire two = (last > entry);
             wire [ENTRY_W-1:0] entry_next = entry + 1'b1;
-            wire ours = (queue_seq[pos*JSEQ_W+:JSEQ_W] == walk_seq[GQ*JSEQ_W+:JSEQ_W]);
+            wire [JSEQ_W-1:0] seq = queue_seq[pos*JSEQ_W+:JSEQ_W];
+            wire ours = (seq == walk_seq[GQ*JSEQ_W+:JSEQ_W]);
             wire [ENTRY_CNT_W+1:0] held = {2'b00, used_all[g*ENTRY_CNT_W+:ENTRY_CNT_W]} +
                                           ((s1_valid && (s1_queue == GQ[QUEUE_W-1:0]) &&
                                             (s1_stream == GS[STREAM_W-1:0])) ?
@@ -186,11 +193,34 @@ module emp_idx_fill (
             assign want[g] = active && queue_arrived[pos] && (discard_all[g] || (held <= HELD_MAX));
             assign pos_all[g*RING_W+:RING_W] = pos;
             assign entry_all[g*ENTRY_W+:ENTRY_W] = entry;
+            assign seq_all[g*JSEQ_W+:JSEQ_W] = seq;
+            assign wide_all[g] = queue_wide[pos];
+            assign err_all[g] = queue_err[pos];
             assign count_all[g*GROUP_W+:GROUP_W] = two ? 2'd2 : 2'd1;
             assign done_all[g] = !two || (entry_next == last);
             assign rd_after_all[g*RING_W+:RING_W] = (rd_sum == size) ? {RING_W{1'b0}} : rd_sum[RING_W-1:0];
             assign reset_all[g] = ring_reset && (ring_reset_queue == GQ[QUEUE_W-1:0]) && (GS != 0);
             assign stale_all[g] = (in_use_all[g*USE_W+:USE_W] != {USE_W{1'b0}}) && ours;
+
+            // Read pointer
+            always @(posedge clk or negedge rst_n) begin
+                if (!rst_n) begin
+                    rd_ptr[g*RING_W+:RING_W] <= {RING_W{1'b0}};
+                    entry_ptr[g*ENTRY_W+:ENTRY_W] <= {ENTRY_W{1'b0}};
+                    started[g] <= 1'b0;
+                end else if (reset_all[g]) begin
+                    rd_ptr[g*RING_W+:RING_W] <= {RING_W{1'b0}};
+                    started[g] <= 1'b0;
+                end else if (take[g]) begin
+                    if (discard_all[g] || done_all[g]) begin
+                        rd_ptr[g*RING_W+:RING_W] <= rd_after_all[g*RING_W+:RING_W];
+                        started[g] <= 1'b0;
+                    end else begin
+                        entry_ptr[g*ENTRY_W+:ENTRY_W] <= entry + 4'd2;
+                        started[g] <= 1'b1;
+                    end
+                end
+            end
         end
 
         // Offsets first, then indices, then weights
@@ -202,6 +232,16 @@ module emp_idx_fill (
                                        want[g*STREAMS+2];
             assign clear[g] = !(|stale_all[g*STREAMS+:STREAMS]) && !(s1_valid && (s1_queue == g)) &&
                               !(s2_valid && (s2_queue == g));
+
+            // Row count of the job whose line the queue would read. It is
+            // selected from the queue's four job slots ahead of the grant to
+            // keep the arbiter out of the row count path.
+            wire [JSEQ_W-1:0] first_seq = want[g*STREAMS] ? seq_all[(g*STREAMS)*JSEQ_W+:JSEQ_W] :
+                                          want[g*STREAMS+1] ? seq_all[(g*STREAMS+1)*JSEQ_W+:JSEQ_W] :
+                                          seq_all[(g*STREAMS+2)*JSEQ_W+:JSEQ_W];
+            wire [JOBS_PER_QUEUE*ROWS_W-1:0] job_rows = rows_all[g*JOBS_PER_QUEUE*ROWS_W+:JOBS_PER_QUEUE*ROWS_W];
+
+            assign queue_rows[g*ROWS_W+:ROWS_W] = job_rows[first_seq*ROWS_W+:ROWS_W];
         end
     endgenerate
 
@@ -224,6 +264,10 @@ module emp_idx_fill (
     reg  [GROUP_W-1:0]    pick_count;
     reg                   pick_done;
     reg                   pick_discard;
+    reg  [JSEQ_W-1:0]     pick_seq;
+    reg                   pick_wide;
+    reg                   pick_err;
+    reg  [ROWS_W-1:0]     pick_rows;
     integer i;
     integer q;
     integer s;
@@ -235,7 +279,12 @@ module emp_idx_fill (
         pick_count = {GROUP_W{1'b0}};
         pick_done = 1'b0;
         pick_discard = 1'b0;
+        pick_seq = {JSEQ_W{1'b0}};
+        pick_wide = 1'b0;
+        pick_err = 1'b0;
+        pick_rows = {ROWS_W{1'b0}};
         for (q = 0; q < NUM_QUEUES; q = q + 1) begin
+            pick_rows = pick_rows | ({ROWS_W{queue_grant[q]}} & queue_rows[q*ROWS_W+:ROWS_W]);
             for (s = 0; s < STREAMS; s = s + 1) begin
                 i = q * STREAMS + s;
                 pick_queue = pick_queue | ({QUEUE_W{take[i]}} & q[QUEUE_W-1:0]);
@@ -245,13 +294,15 @@ module emp_idx_fill (
                 pick_count = pick_count | ({GROUP_W{take[i]}} & count_all[i*GROUP_W+:GROUP_W]);
                 pick_done = pick_done | (take[i] & done_all[i]);
                 pick_discard = pick_discard | (take[i] & discard_all[i]);
+                pick_seq = pick_seq | ({JSEQ_W{take[i]}} & seq_all[i*JSEQ_W+:JSEQ_W]);
+                pick_wide = pick_wide | (take[i] & wide_all[i]);
+                pick_err = pick_err | (take[i] & err_all[i]);
             end
         end
     end
 
     wire [STAGE_ID_W-1:0] pick_line = {pick_queue, pick_pos};
     wire                  pick_read = queue_any && !pick_discard;
-    wire [JSEQ_W-1:0]     pick_seq = line_seq[pick_line*JSEQ_W+:JSEQ_W];
 
     assign free_valid = queue_any && (pick_discard || pick_done);
     always @(*) begin
@@ -311,7 +362,7 @@ module emp_idx_fill (
             wire piece_first = (place == {RING_W{1'b0}});
             wire piece_last = ({1'b0, place} == {2'b00, alloc_count} - 1'b1);
             wire land_here = rdq_stage_valid && (rdq_stage_line == LINE_ID);
-            wire free_here = free_valid && (pick_line == LINE_ID);
+            wire free_here = free_valid && queue_grant[LQ] && (pick_pos == LP[RING_W-1:0]);
 
             always @(posedge clk or negedge rst_n) begin
                 if (!rst_n) begin
@@ -338,30 +389,6 @@ module emp_idx_fill (
         end
     endgenerate
 
-    // Read pointers
-    always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-            rd_ptr <= {(NUM_STREAMS * RING_W) {1'b0}};
-            entry_ptr <= {(NUM_STREAMS * ENTRY_W) {1'b0}};
-            started <= {NUM_STREAMS{1'b0}};
-        end else begin
-            for (i = 0; i < NUM_STREAMS; i = i + 1) begin
-                if (reset_all[i]) begin
-                    rd_ptr[i*RING_W+:RING_W] <= {RING_W{1'b0}};
-                    started[i] <= 1'b0;
-                end else if (take[i]) begin
-                    if (discard_all[i] || done_all[i]) begin
-                        rd_ptr[i*RING_W+:RING_W] <= rd_after_all[i*RING_W+:RING_W];
-                        started[i] <= 1'b0;
-                    end else begin
-                        entry_ptr[i*ENTRY_W+:ENTRY_W] <= entry_all[i*ENTRY_W+:ENTRY_W] + 4'd2;
-                        started[i] <= 1'b1;
-                    end
-                end
-            end
-        end
-    end
-
     // Stage 1: RAM read, stage 2: entry extract
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -387,11 +414,11 @@ module emp_idx_fill (
         s1_seq <= pick_seq;
         s1_entry <= pick_entry;
         s1_count <= pick_count;
-        s1_wide <= line_wide[pick_line];
+        s1_wide <= pick_wide;
         s1_sign <= (pick_stream != S_WGT);
-        s1_err <= line_err[pick_line];
+        s1_err <= pick_err;
         s1_bank <= pick_pos[1:0];
-        s1_rows <= rows_all[{pick_queue, pick_seq}*ROWS_W+:ROWS_W];
+        s1_rows <= pick_rows;
         s2_queue <= s1_queue;
         s2_stream <= s1_stream;
         s2_seq <= s1_seq;
