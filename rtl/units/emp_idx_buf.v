@@ -17,13 +17,13 @@ module emp_idx_buf #(
     output wire [CNT_W-1:0]          count
 );
 
-    reg  [DEPTH*WIDTH-1:0] store;
-    reg  [DEPTH*WIDTH-1:0] store_next;
-    reg  [CNT_W-1:0]       used;
+    reg  [DEPTH*WIDTH-1:0]     store;
+    reg  [(DEPTH+1)*WIDTH-1:0] merged;
+    reg  [CNT_W-1:0]           used;
 
-    wire                   pop_ok = pop && (used != {CNT_W{1'b0}});
-    wire [CNT_W-1:0]       slot = pop_ok ? used - 1'b1 : used;
-    wire                   any_push = (push_count != {PUSH_W{1'b0}});
+    wire             pop_ok = pop && (used != {CNT_W{1'b0}});
+    wire             any_push = (push_count != {PUSH_W{1'b0}});
+    wire [CNT_W-1:0] used_push = used + {{(CNT_W - PUSH_W) {1'b0}}, push_count};
 
     assign head_valid = (used != {CNT_W{1'b0}});
     assign head_data  = store[WIDTH-1:0];
@@ -33,20 +33,24 @@ module emp_idx_buf #(
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
             used <= {CNT_W{1'b0}};
+        end else if (pop_ok) begin
+            used <= used_push - 1'b1;
         end else begin
-            used <= slot + {{(CNT_W - PUSH_W) {1'b0}}, push_count};
+            used <= used_push;
         end
     end
 
-    // Shift on pop, write behind the last kept entry
+    // Pushes are merged behind the last entry as if nothing popped, with one
+    // spare entry at the end. A pop then only selects the merged entries one
+    // place down, which keeps the late pop off the write decode.
     integer i;
     integer j;
     always @(*) begin
-        store_next = pop_ok ? (store >> WIDTH) : store;
-        for (i = 0; i < DEPTH; i = i + 1) begin
+        merged = {{WIDTH{1'b0}}, store};
+        for (i = 0; i <= DEPTH; i = i + 1) begin
             for (j = 0; j < PUSH_MAX; j = j + 1) begin
-                if ((j[PUSH_W-1:0] < push_count) && ({1'b0, slot} + j[CNT_W:0] == i[CNT_W:0])) begin
-                    store_next[i*WIDTH+:WIDTH] = push_data[j*WIDTH+:WIDTH];
+                if ((j[PUSH_W-1:0] < push_count) && ({1'b0, used} + j[CNT_W:0] == i[CNT_W:0])) begin
+                    merged[i*WIDTH+:WIDTH] = push_data[j*WIDTH+:WIDTH];
                 end
             end
         end
@@ -54,8 +58,10 @@ module emp_idx_buf #(
 
     // Storage is not reset
     always @(posedge clk) begin
-        if (any_push || pop_ok) begin
-            store <= store_next;
+        if (pop_ok) begin
+            store <= merged[WIDTH+:DEPTH*WIDTH];
+        end else if (any_push) begin
+            store <= merged[DEPTH*WIDTH-1:0];
         end
     end
 
