@@ -188,6 +188,9 @@ module emp_cache_state_chk (
     valid_q,
     s1_decide,
     hit_1h,
+    s1_valid,
+    hold_valid,
+    lookup_ready,
     busy,
     filled,
     marked,
@@ -220,6 +223,9 @@ module emp_cache_state_chk (
   input logic [CACHE_SETS*CACHE_WAYS-1:0] valid_q;
   input logic s1_decide;
   input logic [CACHE_WAYS-1:0] hit_1h;
+  input logic s1_valid;
+  input logic hold_valid;
+  input logic lookup_ready;
   input logic [NUM_MSHRS-1:0] busy;
   input logic [NUM_MSHRS-1:0] filled;
   input logic [NUM_MSHRS-1:0] marked;
@@ -261,6 +267,10 @@ module emp_cache_state_chk (
   a_one_way:        assert property (@(posedge clk) disable iff (!rst_n) !install_dup);
   a_one_hit:        assert property (@(posedge clk) disable iff (!rst_n) s1_decide |-> $onehot0(hit_1h));
   a_install_onehot: assert property (@(posedge clk) disable iff (!rst_n) $onehot0(inst_we));
+
+  // Hold buffer in front of stage 1
+  a_hold_behind:    assert property (@(posedge clk) disable iff (!rst_n) hold_valid |-> s1_valid);
+  a_hold_ready:     assert property (@(posedge clk) disable iff (!rst_n) hold_valid |-> !lookup_ready);
 
   // MSHRs
   logic [NUM_MSHRS-1:0] count_ok;
@@ -340,6 +350,9 @@ bind emp_cache emp_cache_state_chk u_cache_state_chk (
     .valid_q     (u_lookup.valid_q),
     .s1_decide   (u_lookup.s1_valid && u_lookup.s1_tags_ok),
     .hit_1h      (u_lookup.hit_1h),
+    .s1_valid    (u_lookup.s1_valid),
+    .hold_valid  (u_lookup.hold_valid),
+    .lookup_ready (cache_lookup_ready),
     .busy        (u_mshr.busy),
     .filled      (u_mshr.filled),
     .marked      (u_mshr.marked),

@@ -1,9 +1,10 @@
 // Row cache lookup pipeline and line store. Stage 0 reads the four tag RAMs,
 // stage 1 compares them against the valid flops and the MSHR table and picks
 // hit, merge, allocate or uncached, and stage 2 moves hit data from the way's
-// data RAM into the output queue. Lookups, stalled lookups and the
-// invalidation walk share the tag RAMs' read port, and installs write tags and
-// data without taking a lookup cycle.
+// data RAM into the output queue. A lookup that arrives while stage 1 holds
+// waits in a one-entry buffer, so the ready to emp_rob comes from flops.
+// Lookups, held lookups and the invalidation walk share the tag RAMs' read
+// port, and installs write tags and data without taking a lookup cycle.
 module emp_cache_lookup (
     clk,
     rst_n,
@@ -216,26 +217,52 @@ module emp_cache_lookup (
 
     wire s1_stall = s1_valid && !s1_fire;
 
-    assign cache_lookup_ready = running && !s1_stall && !walk_force;
+    // Hold buffer
+    // The stage 1 decision never reaches cache_lookup_ready, because that
+    // ready feeds the allocator of emp_rob and from there the scheduler's
+    // grant. A lookup taken while stage 1 holds waits here instead, and the
+    // ready is low while it does.
+    reg                    hold_valid;
+    reg  [DOMAIN_W-1:0]    hold_domain;
+    reg  [JSLOT_W-1:0]     hold_jslot;
+    reg  [SLOT_W-1:0]      hold_slot;
+    reg  [LINE_ADDR_W-1:0] hold_laddr;
+    reg  [LINE_ID_W-1:0]   hold_line;
+    reg  [LINE_ID_W-1:0]   hold_row;
+
+    assign cache_lookup_ready = running && !hold_valid && !walk_force;
 
     wire lookup_take = rob_lookup_valid && cache_lookup_ready;
+    wire s1_load     = !s1_stall && (hold_valid || lookup_take);
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            s1_valid <= 1'b0;
-        end else if (!s1_stall) begin
-            s1_valid <= lookup_take;
+            s1_valid   <= 1'b0;
+            hold_valid <= 1'b0;
+        end else begin
+            if (!s1_stall) begin
+                s1_valid <= hold_valid || lookup_take;
+            end
+            hold_valid <= s1_stall && (hold_valid || lookup_take);
         end
     end
 
     always @(posedge clk) begin
-        if (lookup_take) begin
-            s1_domain_q <= rob_lookup_domain;
-            s1_jslot_q  <= rob_lookup_jslot;
-            s1_slot_q   <= rob_lookup_slot;
-            s1_laddr_q  <= rob_lookup_laddr;
-            s1_line_q   <= rob_lookup_line;
-            s1_row_q    <= rob_lookup_row;
+        if (lookup_take && s1_stall) begin
+            hold_domain <= rob_lookup_domain;
+            hold_jslot  <= rob_lookup_jslot;
+            hold_slot   <= rob_lookup_slot;
+            hold_laddr  <= rob_lookup_laddr;
+            hold_line   <= rob_lookup_line;
+            hold_row    <= rob_lookup_row;
+        end
+        if (s1_load) begin
+            s1_domain_q <= hold_valid ? hold_domain : rob_lookup_domain;
+            s1_jslot_q  <= hold_valid ? hold_jslot : rob_lookup_jslot;
+            s1_slot_q   <= hold_valid ? hold_slot : rob_lookup_slot;
+            s1_laddr_q  <= hold_valid ? hold_laddr : rob_lookup_laddr;
+            s1_line_q   <= hold_valid ? hold_line : rob_lookup_line;
+            s1_row_q    <= hold_valid ? hold_row : rob_lookup_row;
         end
     end
 
@@ -243,15 +270,19 @@ module emp_cache_lookup (
     // A stalled lookup reads its set again every cycle, so the tags it
     // decides on are never more than one install old. The walk takes the
     // port in idle cycles, and after three cycles without one it takes the
-    // fourth whatever stage 1 does, so a sweep always moves on.
+    // fourth whatever stage 1 does, so a sweep always moves on. A lookup that
+    // enters stage 1 in a cycle the walk takes finds its tags stale and
+    // holds once to read them.
     reg [1:0] walk_wait;
 
-    assign walk_force = walk_valid && (walk_wait == 2'd3);
-    assign walk_take  = walk_valid && (walk_force || (!lookup_take && !s1_stall));
+    wire [SET_W-1:0] next_set = hold_valid ? hold_laddr[SET_W-1:0] : rob_lookup_laddr[SET_W-1:0];
 
-    wire             tag_re = lookup_take || s1_stall || walk_take;
+    assign walk_force = walk_valid && (walk_wait == 2'd3);
+    assign walk_take  = walk_valid && (walk_force || (!s1_load && !s1_stall));
+
+    wire             tag_re = s1_load || s1_stall || walk_take;
     wire [SET_W-1:0] tag_raddr = walk_take ? walk_set :
-                                 s1_stall ? s1_set : rob_lookup_laddr[SET_W-1:0];
+                                 s1_stall ? s1_set : next_set;
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
