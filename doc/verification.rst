@@ -104,7 +104,9 @@ whole memory image, the registers and the error log with the model.
      - Random traffic on all 16 queues in 8 domains on three fixed seeds,
        about 500,000 cycles each. Slots cover every format with packed,
        padded and overlapping strides, some cacheable and one table shared by
-       two domains. Jobs use every mode and both output formats. Memory
+       two domains. Some lines of the shared table fail only for domain 6, and
+       domain 7 has an empty way mask so that it never installs one of them
+       for domain 6 to hit. Jobs use every mode and both output formats. Memory
        reorders and delays responses with backpressure on every channel and
        fails rows, arrays, descriptors, output writes and record writes.
        Every 50 rounds two or three queues are drained, disabled, given jobs

@@ -335,6 +335,7 @@
       bit pending;
       logic [47:0] bad;
       int unsigned posted;
+      int unsigned wait_gap;
       mem.write_log = 1'b1;
       aborted_total = 0;
       episodes_done = 0;
@@ -356,6 +357,10 @@
                  slots[6][0].base, 1'b1);
       for (int i = 0; i < 2; i++)
         inject_read_error(row_addr(6, 0, urand(slots[6][0].rows)) & ~48'd63, 64, AXI_RESP_SLVERR, 6);
+
+      // Domain 7 installs nothing. A line it installed would serve domain 6 without the error that
+      // memory gives domain 6 alone, and when that happens depends on timing the model does not have.
+      apb_write(dreg(7, DREG_WAY_MASK), 32'd0);
 
       // One failing line in a row of half the domains, and slow tables in domain 3
       for (d = 0; d < NUM_DOMAINS; d += 2) begin
@@ -404,7 +409,15 @@
         if (urand(10) == 0) apb_write(REG_CACHE_INVAL, $urandom);
         service_aborts();
         drain_log();
-        wait_cycles(urange(100, 2000));
+
+        // A busy round can bring more error completions than the log holds, so it is drained
+        // every 250 cycles while the round waits
+        wait_gap = urange(100, 2000);
+        while (wait_gap > 0) begin
+          wait_cycles(wait_gap < 250 ? wait_gap : 250);
+          wait_gap -= wait_gap < 250 ? wait_gap : 250;
+          drain_log();
+        end
         service_aborts();
         if (round % 50 == 49)
           $display("tb: round %0d at cycle %0d, %0d jobs built, %0d abort episodes done", round + 1, vif.cycle,
