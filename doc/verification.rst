@@ -25,8 +25,11 @@ The top-level testbench (``dv/tb``) drives APB, plays an AXI4 memory that
 reorders responses between IDs, interleaves read beats, injects SLVERR and
 DECERR by address and by beat, adds random backpressure on every channel and
 checks that every burst stays inside a slot extent or window of its domain.
-At the end of a test it waits for every queue to go idle and compares the
-whole memory image, the registers and the error log with the model.
+Every read of CACHE_INVAL may show only slots whose invalidation was requested
+(by a CACHE_INVAL write or an accepted slot register write) since they last
+read back clear. At the end of a test the testbench waits for every queue to
+go idle and compares the whole memory image, the registers and the error log
+with the model.
 
 .. list-table::
    :header-rows: 1
@@ -100,6 +103,10 @@ whole memory image, the registers and the error log with the model.
      - Quota writes at and past the reservation limits (223 tags and 479
        lines in all), then 33-line rows from a domain that reserves one tag
        and three lines while the other domains hold the rest.
+   * - ``inval_active``
+     - Privileged CACHE_INVAL writes of every slot, of single bytes and of
+       random values while all eight domains run jobs on cacheable slots. All
+       are accepted and an unprivileged one is refused.
    * - ``stress_long_s1`` to ``_s3``
      - Random traffic on all 16 queues in 8 domains on three fixed seeds,
        about 500,000 cycles each. Slots cover every format with packed,

@@ -472,6 +472,7 @@ package emp_tb_pkg;
     } desc_t;
 
     bit [31:0]   shadow [int unsigned];
+    logic [31:0] inval_requested;
     slot_t       slots [NUM_DOMAINS][SLOTS_PER_DOMAIN];
     logic [47:0] alloc_ptr [NUM_DOMAINS];
     logic [47:0] alloc1_ptr [NUM_DOMAINS];
@@ -721,7 +722,31 @@ package emp_tb_pkg;
       @(negedge vif.clk);
       vif.apb_psel = 1'b0;
       vif.apb_penable = 1'b0;
+      if (!slverr) track_cache_inval(write, addr, wdata, strb, rdata);
     endtask
+
+    // CACHE_INVAL may show a slot only from its request until it first reads back clear. A
+    // request is a 1 written to its bit or any accepted write to one of the slot's registers.
+    function void track_cache_inval(input bit write, input logic [15:0] addr, input logic [31:0] wdata,
+                                    input logic [3:0] strb, input logic [31:0] rdata);
+      int unsigned offset;
+      int unsigned domain;
+      if (addr == REG_CACHE_INVAL) begin
+        if (write) begin
+          inval_requested |= wdata & strobe_mask(strb);
+        end else begin
+          if ((rdata & ~inval_requested) != 0)
+            $fatal(1, "tb: CACHE_INVAL reads %h, but only %h were requested", rdata, inval_requested);
+          inval_requested &= rdata;
+        end
+      end else if (write && addr >= DOMAIN_BASE && addr < DOMAIN_BASE + NUM_DOMAINS * DOMAIN_STRIDE) begin
+        domain = (int'(addr) - int'(DOMAIN_BASE)) / int'(DOMAIN_STRIDE);
+        offset = (int'(addr) - int'(DOMAIN_BASE)) % int'(DOMAIN_STRIDE);
+        if (offset >= DREG_SLOT_BASE && offset < DREG_SLOT_BASE + SLOTS_PER_DOMAIN * DREG_SLOT_STRIDE &&
+            (offset - DREG_SLOT_BASE) % DREG_SLOT_STRIDE <= SREG_CFG)
+          inval_requested[SLOTS_PER_DOMAIN * domain + (offset - DREG_SLOT_BASE) / DREG_SLOT_STRIDE] = 1'b1;
+      end
+    endfunction
 
     task apb_read(input logic [15:0] addr, output logic [31:0] data);
       logic err;
@@ -790,6 +815,7 @@ package emp_tb_pkg;
 
     function void tb_state_reset();
       shadow.delete();
+      inval_requested = '0;
       for (int d = 0; d < NUM_DOMAINS; d++) begin
         domain_set[d] = 1'b0;
         alloc_ptr[d] = WIN0_BASE + 48'(d) * WIN0_SIZE;
@@ -2772,6 +2798,7 @@ package emp_tb_pkg;
         "cache_waymask": test_cache_waymask();
         "cache_random": test_cache_random();
         "rsv_limit":  test_rsv_limit();
+        "inval_active": test_inval_active();
         "stress_long_s1", "stress_long_s2", "stress_long_s3": test_stress_long();
         default: $fatal(1, "tb: unknown test %s", test_name);
       endcase

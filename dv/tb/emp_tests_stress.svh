@@ -286,6 +286,39 @@
                total_bags, vif.cycle - cycle0, rate);
     endtask
 
+    // CACHE_INVAL takes a privileged write of any value while every domain runs jobs on cacheable
+    // slots, and refuses an unprivileged one
+    task test_inval_active();
+      desc_t desc;
+      for (int d = 0; d < NUM_DOMAINS; d++) begin
+        setup_domain(d);
+        setup_slot(d, 0, 64, 256, 64, FMT_BF16, 1'b1, 1'b0, '0, 1'b1);
+        setup_queue(2 * d, d, 4);
+      end
+      for (int j = 0; j < 4; j++) begin
+        for (int q = 0; q < NUM_QUEUES; q += 2) begin
+          random_job(q, 0, desc, 6, 12);
+          post_job(desc);
+        end
+      end
+      wait_cycles(300);
+
+      // Every slot, single bytes, random values and zero
+      apb_write(REG_CACHE_INVAL, 32'hFFFF_FFFF);
+      cache_expect_pending(32'h1111_1111, "a CACHE_INVAL write of every slot");
+      apb_write(REG_CACHE_INVAL, 32'hFFFF_FFFF, USER);
+      for (int b = 0; b < 4; b++) apb_write(REG_CACHE_INVAL, 32'hFFFF_FFFF, PRIV, 4'(1 << b));
+      for (int i = 0; i < 8; i++) apb_write(REG_CACHE_INVAL, $urandom);
+      apb_write(REG_CACHE_INVAL, 32'd0);
+      cache_inval_wait(32'hFFFF_FFFF);
+
+      for (int q = 0; q < NUM_QUEUES; q += 2) begin
+        random_job(q, 0, desc, 6, 12);
+        post_job(desc);
+      end
+      check_all();
+    endtask
+
     // Quota write whose outcome the test states on its own, besides the model's check in apb_write
     task quota_write(input int d, input int ofs, input int unsigned value, input bit refused);
       logic [31:0] rdata;
