@@ -751,6 +751,7 @@ package emp_tb_pkg;
     task apb_read(input logic [15:0] addr, output logic [31:0] data);
       logic err;
       apb_xfer(1'b0, addr, 32'd0, 4'd0, USER, data, err);
+      if (err !== 1'b0) $fatal(1, "apb: unprivileged read of %h refused", addr);
     endtask
 
     function logic [31:0] strobe_mask(input logic [3:0] strb);
