@@ -195,10 +195,11 @@ def check_registers(model):
     expect_write(model, dreg(1, P["DREG_TAG_RSV"]), 101, 1)
     expect_write(model, dreg(1, P["DREG_TAG_RSV"]), 100, 0)
     expect_write(model, dreg(1, P["DREG_TAG_MAX"]), 99, 1)
-    expect_write(model, dreg(2, P["DREG_TAG_RSV"]), 157, 1)
-    expect_write(model, dreg(2, P["DREG_TAG_RSV"]), 156, 0)
+    expect_write(model, dreg(2, P["DREG_TAG_RSV"]), 124, 1)
+    expect_write(model, dreg(2, P["DREG_TAG_RSV"]), 123, 0)
     expect_write(model, dreg(4, P["DREG_LINE_MAX"]), 513, 1)
-    expect_write(model, dreg(4, P["DREG_LINE_RSV"]), 512, 0)
+    expect_write(model, dreg(4, P["DREG_LINE_RSV"]), 480, 1)
+    expect_write(model, dreg(4, P["DREG_LINE_RSV"]), 479, 0)
     expect_write(model, dreg(5, P["DREG_LINE_RSV"]), 1, 1)
 
     # Windows and slots
