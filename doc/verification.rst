@@ -122,6 +122,10 @@ with the model.
        runs the jobs the block started, and the aborted queue's records,
        outputs and log entries are checked by the abort rules. Everything
        else is compared bit for bit. The log is drained as the run goes.
+   * - ``init_states``
+     - ``bf16_sum`` from 16 random initial states (Verilator seeds 1 to 16).
+       It passes only if every run passes. Every other test starts from the
+       single initial state that ``SEED`` gives.
    * - ``cache_hot``
      - Six jobs over 16 hot rows, run through a slot with CACHEABLE clear and
        again through a cacheable slot on the same table. The table read bytes

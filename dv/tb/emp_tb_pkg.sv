@@ -2767,7 +2767,7 @@ package emp_tb_pkg;
       repeat (3) @(negedge vif.clk);
 
       case (test_name)
-        "bf16_sum":   test_bf16_sum();
+        "bf16_sum", "init_states": test_bf16_sum();
         "multi":      test_multi();
         "dims":       test_dims();
         "empty_one":  test_empty_one();

@@ -3,7 +3,7 @@ TOP_TESTS := bf16_sum bag_one multi dims empty_one oob_zero stride72 negzero mal
              abort abort_one abort_idle fault_order cpl_order fairness fairness_mixed isolation \
              util_one_queue wr_slow ctl_blocked mean_short \
              cache_hot cache_abort_merge cache_slverr_merge cache_rewrite cache_waymask cache_random
-TOP_TESTS += rsv_limit inval_active stress_long_s1 stress_long_s2 stress_long_s3
+TOP_TESTS += rsv_limit inval_active stress_long_s1 stress_long_s2 stress_long_s3 init_states
 
 TOP_TB      := dv/tb/emp_tb_if.sv dv/tb/emp_tb_pkg.sv dv/tb/emp_axi_mem.sv dv/tb/tb_top.sv
 TOP_INC     := $(wildcard dv/tb/*.svh)
@@ -27,3 +27,17 @@ run-top-%:
 	@mkdir -p $(BUILD)/top
 	$(if $(RUN_ONLY),,$(MAKE) --no-print-directory $(BUILD)/top/Vtb_top)
 	cd $(BUILD)/top && ./Vtb_top +TEST=$* $(RUNFLAGS)
+
+# init_states runs once per initial-state seed and passes only if every run passes. The coverage
+# flow calls the binary directly and so takes one seed.
+INIT_SEEDS := 1 2 3 4 5 6 7 8 9 10 11 12 13 14 15 16
+
+run-top-init_states:
+	@mkdir -p $(BUILD)/top
+	$(if $(RUN_ONLY),,$(MAKE) --no-print-directory $(BUILD)/top/Vtb_top)
+	@cd $(BUILD)/top && failed=""; \
+	for seed in $(INIT_SEEDS); do \
+	  ./Vtb_top +TEST=init_states +verilator+rand+reset+2 +verilator+seed+$$seed +SEED=$$seed >init_states.$$seed.log 2>&1; \
+	  grep -q '^TEST PASSED' init_states.$$seed.log || { failed="$$failed $$seed"; tail -n 3 init_states.$$seed.log; }; \
+	done; \
+	if [ -z "$$failed" ]; then echo "TEST PASSED"; else echo "init_states: failed from seeds$$failed"; exit 1; fi
