@@ -25,12 +25,12 @@ The top-level testbench (``dv/tb``) drives APB, plays an AXI4 memory that
 reorders responses between IDs, interleaves read beats, injects SLVERR and
 DECERR by address and by beat, adds random backpressure on every channel and
 checks that every burst stays inside a slot extent or window of its domain.
-The testbench reads registers without privilege, and a read must never be
-refused. Every read of CACHE_INVAL may show only slots whose invalidation was
-requested (by a CACHE_INVAL write or an accepted slot register write) since
-they last read back clear. At the end of a test the testbench waits for every queue to
-go idle and compares the whole memory image, the registers and the error log
-with the model.
+Registers are read without privilege, and a read must never be refused. Every
+read of CACHE_INVAL may show only slots whose invalidation was requested (by a
+CACHE_INVAL write or an accepted slot register write) since they last read
+back clear. At the end of a test the testbench waits for every queue to go
+idle and compares the whole memory image, the registers and the error log with
+the model.
 
 .. list-table::
    :header-rows: 1
