@@ -106,6 +106,10 @@ whole memory image, the registers and the error log with the model.
    * - ``cache_random``
      - The ``multi`` workload with random cacheable slots, one table shared
        by four domains, random way masks and CACHE_INVAL writes.
+   * - ``cache_reset``
+     - Reset in mid-traffic while two domains hit on a shared table. The
+       table then changes with no invalidation, and the jobs after the reset
+       must read it from memory and see only the new rows.
 
 A cache test can also be run by hand with ``+CACHE_OFF``, which clears
 CACHEABLE in every slot, to tell a cache failure from one elsewhere.

@@ -2736,6 +2736,7 @@ package emp_tb_pkg;
         "cache_rewrite": test_cache_rewrite();
         "cache_waymask": test_cache_waymask();
         "cache_random": test_cache_random();
+        "cache_reset": test_cache_reset();
         default: $fatal(1, "tb: unknown test %s", test_name);
       endcase
       $display("TEST PASSED");

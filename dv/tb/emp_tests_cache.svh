@@ -486,3 +486,76 @@
       end
       check_all();
     endtask
+
+    // The cache holds hot rows when reset arrives in mid-traffic. The table is
+    // then rewritten without an invalidation, because a reset empties the
+    // cache, and the next jobs must see only the new rows.
+    task test_cache_reset();
+      desc_t desc;
+      longint pool[$];
+      longint unsigned written;
+      longint unsigned start;
+      byte unsigned data[$];
+      logic [47:0] base;
+      int watch;
+      base = table_base(0, 0);
+      setup_domain(0);
+      setup_domain(1);
+      setup_slot(0, 0, 32, 256, 128, FMT_BF16, 1'b1, 1'b0, base, cacheable(1'b1));
+      setup_slot(1, 0, 32, 256, 128, FMT_BF16, 1'b0, 1'b0, base, cacheable(1'b1));
+      setup_queue(0, 0, 3);
+      setup_queue(1, 1, 3);
+      watch = mem.watch_reads(base, 32 * 256);
+      cache_pool(pool, 0, 16);
+      for (int j = 0; j < 2; j++) begin
+        cache_pool_job(0, 0, pool, 8, 8, desc);
+        post_job(desc);
+        cache_pool_job(1, 0, pool, 8, 8, desc);
+        post_job(desc);
+      end
+      wait_idle();
+      written = mem.w_beats;
+      for (int j = 0; j < 3; j++) begin
+        cache_pool_job(0, 0, pool, 8, 8, desc);
+        post_job(desc, j == 2);
+        cache_pool_job(1, 0, pool, 8, 8, desc);
+        post_job(desc, j == 2);
+      end
+      // The pool rows hit by now, so one read in flight is enough
+      for (int waits = 0; mem.w_beats < written + 8 || mem.rd_outstanding == 0; waits++) begin
+        if (waits > 200000) $fatal(1, "tb: no traffic to reset into");
+        @(posedge vif.clk);
+      end
+      @(posedge vif.clk);
+      #3;
+      vif.rst_n = 1'b0;
+      emp_model_reset();
+      tb_state_reset();
+      mem.clear_errors();
+      repeat (4) @(posedge vif.clk);
+      model_sync_memory();
+      apb_write(dreg(0, DREG_WEIGHT), 32'd1, PRIV, 4'hF, 1'b1, 1'b1);
+
+      // New rows, and the same slots programmed again without their table fill
+      for (int r = 0; r < 32; r++) begin
+        data.delete();
+        rand_row(data, FMT_BF16, 128, 1'b0);
+        mem_write_bytes(base + 48'(256 * r), data);
+      end
+      setup_domain(0);
+      setup_domain(1);
+      setup_slot(0, 0, 32, 256, 128, FMT_BF16, 1'b0, 1'b0, base, cacheable(1'b1));
+      setup_slot(1, 0, 32, 256, 128, FMT_BF16, 1'b0, 1'b0, base, cacheable(1'b1));
+      setup_queue(0, 0, 3);
+      setup_queue(1, 1, 3);
+      start = watched_bytes(watch);
+      for (int j = 0; j < 2; j++) begin
+        cache_pool_job(0, 0, pool, 8, 8, desc);
+        post_job(desc);
+        cache_pool_job(1, 0, pool, 8, 8, desc);
+        post_job(desc);
+      end
+      check_all();
+      $display("cache_reset: %0d table read bytes after the reset", watched_bytes(watch) - start);
+      if (watched_bytes(watch) == start) $fatal(1, "tb: no table reads after the reset");
+    endtask
