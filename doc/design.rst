@@ -280,8 +280,10 @@ get priority for two grants after each row grant, so neither class starves the
 other. emp_rdq returns a tag with
 ``rdq_tag_free_*`` when the burst's last beat has been routed, and emp_rob
 returns a line with ``rob_line_free_*`` when it leaves (released or dropped).
-The counters are exact, so emp_rdq and emp_rob never find their free lists
-empty for a granted request.
+emp_sched registers each return and counts it in the next cycle, so a tag or
+line stays charged one cycle after it is free. The counters are exact apart
+from that cycle, and they never count less than is in use, so emp_rdq and
+emp_rob never find their free lists empty for a granted request.
 
 Selection. Each domain's next row stream item is picked one cycle ahead and
 held in registers with its line, tag and byte need (emp_sched_cand). The
@@ -311,7 +313,11 @@ Units
 emp_regs
    APB slave and the register map of the interface specification, with all
    refusal rules, the interrupt logic and the 16-entry error log. The setup
-   phase (decode, read data, PSTRB merge) sits in emp_regs_apb.
+   phase (decode, read data, PSTRB merge) sits in emp_regs_apb. A SLOT_CFG
+   write takes one wait state for its extent check: the first access cycle
+   registers the two halves of rows times stride and base plus row bytes less
+   one stride, and the second adds the three and compares the end with
+   2\ :sup:`48`.
 
 emp_abort
    Per-queue abort sequencing: holds ``abort_q_stop`` until the queue is no
@@ -349,7 +355,9 @@ emp_cache
    buffer, replays, installs under the way masks, and the invalidation sweep.
 
 emp_deq
-   Realignment, widening, INT8 dequantization and the weight multiply.
+   Realignment, widening, INT8 dequantization and the weight multiply. Chunks
+   wait for emp_red in a 16-entry output buffer whose RAM read register is the
+   output stage, so an entry is read only when the output is empty or taken.
 
 emp_red
    32 FP32 lanes, the four-bank accumulator, the finish buffer and the
@@ -411,6 +419,10 @@ between reads. That must be checked against the real macros before tape-out.
      - 32 x 512
      - 1R1W
      - emp_dfetch
+   * - Chunk output buffer
+     - 16 x 1,024
+     - 1R1W
+     - emp_deq
    * - Accumulator
      - 4 banks of 128 x 1,024
      - 1R1W
@@ -578,7 +590,9 @@ with ``rob_bag_*``. emp_wr clears the domain's bit while its queues could not
 issue every burst of the bags already released, plus one more bag, without
 waiting for a B response. A bag that has left emp_rob can therefore always be
 written, and the shared lanes, finisher and writer never wait on one domain's
-responses.
+responses. emp_rob checks the bit when it picks a domain's next item and sends
+the pulse one cycle later, with the item's meta. A domain is never picked in
+two consecutive cycles, so its pulses are at least two cycles apart.
 
 Every write of a queue takes an entry of the queue's table of writes waiting
 for B, which has 20 entries. Each queue may have 16 bag bursts waiting, and
@@ -637,15 +651,20 @@ Room. A domain has room while every one of its queues has a load of at most
 ``16 - 3 * 3 = 7``, which leaves room for three bags of the largest bound. Two
 of them cover the pulses that emp_rob can send while the registered bit still
 shows the old load, and the third covers the bag in the packer, whose closed
-bursts are counted on top of its bound. The bit seen with a pulse in cycle
-``t`` reflects the loads up to cycle ``t - 2``. So a load is at most 7 two
-cycles before a pulse, the pulses of cycles ``t - 1`` and ``t`` add at most 6,
-and the bag in the packer at most 3 more, and a queue never holds more than 16
-bag entries. With the job slots' own places, no burst and no completion
-record ever waits for a free entry. Queues
-join domains through the pulses themselves, which carry the domain and the
-job slot. A queue moves to another domain only while idle, when its load is
-zero.
+bursts are counted on top of its bound. The bit in cycle ``t`` reflects the
+loads up to cycle ``t - 2``. emp_rob checks the bit when it picks an item and
+sends the pulse one cycle later, and a domain sits out the cycle after its
+pick, so its pulses are at least two cycles apart. A pulse in cycle ``t``
+therefore follows a bit that reflects the loads up to ``t - 3``, and of the
+cycles ``t - 2`` to ``t`` at most two carry a pulse of the domain. So a load
+is at most 7 before the pulses that the bit cannot see, these add at most 6,
+and the bag in the packer at most 3 more, and a queue never holds more than
+16 bag entries. With the job slots' own places, no burst and no completion
+record ever waits for a free entry. The bound checker accepts a pulse when
+the domain's bit is set in the same cycle, or in the cycle before with no
+pulse of the domain in that cycle. Queues join domains through the pulses
+themselves, which carry the domain and the job slot. A queue moves to another
+domain only while idle, when its load is zero.
 
 Mean pooling. emp_idx computes ``RN(1/len)`` when the offsets give a bag's
 length and sends it in the ``RM_WEIGHT`` field of every item of a mean bag.
