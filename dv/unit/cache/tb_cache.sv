@@ -638,6 +638,18 @@ module tb_cache;
     end
   end
 
+  // Lookups taken and fills forwarded, counted on one clock of their own so
+  // that directed cases can line them up
+  int tick;
+  int taken_tick[int];
+  int fill_tick[int];
+
+  always @(posedge clk) begin
+    if (rst_n && rob_lookup_valid && cache_lookup_ready) taken_tick[lk[rob_lookup_line].seq] = tick;
+    if (rst_n && rob_fill_valid) fill_tick[rob_fill_mshr] = tick;
+    tick++;
+  end
+
   // Watchdog
   always @(posedge clk) begin
     cycle++;
@@ -1041,12 +1053,21 @@ module tb_cache;
     end
   endtask
 
-  // Counterexample: a lookup merges in the cycle the fill arrives
+  // Counterexample: a lookup merges in the cycle the fill arrives. The line is
+  // installed only after its fill arrives, so a lookup taken before that cycle
+  // and answered by a cache write has merged. Merges taken one and two cycles
+  // ahead of the fill must both occur, which puts one in stage 1 in the fill's
+  // cycle whichever way the stages line up with the handshake.
   task automatic phase_merge_install();
     longint unsigned a_line;
     int a;
     int m[20];
+    int offset;
+    int merged_one_ahead;
+    int merged_two_ahead;
     begin_phase("merge_install");
+    merged_one_ahead = 0;
+    merged_two_ahead = 0;
     for (int k = 0; k < 12; k++) begin
       a_line = shared_line(110 + k, 0);
       hold_laddr[a_line] = 1'b1;
@@ -1060,8 +1081,14 @@ module tb_cache;
       for (int i = 0; i < 20; i++) begin
         expect_err(m[i], 1'b0, "merge_install");
         if (outcome[m[i]] == OUT_FILL) $fatal(1, "merge_install: lookup %0d allocated a second MSHR for the line", m[i]);
+        offset = fill_tick[out_mshr[a]] - taken_tick[m[i]];
+        if (outcome[m[i]] == OUT_WRITE && offset == 1) merged_one_ahead++;
+        if (outcome[m[i]] == OUT_WRITE && offset == 2) merged_two_ahead++;
       end
     end
+    $display("merge_install: %0d merges taken one cycle before their fill arrived, %0d two cycles before",
+             merged_one_ahead, merged_two_ahead);
+    if (merged_one_ahead == 0 || merged_two_ahead == 0) $fatal(1, "merge_install: the fill cycle saw no merge");
   endtask
 
   // Counterexample: after a rewrite, a lookup hits the old line before the sweep clears it
