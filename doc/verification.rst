@@ -224,6 +224,11 @@ invalidation is pending. Each of the following runs alone with ``+TEST=``.
    * - ``inval_fill``, ``extent``, ``reset``
      - Invalidations with fills in flight, the first and last lines of odd
        extents, and reset in mid-traffic.
+   * - ``extent_end``
+     - A slot just below 2\ :sup:`48` whose ROWS is rewritten so that its
+       extent runs past the top of the address space, and then to zero rows.
+       The first sweep must clear the lines from the base up, and both sweeps
+       must end within 1,056 cycles.
 
 Cover points
 ------------

@@ -1318,6 +1318,43 @@ module tb_cache;
     for (int i = 3; i < 6; i++) look_alone(5, 3, lines[i], OUT_FILL, "extent, BF16 line swept");
   endtask
 
+  // A slot at the top of the address space whose ROWS is rewritten so that its
+  // extent runs past 2**48. The rows check is made only on a SLOT_CFG write, so
+  // the sweep sees such an extent and must still clear the lines from the base
+  // up. A rewrite to zero rows must end its sweep as well.
+  task automatic phase_extent_end();
+    longint unsigned lbase;
+    longint unsigned lines[$];
+    longint unsigned none[$];
+    int sid;
+    int start;
+    begin_phase("extent_end");
+    sid = slot_id(6, 3);
+    lbase = (longint'(1) << LINE_ADDR_W) - 40;
+    set_slot(sid, lbase, 20, 128, 32, FMT_BF16);
+    if (slot_lbase(sid) + extent_lines(sid) != (longint'(1) << LINE_ADDR_W) - 1) $fatal(1, "tb: extent_end setup");
+    lines = '{lbase, lbase + 20, lbase + 38};
+    foreach (lines[i]) look_alone(6, 3, lines[i], OUT_FILL, "extent_end, install");
+    foreach (lines[i]) look_alone(6, 3, lines[i], OUT_WRITE, "extent_end, hit");
+
+    rewrite(lines, 1 << sid, sid, 1000);
+    start = cycle;
+    while (cache_s_inval_pending[sid] && cycle - start <= SWEEP_BOUND) @(posedge clk);
+    if (cache_s_inval_pending[sid])
+      $fatal(1, "extent_end: sweep of an extent past 2**48 not done in %0d cycles", SWEEP_BOUND);
+    wait_done();
+    foreach (lines[i]) look_alone(6, 3, lines[i], OUT_FILL, "extent_end, line below 2**48 swept");
+
+    rewrite(none, 1 << sid, sid, 0);
+    start = cycle;
+    while (cache_s_inval_pending[sid] && cycle - start <= SWEEP_BOUND) @(posedge clk);
+    if (cache_s_inval_pending[sid])
+      $fatal(1, "extent_end: sweep of a slot with no rows not done in %0d cycles", SWEEP_BOUND);
+    rewrite(none, 1 << sid, sid, 20);
+    wait_done();
+    foreach (lines[i]) look_alone(6, 3, lines[i], OUT_FILL, "extent_end, lines swept with 20 rows again");
+  endtask
+
   // Reset in mid-traffic, a lookup right after it, and reset empties the cache
   task automatic phase_reset();
     longint unsigned x;
@@ -1603,6 +1640,7 @@ module tb_cache;
       "sweep_load":    phase_sweep_load();
       "sweep_rerequest": phase_sweep_rerequest();
       "extent":        phase_extent();
+      "extent_end":    phase_extent_end();
       "reset":         phase_reset();
       default:         $fatal(1, "unknown test %s", name);
     endcase
@@ -1627,8 +1665,8 @@ module tb_cache;
 
     // The sweep bandwidth case runs last, so a failure there leaves the others checked
     phases = '{"mshr_full", "waiters", "mask_empty", "waymask", "hit_under_fill", "hit_fill", "merge_install",
-               "inval_pending", "marked_mshr", "err_owner", "abort_alloc", "abort_waiter", "extent", "wr_stall",
-               "rr_domain", "tag_free", "sweep_rerequest", "random", "inval_fill", "reset", "sweep_load"};
+               "inval_pending", "marked_mshr", "err_owner", "abort_alloc", "abort_waiter", "extent", "extent_end",
+               "wr_stall", "rr_domain", "tag_free", "sweep_rerequest", "random", "inval_fill", "reset", "sweep_load"};
     if ($value$plusargs("TEST=%s", test_name)) begin
       phases = '{test_name};
     end
