@@ -57,9 +57,10 @@ how the design answers it and which test or run covers it. Tests are named as
      - The fill and its tag belong to the MSHR. Merged waiters keep their
        tags and re-issue uncached on an error that is not theirs. A marked
        MSHR accepts no merges.
-     - ``make model``: the message model holds, and with each of the three
-       rules switched off it shows the failing case. Cache RTL and its test
-       not built.
+     - ``unit-cache`` (``err_owner``, ``abort_alloc``, ``marked_mshr``),
+       ``top-cache_slverr_merge``, ``top-cache_abort_merge``,
+       ``top-cache_rewrite``. ``make model`` shows each failing case with its
+       rule switched off.
    * - DR-6
      - Software moves a window while a queue runs a job in it, so later
        reads and writes leave the domain.
@@ -74,7 +75,7 @@ how the design answers it and which test or run covers it. Tests are named as
      - medium
      - R has fixed priority. Hits and replays queue behind it and back-pressure
        the lookup pipeline.
-     - ``unit-cache`` (back-pressure on the write port)
+     - ``unit-cache`` (``wr_stall``, ``rr_domain``, ``tag_free``)
    * - DR-8
      - Installs and the invalidation sweep take the one-port tag RAMs and stall
        lookups.
@@ -82,7 +83,7 @@ how the design answers it and which test or run covers it. Tests are named as
      - Tags in one-read, one-write RAMs with valid bits in flops. The sweep
        uses idle lookup cycles and takes one cycle in four under full load, so
        a walk ends within 1,024 cycles.
-     - ``unit-cache`` (``inval_pending``)
+     - ``unit-cache`` (``sweep_load``, ``hit_fill``, ``sweep_rerequest``)
    * - DR-9
      - With two job slots per queue, a queue of short jobs keeps the bus only
        20% busy.

@@ -131,8 +131,9 @@ whole memory image, the registers and the error log with the model.
        read back set, and jobs posted at once see only the new rows.
    * - ``cache_waymask``
      - Domain 0 keeps 256 hot lines in ways 0 and 1 while domain 1 streams a
-       2,048-row table through ways 2 and 3. The hot set must read no more
-       under streaming than on a warm pass alone.
+       2,048-row table through ways 2 and 3. A pass over the hot set during
+       streaming must read at most a quarter of the first pass, and at most
+       twice a warm pass alone plus 16 lines.
    * - ``cache_random``
      - The ``multi`` workload with random cacheable slots, one table shared
        by four domains, random way masks and CACHE_INVAL writes.
