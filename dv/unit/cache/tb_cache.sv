@@ -1053,11 +1053,12 @@ module tb_cache;
     end
   endtask
 
-  // Counterexample: a lookup merges in the cycle the fill arrives. The line is
-  // installed only after its fill arrives, so a lookup taken before that cycle
-  // and answered by a cache write has merged. Merges taken one and two cycles
-  // ahead of the fill must both occur, which puts one in stage 1 in the fill's
-  // cycle whichever way the stages line up with the handshake.
+  // Counterexample: a lookup merges in the cycle the fill arrives. A lookup
+  // reads its tags in the cycle it is taken and decides in the next, so one
+  // taken a cycle before the fill decides in the fill's cycle. The line is
+  // installed only after its fill, so such a lookup answered by a cache write
+  // has merged. Memory latency is fixed here, because a random one lets the
+  // fill come after the MSHR list is full and no merge can meet it.
   task automatic phase_merge_install();
     longint unsigned a_line;
     int a;
@@ -1066,6 +1067,7 @@ module tb_cache;
     int merged_one_ahead;
     int merged_two_ahead;
     begin_phase("merge_install");
+    lat_max = lat_min;
     merged_one_ahead = 0;
     merged_two_ahead = 0;
     for (int k = 0; k < 12; k++) begin
@@ -1088,7 +1090,7 @@ module tb_cache;
     end
     $display("merge_install: %0d merges taken one cycle before their fill arrived, %0d two cycles before",
              merged_one_ahead, merged_two_ahead);
-    if (merged_one_ahead == 0 || merged_two_ahead == 0) $fatal(1, "merge_install: the fill cycle saw no merge");
+    if (merged_one_ahead == 0) $fatal(1, "merge_install: no merge in the cycle a fill arrived");
   endtask
 
   // Counterexample: after a rewrite, a lookup hits the old line before the sweep clears it
