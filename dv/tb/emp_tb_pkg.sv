@@ -2767,7 +2767,7 @@ package emp_tb_pkg;
       repeat (3) @(negedge vif.clk);
 
       case (test_name)
-        "bf16_sum":   test_bf16_sum();
+        "bf16_sum", "init_states": test_bf16_sum();
         "multi":      test_multi();
         "dims":       test_dims();
         "empty_one":  test_empty_one();
@@ -2798,6 +2798,7 @@ package emp_tb_pkg;
         "cache_rewrite": test_cache_rewrite();
         "cache_waymask": test_cache_waymask();
         "cache_random": test_cache_random();
+        "cache_reset": test_cache_reset();
         "rsv_limit":  test_rsv_limit();
         "inval_active": test_inval_active();
         "stress_long_s1", "stress_long_s2", "stress_long_s3": test_stress_long();
