@@ -191,6 +191,8 @@ module emp_cache_state_chk (
     s1_valid,
     hold_valid,
     lookup_ready,
+    hit_fire,
+    s1_conflict,
     busy,
     filled,
     marked,
@@ -226,6 +228,8 @@ module emp_cache_state_chk (
   input logic s1_valid;
   input logic hold_valid;
   input logic lookup_ready;
+  input logic hit_fire;
+  input logic s1_conflict;
   input logic [NUM_MSHRS-1:0] busy;
   input logic [NUM_MSHRS-1:0] filled;
   input logic [NUM_MSHRS-1:0] marked;
@@ -267,6 +271,11 @@ module emp_cache_state_chk (
   a_one_way:        assert property (@(posedge clk) disable iff (!rst_n) !install_dup);
   a_one_hit:        assert property (@(posedge clk) disable iff (!rst_n) s1_decide |-> $onehot0(hit_1h));
   a_install_onehot: assert property (@(posedge clk) disable iff (!rst_n) $onehot0(inst_we));
+
+  // One-port data RAMs, an install wins and the hit waits a cycle
+  a_data_port:      assert property (@(posedge clk) disable iff (!rst_n)
+                                     !(|(inst_we & (hit_fire ? hit_1h : {CACHE_WAYS{1'b0}}))));
+  c_hit_behind_install: cover property (@(posedge clk) disable iff (!rst_n) s1_decide && s1_conflict);
 
   // Hold buffer in front of stage 1
   a_hold_behind:    assert property (@(posedge clk) disable iff (!rst_n) hold_valid |-> s1_valid);
@@ -353,6 +362,8 @@ bind emp_cache emp_cache_state_chk u_cache_state_chk (
     .s1_valid    (u_lookup.s1_valid),
     .hold_valid  (u_lookup.hold_valid),
     .lookup_ready (cache_lookup_ready),
+    .hit_fire    (u_lookup.hit_fire),
+    .s1_conflict (u_lookup.s1_conflict),
     .busy        (u_mshr.busy),
     .filled      (u_mshr.filled),
     .marked      (u_mshr.marked),
