@@ -5,9 +5,10 @@ The plan was reviewed before design work by reviewers who had only the
 requirements and the plan. A second reading of the plan later found six more
 cases. The row cache, the output room per domain and the control-read room
 were reviewed the same way before their RTL, from the requirements and the
-changed specification, and that reading found eleven more (DR-17 to DR-27). Every finding below came with a concrete failing case, and each row says
-how the design answers it and which test or run covers it. Tests are named as
-``make run-NAME`` runs them. A test marked *planned* does not exist yet.
+changed specification, and that reading found eleven more (DR-17 to DR-27).
+Every finding below came with a concrete failing case, and each row says how
+the design answers it and which test or run covers it. Tests are named as
+``make run-NAME`` runs them.
 
 .. list-table::
    :header-rows: 1
@@ -121,8 +122,9 @@ how the design answers it and which test or run covers it. Tests are named as
      - Aborts ride the row stream as markers, so a row issued before the abort
        is still delivered and then dropped at the head. The cache never removes
        a waiter.
-     - ``make model``: with waiters removed on abort the message model loses
-       a waiter. Cache RTL not built.
+     - ``make model`` (with waiters removed on abort the message model loses
+       a waiter), ``unit-cache`` (``abort_waiter``, ``abort_alloc``),
+       ``top-cache_abort_merge``
    * - DR-14
      - A fault cancels a job at once, so which earlier bags are written, and
        which of two faults is reported, depend on memory latency.
@@ -156,7 +158,8 @@ how the design answers it and which test or run covers it. Tests are named as
      - high
      - An MSHR takes no waiter once its fill has arrived. A lookup that
        matches it goes uncached until the installed line is visible.
-     - *planned*
+     - ``unit-cache`` (``merge_install``, lookups taken around the fill's
+       cycle), bound checker of emp_cache (``a_merge_open``)
    * - DR-18
      - FP32 output at dimension 512, 16 bytes into a beat: a bag is 33 beats
        and up to four bursts, so the room rule needs more bursts than a queue
@@ -212,13 +215,15 @@ how the design answers it and which test or run covers it. Tests are named as
        cycle.
      - low
      - The install wins and the hit read waits one cycle.
-     - *planned*
+     - bound checker of emp_cache (``a_data_port``, and the cover
+       ``c_hit_behind_install`` hit in ``unit-cache``)
    * - DR-25
      - The accounting paragraph still charged a cacheable row one or two
        tags, against a physical use of one per line.
      - low
      - A cacheable ROW is charged ``nlines`` tags.
-     - *planned*
+     - ``unit-sched`` (cacheable rows of 1, 2 and 33 lines, with the tag
+       count checked every cycle)
    * - DR-26
      - A hit and a replay return tags in the same cycle over a port that
        carries one.
@@ -232,4 +237,5 @@ how the design answers it and which test or run covers it. Tests are named as
      - medium
      - A SLOT_CFG write with VALID set is refused when the extent ends above
        2\ :sup:`48`.
-     - *planned*
+     - ``unit-regs`` (slot extents ending exactly at and 4 bytes past
+       2\ :sup:`48`), ``unit-cache`` (``extent_end``)
