@@ -1,11 +1,13 @@
 Emplectite-EGR design
 =====================
 
-The block is a pipeline of ten units on one clock. Read requests flow from
+The block is a pipeline of eleven units on one clock. Read requests flow from
 the descriptor fetcher and the index streams through the scheduler to the read
 queue. Returned rows land in the reorder buffer, which releases them per domain
-in issue order through the dequantizer into the reduction lanes. Finished bags
-go to the writer, which also writes completion records.
+in issue order through the dequantizer into the reduction lanes. Rows of
+cacheable slots are looked up in the row cache first, which writes hits
+straight into the reorder buffer. Finished bags go to the writer, which also
+writes completion records.
 
 .. code-block:: text
 
@@ -20,8 +22,8 @@ go to the writer, which also writes completion records.
                                              |
                                   ctl grants | row grants
                                        v     v
-                                  emp_rdq <- emp_rob (line allocation)
-                                     |  AR/R    |
+                                  emp_rdq <- emp_rob (line allocation) <-> emp_cache
+                                     |  AR/R    |                 lookups, hits, fills
                                  AXI read   emp_rob (release) -> emp_deq -> emp_red -> emp_wr -> AXI write
 
 Every inter-unit bus is named for the unit that drives it (``sched_row_*`` is
