@@ -239,9 +239,7 @@ module emp_dfetch (
     always @* begin
         fetch_queue = {QUEUE_W{1'b0}};
         for (i = 0; i < NUM_QUEUES; i = i + 1) begin
-            if (fetch_grant[i]) begin
-                fetch_queue = i[QUEUE_W-1:0];
-            end
+            fetch_queue = fetch_queue | ({QUEUE_W{fetch_grant[i]}} & i[QUEUE_W-1:0]);
         end
     end
 
@@ -302,9 +300,7 @@ module emp_dfetch (
     always @* begin
         job_queue = {QUEUE_W{1'b0}};
         for (i = 0; i < NUM_QUEUES; i = i + 1) begin
-            if (job_grant[i]) begin
-                job_queue = i[QUEUE_W-1:0];
-            end
+            job_queue = job_queue | ({QUEUE_W{job_grant[i]}} & i[QUEUE_W-1:0]);
         end
     end
 

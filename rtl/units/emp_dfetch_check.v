@@ -142,10 +142,72 @@ module emp_dfetch_check (
     wire                 out_bf16 = ctrl[DESC_CTRL_OUTBF_BIT];
     wire                 weighted = mode == MODE_WSUM;
     wire [SLOT_W-1:0]    slot_field = ctrl[DESC_CTRL_SLOT_LSB +: SLOT_W];
-    wire [SLOT_ID_W-1:0] slot     = {domain_s1, slot_field};
-    wire [DIM_W-1:0]     dim      = regs_s_dim[slot*DIM_W +: DIM_W];
+    // Table slot fields. The domain's four slots are selected from flops
+    // first, so only a 4:1 select by the slot field follows the RAM read.
+    reg  [SLOTS_PER_DOMAIN*ADDR_W-1:0]   domain_base;
+    reg  [SLOTS_PER_DOMAIN*ROWS_W-1:0]   domain_rows;
+    reg  [SLOTS_PER_DOMAIN*STRIDE_W-1:0] domain_stride;
+    reg  [SLOTS_PER_DOMAIN*DIM_W-1:0]    domain_dim;
+    reg  [SLOTS_PER_DOMAIN*FMT_W-1:0]    domain_fmt;
+    reg  [SLOTS_PER_DOMAIN-1:0]          domain_cacheable;
+    reg  [SLOTS_PER_DOMAIN-1:0]          domain_valid;
+    reg  [ADDR_W-1:0]                    slot_base;
+    reg  [ROWS_W-1:0]                    slot_rows;
+    reg  [STRIDE_W-1:0]                  slot_stride;
+    reg  [DIM_W-1:0]                     dim;
+    reg  [FMT_W-1:0]                     slot_fmt;
+    reg                                  slot_cacheable;
+    reg                                  slot_valid;
+    integer d;
+    integer k;
 
-    wire bad_slot  = !regs_s_valid[slot];
+    always @* begin
+        domain_base      = {(SLOTS_PER_DOMAIN*ADDR_W){1'b0}};
+        domain_rows      = {(SLOTS_PER_DOMAIN*ROWS_W){1'b0}};
+        domain_stride    = {(SLOTS_PER_DOMAIN*STRIDE_W){1'b0}};
+        domain_dim       = {(SLOTS_PER_DOMAIN*DIM_W){1'b0}};
+        domain_fmt       = {(SLOTS_PER_DOMAIN*FMT_W){1'b0}};
+        domain_cacheable = {SLOTS_PER_DOMAIN{1'b0}};
+        domain_valid     = {SLOTS_PER_DOMAIN{1'b0}};
+        for (d = 0; d < NUM_DOMAINS; d = d + 1) begin
+            domain_base      = domain_base | ({(SLOTS_PER_DOMAIN*ADDR_W){domain_s1 == d[DOMAIN_W-1:0]}} &
+                               regs_s_base[d*SLOTS_PER_DOMAIN*ADDR_W +: SLOTS_PER_DOMAIN*ADDR_W]);
+            domain_rows      = domain_rows | ({(SLOTS_PER_DOMAIN*ROWS_W){domain_s1 == d[DOMAIN_W-1:0]}} &
+                               regs_s_rows[d*SLOTS_PER_DOMAIN*ROWS_W +: SLOTS_PER_DOMAIN*ROWS_W]);
+            domain_stride    = domain_stride | ({(SLOTS_PER_DOMAIN*STRIDE_W){domain_s1 == d[DOMAIN_W-1:0]}} &
+                               regs_s_stride[d*SLOTS_PER_DOMAIN*STRIDE_W +: SLOTS_PER_DOMAIN*STRIDE_W]);
+            domain_dim       = domain_dim | ({(SLOTS_PER_DOMAIN*DIM_W){domain_s1 == d[DOMAIN_W-1:0]}} &
+                               regs_s_dim[d*SLOTS_PER_DOMAIN*DIM_W +: SLOTS_PER_DOMAIN*DIM_W]);
+            domain_fmt       = domain_fmt | ({(SLOTS_PER_DOMAIN*FMT_W){domain_s1 == d[DOMAIN_W-1:0]}} &
+                               regs_s_fmt[d*SLOTS_PER_DOMAIN*FMT_W +: SLOTS_PER_DOMAIN*FMT_W]);
+            domain_cacheable = domain_cacheable | ({SLOTS_PER_DOMAIN{domain_s1 == d[DOMAIN_W-1:0]}} &
+                               regs_s_cacheable[d*SLOTS_PER_DOMAIN +: SLOTS_PER_DOMAIN]);
+            domain_valid     = domain_valid | ({SLOTS_PER_DOMAIN{domain_s1 == d[DOMAIN_W-1:0]}} &
+                               regs_s_valid[d*SLOTS_PER_DOMAIN +: SLOTS_PER_DOMAIN]);
+        end
+    end
+
+    always @* begin
+        slot_base      = {ADDR_W{1'b0}};
+        slot_rows      = {ROWS_W{1'b0}};
+        slot_stride    = {STRIDE_W{1'b0}};
+        dim            = {DIM_W{1'b0}};
+        slot_fmt       = {FMT_W{1'b0}};
+        slot_cacheable = 1'b0;
+        slot_valid     = 1'b0;
+        for (k = 0; k < SLOTS_PER_DOMAIN; k = k + 1) begin
+            slot_base      = slot_base | ({ADDR_W{slot_field == k[SLOT_W-1:0]}} & domain_base[k*ADDR_W +: ADDR_W]);
+            slot_rows      = slot_rows | ({ROWS_W{slot_field == k[SLOT_W-1:0]}} & domain_rows[k*ROWS_W +: ROWS_W]);
+            slot_stride    = slot_stride | ({STRIDE_W{slot_field == k[SLOT_W-1:0]}} &
+                             domain_stride[k*STRIDE_W +: STRIDE_W]);
+            dim            = dim | ({DIM_W{slot_field == k[SLOT_W-1:0]}} & domain_dim[k*DIM_W +: DIM_W]);
+            slot_fmt       = slot_fmt | ({FMT_W{slot_field == k[SLOT_W-1:0]}} & domain_fmt[k*FMT_W +: FMT_W]);
+            slot_cacheable = slot_cacheable | ((slot_field == k[SLOT_W-1:0]) & domain_cacheable[k]);
+            slot_valid     = slot_valid | ((slot_field == k[SLOT_W-1:0]) & domain_valid[k]);
+        end
+    end
+
+    wire bad_slot  = !slot_valid;
     wire bad_field = ((ctrl & RSVD_CTRL[WORD_W-1:0]) != {WORD_W{1'b0}}) ||
                      (reserved0 != {WORD_W{1'b0}}) || (reserved1 != {DWORD_W{1'b0}}) ||
                      (index_addr[DWORD_W-1:ADDR_W] != {HIGH_W{1'b0}}) ||
@@ -220,7 +282,7 @@ module emp_dfetch_check (
             jslot_s2       <= jslot_s1;
             domain_s2      <= domain_s1;
             slot_s2        <= slot_field;
-            cacheable_s2   <= regs_s_cacheable[slot];
+            cacheable_s2   <= slot_cacheable;
             phase_s2       <= phase_s1;
             oob_fault_s2   <= oob_fault_s1;
             err_s2         <= err_s1;
@@ -230,11 +292,11 @@ module emp_dfetch_check (
             bad_align_s2   <= bad_align;
             desc_addr_s2   <= desc_addr;
             cpl_addr_s2    <= cpl_addr;
-            row_base_s2    <= regs_s_base[slot*ADDR_W +: ADDR_W];
-            rows_s2        <= regs_s_rows[slot*ROWS_W +: ROWS_W];
-            stride_s2      <= regs_s_stride[slot*STRIDE_W +: STRIDE_W];
+            row_base_s2    <= slot_base;
+            rows_s2        <= slot_rows;
+            stride_s2      <= slot_stride;
             dim_s2         <= dim;
-            fmt_s2         <= regs_s_fmt[slot*FMT_W +: FMT_W];
+            fmt_s2         <= slot_fmt;
             mode_s2        <= mode;
             idx64_s2       <= idx64;
             off64_s2       <= off64;
