@@ -167,6 +167,7 @@ module tb_regs;
   int unsigned      inval_writes;
   int unsigned      inval_slot_writes;
   int unsigned      inval_refused;
+  int unsigned      inval_active;
   int unsigned      reason_hits[R_COUNT];
 
   function automatic void model_reset();
@@ -678,6 +679,7 @@ module tb_regs;
           fail($sformatf("write %h data %h strb %h prot %0d: PSLVERR %b, model reason %s",
                          apb_paddr, apb_pwdata, apb_pstrb, apb_pprot, apb_pslverr, why.name()));
         if (why != R_OK && decode(apb_paddr).kind == K_CACHE_INVAL) inval_refused++;
+        if (why == R_OK && decode(apb_paddr).kind == K_CACHE_INVAL && apb_pprot[0] && d_active(1)) inval_active++;
         if (why != R_OK) refused++;
         else model_commit(apb_paddr, merged, apb_pwdata, apb_pstrb);
       end
@@ -1023,6 +1025,13 @@ module tb_regs;
     wr(addr_of(K_SLOT_CFG, 13), 32'h0000_0200);
     wr(addr_of(K_SLOT_ROWS, 13), 1);
     wr(addr_of(K_SLOT_CFG, 13), 32'h8000_0200);
+    // Two rows end on 2^48 at a stride of 2 KB, and 4 bytes past it at the
+    // next legal stride, which is the smallest overshoot the alignment allows
+    wr(addr_of(K_SLOT_ROWS, 13), 2);
+    wr(addr_of(K_SLOT_STRIDE, 13), 2048);
+    wr(addr_of(K_SLOT_CFG, 13), 32'h8000_0200);
+    wr(addr_of(K_SLOT_STRIDE, 13), 2052);
+    wr(addr_of(K_SLOT_CFG, 13), 32'h8000_0200);
     // Products that need the high half of the row count
     wr(addr_of(K_SLOT_BASE_HI, 14), 32'h0000_0000);
     wr(addr_of(K_SLOT_BASE_LO, 14), 32'h0000_0000);
@@ -1096,6 +1105,17 @@ module tb_regs;
       wr(addr_of(K_IRQ_ENABLE, q), 7);
     end
     repeat (50) @(posedge clk);
+
+    // CACHE_INVAL is not frozen, so privileged writes go through while every
+    // domain is active, whatever PPROT bits 2:1 say
+    wr(addr_of(K_SLOT_ROWS, 5), 9);
+    wr(addr_of(K_CACHE_INVAL, 0), 32'h0000_0020);
+    wr(addr_of(K_CACHE_INVAL, 0), 32'hA5A5_5A5A, 4'hF, 3'b111);
+    wr(addr_of(K_CACHE_INVAL, 0), 32'h0F00_0000, 4'b1000, 3'b101);
+    wr(addr_of(K_CACHE_INVAL, 0), 32'hFFFF_FFFF, 4'hF, 3'b110);
+    rd(addr_of(K_CACHE_INVAL, 0));
+    drain();
+
     for (int q = 0; q < NQ; q++) begin
       wr(addr_of(K_IRQ_STATUS, q), 7, 4'hF, 3'b000, COLLIDE_CPL);
       wr(addr_of(K_IRQ_STATUS, q), 7, 4'hF, 3'b000, COLLIDE_DONE);
@@ -1180,7 +1200,8 @@ module tb_regs;
     $display("%0d CACHE_INVAL writes with pulses, %0d refused, %0d slot writes with pulses", inval_writes,
              inval_refused, inval_slot_writes);
     $display("%0d CACHE_INVAL reads with slots pending", pend_reads);
-    if (inval_writes < 20 || inval_refused < 5 || inval_slot_writes < 100 || pend_reads < 16)
+    $display("%0d privileged CACHE_INVAL writes accepted with domain 1 active", inval_active);
+    if (inval_writes < 20 || inval_refused < 5 || inval_slot_writes < 100 || pend_reads < 16 || inval_active < 4)
       fail("invalidation pulses not exercised");
     $display("TEST PASSED");
     $finish;
