@@ -296,6 +296,17 @@ counts as ready when the turn moves on, so the gap costs it no deficit. For
 example, with two saturating domains the turn holder is granted every other
 cycle and the other domain uses the cycles between from its own reservation.
 
+The grant is settled late in the cycle, so nothing after it is more than a
+select. Each domain's next deficit is formed from flops for every outcome
+(idle, a ROW or marker, a descriptor read, an array read), each with and
+without a new quantum and with a cleared credit, and the turn and the grant
+pick one. The quantum is registered from WEIGHT, so a weight write applies one
+cycle later. emp_sched_acct holds the free count and the pool without the last
+grant's cost, keeps that cost in a register of its own and subtracts it where
+the fit checks read them. The queue to pop is chosen from the turn holder or
+the spare pick ahead of the grant, and ``sched_row_pop`` is that choice gated
+by the grant.
+
 A control read of a domain is held back while it would leave too few tags
 under the domain's maximum for the domain's waiting row. Without this rule a
 steady stream of control reads could keep a cacheable row of many lines from

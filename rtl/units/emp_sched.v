@@ -129,6 +129,14 @@ module emp_sched (
     localparam [DOMAIN_W-1:0]  LAST_DOMAIN    = {DOMAIN_W{1'b1}};
     localparam [NUM_DOMAINS-1:0] ONE_DOMAIN   = 1;
 
+    // Deficit after a charge, held at the floor
+    function signed [DEF_SW-1:0] floored;
+        input signed [DEF_SW-1:0] value;
+        begin
+            floored = (value < $signed(DEF_FLOOR)) ? $signed(DEF_FLOOR) : value;
+        end
+    endfunction
+
     // ------------------------------------------------------------------
     // Row candidates
 
@@ -348,6 +356,7 @@ module emp_sched (
     wire [CTL_BEATS_W-1:0] ctl_beats;
     wire [LADDR_W-1:0]     ctl_laddr;
     wire [STAGE_ID_W-1:0]  ctl_dest_id;
+    wire [NUM_DOMAINS*CTL_BEATS_W-1:0] idx_head_beats;
 
     emp_sched_ctl u_ctl (
         .clk                  (clk),
@@ -373,7 +382,8 @@ module emp_sched (
         .ctl_is_idx           (ctl_is_idx),
         .ctl_beats            (ctl_beats),
         .ctl_laddr            (ctl_laddr),
-        .ctl_dest_id          (ctl_dest_id)
+        .ctl_dest_id          (ctl_dest_id),
+        .idx_head_beats       (idx_head_beats)
     );
 
     // ------------------------------------------------------------------
@@ -385,23 +395,25 @@ module emp_sched (
 
     assign grant_ctl     = ctl_cand && (ctl_first || !row_cand);
     assign grant_row     = row_cand && !grant_ctl;
-    assign grant_row_dom = !grant_row ? {NUM_DOMAINS{1'b0}} : turn_fit ? turn_onehot : spare_pick;
     assign grant_ctl_dom = grant_ctl ? ctl_dom_pick : {NUM_DOMAINS{1'b0}};
 
-    // The granted domain's candidate queue pops
-    reg  [NUM_QUEUES-1:0]  pop;
+    // The domain and queue that a row grant would take are known before the
+    // grant, which then only gates them
+    wire [NUM_DOMAINS-1:0] row_dom = turn_fit ? turn_onehot : spare_pick;
+    reg  [NUM_QUEUES-1:0]  row_pick;
     integer                p;
 
     always @* begin
-        pop = {NUM_QUEUES{1'b0}};
+        row_pick = {NUM_QUEUES{1'b0}};
         for (p = 0; p < NUM_DOMAINS; p = p + 1) begin
-            if (grant_row_dom[p]) begin
-                pop = pop | cand_pick[p*NUM_QUEUES +: NUM_QUEUES];
+            if (row_dom[p]) begin
+                row_pick = row_pick | cand_pick[p*NUM_QUEUES +: NUM_QUEUES];
             end
         end
     end
 
-    assign sched_row_pop = pop;
+    assign grant_row_dom = grant_row ? row_dom : {NUM_DOMAINS{1'b0}};
+    assign sched_row_pop = grant_row ? row_pick : {NUM_QUEUES{1'b0}};
 
     // Turn and priority state
     always @(posedge clk or negedge rst_n) begin
@@ -428,37 +440,83 @@ module emp_sched (
     // Deficits
 
     // The credit of a holder that drops out is cleared, a new holder gets
-    // its quantum, and the grant is charged. Both charges are formed ahead
-    // of the grant, which then only picks one.
-    wire [DEF_SW-1:0] ctl_charge = {{(DEF_SW-CTL_BEATS_W-LINE_OFS_W){1'b0}}, ctl_beats, {LINE_OFS_W{1'b0}}};
+    // its quantum, and the grant is charged. Every outcome is formed from
+    // flops, so the turn and the grant only select one. A control read is
+    // charged its own domain's head, one beat for a descriptor.
+    localparam [DEF_SW-1:0] DESC_CHARGE = {{(DEF_SW-LINE_OFS_W-1){1'b0}}, 1'b1, {LINE_OFS_W{1'b0}}};
 
     generate
         for (gd = 0; gd < NUM_DOMAINS; gd = gd + 1) begin : g_deficit
             localparam [DOMAIN_W-1:0] DOMAIN_ID = gd;
 
-            wire        [QUANT_W-1:0] quantum    = regs_d_weight[gd*WEIGHT_W +: WEIGHT_W] * QUANTUM;
-            wire                      drop       = turn_pass && turn_drop && (turn_domain == DOMAIN_ID) &&
-                                                   !deficit[gd][DEF_SW-1];
-            wire signed [DEF_SW-1:0]  base       = drop ? {DEF_SW{1'b0}} : deficit[gd];
-            wire signed [DEF_SW-1:0]  add        = (turn_pass && next_turn[gd]) ?
-                                                   $signed({{(DEF_SW-QUANT_W){1'b0}}, quantum}) : {DEF_SW{1'b0}};
-            wire signed [DEF_SW-1:0]  kept       = base + add;
-            wire signed [DEF_SW-1:0]  after_row  = kept - $signed({{(DEF_SW-BYTES_W){1'b0}},
-                                                                   cand_bytes[gd*BYTES_W +: BYTES_W]});
-            wire signed [DEF_SW-1:0]  after_ctl  = kept - $signed(ctl_charge);
-            wire signed [DEF_SW-1:0]  row_floor  = (after_row < $signed(DEF_FLOOR)) ? $signed(DEF_FLOOR) : after_row;
-            wire signed [DEF_SW-1:0]  ctl_floor  = (after_ctl < $signed(DEF_FLOOR)) ? $signed(DEF_FLOOR) : after_ctl;
+            reg         [QUANT_W-1:0] quantum_q;
             reg  signed [DEF_SW-1:0]  deficit_q;
+
+            // A WEIGHT write reaches the quantum a cycle later
+            always @(posedge clk or negedge rst_n) begin
+                if (!rst_n) begin
+                    quantum_q <= {QUANT_W{1'b0}};
+                end else begin
+                    quantum_q <= regs_d_weight[gd*WEIGHT_W +: WEIGHT_W] * QUANTUM;
+                end
+            end
+
+            wire signed [DEF_SW-1:0] quantum  = $signed({{(DEF_SW-QUANT_W){1'b0}}, quantum_q});
+            wire signed [DEF_SW-1:0] row_cost = $signed({{(DEF_SW-BYTES_W){1'b0}}, cand_bytes[gd*BYTES_W +: BYTES_W]});
+            wire signed [DEF_SW-1:0] idx_cost = $signed({{(DEF_SW-CTL_BEATS_W-LINE_OFS_W){1'b0}},
+                                                         idx_head_beats[gd*CTL_BEATS_W +: CTL_BEATS_W],
+                                                         {LINE_OFS_W{1'b0}}});
+            wire signed [DEF_SW-1:0] desc_cost = $signed(DESC_CHARGE);
+
+            // A holder that drops out is never the next holder, so a
+            // cleared credit gets no quantum in the same cycle
+            wire drop = turn_pass && turn_drop && (turn_domain == DOMAIN_ID) && !deficit_q[DEF_SW-1];
+            wire add  = turn_pass && next_turn[gd];
+
+            // Idle, row and control-read outcomes
+            wire signed [DEF_SW-1:0] topped     = deficit_q + quantum;
+            wire signed [DEF_SW-1:0] row_kept   = floored(deficit_q - row_cost);
+            wire signed [DEF_SW-1:0] row_topped = floored(deficit_q + quantum - row_cost);
+            wire signed [DEF_SW-1:0] idx_kept   = floored(deficit_q - idx_cost);
+            wire signed [DEF_SW-1:0] idx_topped = floored(deficit_q + quantum - idx_cost);
+            wire signed [DEF_SW-1:0] desc_kept  = floored(deficit_q - desc_cost);
+            wire signed [DEF_SW-1:0] desc_topped = floored(deficit_q + quantum - desc_cost);
+
+            reg  signed [DEF_SW-1:0] idle_next;
+            reg  signed [DEF_SW-1:0] row_next;
+            reg  signed [DEF_SW-1:0] idx_next;
+            reg  signed [DEF_SW-1:0] desc_next;
+
+            // The charges are at most 4 KB, so a cleared credit less a
+            // charge never reaches the floor
+            always @* begin
+                if (drop) begin
+                    idle_next = {DEF_SW{1'b0}};
+                    row_next  = -row_cost;
+                    idx_next  = -idx_cost;
+                    desc_next = -desc_cost;
+                end else if (add) begin
+                    idle_next = topped;
+                    row_next  = row_topped;
+                    idx_next  = idx_topped;
+                    desc_next = desc_topped;
+                end else begin
+                    idle_next = deficit_q;
+                    row_next  = row_kept;
+                    idx_next  = idx_kept;
+                    desc_next = desc_kept;
+                end
+            end
 
             always @(posedge clk or negedge rst_n) begin
                 if (!rst_n) begin
                     deficit_q <= {DEF_SW{1'b0}};
                 end else if (grant_row_dom[gd]) begin
-                    deficit_q <= row_floor;
+                    deficit_q <= row_next;
                 end else if (grant_ctl_dom[gd]) begin
-                    deficit_q <= ctl_floor;
+                    deficit_q <= ctl_is_idx ? idx_next : desc_next;
                 end else begin
-                    deficit_q <= kept;
+                    deficit_q <= idle_next;
                 end
             end
 
@@ -487,8 +545,7 @@ module emp_sched (
         end
     end
 
-    // The row payload is an AND-OR of the heads under the pop vector, so
-    // the late grant only gates it
+    // Row payload
     reg  [RM_W-1:0]        row_meta;
     reg  [ADDR_W-1:0]      row_addr;
     reg  [ROW_LINES_W-1:0] row_split;
@@ -499,7 +556,7 @@ module emp_sched (
         row_addr  = {ADDR_W{1'b0}};
         row_split = {ROW_LINES_W{1'b0}};
         for (m = 0; m < NUM_QUEUES; m = m + 1) begin
-            if (pop[m]) begin
+            if (row_pick[m]) begin
                 row_meta  = row_meta | idx_row_meta[m*RM_W +: RM_W];
                 row_addr  = row_addr | idx_row_addr[m*ADDR_W +: ADDR_W];
                 row_split = row_split | idx_row_split[m*ROW_LINES_W +: ROW_LINES_W];

@@ -1,10 +1,11 @@
 // Quota counters of one read resource (tags or reorder lines) for every domain.
-// The exact in-use count of each domain is kept, and the headroom to the
-// maximum, the unused reservation and the shared pool are recomputed from it
-// every cycle, so the selection in the next cycle already sees this cycle's
-// grant and returns. The pool may go negative when a reservation is raised
-// while other domains hold the lines, and it then blocks pool draws until the
-// lines come back.
+// We keep each domain's exact in-use count and derive its headroom to the
+// maximum and its unused reservation, so the next cycle's fit checks already
+// see this cycle's grant and returns. The free count and the shared pool take a
+// grant's cost a cycle late, because the grant arrives late in the cycle, and
+// the checks subtract it from the registered values. The pool may go negative
+// when a reservation is raised while other domains hold the lines, and it then
+// blocks pool draws until the lines come back.
 module emp_sched_acct #(
     parameter CNT_W    = 10,
     parameter TOTAL    = 512,
@@ -41,8 +42,10 @@ module emp_sched_acct #(
     wire       [CNT_W-1:0]           used      [0:DOMAINS-1];
     wire signed [SUM_W-1:0]          room      [0:DOMAINS-1];
     wire       [CNT_W-1:0]           left      [0:DOMAINS-1];
-    reg        [CNT_W-1:0]           free_count;
-    reg signed [SUM_W-1:0]           pool;
+    reg        [CNT_W-1:0]           free_base;
+    reg signed [SUM_W-1:0]           pool_base;
+    reg        [CNT_W-1:0]           last_amount;
+    reg        [SUM_W-1:0]           last_cost;
 
     // Next-state candidates per domain
     reg        [CNT_W-1:0]           used_base [0:DOMAINS-1];
@@ -54,8 +57,8 @@ module emp_sched_acct #(
     reg        [SUM_W-1:0]           left_base_sum;
     reg        [SUM_W-1:0]           grant_amount;
     reg        [SUM_W-1:0]           grant_cost;
-    reg        [CNT_W-1:0]           free_next;
-    reg signed [SUM_W-1:0]           pool_next;
+    reg        [CNT_W-1:0]           free_base_next;
+    reg signed [SUM_W-1:0]           pool_base_next;
 
     reg signed [SUM_W-1:0]           rsv_s;
     reg signed [SUM_W-1:0]           max_s;
@@ -71,6 +74,10 @@ module emp_sched_acct #(
 
     // Both return ports may name the same domain in one cycle
     wire [1:0] return_count = {1'b0, free_valid} + {1'b0, free2_valid};
+
+    // Free count and pool with last cycle's grant taken off
+    wire        [CNT_W-1:0] free_count = free_base - last_amount;
+    wire signed [SUM_W-1:0] pool       = pool_base - $signed(last_cost);
 
     integer d;
 
@@ -123,9 +130,9 @@ module emp_sched_acct #(
             grant_cost = grant_cost | cost[d];
         end
 
-        free_next = free_count + {{(CNT_W-2){1'b0}}, return_count} - grant_amount[CNT_W-1:0];
-        pool_next = $signed({2'b00, free_count}) + $signed({{(SUM_W-2){1'b0}}, return_count})
-                  - $signed(left_base_sum) - $signed(grant_cost);
+        free_base_next = free_count + {{(CNT_W-2){1'b0}}, return_count};
+        pool_base_next = $signed({2'b00, free_count}) + $signed({{(SUM_W-2){1'b0}}, return_count})
+                       - $signed(left_base_sum);
     end
 
     // Counter registers
@@ -156,11 +163,15 @@ module emp_sched_acct #(
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            free_count <= TOTAL_COUNT[CNT_W-1:0];
-            pool       <= {SUM_W{1'b0}};
+            free_base   <= TOTAL_COUNT[CNT_W-1:0];
+            pool_base   <= {SUM_W{1'b0}};
+            last_amount <= {CNT_W{1'b0}};
+            last_cost   <= {SUM_W{1'b0}};
         end else begin
-            free_count <= free_next;
-            pool       <= pool_next;
+            free_base   <= free_base_next;
+            pool_base   <= pool_base_next;
+            last_amount <= grant_amount[CNT_W-1:0];
+            last_cost   <= grant_cost;
         end
     end
 

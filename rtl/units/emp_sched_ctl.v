@@ -28,7 +28,8 @@ module emp_sched_ctl (
     ctl_is_idx,
     ctl_beats,
     ctl_laddr,
-    ctl_dest_id
+    ctl_dest_id,
+    idx_head_beats
 );
 
 `include "emp_defs.vh"
@@ -74,6 +75,7 @@ module emp_sched_ctl (
     output wire [CTL_BEATS_W-1:0]       ctl_beats;
     output wire [LADDR_W-1:0]           ctl_laddr;
     output wire [STAGE_ID_W-1:0]        ctl_dest_id;
+    output wire [NUM_DOMAINS*CTL_BEATS_W-1:0] idx_head_beats;
 
     reg accept_en;
     reg idx_first;
@@ -142,6 +144,8 @@ module emp_sched_ctl (
             assign idx_space[gd]  = (idx_count != HOLD_FULL);
             assign desc_room[gd]  = accept_en && (desc_count <= ROOM_MAX);
             assign idx_room[gd]   = accept_en && (idx_count <= ROOM_MAX);
+
+            assign idx_head_beats[gd*CTL_BEATS_W+:CTL_BEATS_W] = idx_head[gd*IDX_HOLD_W+STAGE_ID_W+:CTL_BEATS_W];
         end
     endgenerate
 
