@@ -303,9 +303,10 @@ without a new quantum and with a cleared credit, and the turn and the grant
 pick one. The quantum is registered from WEIGHT, so a weight write applies one
 cycle later. emp_sched_acct holds the free count and the pool without the last
 grant's cost, keeps that cost in a register of its own and subtracts it where
-the fit checks read them. The queue to pop is chosen from the turn holder or
-the spare pick ahead of the grant, and ``sched_row_pop`` is that choice gated
-by the grant.
+the fit checks read them. The control-read pick is made both with and without
+a pool claim, and the claim selects one. The queue to pop is chosen from the
+turn holder or the spare pick ahead of the grant, and ``sched_row_pop`` is
+that choice gated by the grant.
 
 A control read of a domain is held back while it would leave too few tags
 under the domain's maximum for the domain's waiting row. Without this rule a

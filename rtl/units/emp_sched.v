@@ -347,7 +347,8 @@ module emp_sched (
     wire                   ctl_free = !sched_ctl_valid || rdq_ctl_ready;
     wire                   row_free = !sched_row_valid || rob_row_ready;
     wire [NUM_DOMAINS-1:0] ctl_room = ~cand_valid | tag_ctl_in_max;
-    wire [NUM_DOMAINS-1:0] ctl_fit  = (claim ? ctl_fit_rsv : ctl_fit_all) & ctl_room;
+    wire [NUM_DOMAINS-1:0] ctl_fit_pool = ctl_fit_all & ctl_room;
+    wire [NUM_DOMAINS-1:0] ctl_fit_own  = ctl_fit_rsv & ctl_room;
     wire                   grant_ctl;
     wire                   ctl_any;
     wire [NUM_DOMAINS-1:0] ctl_dom_pick;
@@ -374,7 +375,9 @@ module emp_sched (
         .idx_rd_beats         (idx_rd_beats),
         .idx_rd_sline         (idx_rd_sline),
         .sched_idx_room       (sched_idx_room),
-        .ctl_fit              (ctl_fit),
+        .ctl_fit_pool         (ctl_fit_pool),
+        .ctl_fit_own          (ctl_fit_own),
+        .claim                (claim),
         .grant_ctl            (grant_ctl),
         .ctl_any              (ctl_any),
         .ctl_dom_pick         (ctl_dom_pick),

@@ -96,7 +96,7 @@ module emp_sched_acct #(
             base_s       = $signed({2'b00, used_base[d]});
             need_s       = $signed({{(SUM_W-NEED_W){1'b0}}, row_need[d*NEED_W+:NEED_W]});
 
-            left_ng_s    = rsv_s - base_s;
+            left_ng_s    = rsv_s - $signed({2'b00, used[d]}) + $signed({{(SUM_W-2){1'b0}}, returned});
             left_row_s   = left_ng_s - need_s;
             left_ctl_s   = left_ng_s - ctl_s;
             left_base[d] = left_ng_s[SUM_W-1] ? {SUM_W{1'b0}} : left_ng_s;

@@ -3,7 +3,8 @@
 // held reads of each source are picked round robin between domains whose tag
 // counters fit, so a domain at its tag maximum never stops another domain's
 // reads. Grants come from the FIFO heads only, so no offer reaches the grant
-// in the cycle it arrives.
+// in the cycle it arrives. The pick is made both with and without a pool claim,
+// and the claim, which settles late, selects one.
 module emp_sched_ctl (
     clk,
     rst_n,
@@ -20,7 +21,9 @@ module emp_sched_ctl (
     idx_rd_beats,
     idx_rd_sline,
     sched_idx_room,
-    ctl_fit,
+    ctl_fit_pool,
+    ctl_fit_own,
+    claim,
     grant_ctl,
     ctl_any,
     ctl_dom_pick,
@@ -66,7 +69,9 @@ module emp_sched_ctl (
     output wire [NUM_DOMAINS-1:0]       sched_idx_room;
 
     // Choice
-    input  wire [NUM_DOMAINS-1:0]       ctl_fit;
+    input  wire [NUM_DOMAINS-1:0]       ctl_fit_pool;
+    input  wire [NUM_DOMAINS-1:0]       ctl_fit_own;
+    input  wire                         claim;
     input  wire                         grant_ctl;
     output wire                         ctl_any;
     output wire [NUM_DOMAINS-1:0]       ctl_dom_pick;
@@ -76,6 +81,17 @@ module emp_sched_ctl (
     output wire [LADDR_W-1:0]           ctl_laddr;
     output wire [STAGE_ID_W-1:0]        ctl_dest_id;
     output wire [NUM_DOMAINS*CTL_BEATS_W-1:0] idx_head_beats;
+
+    // Lowest request at or above the mask, else the lowest request
+    function [NUM_DOMAINS-1:0] rr_pick;
+        input [NUM_DOMAINS-1:0] request;
+        input [NUM_DOMAINS-1:0] mask;
+        reg   [NUM_DOMAINS-1:0] masked;
+        begin
+            masked  = request & mask;
+            rr_pick = (|masked) ? (masked & (~masked + 1'b1)) : (request & (~request + 1'b1));
+        end
+    endfunction
 
     reg accept_en;
     reg idx_first;
@@ -152,35 +168,36 @@ module emp_sched_ctl (
     assign sched_dfetch_room = desc_room;
     assign sched_idx_room    = idx_room;
 
-    // Domain choice per source
-    wire [NUM_DOMAINS-1:0] desc_req = desc_waiting & ctl_fit;
-    wire [NUM_DOMAINS-1:0] idx_req = idx_waiting & ctl_fit;
-    wire [NUM_DOMAINS-1:0] desc_dom_pick;
-    wire [NUM_DOMAINS-1:0] idx_dom_pick;
-    wire                   desc_any;
-    wire                   idx_any;
+    // Domain choice per source, round robin, for both claim cases
+    reg  [NUM_DOMAINS-1:0] desc_mask;
+    reg  [NUM_DOMAINS-1:0] idx_mask;
+    wire [NUM_DOMAINS-1:0] desc_pool_req = desc_waiting & ctl_fit_pool;
+    wire [NUM_DOMAINS-1:0] desc_own_req  = desc_waiting & ctl_fit_own;
+    wire [NUM_DOMAINS-1:0] idx_pool_req  = idx_waiting & ctl_fit_pool;
+    wire [NUM_DOMAINS-1:0] idx_own_req   = idx_waiting & ctl_fit_own;
+    wire [NUM_DOMAINS-1:0] desc_pool_pick = rr_pick(desc_pool_req, desc_mask);
+    wire [NUM_DOMAINS-1:0] desc_own_pick  = rr_pick(desc_own_req, desc_mask);
+    wire [NUM_DOMAINS-1:0] idx_pool_pick  = rr_pick(idx_pool_req, idx_mask);
+    wire [NUM_DOMAINS-1:0] idx_own_pick   = rr_pick(idx_own_req, idx_mask);
+    wire [NUM_DOMAINS-1:0] desc_dom_pick  = claim ? desc_own_pick : desc_pool_pick;
+    wire [NUM_DOMAINS-1:0] idx_dom_pick   = claim ? idx_own_pick : idx_pool_pick;
+    wire                   desc_any       = claim ? |desc_own_req : |desc_pool_req;
+    wire                   idx_any        = claim ? |idx_own_req : |idx_pool_req;
 
-    emp_rr_arb #(
-        .N(NUM_DOMAINS)
-    ) u_desc_dom_arb (
-        .clk     (clk),
-        .rst_n   (rst_n),
-        .req     (desc_req),
-        .advance (grant_desc),
-        .grant   (desc_dom_pick),
-        .any     (desc_any)
-    );
-
-    emp_rr_arb #(
-        .N(NUM_DOMAINS)
-    ) u_idx_dom_arb (
-        .clk     (clk),
-        .rst_n   (rst_n),
-        .req     (idx_req),
-        .advance (grant_idx),
-        .grant   (idx_dom_pick),
-        .any     (idx_any)
-    );
+    // Domains above the winner go first next time
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            desc_mask <= {NUM_DOMAINS{1'b1}};
+            idx_mask  <= {NUM_DOMAINS{1'b1}};
+        end else begin
+            if (grant_desc) begin
+                desc_mask <= ~((desc_dom_pick << 1) - 1'b1) & ~desc_dom_pick;
+            end
+            if (grant_idx) begin
+                idx_mask <= ~((idx_dom_pick << 1) - 1'b1) & ~idx_dom_pick;
+            end
+        end
+    end
 
     // Source choice, alternating while both have a read
     assign ctl_any         = desc_any || idx_any;
