@@ -326,10 +326,15 @@ emp_regs
    APB slave and the register map of the interface specification, with all
    refusal rules, the interrupt logic and the 16-entry error log. The setup
    phase (decode, read data, PSTRB merge) sits in emp_regs_apb. A SLOT_CFG
-   write takes one wait state for its extent check: the first access cycle
-   registers the two halves of rows times stride and base plus row bytes less
-   one stride, and the second adds the three and compares the end with
-   2\ :sup:`48`.
+   write takes one wait state for its extent check. The first access cycle
+   registers the two halves of rows times stride, the low half with base plus
+   row bytes less one stride added in, and the second adds the two and
+   compares the end with 2\ :sup:`48`. The ends of every ring and window and
+   the tag and line reservation totals are kept in registers of their own,
+   written with the registers they derive from, so the ring fit and
+   reservation rules start from flops. For example, a QCFG write that sets
+   LOG2_SIZE to 4 also writes RING base plus 1 KB and CPL base plus 256 bytes
+   as the queue's ring ends.
 
 emp_abort
    Per-queue abort sequencing: holds ``abort_q_stop`` until the queue is no

@@ -34,7 +34,12 @@ module emp_regs_chk (
     input logic [47:0]  irq_status,
     input logic [47:0]  irq_enable,
     input logic [4:0]   log_count,
-    input logic [15:0]  irq
+    input logic [15:0]  irq,
+    input logic [783:0] ring_end,
+    input logic [783:0] cpl_end,
+    input logic [783:0] win_end,
+    input logic [11:0]  tag_rsv_total,
+    input logic [12:0]  line_rsv_total
 );
 
   localparam int NQ = 16;
@@ -74,6 +79,12 @@ module emp_regs_chk (
   a_line_sum: assert property (@(posedge clk) disable iff (!rst_n) line_sum <= 512 - 33)
     else $error("regs: line reservations leave no room for a largest request");
 
+  // Derived totals and ends match the registers they come from
+  a_tag_total: assert property (@(posedge clk) disable iff (!rst_n) tag_rsv_total == tag_sum)
+    else $error("regs: tag reservation total %0d, sum %0d", tag_rsv_total, tag_sum);
+  a_line_total: assert property (@(posedge clk) disable iff (!rst_n) line_rsv_total == line_sum)
+    else $error("regs: line reservation total %0d, sum %0d", line_rsv_total, line_sum);
+
   for (genvar d = 0; d < ND; d++) begin : g_domain
     a_weight: assert property (@(posedge clk) disable iff (!rst_n) regs_d_weight[8*d +: 8] != 0)
       else $error("regs: domain %0d weight zero", d);
@@ -102,6 +113,9 @@ module emp_regs_chk (
         {1'b0, regs_w_base[48*w +: 48]} + {1'b0, regs_w_size[48*w +: 48]} <= 49'h1_0000_0000_0000 &&
         regs_w_base[48*w +: 6] == 0 && regs_w_size[48*w +: 6] == 0)
       else $error("regs: window %0d misaligned or past the address space", w);
+    a_window_derived: assert property (@(posedge clk) disable iff (!rst_n)
+        win_end[49*w +: 49] == {1'b0, regs_w_base[48*w +: 48]} + {1'b0, regs_w_size[48*w +: 48]})
+      else $error("regs: window %0d end register out of step", w);
   end
 
   for (genvar s = 0; s < 4 * ND; s++) begin : g_slot
@@ -132,6 +146,10 @@ module emp_regs_chk (
     a_ring_align: assert property (@(posedge clk) disable iff (!rst_n)
         regs_q_ring_base[48*q +: 6] == 0 && regs_q_cpl_base[48*q +: 6] == 0)
       else $error("regs: queue %0d ring base misaligned", q);
+    a_ring_derived: assert property (@(posedge clk) disable iff (!rst_n)
+        ring_end[49*q +: 49] == {1'b0, regs_q_ring_base[48*q +: 48]} + (49'd64 << regs_q_log2size[4*q +: 4]) &&
+        cpl_end[49*q +: 49] == {1'b0, regs_q_cpl_base[48*q +: 48]} + (49'd16 << regs_q_log2size[4*q +: 4]))
+      else $error("regs: queue %0d ring end registers out of step", q);
   end
 
 endmodule
@@ -171,5 +189,10 @@ bind emp_regs emp_regs_chk u_regs_chk (
     .irq_status       (irq_status),
     .irq_enable       (irq_enable),
     .log_count        (log_count),
-    .irq              (irq)
+    .irq              (irq),
+    .ring_end         (ring_end),
+    .cpl_end          (cpl_end),
+    .win_end          (win_end),
+    .tag_rsv_total    (tag_rsv_total),
+    .line_rsv_total   (line_rsv_total)
 );

@@ -69,6 +69,7 @@ module emp_regs (
     localparam LOG_ENTRY_W  = CODE_W + QUEUE_W + COOKIE_W + DETAIL_W;
     localparam TAG_SUM_W    = TAG_CNT_W + DOMAIN_W;
     localparam LINE_SUM_W   = LINE_CNT_W + DOMAIN_W;
+    localparam END_W        = ADDR_W + 1;
 
     // Rule operands
     localparam BASE_ALIGN_W            = LINE_OFS_W;
@@ -78,6 +79,8 @@ module emp_regs (
     localparam [SHIFT_W-1:0] DESC_SHIFT = LINE_OFS_W[SHIFT_W-1:0];
     localparam CPL_SHIFT_INT = $clog2(CPL_BYTES);
     localparam [SHIFT_W-1:0] CPL_SHIFT  = CPL_SHIFT_INT[SHIFT_W-1:0];
+    localparam [END_W-1:0]   RING_END_RESET = {{(END_W-1){1'b0}}, 1'b1} << LINE_OFS_W;
+    localparam [END_W-1:0]   CPL_END_RESET  = {{(END_W-1){1'b0}}, 1'b1} << CPL_SHIFT_INT;
 
     // A maximum must cover the largest single request, 33 lines and 33 tags,
     // and the reservations together leave one such request in the pool
@@ -175,6 +178,14 @@ module emp_regs (
         end
     end
 
+    // Ends of rings and windows and the reservation totals, kept beside the
+    // registers they derive from, so no refusal rule starts with an add
+    reg  [NUM_QUEUES*END_W-1:0]  ring_end;
+    reg  [NUM_QUEUES*END_W-1:0]  cpl_end;
+    reg  [NUM_WINDOWS*END_W-1:0] win_end;
+    reg  [TAG_SUM_W-1:0]         tag_rsv_total;
+    reg  [LINE_SUM_W-1:0]        line_rsv_total;
+
     // ------------------------------------------------------------------
     // Setup phase
 
@@ -196,10 +207,14 @@ module emp_regs (
     wire [ADDR_W-1:0]      cpl_s1;
     wire [RING_LOG2_W-1:0] log2_s1;
     wire [2*ADDR_W-1:0]    qwin_base_s1;
-    wire [2*ADDR_W-1:0]    qwin_size_s1;
     wire [ADDR_W-1:0]      slot_base_s1;
     wire [ROWS_W-1:0]      slot_rows_s1;
     wire [STRIDE_W-1:0]    slot_stride_s1;
+    wire [END_W-1:0]       ring_end_s1;
+    wire [END_W-1:0]       cpl_end_s1;
+    wire [2*END_W-1:0]     qwin_end_s1;
+    wire [TAG_SUM_W-1:0]   tag_others_s1;
+    wire [LINE_SUM_W-1:0]  line_others_s1;
 
     emp_regs_apb u_apb (
         .clk                  (clk),
@@ -245,6 +260,11 @@ module emp_regs (
         .log_overflow         (log_overflow),
         .regs_s_inval         (regs_s_inval),
         .cache_s_inval_pending(cache_s_inval_pending),
+        .ring_end             (ring_end),
+        .cpl_end              (cpl_end),
+        .win_end              (win_end),
+        .tag_rsv_total        (tag_rsv_total),
+        .line_rsv_total       (line_rsv_total),
         .access_s1            (access_s1),
         .sel_s1               (sel_s1),
         .dom_s1               (dom_s1),
@@ -263,10 +283,14 @@ module emp_regs (
         .cpl_s1               (cpl_s1),
         .log2_s1              (log2_s1),
         .qwin_base_s1         (qwin_base_s1),
-        .qwin_size_s1         (qwin_size_s1),
         .slot_base_s1         (slot_base_s1),
         .slot_rows_s1         (slot_rows_s1),
-        .slot_stride_s1       (slot_stride_s1)
+        .slot_stride_s1       (slot_stride_s1),
+        .ring_end_s1          (ring_end_s1),
+        .cpl_end_s1           (cpl_end_s1),
+        .qwin_end_s1          (qwin_end_s1),
+        .tag_others_s1        (tag_others_s1),
+        .line_others_s1       (line_others_s1)
     );
 
     // ------------------------------------------------------------------
@@ -316,22 +340,9 @@ module emp_regs (
     wire [TAG_CNT_W-1:0]  cur_tag_max  = regs_d_tag_max[dom_s1*TAG_CNT_W +: TAG_CNT_W];
     wire [LINE_CNT_W-1:0] cur_line_rsv = regs_d_line_rsv[dom_s1*LINE_CNT_W +: LINE_CNT_W];
     wire [LINE_CNT_W-1:0] cur_line_max = regs_d_line_max[dom_s1*LINE_CNT_W +: LINE_CNT_W];
-    reg  [TAG_SUM_W-1:0]  tag_rsv_sum;
-    reg  [LINE_SUM_W-1:0] line_rsv_sum;
-
-    always @* begin
-        tag_rsv_sum  = {TAG_SUM_W{1'b0}};
-        line_rsv_sum = {LINE_SUM_W{1'b0}};
-        for (i = 0; i < NUM_DOMAINS; i = i + 1) begin
-            if (dom_s1 == i[DOMAIN_W-1:0]) begin
-                tag_rsv_sum  = tag_rsv_sum + {{DOMAIN_W{1'b0}}, new_tag};
-                line_rsv_sum = line_rsv_sum + {{DOMAIN_W{1'b0}}, new_line};
-            end else begin
-                tag_rsv_sum  = tag_rsv_sum + {{DOMAIN_W{1'b0}}, regs_d_tag_rsv[i*TAG_CNT_W +: TAG_CNT_W]};
-                line_rsv_sum = line_rsv_sum + {{DOMAIN_W{1'b0}}, regs_d_line_rsv[i*LINE_CNT_W +: LINE_CNT_W]};
-            end
-        end
-    end
+    // Reservation sums with the new value in place of the old
+    wire [TAG_SUM_W-1:0]  tag_rsv_sum  = tag_others_s1 + {{DOMAIN_W{1'b0}}, new_tag};
+    wire [LINE_SUM_W-1:0] line_rsv_sum = line_others_s1 + {{DOMAIN_W{1'b0}}, new_line};
 
     // Window end at most 2**48
     wire [ADDR_W:0] win_end_new  = {1'b0, win_base_new_s1} + {1'b0, win_size_new_s1};
@@ -345,10 +356,10 @@ module emp_regs (
                                   (regs_s_stride[slot_s1*STRIDE_W +: STRIDE_W] == {STRIDE_W{1'b0}});
 
     // Slot extent end, base + (rows - 1) * stride + row_bytes, at most 2^48.
-    // Every cycle registers the two half products of rows * stride and
-    // base + row_bytes - stride from the captured operands, and the second
-    // access cycle adds the three. A row count of zero is refused on its own,
-    // so the sum never wraps.
+    // Every cycle registers the two half products of rows * stride from the
+    // captured operands, the low one with base + row_bytes - stride folded
+    // into its adder tree, and the second access cycle adds the two. A row
+    // count of zero is refused on its own, so the sum never wraps.
     wire [FMT_W-1:0]       new_fmt = merged_s1[SLOT_CFG_FMT_LSB +: FMT_W];
     reg  [ROW_BYTES_W-1:0] row_bytes;
 
@@ -360,43 +371,39 @@ module emp_regs (
         endcase
     end
 
-    reg  [PART_W-1:0]   extent_lo;
+    wire [PART_W-1:0]   low_product = slot_rows_s1[HALF_ROWS_W-1:0] * slot_stride_s1;
+    reg  [EXTENT_W-1:0] extent_lo;
     reg  [PART_W-1:0]   extent_hi;
-    reg  [EXTENT_W-1:0] extent_base;
 
     always @(posedge clk) begin
-        extent_lo   <= slot_rows_s1[HALF_ROWS_W-1:0] * slot_stride_s1;
-        extent_hi   <= slot_rows_s1[ROWS_W-1:HALF_ROWS_W] * slot_stride_s1;
-        extent_base <= {{(EXTENT_W-ADDR_W){1'b0}}, slot_base_s1} +
-                       {{(EXTENT_W-ROW_BYTES_W){1'b0}}, row_bytes} -
-                       {{(EXTENT_W-STRIDE_W){1'b0}}, slot_stride_s1};
+        extent_lo <= {{(EXTENT_W-PART_W){1'b0}}, low_product} +
+                     {{(EXTENT_W-ADDR_W){1'b0}}, slot_base_s1} +
+                     {{(EXTENT_W-ROW_BYTES_W){1'b0}}, row_bytes} -
+                     {{(EXTENT_W-STRIDE_W){1'b0}}, slot_stride_s1};
+        extent_hi <= slot_rows_s1[ROWS_W-1:HALF_ROWS_W] * slot_stride_s1;
     end
 
     wire [EXTENT_W-1:0] extent_end = {{(EXTENT_W-PART_W-HALF_ROWS_W){1'b0}}, extent_hi, {HALF_ROWS_W{1'b0}}} +
-                                     {{(EXTENT_W-PART_W){1'b0}}, extent_lo} + extent_base;
+                                     extent_lo;
     wire                extent_bad = extent_end > EXTENT_TOP;
     wire                cfg_bad    = merged_s1[SLOT_CFG_VALID_BIT] && (dim_bad || slot_empty || extent_bad);
 
     // Enable checks: both rings inside a window of the queue's domain
-    wire [SHIFT_W-1:0] ring_shift = {1'b0, log2_s1} + DESC_SHIFT;
-    wire [SHIFT_W-1:0] cpl_shift  = {1'b0, log2_s1} + CPL_SHIFT;
-    wire [ADDR_W:0]    ring_end   = {1'b0, ring_s1} + ({{ADDR_W{1'b0}}, 1'b1} << ring_shift);
-    wire [ADDR_W:0]    cpl_end    = {1'b0, cpl_s1} + ({{ADDR_W{1'b0}}, 1'b1} << cpl_shift);
     reg              ring_fits;
     reg              cpl_fits;
-    reg  [ADDR_W:0]  qwin_end;
-    reg  [ADDR_W:0]  qwin_start;
+    reg  [END_W-1:0] qwin_start;
+    reg  [END_W-1:0] qwin_end;
 
     always @* begin
         ring_fits = 1'b0;
         cpl_fits  = 1'b0;
         for (i = 0; i < WINDOWS_PER_DOMAIN; i = i + 1) begin
             qwin_start = {1'b0, qwin_base_s1[i*ADDR_W +: ADDR_W]};
-            qwin_end   = qwin_start + {1'b0, qwin_size_s1[i*ADDR_W +: ADDR_W]};
-            if (({1'b0, ring_s1} >= qwin_start) && (ring_end <= qwin_end)) begin
+            qwin_end   = qwin_end_s1[i*END_W +: END_W];
+            if (({1'b0, ring_s1} >= qwin_start) && (ring_end_s1 <= qwin_end)) begin
                 ring_fits = 1'b1;
             end
-            if (({1'b0, cpl_s1} >= qwin_start) && (cpl_end <= qwin_end)) begin
+            if (({1'b0, cpl_s1} >= qwin_start) && (cpl_end_s1 <= qwin_end)) begin
                 cpl_fits = 1'b1;
             end
         end
@@ -466,17 +473,27 @@ module emp_regs (
             regs_s_fmt       <= {NUM_SLOTS*FMT_W{1'b0}};
             regs_s_cacheable <= {NUM_SLOTS{1'b0}};
             regs_s_valid     <= {NUM_SLOTS{1'b0}};
+            win_end          <= {NUM_WINDOWS*END_W{1'b0}};
+            tag_rsv_total    <= {TAG_SUM_W{1'b0}};
+            line_rsv_total   <= {LINE_SUM_W{1'b0}};
         end else if (write_go) begin
             case (sel_s1)
                 SEL_WEIGHT:   regs_d_weight[dom_s1*WEIGHT_W +: WEIGHT_W] <= merged_s1[WEIGHT_W-1:0];
-                SEL_TAG_RSV:  regs_d_tag_rsv[dom_s1*TAG_CNT_W +: TAG_CNT_W] <= new_tag;
+                SEL_TAG_RSV: begin
+                    regs_d_tag_rsv[dom_s1*TAG_CNT_W +: TAG_CNT_W] <= new_tag;
+                    tag_rsv_total                                  <= tag_rsv_sum;
+                end
                 SEL_TAG_MAX:  regs_d_tag_max[dom_s1*TAG_CNT_W +: TAG_CNT_W] <= new_tag;
-                SEL_LINE_RSV: regs_d_line_rsv[dom_s1*LINE_CNT_W +: LINE_CNT_W] <= new_line;
+                SEL_LINE_RSV: begin
+                    regs_d_line_rsv[dom_s1*LINE_CNT_W +: LINE_CNT_W] <= new_line;
+                    line_rsv_total                                   <= line_rsv_sum;
+                end
                 SEL_LINE_MAX: regs_d_line_max[dom_s1*LINE_CNT_W +: LINE_CNT_W] <= new_line;
                 SEL_WAY_MASK: regs_d_way_mask[dom_s1*WAY_MASK_W +: WAY_MASK_W] <= merged_s1[WAY_MASK_W-1:0];
                 SEL_WIN_BASE_LO, SEL_WIN_BASE_HI, SEL_WIN_SIZE_LO, SEL_WIN_SIZE_HI: begin
                     regs_w_base[win_s1*ADDR_W +: ADDR_W] <= win_base_new_s1;
                     regs_w_size[win_s1*ADDR_W +: ADDR_W] <= win_size_new_s1;
+                    win_end[win_s1*END_W +: END_W]       <= win_end_new;
                 end
                 SEL_SLOT_BASE_LO, SEL_SLOT_BASE_HI:
                     regs_s_base[slot_s1*ADDR_W +: ADDR_W] <= wide_new_s1;
@@ -518,6 +535,16 @@ module emp_regs (
     // ------------------------------------------------------------------
     // Queue registers
 
+    // A RING or CPL write moves its ring, and a CFG write resizes both
+    wire                   cfg_write  = (sel_s1 == SEL_QCFG);
+    wire [RING_LOG2_W-1:0] end_log2   = cfg_write ? merged_s1[QCFG_LOG2_LSB +: RING_LOG2_W] : log2_s1;
+    wire [ADDR_W-1:0]      ring_start = cfg_write ? ring_s1 : wide_new_s1;
+    wire [ADDR_W-1:0]      cpl_start  = cfg_write ? cpl_s1 : wide_new_s1;
+    wire [SHIFT_W-1:0]     ring_shift = {1'b0, end_log2} + DESC_SHIFT;
+    wire [SHIFT_W-1:0]     cpl_shift  = {1'b0, end_log2} + CPL_SHIFT;
+    wire [END_W-1:0]       ring_end_new = {1'b0, ring_start} + ({{ADDR_W{1'b0}}, 1'b1} << ring_shift);
+    wire [END_W-1:0]       cpl_end_new  = {1'b0, cpl_start} + ({{ADDR_W{1'b0}}, 1'b1} << cpl_shift);
+
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
             regs_q_ring_base <= {NUM_QUEUES*ADDR_W{1'b0}};
@@ -529,15 +556,23 @@ module emp_regs (
             regs_q_tail      <= {NUM_QUEUES*RING_PTR_W{1'b0}};
             regs_q_abort     <= {NUM_QUEUES{1'b0}};
             irq_enable       <= {NUM_QUEUES*IRQ_W{1'b0}};
+            ring_end         <= {NUM_QUEUES{RING_END_RESET}};
+            cpl_end          <= {NUM_QUEUES{CPL_END_RESET}};
         end else begin
             regs_q_abort <= {NUM_QUEUES{1'b0}};
             if (write_go) begin
                 case (sel_s1)
-                    SEL_RING_LO, SEL_RING_HI:
+                    SEL_RING_LO, SEL_RING_HI: begin
                         regs_q_ring_base[queue_s1*ADDR_W +: ADDR_W] <= wide_new_s1;
-                    SEL_CPL_LO, SEL_CPL_HI:
+                        ring_end[queue_s1*END_W +: END_W]           <= ring_end_new;
+                    end
+                    SEL_CPL_LO, SEL_CPL_HI: begin
                         regs_q_cpl_base[queue_s1*ADDR_W +: ADDR_W] <= wide_new_s1;
+                        cpl_end[queue_s1*END_W +: END_W]           <= cpl_end_new;
+                    end
                     SEL_QCFG: begin
+                        ring_end[queue_s1*END_W +: END_W]                    <= ring_end_new;
+                        cpl_end[queue_s1*END_W +: END_W]                     <= cpl_end_new;
                         regs_q_log2size[queue_s1*RING_LOG2_W +: RING_LOG2_W] <= merged_s1[QCFG_LOG2_LSB +: RING_LOG2_W];
                         regs_q_domain[queue_s1*DOMAIN_W +: DOMAIN_W]         <= merged_s1[QCFG_DOMAIN_LSB +: DOMAIN_W];
                         regs_q_oob_fault[queue_s1]                           <= merged_s1[QCFG_OOB_FAULT_BIT];

@@ -46,6 +46,11 @@ module emp_regs_apb (
     log_overflow,
     regs_s_inval,
     cache_s_inval_pending,
+    ring_end,
+    cpl_end,
+    win_end,
+    tag_rsv_total,
+    line_rsv_total,
     access_s1,
     sel_s1,
     dom_s1,
@@ -64,10 +69,14 @@ module emp_regs_apb (
     cpl_s1,
     log2_s1,
     qwin_base_s1,
-    qwin_size_s1,
+    qwin_end_s1,
     slot_base_s1,
     slot_rows_s1,
-    slot_stride_s1
+    slot_stride_s1,
+    ring_end_s1,
+    cpl_end_s1,
+    tag_others_s1,
+    line_others_s1
 );
 
 `include "emp_defs.vh"
@@ -85,6 +94,9 @@ module emp_regs_apb (
     localparam LOG_COUNT_W  = $clog2(LOG_DEPTH + 1);
     localparam OVERFLOW_W   = 16;
     localparam LOG_ENTRY_W  = CODE_W + QUEUE_W + COOKIE_W + DETAIL_W;
+    localparam END_W        = ADDR_W + 1;
+    localparam TAG_SUM_W    = TAG_CNT_W + DOMAIN_W;
+    localparam LINE_SUM_W   = LINE_CNT_W + DOMAIN_W;
 
     // Field positions not in the register map include
     localparam LOG_INFO_QUEUE_LSB      = 8;
@@ -152,6 +164,13 @@ module emp_regs_apb (
     input  wire [NUM_SLOTS-1:0]               regs_s_inval;
     input  wire [NUM_SLOTS-1:0]               cache_s_inval_pending;
 
+    // Derived ends and totals
+    input  wire [NUM_QUEUES*END_W-1:0]        ring_end;
+    input  wire [NUM_QUEUES*END_W-1:0]        cpl_end;
+    input  wire [NUM_WINDOWS*END_W-1:0]       win_end;
+    input  wire [TAG_SUM_W-1:0]               tag_rsv_total;
+    input  wire [LINE_SUM_W-1:0]              line_rsv_total;
+
     // Captured access
     output reg                                access_s1;
     output reg  [SEL_W-1:0]                   sel_s1;
@@ -171,10 +190,14 @@ module emp_regs_apb (
     output reg  [ADDR_W-1:0]                  cpl_s1;
     output reg  [RING_LOG2_W-1:0]             log2_s1;
     output reg  [2*ADDR_W-1:0]                qwin_base_s1;
-    output reg  [2*ADDR_W-1:0]                qwin_size_s1;
+    output reg  [2*END_W-1:0]                 qwin_end_s1;
     output reg  [ADDR_W-1:0]                  slot_base_s1;
     output reg  [ROWS_W-1:0]                  slot_rows_s1;
     output reg  [STRIDE_W-1:0]                slot_stride_s1;
+    output reg  [END_W-1:0]                   ring_end_s1;
+    output reg  [END_W-1:0]                   cpl_end_s1;
+    output reg  [TAG_SUM_W-1:0]               tag_others_s1;
+    output reg  [LINE_SUM_W-1:0]              line_others_s1;
 
     integer i;
 
@@ -390,9 +413,13 @@ module emp_regs_apb (
         cpl_s1          <= cur_cpl;
         log2_s1         <= cur_log2;
         qwin_base_s1    <= regs_w_base[cur_domain*2*ADDR_W +: 2*ADDR_W];
-        qwin_size_s1    <= regs_w_size[cur_domain*2*ADDR_W +: 2*ADDR_W];
+        qwin_end_s1     <= win_end[cur_domain*2*END_W +: 2*END_W];
         slot_base_s1    <= cur_slot_base;
         slot_rows_s1    <= regs_s_rows[slot_s0*ROWS_W +: ROWS_W];
         slot_stride_s1  <= regs_s_stride[slot_s0*STRIDE_W +: STRIDE_W];
+        ring_end_s1     <= ring_end[queue_s0*END_W +: END_W];
+        cpl_end_s1      <= cpl_end[queue_s0*END_W +: END_W];
+        tag_others_s1   <= tag_rsv_total - {{DOMAIN_W{1'b0}}, regs_d_tag_rsv[dom_s0*TAG_CNT_W +: TAG_CNT_W]};
+        line_others_s1  <= line_rsv_total - {{DOMAIN_W{1'b0}}, regs_d_line_rsv[dom_s0*LINE_CNT_W +: LINE_CNT_W]};
     end
 endmodule
