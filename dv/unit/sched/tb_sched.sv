@@ -251,6 +251,7 @@ module tb_sched;
   longint n_dual;
   longint n_dual_same;
   longint n_cache_rows;
+  longint cache_rows_of[MAX_ROW_LINES + 1];
   longint room_low[NUM_DOMAINS];
   int     tag_peak[NUM_DOMAINS];
   int     line_peak[NUM_DOMAINS];
@@ -478,6 +479,7 @@ module tb_sched;
         if (measure && tags_used[d] > tag_peak[d]) tag_peak[d] = tags_used[d];
         if (measure && lines_used[d] > line_peak[d]) line_peak[d] = lines_used[d];
         if (it.kind == KIND_ROW && it.cache) n_cache_rows++;
+        if (measure && it.kind == KIND_ROW && it.cache && it.nlines <= MAX_ROW_LINES) cache_rows_of[it.nlines]++;
         row_expect.push_back(it);
         note_grant(d, it.bytes());
         if (it.kind == KIND_ROW) total_rows++;
@@ -952,6 +954,26 @@ module tb_sched;
              tag_peak[2], grants[2], grants[3], max_gap[3], n_dual, n_dual_same);
     if (tag_peak[2] < 25 || grants[2] < 20 || max_gap[3] > 200)
       $fatal(1, "cacheable rows were not charged a tag per line beside a free domain");
+
+    // Cacheable rows of 1, 2 and 33 lines, one size per domain. The charge of
+    // 1, 2 and 33 tags is compared with the counters every cycle.
+    default_config();
+    set_queue(4, 1, 1, 1, 8);
+    set_queue(5, 2, 2, 2, 8);
+    set_queue(6, 3, MAX_ROW_LINES, MAX_ROW_LINES, 8);
+    q_cache_pct[4] = 100;
+    q_cache_pct[5] = 100;
+    q_cache_pct[6] = 100;
+    apply_reset(2);
+    for (int n = 0; n <= MAX_ROW_LINES; n++) cache_rows_of[n] = 0;
+    start_measure();
+    repeat (5000) @(posedge clk);
+    stop_measure();
+    $display("cacheable rows of 1, 2 and 33 lines: %0d / %0d / %0d granted, tag peaks %0d / %0d / %0d",
+             cache_rows_of[1], cache_rows_of[2], cache_rows_of[MAX_ROW_LINES], tag_peak[1], tag_peak[2], tag_peak[3]);
+    if (cache_rows_of[1] < 20 || cache_rows_of[2] < 20 || cache_rows_of[MAX_ROW_LINES] < 20 ||
+        tag_peak[3] < MAX_ROW_LINES)
+      $fatal(1, "cacheable rows of 1, 2 and 33 lines were not all granted and charged");
 
     // A queue of markers only against rows, weighted 1:3, shares bytes by
     // weight with each marker charged one line
