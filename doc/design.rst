@@ -298,6 +298,18 @@ counts as ready when the turn moves on, so the gap costs it no deficit. For
 example, with two saturating domains the turn holder is granted every other
 cycle and the other domain uses the cycles between from its own reservation.
 
+The grant is settled late in the cycle, so nothing after it is more than a
+select. Each domain's next deficit is formed from flops for every outcome
+(idle, a ROW or marker, a descriptor read, an array read), each with and
+without a new quantum and with a cleared credit, and the turn and the grant
+pick one. The quantum is registered from WEIGHT, so a weight write applies one
+cycle later. emp_sched_acct holds the free count and the pool without the last
+grant's cost, keeps that cost in a register of its own and subtracts it where
+the fit checks read them. The control-read pick is made both with and without
+a pool claim, and the claim selects one. The queue to pop is chosen from the
+turn holder or the spare pick ahead of the grant, and ``sched_row_pop`` is
+that choice gated by the grant.
+
 A control read of a domain is held back while it would leave too few tags
 under the domain's maximum for the domain's waiting row. Without this rule a
 steady stream of control reads could keep a cacheable row of many lines from
@@ -316,10 +328,15 @@ emp_regs
    APB slave and the register map of the interface specification, with all
    refusal rules, the interrupt logic and the 16-entry error log. The setup
    phase (decode, read data, PSTRB merge) sits in emp_regs_apb. A SLOT_CFG
-   write takes one wait state for its extent check: the first access cycle
-   registers the two halves of rows times stride and base plus row bytes less
-   one stride, and the second adds the three and compares the end with
-   2\ :sup:`48`.
+   write takes one wait state for its extent check. The first access cycle
+   registers the two halves of rows times stride, the low half with base plus
+   row bytes less one stride added in, and the second adds the two and
+   compares the end with 2\ :sup:`48`. The ends of every ring and window and
+   the tag and line reservation totals are kept in registers of their own,
+   written with the registers they derive from, so the ring fit and
+   reservation rules start from flops. For example, a QCFG write that sets
+   LOG2_SIZE to 4 also writes RING base plus 1 KB and CPL base plus 256 bytes
+   as the queue's ring ends.
 
 emp_abort
    Per-queue abort sequencing: holds ``abort_q_stop`` until the queue is no
