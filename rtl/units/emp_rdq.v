@@ -230,66 +230,82 @@ module emp_rdq (
     reg  [CLASS_W-1:0]    tag_class [0:NUM_TAGS-1];
     reg  [STAGE_ID_W-1:0] tag_dest  [0:NUM_TAGS-1];
     reg  [TAG_W-1:0]      tag_next  [0:NUM_TAGS-1];
-    reg  [NUM_IDS-1:0]    id_busy;
-    reg  [NUM_IDS*TAG_W-1:0]      id_head;
-    reg  [NUM_IDS*TAG_W-1:0]      id_tail;
-    reg  [NUM_IDS*BEAT_CNT_W-1:0] id_beat;
+    wire [NUM_IDS-1:0]    id_busy;
+    wire [TAG_W-1:0]      id_head   [0:NUM_IDS-1];
+    wire [TAG_W-1:0]      id_tail   [0:NUM_IDS-1];
+    wire [BEAT_CNT_W-1:0] id_beat   [0:NUM_IDS-1];
 
     wire                  beat = axi_rvalid && axi_rready;
     wire                  pop = beat && axi_rlast;
-    wire [TAG_W-1:0]      beat_tag = id_head[axi_rid*TAG_W +: TAG_W];
-    wire [TAG_W-1:0]      beat_tail = id_tail[axi_rid*TAG_W +: TAG_W];
-    wire [BEAT_CNT_W-1:0] beat_count = id_beat[axi_rid*BEAT_CNT_W +: BEAT_CNT_W];
-    wire                  beat_single = (beat_tag == beat_tail);
-    wire [TAG_W-1:0]      take_head = id_head[take_id*TAG_W +: TAG_W];
-    wire [TAG_W-1:0]      take_tail = id_tail[take_id*TAG_W +: TAG_W];
-    wire                  take_single = (take_head == take_tail);
+    wire [TAG_W-1:0]      beat_tag = id_head[axi_rid];
+    wire                  beat_single = (id_head[axi_rid] == id_tail[axi_rid]);
+    wire                  take_single = (id_head[take_id] == id_tail[take_id]);
     wire                  take_fresh = !id_busy[take_id] ||
                                        (pop && (axi_rid == take_id) && take_single);
+    wire [TAG_W-1:0]      pop_next = tag_next[beat_tag];
 
     always @(posedge clk) begin
         if (take) begin
             tag_class[next_tag] <= take_class;
             tag_dest[next_tag]  <= sched_ctl_dest_id;
             if (!take_fresh) begin
-                tag_next[take_tail] <= next_tag;
+                tag_next[id_tail[take_id]] <= next_tag;
             end
         end
     end
 
-    // The push comes after the pop so it wins when both hit one ID
-    always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-            id_busy <= {NUM_IDS{1'b0}};
-            id_head <= {NUM_IDS*TAG_W{1'b0}};
-            id_tail <= {NUM_IDS*TAG_W{1'b0}};
-            id_beat <= {NUM_IDS*BEAT_CNT_W{1'b0}};
-        end else begin
-            if (beat) begin
-                id_beat[axi_rid*BEAT_CNT_W +: BEAT_CNT_W] <= axi_rlast ? {BEAT_CNT_W{1'b0}} : beat_count + 1'b1;
-            end
-            if (pop) begin
-                if (beat_single) begin
-                    id_busy[axi_rid] <= 1'b0;
+    // One list per ID, the push after the pop so it wins when both hit
+    genvar id;
+    generate
+        for (id = 0; id < NUM_IDS; id = id + 1) begin : g_id
+            localparam [AXI_ID_W-1:0] ID_VALUE = id;
+
+            wire                  beat_here = beat && (axi_rid == ID_VALUE);
+            wire                  take_here = take && (take_id == ID_VALUE);
+            reg                   busy;
+            reg  [TAG_W-1:0]      head;
+            reg  [TAG_W-1:0]      tail;
+            reg  [BEAT_CNT_W-1:0] count;
+
+            always @(posedge clk or negedge rst_n) begin
+                if (!rst_n) begin
+                    busy  <= 1'b0;
+                    head  <= {TAG_W{1'b0}};
+                    tail  <= {TAG_W{1'b0}};
+                    count <= {BEAT_CNT_W{1'b0}};
                 end else begin
-                    id_head[axi_rid*TAG_W +: TAG_W] <= tag_next[beat_tag];
+                    if (beat_here) begin
+                        count <= axi_rlast ? {BEAT_CNT_W{1'b0}} : count + 1'b1;
+                    end
+                    if (beat_here && axi_rlast) begin
+                        if (beat_single) begin
+                            busy <= 1'b0;
+                        end else begin
+                            head <= pop_next;
+                        end
+                    end
+                    if (take_here) begin
+                        busy <= 1'b1;
+                        tail <= next_tag;
+                        if (take_fresh) begin
+                            head <= next_tag;
+                        end
+                    end
                 end
             end
-            if (take) begin
-                id_busy[take_id] <= 1'b1;
-                id_tail[take_id*TAG_W +: TAG_W] <= next_tag;
-                if (take_fresh) begin
-                    id_head[take_id*TAG_W +: TAG_W] <= next_tag;
-                end
-            end
+
+            assign id_busy[id] = busy;
+            assign id_head[id] = head;
+            assign id_tail[id] = tail;
+            assign id_beat[id] = count;
         end
-    end
+    endgenerate
 
     // R routing
     wire [CLASS_W-1:0]    beat_class = tag_class[beat_tag];
     wire [STAGE_ID_W-1:0] beat_dest = tag_dest[beat_tag];
     wire [STAGE_ID_W-1:0] beat_line = beat_dest +
-                                      {{(STAGE_ID_W-BEAT_CNT_W){1'b0}}, beat_count};
+                                      {{(STAGE_ID_W-BEAT_CNT_W){1'b0}}, id_beat[axi_rid]};
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin

@@ -87,22 +87,22 @@ module emp_red (
     wire [CHUNK_W-1:0] in_data = in_zero_row ? {CHUNK_W{1'b0}} : deq_chunk_data;
 
     // Domain contexts
-    reg [NUM_DOMAINS*LEN_W-1:0] rows_left;
-    reg [NUM_DOMAINS-1:0] row_final;
-    reg [NUM_DOMAINS-1:0] claim_wait;
+    wire [LEN_W-1:0]       rows_left [0:NUM_DOMAINS-1];
+    wire [NUM_DOMAINS-1:0] row_final;
+    wire [NUM_DOMAINS-1:0] claim_wait;
 
     // Bag count per domain
     // Bags of one domain seen together in the lane stages are at most four
     // apart, so three bits tell them apart.
-    reg [NUM_DOMAINS*SEQ_W-1:0] bag_seq;
+    wire [SEQ_W-1:0]       bag_seq   [0:NUM_DOMAINS-1];
 
     // Position bookkeeping
     wire             bag_start = in_row && in_first && (in_part == 2'd0);
     wire             row_start = in_row && (in_index == {CHUNK_ID_W{1'b0}});
-    wire [LEN_W-1:0] remaining = bag_start ? in_len : rows_left[in_domain*LEN_W +: LEN_W];
+    wire [LEN_W-1:0] remaining = bag_start ? in_len : rows_left[in_domain];
     wire             is_final  = row_start ? (remaining <= PARTIALS[LEN_W-1:0]) : row_final[in_domain];
     wire             bag_begin = bag_start && row_start;
-    wire [SEQ_W-1:0] in_seq    = bag_seq[in_domain*SEQ_W +: SEQ_W] + {{(SEQ_W-1){1'b0}}, bag_begin};
+    wire [SEQ_W-1:0] in_seq    = bag_seq[in_domain] + {{(SEQ_W-1){1'b0}}, bag_begin};
     wire             bag_done  = in_row && in_bag_last && in_last;
 
     // Partials a bag wrote follow from its length
@@ -237,28 +237,46 @@ module emp_red (
     wire [PARTIALS-1:0]   claim_written = claim_direct ? in_written : queue_written;
     wire [CHUNK_ID_W-1:0] claim_last    = claim_direct ? last_chunk : queue_last;
 
-    always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-            rows_left  <= {NUM_DOMAINS*LEN_W{1'b0}};
-            bag_seq    <= {NUM_DOMAINS*SEQ_W{1'b0}};
-            row_final  <= {NUM_DOMAINS{1'b0}};
-            claim_wait <= {NUM_DOMAINS{1'b0}};
-        end else begin
-            if (accept && row_start) begin
-                rows_left[in_domain*LEN_W +: LEN_W] <= remaining - 1'b1;
-                row_final[in_domain] <= is_final;
+    genvar domain;
+    generate
+        for (domain = 0; domain < NUM_DOMAINS; domain = domain + 1) begin : g_domain
+            localparam [DOMAIN_W-1:0] DOMAIN_ID = domain;
+
+            wire             here = (in_domain == DOMAIN_ID);
+            reg  [LEN_W-1:0] left;
+            reg  [SEQ_W-1:0] seq;
+            reg              final_row;
+            reg              wait_claim;
+
+            always @(posedge clk or negedge rst_n) begin
+                if (!rst_n) begin
+                    left       <= {LEN_W{1'b0}};
+                    seq        <= {SEQ_W{1'b0}};
+                    final_row  <= 1'b0;
+                    wait_claim <= 1'b0;
+                end else begin
+                    if (accept && row_start && here) begin
+                        left      <= remaining - 1'b1;
+                        final_row <= is_final;
+                    end
+                    if (accept && bag_begin && here) begin
+                        seq <= in_seq;
+                    end
+                    if (claim_pop && (queue_domain == DOMAIN_ID)) begin
+                        wait_claim <= 1'b0;
+                    end
+                    if (claim_push && here) begin
+                        wait_claim <= 1'b1;
+                    end
+                end
             end
-            if (accept && bag_begin) begin
-                bag_seq[in_domain*SEQ_W +: SEQ_W] <= in_seq;
-            end
-            if (claim_pop) begin
-                claim_wait[queue_domain] <= 1'b0;
-            end
-            if (claim_push) begin
-                claim_wait[in_domain] <= 1'b1;
-            end
+
+            assign rows_left[domain]  = left;
+            assign bag_seq[domain]    = seq;
+            assign row_final[domain]  = final_row;
+            assign claim_wait[domain] = wait_claim;
         end
-    end
+    endgenerate
 
     // Lane pipeline control, stage 1 is the adder input
     reg [OUT:1]          valid_s;
