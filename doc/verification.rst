@@ -274,9 +274,89 @@ is 90% of each.
 section "Formal proofs". The same properties run as assertions in every
 simulation.
 
-``make mutants`` applies 30 one-line faults, drawn once with shuf across the
-units and listed in ``dv/mutants/table.tsv``, each to a copy of the tree, and
-runs the unit test named for it. These are deliberate test bugs and never touch
+``make mutants`` applies the one-line faults listed in
+``dv/mutants/table.tsv``, at least 30 and half of them in control logic, each
+to a copy of the tree, and runs the unit test named for it. ``dv/mutants/draw.sh``
+draws each unit's share with shuf and picks every fault from a fixed list of
+operators. These are deliberate test bugs and never touch
 the product. A mutant that survives must be proved equivalent
 (``dv/mutants/equivalent.tsv``, by ``dv/mutants/prove.sh``) or be one of at
 most two waivers with a reason (``dv/mutants/waivers.tsv``).
+
+Mutant notes
+~~~~~~~~~~~~
+
+A row names a file, a line and the exact text it replaces. When a unit is split
+or edited, a row whose line no longer holds that text is looked up by the same
+text in the unit's files (``rtl/units/emp_<unit>*.v``). A single match moves the
+row to the new file and line, with its old and new text untouched. No match, or
+more than one, means the line is gone and the row is removed. Ids are never
+reused, and a later draw only adds rows.
+
+Rows moved so far:
+
+- M01 re-pointed from emp_regs.v:657 to emp_regs.v:531, the line moved in a split (emp_regs_apb).
+- M02 re-pointed from emp_regs.v:711 to emp_regs.v:585, the line moved in a split (emp_regs_apb).
+- M03 re-pointed from emp_regs.v:321 to emp_regs_apb.v:281, the line moved in a split (emp_regs_apb).
+- M04 re-pointed from emp_abort.v:43 to emp_abort.v:44, the line moved in an edit.
+- M05 re-pointed from emp_abort.v:48 to emp_abort.v:46, the line moved in an edit.
+- M08 re-pointed from emp_dfetch.v:423 to emp_dfetch.v:444, the line moved in an edit.
+- M09 re-pointed from emp_dfetch.v:422 to emp_dfetch.v:443, the line moved in an edit.
+- M10 re-pointed from emp_sched.v:638 to emp_sched.v:480, the line moved in a split (emp_sched_cand, emp_sched_ctl).
+- M16 re-pointed from emp_rdq.v:193 to emp_rdq.v:198, the line moved in an edit.
+- M18 re-pointed from emp_rdq.v:175 to emp_rdq.v:182, the line moved in an edit.
+- M21 re-pointed from emp_rob.v:538 to emp_rob_release.v:296, the line moved in a split (emp_rob_alloc, emp_rob_lines, emp_rob_release).
+- M22 re-pointed from emp_deq.v:414 to emp_deq.v:436, the line moved in an edit.
+- M23 re-pointed from emp_deq.v:171 to emp_deq.v:176, the line moved in an edit.
+- M24 re-pointed from emp_deq.v:257 to emp_deq.v:262, the line moved in an edit.
+- M25 re-pointed from emp_wr_jobs.v:299 to emp_wr_jobs.v:281, the line moved in an edit.
+- M26 re-pointed from emp_wr_jobs.v:325 to emp_wr_jobs.v:304, the line moved in an edit.
+- M27 re-pointed from emp_wr_jobs.v:260 to emp_wr_jobs.v:252, the line moved in an edit.
+- M28 re-pointed from emp_red.v:636 to emp_red.v:566, the line moved in a split (emp_red_lanes) and an edit.
+- M29 re-pointed from emp_red.v:632 to emp_red.v:562, the line moved in a split (emp_red_lanes) and an edit.
+- M30 re-pointed from emp_red.v:390 to emp_red.v:360, the line moved in a split (emp_red_lanes) and an edit.
+
+Rows removed, with the proofs and the waivers that went with them:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 92
+
+   * - Id
+     - Reason
+   * - M06
+     - The settle counter of emp_abort became one register per queue in a
+       generate block, and the drawn line no longer occurs in the unit. Its
+       equivalence proof went with it.
+   * - M07
+     - The drawn line (``ds_full[d] <= 1'b0;``) now occurs twice in
+       emp_dfetch.v, so the row cannot be placed.
+   * - M11
+     - emp_sched now forms the control read address from ``ctl_laddr``, and
+       the drawn line is gone.
+   * - M12
+     - The holding stage moved to emp_sched_cand and keeps a pick mask in
+       place of a queue number, and the drawn line is gone. Its equivalence
+       proof went with it.
+   * - M13
+     - emp_idx_fill ends a pick with ``pick_done`` and ``pick_discard`` in
+       place of ``pick_last``, and the drawn line is gone. Its equivalence
+       proof went with it.
+   * - M14
+     - ``free_valid`` is now formed from ``pick_done`` and ``pick_discard``,
+       and the drawn line is gone.
+   * - M15
+     - ``setup_req`` no longer exists in emp_idx. Its bounded proof and its
+       waiver went with it.
+   * - M17
+     - Each ID's list head in emp_rdq is now its own register in a generate
+       block, and the drawn line (``id_head[k] <= {TAG_W{1'b0}};``) is gone.
+       An earlier revision of the table had rewritten this row's text to
+       follow the code. We judge the row on its drawn text. Its bounded proof
+       and its waiver went with it.
+   * - M19
+     - The release lists moved to emp_rob_release and are set from
+       ``appended``, and the drawn line is gone.
+   * - M20
+     - The release lists moved to emp_rob_release, and the drawn line
+       (``list_valid[i] <= 1'b1;``) is gone.
