@@ -3,7 +3,7 @@
 set -u
 cd "$(dirname "$0")/../.."
 root=$(pwd)
-out=$root/${BUILD:-build}/proofs
+out=$(realpath -m "${BUILD:-build}")/proofs
 table=dv/mutants/table.tsv
 limit=${PROOF_TIMEOUT:-120}
 mkdir -p "$out"

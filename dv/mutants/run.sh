@@ -2,7 +2,8 @@
 # Applies each mutant in table.tsv (or only the ids given) to a copy of the
 # tree and runs its test.
 # A mutant is killed when its test fails, the cycle watchdog included. A
-# mutant that does not build, or whose line no longer matches, is an error.
+# mutant that does not build, runs past the wall-clock limit, or whose line no
+# longer matches, is an error.
 # A survivor passes only if prove.sh proves it equivalent (equivalent.tsv) or
 # it is one of at most two waivers with a reason (waivers.tsv).
 set -u
@@ -35,7 +36,11 @@ PY
   if ! (cd "$dir" && make -s BUILD=build "build/unit/${test#unit-}/Vtb" JOBS=1 >build.log 2>&1); then
     echo "$id NOBUILD"; return
   fi
-  if (cd "$dir" && timeout 600 make -s BUILD=build "run-$test" JOBS=1 >run.log 2>&1) && grep -q '^TEST PASSED' "$dir/run.log"; then
+  (cd "$dir" && timeout 600 make -s BUILD=build "run-$test" JOBS=1 >run.log 2>&1)
+  local status=$?
+  if [ "$status" -eq 124 ]; then
+    echo "$id TIMEOUT"
+  elif [ "$status" -eq 0 ] && grep -q '^TEST PASSED' "$dir/run.log"; then
     echo "$id SURVIVED"
   else
     echo "$id KILLED"
