@@ -41,7 +41,10 @@ pick_op() {  # text -> prints "old<TAB>new" or nothing
   done
 }
 
-next_id=$(($(grep -c '^M[0-9]' "$table") + 1))
+# Ids are never reused. Removed rows are named in the test plan's mutant
+# notes, so the numbering continues past them too.
+last_id=$(cat "$table" doc/verification.rst | grep -oE '\bM[0-9]{2,}\b' | tr -d M | sort -n | tail -n 1)
+next_id=$((10#${last_id:-0} + 1))
 drawn=0
 for class in control data; do
   [ "$class" = control ] && want=$(((count + 1) / 2)) || want=$((count / 2))
