@@ -293,6 +293,11 @@ row to the new file and line, with its old and new text untouched. No match, or
 more than one, means the line is gone and the row is removed. Ids are never
 reused, and a later draw only adds rows.
 
+The row cache's share (M31 to M40, five rows in control logic and five in
+the datapath) was added after these moves with
+``bash dv/mutants/draw.sh cache 10 1 unit-cache``, which leaves 30 live rows,
+18 of them in control logic.
+
 Rows moved so far:
 
 - M01 re-pointed from emp_regs.v:657 to emp_regs.v:531, the line moved in a split (emp_regs_apb).
