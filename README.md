@@ -94,7 +94,7 @@ Working and covered by the tests of `make test`:
 | Branch coverage | 90% | 100.0% (956 points) | `make coverage` |
 | Cover points of the test plan | all hit | 29 of 29 | `make coverage` |
 | Formal proofs | all pass | 5 jobs pass, 2 unbounded, 3 bounded at 8 to 10 cycles | `make formal` |
-| Mutants (deliberate test bugs on copies) | every one killed or proved equivalent, at most 2 waived | 24 killed, 4 proved equivalent, 2 waived | `make mutants` |
+| Mutants (deliberate test bugs on copies) | every one killed or proved equivalent, at most 2 waived | 30 run, 29 killed, 1 proved equivalent, none waived | `make mutants` |
 
 The cache line protocol models (`make model`) pass with 92,260 states for the
 message model and 4,768 for the pipeline model, and each of their seven rule
@@ -117,8 +117,6 @@ cells with +1,129 ps. The whole design has not finished synthesis yet.
   relies on. The kit's macros come without models, so this is unchecked.
 - The formal proof of emp_rdq's per-ID order is bounded at 10 cycles, which is
   too short to reach a second burst on one ID. Only simulation checks it.
-- Two surviving mutants (M15, M17) are waived with bounded equivalence checks
-  only; their reasons are in `dv/mutants/waivers.tsv`.
 - A queue starts reading its next job's arrays only after the previous job's
   END, which costs about two memory latencies per job boundary.
 - One queue alone issues at most one row item every two cycles.
