@@ -276,9 +276,9 @@ simulation.
 
 ``make mutants`` applies the one-line faults listed in
 ``dv/mutants/table.tsv``, at least 30 and half of them in control logic, each
-to a copy of the tree, and runs the unit test named for it. ``dv/mutants/draw.sh``
-draws each unit's share with shuf and picks every fault from a fixed list of
-operators. These are deliberate test bugs and never touch
+to a copy of the tree, and runs the unit test named for it.
+``dv/mutants/draw.sh`` draws each unit's share with shuf and picks every fault
+from a fixed list of operators. These are deliberate test bugs and never touch
 the product. A mutant that survives must be proved equivalent
 (``dv/mutants/equivalent.tsv``, by ``dv/mutants/prove.sh``) or be one of at
 most two waivers with a reason (``dv/mutants/waivers.tsv``).
@@ -294,7 +294,7 @@ more than one, means the line is gone and the row is removed. Ids are never
 reused, and a later draw only adds rows.
 
 The row cache's share (M31 to M40, five rows in control logic and five in
-the datapath) was added after these moves with
+the datapath) was added after the moves below with
 ``bash dv/mutants/draw.sh cache 10 1 unit-cache``, which leaves 30 live rows,
 18 of them in control logic.
 
