@@ -25,8 +25,12 @@ The top-level testbench (``dv/tb``) drives APB, plays an AXI4 memory that
 reorders responses between IDs, interleaves read beats, injects SLVERR and
 DECERR by address and by beat, adds random backpressure on every channel and
 checks that every burst stays inside a slot extent or window of its domain.
-At the end of a test it waits for every queue to go idle and compares the
-whole memory image, the registers and the error log with the model.
+Registers are read without privilege, and a read must never be refused. Every
+read of CACHE_INVAL may show only slots whose invalidation was requested (by a
+CACHE_INVAL write or an accepted slot register write) since they last read
+back clear. At the end of a test the testbench waits for every queue to go
+idle and compares the whole memory image, the registers and the error log with
+the model.
 
 .. list-table::
    :header-rows: 1
@@ -100,11 +104,17 @@ whole memory image, the registers and the error log with the model.
      - Quota writes at and past the reservation limits (223 tags and 479
        lines in all), then 33-line rows from a domain that reserves one tag
        and three lines while the other domains hold the rest.
+   * - ``inval_active``
+     - Privileged CACHE_INVAL writes of every slot, of single bytes and of
+       random values while all eight domains run jobs on cacheable slots. All
+       are accepted and an unprivileged one is refused.
    * - ``stress_long_s1`` to ``_s3``
      - Random traffic on all 16 queues in 8 domains on three fixed seeds,
        about 500,000 cycles each. Slots cover every format with packed,
        padded and overlapping strides, some cacheable and one table shared by
-       two domains. Jobs use every mode and both output formats. Memory
+       two domains. Some lines of the shared table fail only for domain 6, and
+       domain 7 has an empty way mask so that it never installs one of them
+       for domain 6 to hit. Jobs use every mode and both output formats. Memory
        reorders and delays responses with backpressure on every channel and
        fails rows, arrays, descriptors, output writes and record writes.
        Every 50 rounds two or three queues are drained, disabled, given jobs
@@ -112,6 +122,10 @@ whole memory image, the registers and the error log with the model.
        runs the jobs the block started, and the aborted queue's records,
        outputs and log entries are checked by the abort rules. Everything
        else is compared bit for bit. The log is drained as the run goes.
+   * - ``init_states``
+     - ``bf16_sum`` from 16 random initial states (Verilator seeds 1 to 16).
+       It passes only if every run passes. Every other test starts from the
+       single initial state that ``SEED`` gives.
    * - ``cache_hot``
      - Six jobs over 16 hot rows, run through a slot with CACHEABLE clear and
        again through a cacheable slot on the same table. The table read bytes
@@ -131,11 +145,16 @@ whole memory image, the registers and the error log with the model.
        read back set, and jobs posted at once see only the new rows.
    * - ``cache_waymask``
      - Domain 0 keeps 256 hot lines in ways 0 and 1 while domain 1 streams a
-       2,048-row table through ways 2 and 3. The hot set must read no more
-       under streaming than on a warm pass alone.
+       2,048-row table through ways 2 and 3. A pass over the hot set during
+       streaming must read at most a quarter of the first pass, and at most
+       twice a warm pass alone plus 16 lines.
    * - ``cache_random``
      - The ``multi`` workload with random cacheable slots, one table shared
        by four domains, random way masks and CACHE_INVAL writes.
+   * - ``cache_reset``
+     - Reset in mid-traffic while two domains hit on a shared table. The
+       table then changes with no invalidation, and the jobs after the reset
+       must read it from memory and see only the new rows.
 
 A cache test can also be run by hand with ``+CACHE_OFF``, which clears
 CACHEABLE in every slot, to tell a cache failure from one elsewhere.
@@ -220,6 +239,11 @@ invalidation is pending. Each of the following runs alone with ``+TEST=``.
    * - ``inval_fill``, ``extent``, ``reset``
      - Invalidations with fills in flight, the first and last lines of odd
        extents, and reset in mid-traffic.
+   * - ``extent_end``
+     - A slot just below 2\ :sup:`48` whose ROWS is rewritten so that its
+       extent runs past the top of the address space, and then to zero rows.
+       The first sweep must clear the lines from the base up, and both sweeps
+       must end within 1,056 cycles.
 
 Cover points
 ------------

@@ -137,6 +137,10 @@ module emp_idx_fill (
     wire [NUM_STREAMS-1:0]             done_all;
     wire [NUM_STREAMS*RING_W-1:0]      pos_all;
     wire [NUM_STREAMS*ENTRY_W-1:0]     entry_all;
+    wire [NUM_STREAMS*JSEQ_W-1:0]      seq_all;
+    wire [NUM_STREAMS-1:0]             wide_all;
+    wire [NUM_STREAMS-1:0]             err_all;
+    wire [NUM_QUEUES*ROWS_W-1:0]       queue_rows;
     wire [NUM_STREAMS*GROUP_W-1:0]     count_all;
     wire [NUM_STREAMS*RING_W-1:0]      rd_after_all;
     wire [NUM_STREAMS-1:0]             reset_all;
@@ -156,12 +160,23 @@ module emp_idx_fill (
                                     (GS == 1) ? (layout_wsum[GQ] ? IDX_LINES_WSUM : IDX_LINES) : WGT_LINES;
             wire [RING_W-1:0] base = (GS == 0) ? OFF_BASE : (GS == 1) ? IDX_BASE : WGT_BASE;
             wire [RING_W-1:0] pos = base + rd_ptr[g*RING_W+:RING_W];
-            wire [STAGE_ID_W-1:0] line = {GQ[QUEUE_W-1:0], pos};
-            wire [ENTRY_W-1:0] entry = started[g] ? entry_ptr[g*ENTRY_W+:ENTRY_W] : line_first[line*ENTRY_W+:ENTRY_W];
-            wire [ENTRY_W-1:0] last = line_last[line*ENTRY_W+:ENTRY_W];
+            // Line records of this queue
+            wire [STAGE_LINES_PER_QUEUE*ENTRY_W-1:0] queue_first =
+                line_first[GQ*STAGE_LINES_PER_QUEUE*ENTRY_W+:STAGE_LINES_PER_QUEUE*ENTRY_W];
+            wire [STAGE_LINES_PER_QUEUE*ENTRY_W-1:0] queue_last =
+                line_last[GQ*STAGE_LINES_PER_QUEUE*ENTRY_W+:STAGE_LINES_PER_QUEUE*ENTRY_W];
+            wire [STAGE_LINES_PER_QUEUE*JSEQ_W-1:0] queue_seq =
+                line_seq[GQ*STAGE_LINES_PER_QUEUE*JSEQ_W+:STAGE_LINES_PER_QUEUE*JSEQ_W];
+            wire [STAGE_LINES_PER_QUEUE-1:0] queue_arrived = arrived[GQ*STAGE_LINES_PER_QUEUE+:STAGE_LINES_PER_QUEUE];
+            wire [STAGE_LINES_PER_QUEUE-1:0] queue_wide = line_wide[GQ*STAGE_LINES_PER_QUEUE+:STAGE_LINES_PER_QUEUE];
+            wire [STAGE_LINES_PER_QUEUE-1:0] queue_err = line_err[GQ*STAGE_LINES_PER_QUEUE+:STAGE_LINES_PER_QUEUE];
+
+            wire [ENTRY_W-1:0] entry = started[g] ? entry_ptr[g*ENTRY_W+:ENTRY_W] : queue_first[pos*ENTRY_W+:ENTRY_W];
+            wire [ENTRY_W-1:0] last = queue_last[pos*ENTRY_W+:ENTRY_W];
             wire two = (last > entry);
             wire [ENTRY_W-1:0] entry_next = entry + 1'b1;
-            wire ours = (line_seq[line*JSEQ_W+:JSEQ_W] == walk_seq[GQ*JSEQ_W+:JSEQ_W]);
+            wire [JSEQ_W-1:0] seq = queue_seq[pos*JSEQ_W+:JSEQ_W];
+            wire ours = (seq == walk_seq[GQ*JSEQ_W+:JSEQ_W]);
             wire [ENTRY_CNT_W+1:0] held = {2'b00, used_all[g*ENTRY_CNT_W+:ENTRY_CNT_W]} +
                                           ((s1_valid && (s1_queue == GQ[QUEUE_W-1:0]) &&
                                             (s1_stream == GS[STREAM_W-1:0])) ?
@@ -175,14 +190,37 @@ module emp_idx_fill (
             // The weight ring's lines belong to the index ring outside weighted sum
             wire active = (GS != 2) || layout_wsum[GQ];
 
-            assign want[g] = active && arrived[line] && (discard_all[g] || (held <= HELD_MAX));
+            assign want[g] = active && queue_arrived[pos] && (discard_all[g] || (held <= HELD_MAX));
             assign pos_all[g*RING_W+:RING_W] = pos;
             assign entry_all[g*ENTRY_W+:ENTRY_W] = entry;
+            assign seq_all[g*JSEQ_W+:JSEQ_W] = seq;
+            assign wide_all[g] = queue_wide[pos];
+            assign err_all[g] = queue_err[pos];
             assign count_all[g*GROUP_W+:GROUP_W] = two ? 2'd2 : 2'd1;
             assign done_all[g] = !two || (entry_next == last);
             assign rd_after_all[g*RING_W+:RING_W] = (rd_sum == size) ? {RING_W{1'b0}} : rd_sum[RING_W-1:0];
             assign reset_all[g] = ring_reset && (ring_reset_queue == GQ[QUEUE_W-1:0]) && (GS != 0);
             assign stale_all[g] = (in_use_all[g*USE_W+:USE_W] != {USE_W{1'b0}}) && ours;
+
+            // Read pointer
+            always @(posedge clk or negedge rst_n) begin
+                if (!rst_n) begin
+                    rd_ptr[g*RING_W+:RING_W] <= {RING_W{1'b0}};
+                    entry_ptr[g*ENTRY_W+:ENTRY_W] <= {ENTRY_W{1'b0}};
+                    started[g] <= 1'b0;
+                end else if (reset_all[g]) begin
+                    rd_ptr[g*RING_W+:RING_W] <= {RING_W{1'b0}};
+                    started[g] <= 1'b0;
+                end else if (take[g]) begin
+                    if (discard_all[g] || done_all[g]) begin
+                        rd_ptr[g*RING_W+:RING_W] <= rd_after_all[g*RING_W+:RING_W];
+                        started[g] <= 1'b0;
+                    end else begin
+                        entry_ptr[g*ENTRY_W+:ENTRY_W] <= entry + 4'd2;
+                        started[g] <= 1'b1;
+                    end
+                end
+            end
         end
 
         // Offsets first, then indices, then weights
@@ -194,6 +232,16 @@ module emp_idx_fill (
                                        want[g*STREAMS+2];
             assign clear[g] = !(|stale_all[g*STREAMS+:STREAMS]) && !(s1_valid && (s1_queue == g)) &&
                               !(s2_valid && (s2_queue == g));
+
+            // Row count of the job whose line the queue would read. It is
+            // selected from the queue's four job slots ahead of the grant to
+            // keep the arbiter out of the row count path.
+            wire [JSEQ_W-1:0] first_seq = want[g*STREAMS] ? seq_all[(g*STREAMS)*JSEQ_W+:JSEQ_W] :
+                                          want[g*STREAMS+1] ? seq_all[(g*STREAMS+1)*JSEQ_W+:JSEQ_W] :
+                                          seq_all[(g*STREAMS+2)*JSEQ_W+:JSEQ_W];
+            wire [JOBS_PER_QUEUE*ROWS_W-1:0] job_rows = rows_all[g*JOBS_PER_QUEUE*ROWS_W+:JOBS_PER_QUEUE*ROWS_W];
+
+            assign queue_rows[g*ROWS_W+:ROWS_W] = job_rows[first_seq*ROWS_W+:ROWS_W];
         end
     endgenerate
 
@@ -216,6 +264,10 @@ module emp_idx_fill (
     reg  [GROUP_W-1:0]    pick_count;
     reg                   pick_done;
     reg                   pick_discard;
+    reg  [JSEQ_W-1:0]     pick_seq;
+    reg                   pick_wide;
+    reg                   pick_err;
+    reg  [ROWS_W-1:0]     pick_rows;
     integer i;
     integer q;
     integer s;
@@ -227,7 +279,12 @@ module emp_idx_fill (
         pick_count = {GROUP_W{1'b0}};
         pick_done = 1'b0;
         pick_discard = 1'b0;
+        pick_seq = {JSEQ_W{1'b0}};
+        pick_wide = 1'b0;
+        pick_err = 1'b0;
+        pick_rows = {ROWS_W{1'b0}};
         for (q = 0; q < NUM_QUEUES; q = q + 1) begin
+            pick_rows = pick_rows | ({ROWS_W{queue_grant[q]}} & queue_rows[q*ROWS_W+:ROWS_W]);
             for (s = 0; s < STREAMS; s = s + 1) begin
                 i = q * STREAMS + s;
                 pick_queue = pick_queue | ({QUEUE_W{take[i]}} & q[QUEUE_W-1:0]);
@@ -237,13 +294,15 @@ module emp_idx_fill (
                 pick_count = pick_count | ({GROUP_W{take[i]}} & count_all[i*GROUP_W+:GROUP_W]);
                 pick_done = pick_done | (take[i] & done_all[i]);
                 pick_discard = pick_discard | (take[i] & discard_all[i]);
+                pick_seq = pick_seq | ({JSEQ_W{take[i]}} & seq_all[i*JSEQ_W+:JSEQ_W]);
+                pick_wide = pick_wide | (take[i] & wide_all[i]);
+                pick_err = pick_err | (take[i] & err_all[i]);
             end
         end
     end
 
     wire [STAGE_ID_W-1:0] pick_line = {pick_queue, pick_pos};
     wire                  pick_read = queue_any && !pick_discard;
-    wire [JSEQ_W-1:0]     pick_seq = line_seq[pick_line*JSEQ_W+:JSEQ_W];
 
     assign free_valid = queue_any && (pick_discard || pick_done);
     always @(*) begin
@@ -290,74 +349,45 @@ module emp_idx_fill (
         end
     endgenerate
 
-    // Line records: written when a piece is offered, arrival on landing
-    reg  [STAGE_LINES-1:0]          arrived_next;
-    wire [MAX_CTL_BEATS*RING_W-1:0] alloc_at;
-
+    // Line records, written when a piece is offered, arrival on landing
     generate
-        for (g = 0; g < MAX_CTL_BEATS; g = g + 1) begin : g_at
-            localparam [RING_W-1:0] GA = g;
-            assign alloc_at[g*RING_W+:RING_W] = alloc_pos + GA;
-        end
-    endgenerate
-    always @(*) begin
-        arrived_next = arrived;
-        if (free_valid) begin
-            arrived_next[pick_line] = 1'b0;
-        end
-        if (rdq_stage_valid) begin
-            arrived_next[rdq_stage_line] = 1'b1;
-        end
-    end
+        for (g = 0; g < STAGE_LINES; g = g + 1) begin : g_line
+            localparam [31:0] LQ = g / STAGE_LINES_PER_QUEUE;
+            localparam [31:0] LP = g % STAGE_LINES_PER_QUEUE;
+            localparam [STAGE_ID_W-1:0] LINE_ID = g;
 
-    always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-            arrived <= {STAGE_LINES{1'b0}};
-        end else begin
-            arrived <= arrived_next;
-        end
-    end
+            // Place of this line in the offered piece
+            wire [RING_W-1:0] place = LP[RING_W-1:0] - alloc_pos;
+            wire alloc_here = alloc_valid && (alloc_queue == LQ[QUEUE_W-1:0]) && ({1'b0, place} < {2'b00, alloc_count});
+            wire piece_first = (place == {RING_W{1'b0}});
+            wire piece_last = ({1'b0, place} == {2'b00, alloc_count} - 1'b1);
+            wire land_here = rdq_stage_valid && (rdq_stage_line == LINE_ID);
+            wire free_here = free_valid && queue_grant[LQ] && (pick_pos == LP[RING_W-1:0]);
 
-    always @(posedge clk) begin
-        if (rdq_stage_valid) begin
-            line_err[rdq_stage_line] <= rdq_r_err;
-        end
-        for (i = 0; i < MAX_CTL_BEATS; i = i + 1) begin
-            if (alloc_valid && (i[CTL_BEATS_W-1:0] < alloc_count)) begin
-                line_seq[{alloc_queue, alloc_at[i*RING_W+:RING_W]}*JSEQ_W+:JSEQ_W] <= alloc_seq;
-                line_wide[{alloc_queue, alloc_at[i*RING_W+:RING_W]}] <= alloc_wide;
-                line_first[{alloc_queue, alloc_at[i*RING_W+:RING_W]}*ENTRY_W+:ENTRY_W] <=
-                    (alloc_head && (i == 0)) ? alloc_first : {ENTRY_W{1'b0}};
-                line_last[{alloc_queue, alloc_at[i*RING_W+:RING_W]}*ENTRY_W+:ENTRY_W] <=
-                    (alloc_tail && (i[CTL_BEATS_W-1:0] == alloc_count - 1'b1)) ? alloc_last :
-                    alloc_wide ? LAST_WIDE : LAST_NARROW;
+            always @(posedge clk or negedge rst_n) begin
+                if (!rst_n) begin
+                    arrived[g] <= 1'b0;
+                end else if (land_here) begin
+                    arrived[g] <= 1'b1;
+                end else if (free_here) begin
+                    arrived[g] <= 1'b0;
+                end
             end
-        end
-    end
 
-    // Read pointers
-    always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-            rd_ptr <= {(NUM_STREAMS * RING_W) {1'b0}};
-            entry_ptr <= {(NUM_STREAMS * ENTRY_W) {1'b0}};
-            started <= {NUM_STREAMS{1'b0}};
-        end else begin
-            for (i = 0; i < NUM_STREAMS; i = i + 1) begin
-                if (reset_all[i]) begin
-                    rd_ptr[i*RING_W+:RING_W] <= {RING_W{1'b0}};
-                    started[i] <= 1'b0;
-                end else if (take[i]) begin
-                    if (discard_all[i] || done_all[i]) begin
-                        rd_ptr[i*RING_W+:RING_W] <= rd_after_all[i*RING_W+:RING_W];
-                        started[i] <= 1'b0;
-                    end else begin
-                        entry_ptr[i*ENTRY_W+:ENTRY_W] <= entry_all[i*ENTRY_W+:ENTRY_W] + 4'd2;
-                        started[i] <= 1'b1;
-                    end
+            always @(posedge clk) begin
+                if (land_here) begin
+                    line_err[g] <= rdq_r_err;
+                end
+                if (alloc_here) begin
+                    line_seq[g*JSEQ_W+:JSEQ_W] <= alloc_seq;
+                    line_wide[g] <= alloc_wide;
+                    line_first[g*ENTRY_W+:ENTRY_W] <= (alloc_head && piece_first) ? alloc_first : {ENTRY_W{1'b0}};
+                    line_last[g*ENTRY_W+:ENTRY_W] <= (alloc_tail && piece_last) ? alloc_last :
+                                                     alloc_wide ? LAST_WIDE : LAST_NARROW;
                 end
             end
         end
-    end
+    endgenerate
 
     // Stage 1: RAM read, stage 2: entry extract
     always @(posedge clk or negedge rst_n) begin
@@ -384,11 +414,11 @@ module emp_idx_fill (
         s1_seq <= pick_seq;
         s1_entry <= pick_entry;
         s1_count <= pick_count;
-        s1_wide <= line_wide[pick_line];
+        s1_wide <= pick_wide;
         s1_sign <= (pick_stream != S_WGT);
-        s1_err <= line_err[pick_line];
+        s1_err <= pick_err;
         s1_bank <= pick_pos[1:0];
-        s1_rows <= rows_all[{pick_queue, pick_seq}*ROWS_W+:ROWS_W];
+        s1_rows <= pick_rows;
         s2_queue <= s1_queue;
         s2_stream <= s1_stream;
         s2_seq <= s1_seq;
