@@ -322,16 +322,22 @@ the datapath) was added after the moves below with
 ``bash dv/mutants/draw.sh cache 10 1 unit-cache``, which leaves 30 live rows,
 18 of them in control logic.
 
+Three rows drawn for emp_abort and emp_sched with
+``bash dv/mutants/draw.sh`` (seed 7) had been numbered M31 to M33 on their
+own, before the cache rows were in the table. Those ids were taken, so the rows
+joined as M41 to M43 with their text unchanged. With M38 removed the table
+holds 32 live rows, 20 of them in control logic.
+
 Rows moved so far:
 
-- M01 re-pointed from emp_regs.v:657 to emp_regs.v:531, the line moved in a split (emp_regs_apb).
-- M02 re-pointed from emp_regs.v:711 to emp_regs.v:585, the line moved in a split (emp_regs_apb).
-- M03 re-pointed from emp_regs.v:321 to emp_regs_apb.v:281, the line moved in a split (emp_regs_apb).
+- M01 re-pointed from emp_regs.v:657 to emp_regs.v:558, the line moved in a split (emp_regs_apb) and an edit.
+- M02 re-pointed from emp_regs.v:711 to emp_regs.v:620, the line moved in a split (emp_regs_apb) and an edit.
+- M03 re-pointed from emp_regs.v:321 to emp_regs_apb.v:304, the line moved in a split (emp_regs_apb) and an edit.
 - M04 re-pointed from emp_abort.v:43 to emp_abort.v:44, the line moved in an edit.
 - M05 re-pointed from emp_abort.v:48 to emp_abort.v:46, the line moved in an edit.
 - M08 re-pointed from emp_dfetch.v:423 to emp_dfetch.v:444, the line moved in an edit.
 - M09 re-pointed from emp_dfetch.v:422 to emp_dfetch.v:443, the line moved in an edit.
-- M10 re-pointed from emp_sched.v:638 to emp_sched.v:480, the line moved in a split (emp_sched_cand, emp_sched_ctl).
+- M10 re-pointed from emp_sched.v:638 to emp_sched.v:541, the line moved in a split (emp_sched_cand, emp_sched_ctl) and an edit.
 - M16 re-pointed from emp_rdq.v:193 to emp_rdq.v:198, the line moved in an edit.
 - M18 re-pointed from emp_rdq.v:175 to emp_rdq.v:182, the line moved in an edit.
 - M21 re-pointed from emp_rob.v:538 to emp_rob_release.v:296, the line moved in a split (emp_rob_alloc, emp_rob_lines, emp_rob_release).
@@ -344,6 +350,12 @@ Rows moved so far:
 - M28 re-pointed from emp_red.v:636 to emp_red.v:566, the line moved in a split (emp_red_lanes) and an edit.
 - M29 re-pointed from emp_red.v:632 to emp_red.v:562, the line moved in a split (emp_red_lanes) and an edit.
 - M30 re-pointed from emp_red.v:390 to emp_red.v:360, the line moved in a split (emp_red_lanes) and an edit.
+- M32 re-pointed from emp_cache_lookup.v:379 to emp_cache_lookup.v:410, the line moved in an edit.
+- M34 re-pointed from emp_cache_lookup.v:381 to emp_cache_lookup.v:412, the line moved in an edit.
+- M36 re-pointed from emp_cache_lookup.v:158 to emp_cache_lookup.v:159, the line moved in an edit.
+- M37 re-pointed from emp_cache_lookup.v:160 to emp_cache_lookup.v:161, the line moved in an edit.
+- M39 re-pointed from emp_cache_lookup.v:171 to emp_cache_lookup.v:172, the line moved in an edit.
+- M40 re-pointed from emp_cache_lookup.v:173 to emp_cache_lookup.v:174, the line moved in an edit.
 
 Rows removed, with the proofs and the waivers that went with them:
 
@@ -389,3 +401,7 @@ Rows removed, with the proofs and the waivers that went with them:
    * - M20
      - The release lists moved to emp_rob_release, and the drawn line
        (``list_valid[i] <= 1'b1;``) is gone.
+   * - M38
+     - After an edit of emp_cache_lookup.v the drawn line
+       (``if (!rst_n) begin``) no longer holds line 402, and the text occurs
+       14 times in the cache files, so the row cannot be placed.
