@@ -94,7 +94,7 @@ Working and covered by the tests of `make test`:
 | Branch coverage | 90% | 100.0% (956 points) | `make coverage` |
 | Cover points of the test plan | all hit | 29 of 29 | `make coverage` |
 | Formal proofs | all pass | 5 jobs pass, 2 unbounded, 3 bounded at 8 to 10 cycles | `make formal` |
-| Mutants (deliberate test bugs on copies) | every one killed or proved equivalent, at most 2 waived | 30 run, 29 killed, 1 proved equivalent, none waived | `make mutants` |
+| Mutants (deliberate test bugs on copies) | every one killed or proved equivalent, at most 2 waived | 32 run, 31 killed, 1 proved equivalent, none waived | `make mutants` |
 
 The cache line protocol models (`make model`) pass with 92,260 states for the
 message model and 4,768 for the pipeline model, and each of their seven rule
