@@ -335,8 +335,8 @@ Rows moved so far:
 - M03 re-pointed from emp_regs.v:321 to emp_regs_apb.v:304, the line moved in a split (emp_regs_apb) and an edit.
 - M04 re-pointed from emp_abort.v:43 to emp_abort.v:44, the line moved in an edit.
 - M05 re-pointed from emp_abort.v:48 to emp_abort.v:46, the line moved in an edit.
-- M08 re-pointed from emp_dfetch.v:423 to emp_dfetch.v:444, the line moved in an edit.
-- M09 re-pointed from emp_dfetch.v:422 to emp_dfetch.v:443, the line moved in an edit.
+- M08 re-pointed from emp_dfetch.v:423 to emp_dfetch.v:440, the line moved in two edits.
+- M09 re-pointed from emp_dfetch.v:422 to emp_dfetch.v:439, the line moved in two edits.
 - M10 re-pointed from emp_sched.v:638 to emp_sched.v:541, the line moved in a split (emp_sched_cand, emp_sched_ctl) and an edit.
 - M16 re-pointed from emp_rdq.v:193 to emp_rdq.v:198, the line moved in an edit.
 - M18 re-pointed from emp_rdq.v:175 to emp_rdq.v:182, the line moved in an edit.
