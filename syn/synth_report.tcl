@@ -10,6 +10,17 @@ read_sdc $::env(RESULTS_DIR)/1_2_yosys.sdc
 # only and leave recovery and removal to the layout flow.
 set sta_recovery_removal_checks_enabled 0
 
+# Logic levels of a path, counted as cell outputs after the startpoint
+proc path_levels {path} {
+    set levels 0
+    foreach point [lrange [get_property $path points] 1 end] {
+        if {[get_property [get_property $point pin] direction] == "output"} {
+            incr levels
+        }
+    }
+    return $levels
+}
+
 # Cells and area
 set cells 0
 set macros 0
@@ -31,8 +42,22 @@ puts [format "standard cells    %d" $cells]
 puts [format "cell area         %.1f um2" $cell_area]
 puts [format "RAM macros        %d" $macros]
 puts [format "macro area        %.1f um2" $macro_area]
+
+set flops 0
+foreach cell [all_registers -cells] {
+    if {![string match "fake*" [get_name [get_lib_cells -of_objects $cell]]]} {
+        incr flops
+    }
+}
+puts [format "flops             %d" $flops]
 report_worst_slack -max -digits 1
 report_tns -max -digits 1
+
+set worst [lindex [find_timing_paths -path_delay max] 0]
+puts [format "worst path        %.1f ps, %d levels" \
+    [get_property $worst slack] [path_levels $worst]]
+puts "      from [get_full_name [get_property $worst startpoint]]"
+puts "      to   [get_full_name [get_property $worst endpoint]]"
 
 # Worst register-to-register path
 # Ports carry the 750 ps budget of the constraints, so a small top can show
@@ -43,7 +68,8 @@ foreach path [find_timing_paths -path_delay max -group_path_count 5000 -endpoint
     set endpoint [get_full_name [get_property $path endpoint]]
     if {[string first "/" $startpoint] >= 0 && [string first "/" $endpoint] >= 0} {
         set internal_slack [get_property $path slack]
-        puts [format "worst internal    %.1f ps" $internal_slack]
+        puts [format "worst internal    %.1f ps, %d levels" \
+            $internal_slack [path_levels $path]]
         puts "      from $startpoint"
         puts "      to   $endpoint"
         break
