@@ -17,6 +17,9 @@ export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS         = -noabc
 export ADDER_MAP_FILE     =
 
+# The area script maps emp_dfetch in half the CPU time of the speed script, with more slack
+export ABC_AREA ?= 1
+
 # RAM macros that the wrappers can instantiate
 EMP_MACROS = fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64 \
              fakeram_32x46 fakeram7_64x256 fakeram7_256x256
