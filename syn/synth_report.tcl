@@ -62,22 +62,19 @@ puts "      to   [get_full_name [get_property $worst endpoint]]"
 # Worst register-to-register path
 # Ports carry the 750 ps budget of the constraints, so a small top can show
 # its worst path at a port while its own logic has more slack.
-set internal_slack ""
-foreach path [find_timing_paths -path_delay max -group_path_count 5000 -endpoint_path_count 1] {
-    set startpoint [get_full_name [get_property $path startpoint]]
-    set endpoint [get_full_name [get_property $path endpoint]]
-    if {[string first "/" $startpoint] >= 0 && [string first "/" $endpoint] >= 0} {
-        set internal_slack [get_property $path slack]
-        puts [format "worst internal    %.1f ps, %d levels" \
-            $internal_slack [path_levels $path]]
-        puts "      from $startpoint"
-        puts "      to   $endpoint"
-        break
-    }
+set internal [find_timing_paths -path_delay max \
+    -from [all_registers -clock_pins] -to [all_registers -data_pins]]
+if {[llength $internal] > 0} {
+    set path [lindex $internal 0]
+    puts [format "worst internal    %.1f ps, %d levels" \
+        [get_property $path slack] [path_levels $path]]
+    puts "      from [get_full_name [get_property $path startpoint]]"
+    puts "      to   [get_full_name [get_property $path endpoint]]"
 }
 
 # Failing endpoints by unit
-# The unit is the first instance name below the top, or "ports".
+# The unit is the first instance name below the top, the top itself for its
+# own flops, or "ports".
 set failing [find_timing_paths -path_delay max -slack_max 0 \
     -group_path_count 1000000 -endpoint_path_count 1]
 set units {}
@@ -85,10 +82,13 @@ foreach path $failing {
     set endpoint [get_full_name [get_property $path endpoint]]
     set startpoint [get_full_name [get_property $path startpoint]]
     set slack [get_property $path slack]
+    set instance [file dirname [string trimleft $endpoint "\\"]]
     if {[string first "/" $endpoint] < 0} {
         set unit ports
+    } elseif {[string first "." $instance] < 0} {
+        set unit $::env(DESIGN_NAME)
     } else {
-        set unit [lindex [split [string trimleft $endpoint "\\"] "./"] 0]
+        set unit [lindex [split $instance "."] 0]
     }
     if {![dict exists $units $unit]} {
         dict set units $unit [list 0 $slack $startpoint $endpoint]
