@@ -998,3 +998,40 @@ several items of one domain, so the order is exercised. In emp_sched_acct
 eight cycles reach a domain maximum of 33 but not a full table of 256 tags
 or 512 lines. Deeper states of all three units are covered only by
 simulation.
+
+Synthesis
+---------
+
+We synthesize and time the block unit by unit (``make synth SYNTH_TOP=emp_wr``
+and so on), because emp_top as a whole does not get through the flow's
+synthesis in useful time. The flow flattens its top into one module and hands
+that module to ABC as a single network. ABC maps most units of 40,000 to
+83,000 cells in 86 to 184 s, but it needs 382 s for emp_regs and had not
+finished emp_idx after 25 minutes. A run of
+the whole emp_top with the same settings was still in the coarse optimization
+passes, before ABC, after 80 minutes.
+
+After elaboration emp_top holds about 184,000 flop bits, 258,000 input bits of
+variable-index reads, 53,000 bits of variable-offset writes and 618,000 bits of
+2:1 multiplexers. Three parts of the RTL make most of this:
+
+* Flop arrays in emp_idx. The unit has 76,000 of the 184,000 flop bits. Its 64
+  emp_idx_buf FIFOs (the offset, index and weight streams and the row queue
+  of every queue) keep 29,000 bits as shift registers, where every entry has
+  a multiplexer over hold, shift and each push lane. The bag FIFOs of the 16
+  emp_idx_split instances add 15,000 bits.
+* Wide multiplexers on per-queue and per-slot state. These fields live in
+  flat vectors read and written with ``[index*WIDTH +: WIDTH]`` selects, which
+  elaborate into shifters over the whole vector that ABC must fold back into
+  decoded multiplexers. emp_regs reads from 21,000 bits and writes into
+  7,700 bits of such vectors, which is why ABC takes three times as long on it
+  as on emp_rob, a unit of the same size.
+* Replicated arithmetic. emp_deq has 64 emp_fp32_mul and 32 emp_fp32_add
+  cores, and emp_red 56 adders and 8 multipliers. At about 4,950 cells per
+  multiplier and 2,084 per adder the cores alone come to roughly 380,000 cells
+  in emp_deq and 160,000 in emp_red.
+
+Turning the emp_idx_buf FIFOs into circular buffers with decoded writes and a
+registered head would remove most of the per-entry multiplexers, and decoded
+write enables in place of variable-offset selects would do the same for the
+register arrays.
