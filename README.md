@@ -100,19 +100,63 @@ The cache line protocol models (`make model`) pass with 92,260 states for the
 message model and 4,768 for the pipeline model, and each of their seven rule
 variants shows its counterexample.
 
-Synthesis on ASAP7 at the WC corner (`make synth SYNTH_TOP=...`) meets the
-2,500 ps clock for the arithmetic cores: emp_fp32_add 2,084 cells with
-+1,001 ps of slack, emp_fp32_mul 4,950 cells with +640 ps, emp_fp32_recip 6,778
-cells with +1,129 ps. The whole design has not finished synthesis yet.
+## Synthesis
+
+Each unit is synthesized on its own with `make synth SYNTH_TOP=<unit>`, which
+runs the OpenROAD flow's Yosys synthesis for ASAP7 and times the netlist in
+OpenSTA at the WC corner against the 2,500 ps clock. Technology mapping uses
+the ABC area script (`ABC_AREA` in `syn/config.mk`). Only data pins are timed,
+because the reset net is not buffered before placement, and there is no wire
+load yet, so layout will take some of the slack. Every unit port carries the
+750 ps external budget of `syn/constraints.sdc`, so the worst path of a unit
+often starts or ends at a port, and the register-to-register figure is given
+as well.
+
+| Unit | Cells | RAM macros | Flops | WNS (ps) | Register to register (ps) | Levels | Synthesis time |
+| --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: |
+| emp_regs | 81,731 | 0 | 11,216 | +249.1 | +668.7 | 45 | 10.1 min |
+| emp_dfetch | 39,340 | 12 | 2,999 | +154.6 | +856.9 | 27 | 5.2 min |
+| emp_sched | 42,667 | 0 | 4,970 | +300.6 | +797.0 | 46 | 3.6 min |
+| emp_idx | | | | | | | stopped at 40 min |
+| emp_rdq | 48,635 | 0 | 6,977 | +452.6 | +1,193.3 | 34 | 3.7 min |
+| emp_rob | 82,560 | 66 | 12,182 | +456.1 | +686.8 | 11 | 4.3 min |
+| emp_cache | 65,364 | 42 | 8,425 | +575.6 | +883.2 | 18 | 5.2 min |
+| emp_deq | | | | | | | stopped at 8 min |
+| emp_red | 269,803 | 160 | 26,184 | -2,151.0 | -2,151.0 | 15 | 15.7 min |
+| emp_wr | 53,369 | 31 | 8,415 | +914.2 | +1,153.1 | 27 | 3.0 min |
+
+Every unit that finished meets the clock except emp_red. All of its 5,325
+failing endpoints lie behind three nets that drive the address pins of its RAM
+macros without buffers (`u_fin.group` has 100 loads), where a single gate takes
+up to 3,100 ps. The logic on those paths is at most 15 levels deep, so the
+failure is one of fanout rather than logic depth. emp_idx was stopped at the
+40-minute limit after 25 minutes in ABC. emp_deq was stopped after 8 minutes,
+still in the coarse passes, and has no figures. Its 64 multipliers and 32
+adders make it several times larger than any other unit. The arithmetic cores
+alone meet the clock with room: emp_fp32_add has 2,084 cells and +1,001 ps of
+slack, emp_fp32_mul 4,950 cells and +640 ps, emp_fp32_recip 6,778 cells and
++1,129 ps. The design document explains why mapping emp_top as a whole runs so
+long.
+
+Run times are wall-clock times of `make synth` with two cores on a shared
+machine. We chose the area script after one comparison on emp_dfetch:
+
+| ABC script | Cells | WNS (ps) | ABC time | ABC CPU time |
+| --- | ---: | ---: | ---: | ---: |
+| abc_speed (flow default) | 35,355 | +53.9 | 146 s | 121 s |
+| abc_area | 39,340 | +154.6 | 126 s | 58 s |
 
 ## Known issues
 
 - The row cache (emp_cache) is not built. Table slots marked cacheable are read
   uncached, way masks have no effect, and the cache rules settled in Murphi
   (see the design document) have no RTL yet.
-- Synthesis of the whole design has not finished (its technology mapping runs
-  well over half an hour) and layout has not been run, so timing at 400 MHz
-  is unverified. The scheduler's selection path does a lot in one cycle.
+- Neither emp_top as a whole nor emp_idx and emp_deq on their own have
+  finished synthesis, and layout has not been run, so timing at 400 MHz is
+  known only for the other units and only before placement. The scheduler's
+  selection path does a lot in one cycle.
+- emp_red misses the 2,500 ps clock at synthesis by 2,151 ps, on unbuffered
+  high-fanout nets to its RAM macro addresses.
 - The RAM macro models hold their read data between reads, which the design
   relies on. The kit's macros come without models, so this is unchecked.
 - The formal proof of emp_rdq's per-ID order is bounded at 10 cycles, which is
