@@ -128,8 +128,10 @@ as well.
 Every unit that finished meets the clock except emp_red. All of its 5,325
 failing endpoints lie behind three nets that drive the address pins of its RAM
 macros without buffers (`u_fin.group` has 100 loads), where a single gate takes
-up to 3,100 ps. The logic on those paths is at most 15 levels deep, so the
-failure is one of fanout rather than logic depth. emp_idx was stopped at the
+up to 3,100 ps. The logic on those paths is at most 15 levels deep. After
+the resizer's `repair_design` on the synthesized netlist (run once by hand in
+OpenROAD, still without wire load) emp_red meets the clock with +233.5 ps,
+so the failure is one of fanout rather than logic depth. emp_idx was stopped at the
 40-minute limit after 25 minutes in ABC. emp_deq was stopped after 8 minutes,
 still in the coarse passes, and has no figures. Its 64 multipliers and 32
 adders make it several times larger than any other unit. The arithmetic cores
@@ -156,7 +158,8 @@ machine. We chose the area script after one comparison on emp_dfetch:
   known only for the other units and only before placement. The scheduler's
   selection path does a lot in one cycle.
 - emp_red misses the 2,500 ps clock at synthesis by 2,151 ps, on unbuffered
-  high-fanout nets to its RAM macro addresses.
+  high-fanout nets to its RAM macro addresses. It meets the clock once these
+  are buffered, which layout has not yet confirmed.
 - The RAM macro models hold their read data between reads, which the design
   relies on. The kit's macros come without models, so this is unchecked.
 - The formal proof of emp_rdq's per-ID order is bounded at 10 cycles, which is
