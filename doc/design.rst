@@ -1006,10 +1006,11 @@ We synthesize and time the block unit by unit (``make synth SYNTH_TOP=emp_wr``
 and so on), because emp_top as a whole does not get through the flow's
 synthesis in useful time. The flow flattens its top into one module and hands
 that module to ABC as a single network. ABC maps most units of 40,000 to
-83,000 cells in 86 to 184 s, but it needs 382 s for emp_regs and had not
-finished emp_idx after 25 minutes. A run of
-the whole emp_top with the same settings was still in the coarse optimization
-passes, before ABC, after 80 minutes.
+83,000 cells in 86 to 184 s and emp_red, at 270,000 cells, in 557 s. It needs
+382 s for emp_regs, however, and had not finished emp_idx after 25 minutes, so
+the structure of the logic matters more than its size. A run of the whole
+emp_top with the same settings spent about 105 minutes in the coarse passes
+before it reached ABC.
 
 After elaboration emp_top holds about 184,000 flop bits, 258,000 input bits of
 variable-index reads, 53,000 bits of variable-offset writes and 618,000 bits of
@@ -1026,10 +1027,12 @@ variable-index reads, 53,000 bits of variable-offset writes and 618,000 bits of
   decoded multiplexers. emp_regs reads from 21,000 bits and writes into
   7,700 bits of such vectors, which is why ABC takes three times as long on it
   as on emp_rob, a unit of the same size.
-* Replicated arithmetic. emp_deq has 64 emp_fp32_mul and 32 emp_fp32_add
-  cores, and emp_red 56 adders and 8 multipliers. At about 4,950 cells per
-  multiplier and 2,084 per adder the cores alone come to roughly 380,000 cells
-  in emp_deq and 160,000 in emp_red.
+* Replicated arithmetic, which adds size more than difficulty. emp_deq has
+  64 emp_fp32_mul and 32 emp_fp32_add cores, and emp_red 56 adders and 8
+  multipliers. At about 4,950 cells per multiplier and 2,084 per adder the
+  cores alone come to roughly 380,000 cells in emp_deq and 160,000 in
+  emp_red. With the measured units, the flattened emp_top is over a million
+  cells.
 
 Turning the emp_idx_buf FIFOs into circular buffers with decoded writes and a
 registered head would remove most of the per-entry multiplexers, and decoded
