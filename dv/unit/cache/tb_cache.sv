@@ -638,6 +638,18 @@ module tb_cache;
     end
   end
 
+  // Lookups taken and fills forwarded, counted on one clock of their own so
+  // that directed cases can line them up
+  int tick;
+  int taken_tick[int];
+  int fill_tick[int];
+
+  always @(posedge clk) begin
+    if (rst_n && rob_lookup_valid && cache_lookup_ready) taken_tick[lk[rob_lookup_line].seq] = tick;
+    if (rst_n && rob_fill_valid) fill_tick[rob_fill_mshr] = tick;
+    tick++;
+  end
+
   // Watchdog
   always @(posedge clk) begin
     cycle++;
@@ -1041,12 +1053,23 @@ module tb_cache;
     end
   endtask
 
-  // Counterexample: a lookup merges in the cycle the fill arrives
+  // Counterexample: a lookup merges in the cycle the fill arrives. A lookup
+  // reads its tags in the cycle it is taken and decides in the next, so one
+  // taken a cycle before the fill decides in the fill's cycle. The line is
+  // installed only after its fill, so such a lookup answered by a cache write
+  // has merged. Memory latency is fixed here, because a random one lets the
+  // fill come after the MSHR list is full and no merge can meet it.
   task automatic phase_merge_install();
     longint unsigned a_line;
     int a;
     int m[20];
+    int offset;
+    int merged_one_ahead;
+    int merged_two_ahead;
     begin_phase("merge_install");
+    lat_max = lat_min;
+    merged_one_ahead = 0;
+    merged_two_ahead = 0;
     for (int k = 0; k < 12; k++) begin
       a_line = shared_line(110 + k, 0);
       hold_laddr[a_line] = 1'b1;
@@ -1060,8 +1083,14 @@ module tb_cache;
       for (int i = 0; i < 20; i++) begin
         expect_err(m[i], 1'b0, "merge_install");
         if (outcome[m[i]] == OUT_FILL) $fatal(1, "merge_install: lookup %0d allocated a second MSHR for the line", m[i]);
+        offset = fill_tick[out_mshr[a]] - taken_tick[m[i]];
+        if (outcome[m[i]] == OUT_WRITE && offset == 1) merged_one_ahead++;
+        if (outcome[m[i]] == OUT_WRITE && offset == 2) merged_two_ahead++;
       end
     end
+    $display("merge_install: %0d merges taken one cycle before their fill arrived, %0d two cycles before",
+             merged_one_ahead, merged_two_ahead);
+    if (merged_one_ahead == 0) $fatal(1, "merge_install: no merge in the cycle a fill arrived");
   endtask
 
   // Counterexample: after a rewrite, a lookup hits the old line before the sweep clears it
@@ -1289,6 +1318,43 @@ module tb_cache;
     wait_done();
     for (int i = 0; i < 3; i++) look_alone(5, 2, lines[i], OUT_FILL, "extent, INT8 line swept");
     for (int i = 3; i < 6; i++) look_alone(5, 3, lines[i], OUT_FILL, "extent, BF16 line swept");
+  endtask
+
+  // A slot at the top of the address space whose ROWS is rewritten so that its
+  // extent runs past 2**48. The rows check is made only on a SLOT_CFG write, so
+  // the sweep sees such an extent and must still clear the lines from the base
+  // up. A rewrite to zero rows must end its sweep as well.
+  task automatic phase_extent_end();
+    longint unsigned lbase;
+    longint unsigned lines[$];
+    longint unsigned none[$];
+    int sid;
+    int start;
+    begin_phase("extent_end");
+    sid = slot_id(6, 3);
+    lbase = (longint'(1) << LINE_ADDR_W) - 40;
+    set_slot(sid, lbase, 20, 128, 32, FMT_BF16);
+    if (slot_lbase(sid) + extent_lines(sid) != (longint'(1) << LINE_ADDR_W) - 1) $fatal(1, "tb: extent_end setup");
+    lines = '{lbase, lbase + 20, lbase + 38};
+    foreach (lines[i]) look_alone(6, 3, lines[i], OUT_FILL, "extent_end, install");
+    foreach (lines[i]) look_alone(6, 3, lines[i], OUT_WRITE, "extent_end, hit");
+
+    rewrite(lines, 1 << sid, sid, 1000);
+    start = cycle;
+    while (cache_s_inval_pending[sid] && cycle - start <= SWEEP_BOUND) @(posedge clk);
+    if (cache_s_inval_pending[sid])
+      $fatal(1, "extent_end: sweep of an extent past 2**48 not done in %0d cycles", SWEEP_BOUND);
+    wait_done();
+    foreach (lines[i]) look_alone(6, 3, lines[i], OUT_FILL, "extent_end, line below 2**48 swept");
+
+    rewrite(none, 1 << sid, sid, 0);
+    start = cycle;
+    while (cache_s_inval_pending[sid] && cycle - start <= SWEEP_BOUND) @(posedge clk);
+    if (cache_s_inval_pending[sid])
+      $fatal(1, "extent_end: sweep of a slot with no rows not done in %0d cycles", SWEEP_BOUND);
+    rewrite(none, 1 << sid, sid, 20);
+    wait_done();
+    foreach (lines[i]) look_alone(6, 3, lines[i], OUT_FILL, "extent_end, lines swept with 20 rows again");
   endtask
 
   // Reset in mid-traffic, a lookup right after it, and reset empties the cache
@@ -1576,6 +1642,7 @@ module tb_cache;
       "sweep_load":    phase_sweep_load();
       "sweep_rerequest": phase_sweep_rerequest();
       "extent":        phase_extent();
+      "extent_end":    phase_extent_end();
       "reset":         phase_reset();
       default:         $fatal(1, "unknown test %s", name);
     endcase
@@ -1600,8 +1667,8 @@ module tb_cache;
 
     // The sweep bandwidth case runs last, so a failure there leaves the others checked
     phases = '{"mshr_full", "waiters", "mask_empty", "waymask", "hit_under_fill", "hit_fill", "merge_install",
-               "inval_pending", "marked_mshr", "err_owner", "abort_alloc", "abort_waiter", "extent", "wr_stall",
-               "rr_domain", "tag_free", "sweep_rerequest", "random", "inval_fill", "reset", "sweep_load"};
+               "inval_pending", "marked_mshr", "err_owner", "abort_alloc", "abort_waiter", "extent", "extent_end",
+               "wr_stall", "rr_domain", "tag_free", "sweep_rerequest", "random", "inval_fill", "reset", "sweep_load"};
     if ($value$plusargs("TEST=%s", test_name)) begin
       phases = '{test_name};
     end
