@@ -1012,13 +1012,13 @@ and so on), because emp_top as a whole does not get through the flow's
 synthesis in useful time. The flow flattens its top into one module and hands
 that module to ABC as a single network. ABC maps most units of 40,000 to
 83,000 cells in 86 to 184 s and emp_red, at 270,000 cells, in 557 s. It needs
-382 s for emp_regs, however, and had not finished emp_idx after 25 minutes, so
+382 s for emp_regs, however, and had not finished emp_idx after 26 minutes, so
 the structure of the logic matters more than its size. A run of the whole
-emp_top with the same settings spent about 105 minutes in the coarse passes
-before it reached ABC.
+emp_top with the same settings, on an earlier version of emp_idx, spent about
+105 minutes in the coarse passes before it reached ABC.
 
-After elaboration emp_top holds about 184,000 flop bits, 258,000 input bits of
-variable-index reads, 53,000 bits of variable-offset writes and 618,000 bits of
+After elaboration emp_top holds about 184,000 flop bits, 84,000 input bits of
+variable-index reads, 10,000 bits of variable-offset writes and 644,000 bits of
 2:1 multiplexers. Three parts of the RTL make most of this:
 
 * Flop arrays in emp_idx. The unit has 76,000 of the 184,000 flop bits. Its 64

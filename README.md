@@ -117,7 +117,7 @@ as well.
 | emp_regs | 81,731 | 0 | 11,216 | +249.1 | +668.7 | 45 | 10.1 min |
 | emp_dfetch | 39,340 | 12 | 2,999 | +154.6 | +856.9 | 27 | 5.2 min |
 | emp_sched | 42,667 | 0 | 4,970 | +300.6 | +797.0 | 46 | 3.6 min |
-| emp_idx | | | | | | | stopped at 40 min |
+| emp_idx | | | | | | | stopped at 33 min |
 | emp_rdq | 48,635 | 0 | 6,977 | +452.6 | +1,193.3 | 34 | 3.7 min |
 | emp_rob | 82,560 | 66 | 12,182 | +456.1 | +686.8 | 11 | 4.3 min |
 | emp_cache | 65,364 | 42 | 8,425 | +575.6 | +883.2 | 18 | 5.2 min |
@@ -131,8 +131,8 @@ macros without buffers (`u_fin.group` has 100 loads), where a single gate takes
 up to 3,100 ps. The logic on those paths is at most 15 levels deep. After
 the resizer's `repair_design` on the synthesized netlist (run once by hand in
 OpenROAD, still without wire load) emp_red meets the clock with +233.5 ps,
-so the failure is one of fanout rather than logic depth. emp_idx was stopped at the
-40-minute limit after 25 minutes in ABC. emp_deq was stopped after 8 minutes,
+so the failure is one of fanout rather than logic depth. emp_idx gets through the coarse
+passes in 7 minutes but was stopped after 33, with 26 minutes spent in ABC. emp_deq was stopped after 8 minutes,
 still in the coarse passes, and has no figures. Its 64 multipliers and 32
 adders make it several times larger than any other unit. The arithmetic cores
 alone meet the clock with room: emp_fp32_add has 2,084 cells and +1,001 ps of
@@ -140,6 +140,7 @@ slack, emp_fp32_mul 4,950 cells and +640 ps, emp_fp32_recip 6,778 cells and
 +1,129 ps. The design document explains why mapping emp_top as a whole runs so
 long.
 
+The emp_cache figures were taken before its lookup ready became a register.
 Run times are wall-clock times of `make synth` with two cores on a shared
 machine. We chose the area script after one comparison on emp_dfetch:
 
