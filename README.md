@@ -128,17 +128,17 @@ as well.
 Every unit that finished meets the clock except emp_red. All of its 5,325
 failing endpoints lie behind three nets that drive the address pins of its RAM
 macros without buffers (`u_fin.group` has 100 loads), where a single gate takes
-up to 3,100 ps. The logic on those paths is at most 15 levels deep. After
-the resizer's `repair_design` on the synthesized netlist (run once by hand in
-OpenROAD, still without wire load) emp_red meets the clock with +233.5 ps,
-so the failure is one of fanout rather than logic depth. emp_idx gets through the coarse
-passes in 7 minutes but was stopped after 33, with 26 minutes spent in ABC. emp_deq was stopped after 8 minutes,
-still in the coarse passes, and has no figures. Its 64 multipliers and 32
-adders make it several times larger than any other unit. The arithmetic cores
-alone meet the clock with room: emp_fp32_add has 2,084 cells and +1,001 ps of
-slack, emp_fp32_mul 4,950 cells and +640 ps, emp_fp32_recip 6,778 cells and
-+1,129 ps. The design document explains why mapping emp_top as a whole runs so
-long.
+up to 3,100 ps. The logic on those paths is at most 15 levels deep. After the
+resizer's `repair_design` on the synthesized netlist (run once by hand in
+OpenROAD, still without wire load) emp_red meets the clock with +233.5 ps, so
+the failure is one of fanout rather than logic depth. emp_idx gets through the
+coarse passes in 7 minutes but was stopped after 33, with 26 minutes spent in
+ABC. emp_deq was stopped after 8 minutes, still in the coarse passes, and has
+no figures. Its 64 multipliers and 32 adders make it several times larger than
+any other unit. The arithmetic cores alone meet the clock with room:
+emp_fp32_add has 2,084 cells and +1,001 ps of slack, emp_fp32_mul 4,950 cells
+and +640 ps, emp_fp32_recip 6,778 cells and +1,129 ps. The design document
+explains why mapping emp_top as a whole runs so long.
 
 The emp_cache figures were taken before its lookup ready became a register.
 Run times are wall-clock times of `make synth` with two cores on a shared
