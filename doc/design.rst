@@ -1034,7 +1034,8 @@ that module to ABC as a single network. ABC maps most units of 40,000 to
 382 s for emp_regs, however, and had not finished emp_idx after 26 minutes, so
 the structure of the logic matters more than its size. A run of the whole
 emp_top with the same settings, on an earlier version of emp_idx, spent about
-105 minutes in the coarse passes before it reached ABC.
+105 minutes in the coarse passes. It was killed when the machine ran out of
+memory, with Yosys at 9.3 GB, as it handed the network to ABC.
 
 After elaboration emp_top holds about 184,000 flop bits, 84,000 input bits of
 variable-index reads, 10,000 bits of variable-offset writes and 644,000 bits of
@@ -1058,7 +1059,7 @@ variable-index reads, 10,000 bits of variable-offset writes and 644,000 bits of
   emp_red. With the measured units, the flattened emp_top is over a million
   cells.
 
-Turning the emp_idx_buf FIFOs into circular buffers with decoded writes and a
-registered head would remove most of the per-entry multiplexers, and decoded
-write enables in place of variable-offset selects would do the same for the
-register arrays.
+Since these figures were taken, emp_idx_buf keeps its entries in a ring with
+one decoded write per entry behind a registered head, which removes most of
+the per-entry multiplexers. Decoded write enables in place of variable-offset
+selects would do the same for the register arrays of emp_regs.
