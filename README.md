@@ -6,7 +6,8 @@ recommendation-inference accelerator. Software posts 64-byte job descriptors to
 and weight arrays and the embedding rows they name over one 512-bit AXI4 port,
 pools every bag of rows in 32 FP32 lanes in a fixed summation order, and
 writes the pooled vectors and a completion record back over the same port.
-Results are bit-exact whatever order memory answers in.
+Rows of cacheable tables can be served from a 64 KB row cache. Results are
+bit-exact whatever order memory answers in.
 
 ```
  APB ──> emp_regs ──config──> emp_dfetch ──jobs──> emp_idx ──row stream──┐
@@ -15,9 +16,9 @@ Results are bit-exact whatever order memory answers in.
             │                    emp_sched (DWRR, quotas, one grant a cycle)
             │                       │ control reads            │ row items
             │                       v                          v
-            │                    emp_rdq <──── bursts ────── emp_rob (512 lines)
-            │                  AXI AR / R ─── R beats ──────>  │ rows in issue order
-            │                                                  v
+            │                    emp_rdq <──── bursts ────── emp_rob (512 lines) <──> emp_cache
+            │                  AXI AR / R ─── R beats ──────>  │ rows in issue order  64 KB, 4 ways,
+            │                                                  v                      32 MSHRs
             └──── completions ── emp_wr <── emp_red <──── emp_deq
                                 AXI AW/W/B   32 lanes,    widen, INT8,
                                              finisher     weights
@@ -54,7 +55,7 @@ the register map for software is `sw/emp_regs.h`.
 | `bash .ci/run` | What CI runs: installs the Python packages, then `make ci` |
 
 The test command is `make ci` (lint, elab, test, formal, mutants and coverage),
-which takes about 20 minutes on 8 cores.
+which took 31 minutes on 8 cores in its last run through `bash .ci/run`.
 The tools expected on the machine are Verilator 5.052, slang, Yosys with
 `read_slang`, SymbiYosys with yices and bitwuzla, gcc and Python 3 with pip.
 
@@ -62,20 +63,33 @@ The tools expected on the machine are Verilator 5.052, slang, Yosys with
 
 Working and covered by the tests of `make test`:
 
-- APB register map with privilege, freezing and every refusal rule, per-queue
-  interrupts and the 16-entry error log.
+- APB register map with privilege, freezing and every refusal rule, including
+  the reservation rule that keeps one largest request in the shared pools,
+  per-queue interrupts and the 16-entry error log.
 - Descriptor prefetch (two per queue), validation with error completions, four
   jobs started per queue, completion records in ring order with a phase bit.
 - DWRR in bytes between domains with reserved and maximum tags and reorder
   lines, the turn-holding claim on the shared pool, round robin between a
-  domain's queues at bag boundaries.
+  domain's queues at bag boundaries. A domain at its limit is skipped: the
+  descriptor and array sources offer only queues whose domain has room for
+  one more control read, and a domain's bags leave the reorder buffer only
+  while the writer has burst room for them, so slow write responses hold back
+  only their own domain.
 - Offset, index and weight streams (int32 and int64), bag splitting, empty
   bags, bounds checks with the zero-row and fault policies, rows at any
-  4-byte-aligned stride, rows split at 4 KB.
+  4-byte-aligned stride, rows split at 4 KB. A queue fetches its next job's
+  arrays while the current job's rows are still issued, and issues one row
+  item per cycle.
 - 256 read tags over 64 IDs, a 512-line reorder buffer releasing rows in
   issue order per domain, INT8 scale and bias sent ahead of the row.
+- Row cache of 256 sets of four 64-byte ways for slots marked CACHEABLE, with
+  32 MSHRs of up to eight waiters, per-domain way masks for installs,
+  invalidation by slot (CACHE_INVAL or a slot rewrite) swept in idle lookup
+  cycles, fill errors seen only by the jobs whose own read failed, and hits
+  taken round robin by domain.
 - FP32, FP16, BF16 and INT8 tables; sum, weighted sum, mean and max; FP32 and
-  BF16 output, all bit-exact to the reference model.
+  BF16 output, all bit-exact to the reference model. The mean reciprocal is
+  formed as soon as the offsets give a bag's length.
 - Job faults (bad index, bad offsets, read errors) taken in position order,
   queue abort with every started job completed, write errors reported.
 
@@ -83,15 +97,19 @@ Working and covered by the tests of `make test`:
 
 | Figure | Target | Measured | Command |
 | --- | --- | --- | --- |
-| Read-bus utilization, BF16 dim 128, sum, bags of 32, 150 to 250 cycle latency | at least 90% | 98.6% | `make run-top-util` |
-| Two saturating domains weighted 3:1, share of read bytes over 200,000 cycles | 75% / 25% within 3 points | 74.4% / 25.6% | `make run-top-fairness` |
-| The same with 4-line rows against 33-line rows | 75% / 25% within 3 points | 74.3% / 25.7% | `make run-top-fairness_mixed` |
-| Victim at half the aggressor's weight, aggressor FP32 dim 512, 2,000-cycle latency, half its indices out of bounds | at least 45% | 88.5% | `make run-top-isolation` |
+| Read-bus utilization, BF16 dim 128, sum, bags of 32, 150 to 250 cycle latency, cache off | at least 90% | 100.0% | `make run-top-util` |
+| The same workload from one queue, jobs of 64 bags and jobs of 4 bags | at least 90% | 100.0% and 100.0% | `make run-top-util_one_queue` |
+| Two saturating domains weighted 3:1, share of read bytes over 200,000 cycles | 75% / 25% within 3 points | 75.00% / 25.00% | `make run-top-fairness` |
+| The same with 4-line rows against 33-line rows | 75% / 25% within 3 points | 75.01% / 24.99% | `make run-top-fairness_mixed` |
+| Victim at half the aggressor's weight, aggressor FP32 dim 512, 2,000-cycle latency, half its indices out of bounds | at least 45% | 88.42% | `make run-top-isolation` |
+| Victim's read share while an aggressor's write responses wait 2,000 cycles | at least 50%, a job every 5,000 cycles | read beats on 91.4% of cycles | `make run-top-wr_slow` |
+| Mean bags of 1 to 3 rows, dimension 128 | no target | 61.7 bags per 1,000 cycles | `make run-top-mean_short` |
+| Table bytes read for hot rows, cache off against cache on | at most a quarter with the cache on | 294,912 against 6,464 | `make run-top-cache_hot` |
 
 | Check | Target | Result | Command |
 | --- | --- | --- | --- |
-| Line coverage of rtl/units and rtl/common | 90% | 100.0% (1,170 points) | `make coverage` |
-| Branch coverage | 90% | 100.0% (956 points) | `make coverage` |
+| Line coverage of rtl/units and rtl/common | 90% | 100.0% (1,536 points) | `make coverage` |
+| Branch coverage | 90% | 100.0% (1,202 points) | `make coverage` |
 | Cover points of the test plan | all hit | 29 of 29 | `make coverage` |
 | Formal proofs | all pass | 5 jobs pass, 2 unbounded, 3 bounded at 8 to 10 cycles | `make formal` |
 | Mutants (deliberate test bugs on copies) | every one killed or proved equivalent, at most 2 waived | 32 run, 31 killed, 1 proved equivalent, none waived | `make mutants` |
@@ -114,33 +132,41 @@ as well.
 
 | Unit | Cells | RAM macros | Flops | WNS (ps) | Register to register (ps) | Levels | Synthesis time |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: |
-| emp_regs | 81,731 | 0 | 11,216 | +249.1 | +668.7 | 45 | 10.1 min |
-| emp_dfetch | 39,340 | 12 | 2,999 | +154.6 | +856.9 | 27 | 5.2 min |
-| emp_sched | 42,667 | 0 | 4,970 | +300.6 | +797.0 | 46 | 3.6 min |
+| emp_regs | 93,633 | 0 | 13,683 | +497.5 | +1,404.4 | 26 | 8.0 min |
+| emp_dfetch | 36,443 | 12 | 2,999 | -4.6 | +655.4 | 28 | 5.4 min |
+| emp_sched | 57,097 | 0 | 5,117 | +528.0 | +1,216.6 | 28 | 3.8 min |
 | emp_idx | | | | | | | stopped at 33 min |
 | emp_rdq | 48,635 | 0 | 6,977 | +452.6 | +1,193.3 | 34 | 3.7 min |
 | emp_rob | 82,560 | 66 | 12,182 | +456.1 | +686.8 | 11 | 4.3 min |
 | emp_cache | 65,364 | 42 | 8,425 | +575.6 | +883.2 | 18 | 5.2 min |
 | emp_deq | | | | | | | stopped at 8 min |
-| emp_red | 269,803 | 160 | 26,184 | -2,151.0 | -2,151.0 | 15 | 15.7 min |
+| emp_red | 268,002 | 160 | 26,184 | -2,072.7 | -2,072.7 | 17 | 18.2 min |
 | emp_wr | 53,369 | 31 | 8,415 | +914.2 | +1,153.1 | 27 | 3.0 min |
 
-Every unit that finished meets the clock except emp_red. All of its 5,325
-failing endpoints lie behind three nets that drive the address pins of its RAM
-macros without buffers (`u_fin.group` has 100 loads), where a single gate takes
-up to 3,100 ps. The logic on those paths is at most 15 levels deep. After the
-resizer's `repair_design` on the synthesized netlist (run once by hand in
-OpenROAD, still without wire load) emp_red meets the clock with +233.5 ps, so
-the failure is one of fanout rather than logic depth. emp_idx gets through the
-coarse passes in 7 minutes but was stopped after 33, with 26 minutes spent in
-ABC. emp_deq was stopped after 8 minutes, still in the coarse passes, and has
-no figures. Its 64 multipliers and 32 adders make it several times larger than
-any other unit. The arithmetic cores alone meet the clock with room:
-emp_fp32_add has 2,084 cells and +1,001 ps of slack, emp_fp32_mul 4,950 cells
-and +640 ps, emp_fp32_recip 6,778 cells and +1,129 ps. The design document
-explains why mapping emp_top as a whole runs so long.
+emp_regs, emp_dfetch, emp_sched and emp_red were synthesized on this version.
+The emp_rdq and emp_cache rows come from the versions before their last
+changes (per-entry registers in emp_rdq, a registered lookup ready in
+emp_cache), and emp_idx was stopped on an earlier version. emp_rob and emp_wr
+have not changed since their runs.
 
-The emp_cache figures were taken before its lookup ready became a register.
+Two units miss the clock. emp_dfetch misses by 4.6 ps on a path from its
+`abort_q_stop` input, which the unit budget charges 750 ps although it comes
+straight from a flop of emp_abort. Its register-to-register paths have
++655.4 ps. emp_red misses on nets that drive the address pins of its RAM
+macros without buffers (`u_fin.group` has 100 loads), where a single gate
+takes up to 3,100 ps, and most of its 2,196 failing endpoints lie behind them.
+The logic on those paths is at most 17 levels deep. On the version before the
+last change to emp_red, the resizer's `repair_design` (run once by hand in
+OpenROAD, still without wire load) brought it to +233.5 ps, so the failure is
+one of fanout rather than logic depth. emp_idx gets through the coarse passes
+in 7 minutes but was stopped after 33, with 26 minutes spent in ABC. emp_deq
+was stopped after 8 minutes, still in the coarse passes, and has no figures.
+Its 64 multipliers and 32 adders make it several times larger than any other
+unit. The arithmetic cores alone meet the clock with room: emp_fp32_add has
+2,084 cells and +1,001 ps of slack, emp_fp32_mul 4,950 cells and +640 ps,
+emp_fp32_recip 6,778 cells and +1,129 ps. The design document explains why
+mapping emp_top as a whole runs so long.
+
 Run times are wall-clock times of `make synth` with two cores on a shared
 machine. We chose the area script after one comparison on emp_dfetch:
 
@@ -151,25 +177,38 @@ machine. We chose the area script after one comparison on emp_dfetch:
 
 ## Known issues
 
-- The row cache (emp_cache) is not built. Table slots marked cacheable are read
-  uncached, way masks have no effect, and the cache rules settled in Murphi
-  (see the design document) have no RTL yet.
-- Neither emp_top as a whole nor emp_idx and emp_deq on their own have
-  finished synthesis, and layout has not been run, so timing at 400 MHz is
-  known only for the other units and only before placement. The scheduler's
-  selection path does a lot in one cycle.
-- emp_red misses the 2,500 ps clock at synthesis by 2,151 ps, on unbuffered
-  high-fanout nets to its RAM macro addresses. It meets the clock once these
-  are buffered, which layout has not yet confirmed.
+- emp_top as a whole has not finished synthesis in two attempts. The second
+  spent about 105 minutes in the Yosys passes and was killed when the machine
+  ran out of memory as it handed the network to ABC, so the figures above are
+  per unit. emp_idx
+  and emp_deq did not finish on their own either, and layout has not been run.
+  Timing at 400 MHz is therefore known only for the units in the table and only
+  before placement. Paths between units, such as emp_sched's grant driving
+  `sched_row_pop` into emp_idx's row buffers in the same cycle, are not timed.
+- emp_red misses the clock at synthesis by 2,072.7 ps on unbuffered nets that
+  fan out to its RAM macro addresses. An earlier version met the clock after
+  the resizer's buffering, which layout has not yet confirmed.
+- emp_dfetch misses by 4.6 ps at synthesis on a path from its `abort_q_stop`
+  input under the 750 ps unit input budget. The input comes from a flop of
+  emp_abort, so the path is expected to pass at the top, where it is not yet
+  timed.
+- Domains whose slots share cached table memory also share its fill latency:
+  a request that merges into another domain's fill waits for that fill (review
+  finding DR-21). A cache write waits while R beats are written into the same
+  reorder bank, so every domain's hits can wait behind it (DR-22).
+- The reference model has no cache. When table lines fail for one domain's
+  reads only and another domain caches them, which jobs see the error is not
+  predicted, so the long random tests give the second domain an empty way mask
+  on such a table. `cache_slverr_merge` checks the rule directly.
+- The unit testbench of emp_cache models emp_rob's write ready with the older
+  rule, where an R beat blocks a cache write into its bank in the same cycle.
+  emp_rob now blocks it in the next cycle. The top-level tests use the real
+  emp_rob.
 - The RAM macro models hold their read data between reads, which the design
   relies on. The kit's macros come without models, so this is unchecked.
 - The formal proof of emp_rdq's per-ID order is bounded at 10 cycles, which is
   too short to reach a second burst on one ID. Only simulation checks it.
-- A queue starts reading its next job's arrays only after the previous job's
-  END, which costs about two memory latencies per job boundary.
-- One queue alone issues at most one row item every two cycles.
-- emp_sched holds four control reads per domain and source; a fifth read of a
-  blocked domain stalls that source for every domain.
-- Reservations of other domains above 479 lines leave a domain with fewer than
-  33 reserved lines unable to fit a 33-line row. emp_regs does not refuse such
-  settings.
+- Every test of `make test` starts from the initial state of one seed, except
+  `init_states`, which runs bf16_sum from 16.
+- Verilator counts line coverage only in procedural blocks, so continuous
+  assignments are not part of the line figure.
