@@ -180,10 +180,9 @@ machine. We chose the area script after one comparison on emp_dfetch:
 - emp_top as a whole has not finished synthesis in two attempts. The second
   spent about 105 minutes in the Yosys passes and was killed when the machine
   ran out of memory as it handed the network to ABC, so the figures above are
-  per unit. emp_idx
-  and emp_deq did not finish on their own either, and layout has not been run.
-  Timing at 400 MHz is therefore known only for the units in the table and only
-  before placement. Paths between units, such as emp_sched's grant driving
+  per unit. emp_idx and emp_deq did not finish on their own either, and layout
+  has not been run. Timing at 400 MHz is therefore known only for the units in
+  the table and only before placement. Paths between units, such as emp_sched's grant driving
   `sched_row_pop` into emp_idx's row buffers in the same cycle, are not timed.
 - emp_red misses the clock at synthesis by 2,072.7 ps on unbuffered nets that
   fan out to its RAM macro addresses. An earlier version met the clock after
