@@ -565,8 +565,29 @@ module tb_cache;
     end
   end
 
-  // The R beat of this cycle takes its bank of the reorder data RAM
-  assign rob_cache_wr_ready = rst_n && wr_ready_rand && !wr_stop && !(r_valid && r_line[0] == cache_wr_line[0]);
+  // An R beat is written into its bank of the reorder data RAM in the cycle
+  // after it arrives, and a cache write to that bank waits for that cycle.
+  logic                 r_write_valid;
+  logic [LINE_ID_W-1:0] r_write_line;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      r_write_valid <= 1'b0;
+      r_write_line  <= '0;
+    end else begin
+      r_write_valid <= r_valid;
+      r_write_line  <= r_line;
+    end
+  end
+
+  assign rob_cache_wr_ready = rst_n && wr_ready_rand && !wr_stop &&
+                              !(r_write_valid && r_write_line[0] == cache_wr_line[0]);
+
+  int bank_waits;
+
+  always @(posedge clk) begin
+    if (rst_n && cache_wr_valid && r_write_valid && r_write_line[0] == cache_wr_line[0]) bank_waits++;
+  end
 
   // Cache writes, and the tag that each of them returns in the next cycle
   int tag_wait_q[NUM_DOMAINS][$];
@@ -1676,6 +1697,7 @@ module tb_cache;
 
     $display("%0d lookups: %0d cache writes without error, %0d fills, %0d uncached reads, %0d errors delivered",
              next_seq, hits_total, fills_total, uncached_total, errors_total);
+    $display("%0d cycles in which a cache write waited for an R beat written into its bank", bank_waits);
     $display("TEST PASSED");
     $finish;
   end
