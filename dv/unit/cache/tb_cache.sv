@@ -1043,6 +1043,31 @@ module tb_cache;
     foreach (hot[i]) expect_out(hot[i], OUT_WRITE, "waymask, hot line under streaming");
   endtask
 
+  // A hit moves its line to the most recently used place of its set, so the
+  // next install evicts a line that was installed later but not hit since.
+  // Lines 0 to 3 fill the four ways of a set in order, line 0 is then hit and
+  // a domain with ways 0 and 1 installs, which must evict line 1 in way 1. The
+  // second round makes the hit from a domain whose own mask excludes way 0.
+  task automatic phase_lru();
+    int s;
+    int hitter[2];
+    begin_phase("lru");
+    way_mask[2] = 4'b0011;
+    way_mask[3] = 4'b1100;
+    hitter = '{0, 3};
+    foreach (hitter[round]) begin
+      s = 90 + round;
+      for (int t = 0; t < CACHE_WAYS; t++) look_alone(0, 0, shared_line(s, t), OUT_FILL, "lru, filling the set");
+      look_alone(hitter[round], 0, shared_line(s, 0), OUT_WRITE, "lru, hit on the oldest line");
+      look_alone(2, 0, shared_line(s, 8), OUT_FILL, "lru, install into ways 0 and 1");
+      look_alone(1, 0, shared_line(s, 0), OUT_WRITE, "lru, line hit before the install stays");
+      look_alone(1, 0, shared_line(s, 8), OUT_WRITE, "lru, new line installed");
+      look_alone(1, 0, shared_line(s, 2), OUT_WRITE, "lru, line outside the installing domain's ways stays");
+      look_alone(1, 0, shared_line(s, 3), OUT_WRITE, "lru, line outside the installing domain's ways stays");
+      look_alone(1, 0, shared_line(s, 1), OUT_FILL, "lru, least recently used line of ways 0 and 1 evicted");
+    end
+  endtask
+
   // Counterexample: a lookup reads the tags in the cycle a fill installs A over B
   task automatic phase_hit_fill();
     longint unsigned a_line;
@@ -1648,6 +1673,7 @@ module tb_cache;
       "waiters":       phase_waiters();
       "mask_empty":    phase_mask_empty();
       "waymask":       phase_waymask();
+      "lru":           phase_lru();
       "hit_fill":      phase_hit_fill();
       "merge_install": phase_merge_install();
       "inval_pending": phase_inval_pending();
@@ -1687,7 +1713,7 @@ module tb_cache;
     rst_n = 1'b1;
 
     // The sweep bandwidth case runs last, so a failure there leaves the others checked
-    phases = '{"mshr_full", "waiters", "mask_empty", "waymask", "hit_under_fill", "hit_fill", "merge_install",
+    phases = '{"mshr_full", "waiters", "mask_empty", "waymask", "lru", "hit_under_fill", "hit_fill", "merge_install",
                "inval_pending", "marked_mshr", "err_owner", "abort_alloc", "abort_waiter", "extent", "extent_end",
                "wr_stall", "rr_domain", "tag_free", "sweep_rerequest", "random", "inval_fill", "reset", "sweep_load"};
     if ($value$plusargs("TEST=%s", test_name)) begin
