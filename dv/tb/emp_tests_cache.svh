@@ -559,3 +559,81 @@
       $display("cache_reset: %0d table read bytes after the reset", watched_bytes(watch) - start);
       if (watched_bytes(watch) == start) $fatal(1, "tb: no table reads after the reset");
     endtask
+
+    // Rows of a cacheable slot are read one line per burst, whatever the
+    // format, stride or way mask, while a slot with CACHEABLE clear on the
+    // same table reads whole rows. The memory counts each burst that starts in
+    // a watched range and each of its beats, so the two counts are equal
+    // exactly when every burst was one beat.
+    task test_cache_bursts();
+      desc_t desc;
+      longint pool[$];
+      int watch[3];
+      int unsigned bursts;
+      int unsigned beats;
+      logic [47:0] wide;
+      wide = table_base(0, 0);
+      setup_domain(0);
+      setup_domain(1);
+      cache_set_way_mask(1, 4'b0000);
+
+      // FP32 rows of 33 lines that cross 4 KB, overlapping INT8 rows (rows 9
+      // and 25 split their scale and bias) and BF16 rows that straddle two lines
+      setup_slot(0, 0, 40, 2052, 512, FMT_FP32, 1'b1, 1'b0, wide, cacheable(1'b1));
+      setup_slot(0, 1, 40, 2052, 512, FMT_FP32, 1'b0, 1'b0, wide, 1'b0);
+      setup_slot(0, 2, 30, 100, 120, FMT_INT8, 1'b1, 1'b0, table_base(0, 2), cacheable(1'b1));
+      setup_slot(0, 3, 60, 72, 32, FMT_BF16, 1'b1, 1'b0, table_base(0, 3), cacheable(1'b1));
+      setup_slot(1, 0, 40, 2052, 512, FMT_FP32, 1'b0, 1'b0, wide, cacheable(1'b1));
+      setup_queue(0, 0, 4);
+      setup_queue(8, 0, 4);
+      setup_queue(1, 1, 4);
+      watch[0] = mem.watch_reads(wide, 40 * 2052);
+      watch[1] = mem.watch_reads(table_base(0, 2), 30 * 100 + 28);
+      watch[2] = mem.watch_reads(table_base(0, 3), 60 * 72);
+
+      // Cacheable slots, domain 1 with no ways of its own. The first round runs
+      // while the slots' invalidations from setup are pending, so its lines
+      // are read uncached. The second runs after the sweeps, with fills,
+      // merges and hits.
+      cache_pool(pool, 0, 30);
+      for (int round = 0; round < 2; round++) begin
+        if (round == 1) cache_inval_wait(slot_bit(0, 0) | slot_bit(0, 2) | slot_bit(0, 3) | slot_bit(1, 0));
+        for (int j = 0; j < 4; j++) begin
+          cache_pool_job(0, j % 2 == 0 ? 0 : 2, pool, 3, 4, desc);
+          post_job(desc);
+          cache_pool_job(8, 3, pool, 3, 4, desc);
+          post_job(desc);
+          random_job(j % 2 == 0 ? 8 : 0, j % 2 == 0 ? 3 : 2, desc, 4, 8);
+          post_job(desc);
+          cache_pool_job(1, 0, pool, 3, 4, desc);
+          post_job(desc);
+        end
+        wait_idle();
+        $display("cache_bursts: round %0d, %0d table bursts in all", round,
+                 mem.ar_watch_hits[watch[0]] + mem.ar_watch_hits[watch[1]] + mem.ar_watch_hits[watch[2]]);
+      end
+      foreach (watch[i]) begin
+        $display("cache_bursts: cacheable table %0d, %0d bursts and %0d beats", i, mem.ar_watch_hits[watch[i]],
+                 mem.ar_watch_beats[watch[i]]);
+        if (mem.ar_watch_hits[watch[i]] == 0) $fatal(1, "tb: no reads of cacheable table %0d", i);
+        if (cacheable(1'b1) && mem.ar_watch_beats[watch[i]] != mem.ar_watch_hits[watch[i]])
+          $fatal(1, "tb: cacheable table %0d read in %0d bursts of %0d beats, not one line per burst", i,
+                 mem.ar_watch_hits[watch[i]], mem.ar_watch_beats[watch[i]]);
+      end
+
+      // The same table through the slot with CACHEABLE clear
+      bursts = mem.ar_watch_hits[watch[0]];
+      beats = mem.ar_watch_beats[watch[0]];
+      cache_pool(pool, 1, 15);
+      for (int j = 0; j < 2; j++) begin
+        cache_pool_job(0, 1, pool, 4, 4, desc);
+        post_job(desc);
+      end
+      wait_idle();
+      bursts = mem.ar_watch_hits[watch[0]] - bursts;
+      beats = mem.ar_watch_beats[watch[0]] - beats;
+      $display("cache_bursts: the same table uncached, %0d bursts and %0d beats", bursts, beats);
+      if (beats <= bursts) $fatal(1, "tb: rows of 33 lines read without a burst longer than one line");
+      check_all();
+    endtask
+

@@ -2,7 +2,8 @@
 TOP_TESTS := bf16_sum bag_one multi dims empty_one oob_zero stride72 negzero malformed rowerr reset util log_overflow \
              abort abort_one abort_idle fault_order cpl_order fairness fairness_mixed isolation \
              util_one_queue wr_slow ctl_blocked mean_short \
-             cache_hot cache_abort_merge cache_slverr_merge cache_rewrite cache_waymask cache_random cache_reset
+             cache_hot cache_abort_merge cache_slverr_merge cache_rewrite cache_waymask cache_random cache_reset \
+             cache_bursts
 TOP_TESTS += rsv_limit inval_active stress_long_s1 stress_long_s2 stress_long_s3 init_states
 
 TOP_TB      := dv/tb/emp_tb_if.sv dv/tb/emp_tb_pkg.sv dv/tb/emp_axi_mem.sv dv/tb/tb_top.sv
