@@ -155,6 +155,13 @@ the model.
      - Reset in mid-traffic while two domains hit on a shared table. The
        table then changes with no invalidation, and the jobs after the reset
        must read it from memory and see only the new rows.
+   * - ``cache_bursts``
+     - Cacheable slots with FP32 rows of 33 lines that cross 4 KB, overlapping
+       INT8 rows and BF16 rows that straddle two lines, read also by a domain
+       whose way mask is empty. The jobs run once while the slots are still
+       pending from setup and once after the sweeps. Every read burst into
+       these tables must be one line long, while a slot with CACHEABLE clear
+       on the same table reads longer bursts.
 
 A cache test can also be run by hand with ``+CACHE_OFF``, which clears
 CACHEABLE in every slot, to tell a cache failure from one elsewhere.
@@ -216,6 +223,11 @@ invalidation is pending. Each of the following runs alone with ``+TEST=``.
    * - ``waymask``
      - Installs stay in the allocating domain's ways, lowest invalid way
        first, then least recently used.
+   * - ``lru``
+     - A hit makes its line the most recently used of its set, also when the
+       hitting domain's mask leaves out the line's way. With four lines in a
+       set and the oldest one hit, an install into ways 0 and 1 evicts the
+       line in way 1.
    * - ``hit_under_fill``
      - Hits on installed lines go on while a fill is held, and lookups of the
        held line wait in its MSHR.
