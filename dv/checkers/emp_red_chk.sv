@@ -73,10 +73,14 @@ module emp_red_chk (
   a_buf_port: assert property (@(posedge clk) disable iff (!rst_n)
       direct_valid |-> !copy_valid[direct_part]);
 
-  // Nothing is accepted in reset
-  always @(posedge clk) begin
-    if (!rst_n && red_chunk_ready) $error("emp_red: ready in reset");
-  end
+  // Nothing is accepted in reset, once the reset has reached the flops. A
+  // reset that is low from time zero has no falling edge, so the simulator
+  // keeps the random initial state until the first clock edge.
+  logic reset_applied = 1'b0;
+  always @(posedge clk or negedge rst_n) if (!rst_n) reset_applied <= 1'b1;
+
+  a_no_ready_in_reset: assert property (@(posedge clk) reset_applied && !rst_n |-> !red_chunk_ready)
+    else $error("emp_red: ready in reset");
 
 endmodule
 
