@@ -256,7 +256,7 @@ module emp_deq (
     wire                   alloc = op_go && op_emits;
     wire                   hold_done = hold_valid && ((ops_total == 5'd0) || (op_go && op_final));
 
-    assign deq_line_ready = rst_n && running && (!hold_valid || hold_done);
+    assign deq_line_ready = running && (!hold_valid || hold_done);
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin

@@ -141,10 +141,7 @@ module emp_idx (
     wire [JPTR_W-1:0]  in_count = wr_ptr[in_queue*JPTR_W+:JPTR_W] - walk_ptr[in_queue*JPTR_W+:JPTR_W];
     wire               job_take = dfetch_job_valid && idx_job_ready;
 
-    // The reset gates the ready as well. From some random initial states the
-    // simulator leaves accept_en high until the first clock, although the
-    // testbench drops the reset before it.
-    assign idx_job_ready = rst_n && accept_en && (in_count != JOBS_PER_QUEUE[JPTR_W-1:0]);
+    assign idx_job_ready = accept_en && (in_count != JOBS_PER_QUEUE[JPTR_W-1:0]);
 
     wire [WALK_W-1:0] walk_in;
     assign walk_in[WALK_DOMAIN_LSB+:DOMAIN_W] = dfetch_job_domain;

@@ -167,7 +167,7 @@ module emp_red (
         end
     end
 
-    assign red_chunk_ready = rst_n && running && !expand_active && accept_ok;
+    assign red_chunk_ready = running && !expand_active && accept_ok;
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
