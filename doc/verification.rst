@@ -18,12 +18,11 @@ builds each test binary once and then runs the tests side by side. A test
 whose binary did not build is not run and fails with the build log, even when
 ``dv/known_failing.txt`` lists it.
 
-In simulation an asynchronous reset acts on a falling edge of ``rst_n`` or at
-a clock edge while it is low, and the reset synchronizer can start with its
-output already low, in which case the units keep their random initial state
-until the first clock edge. The in-reset rules of the unit checkers therefore
-start at whichever of the two comes first and hold for every later reset,
-while the RTL forms its ready outputs from reset state alone.
+In simulation an asynchronous reset acts only on a falling edge of ``rst_n``
+or at a clock edge while it is low. The reset synchronizer can start with its
+output already low, and then the units keep their random initial state until
+the first clock edge, so the in-reset rules of the unit checkers start at that
+edge or at an earlier falling edge and hold for every later reset.
 
 Top-level tests
 ---------------
