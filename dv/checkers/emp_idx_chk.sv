@@ -209,3 +209,32 @@ bind emp_idx emp_idx_chk u_emp_idx_chk (
     .sched_row_pop     (sched_row_pop),
     .pending_flat      (u_fetch.pending)
 );
+
+// Walker state checks, bound into every emp_idx_walk.
+module emp_idx_walk_chk (
+    clk,
+    rst_n,
+    loading,
+    load_valid
+);
+
+    input logic clk;
+    input logic rst_n;
+    input logic loading;
+    input logic load_valid;
+
+    // The walker acts on the record without testing load_valid
+    property p_load_record;
+        @(posedge clk) disable iff (!rst_n)
+        loading |-> load_valid;
+    endproperty
+    a_load_record: assert property (p_load_record);
+
+endmodule
+
+bind emp_idx_walk emp_idx_walk_chk u_emp_idx_walk_chk (
+    .clk       (clk),
+    .rst_n     (rst_n),
+    .loading   (state == W_LOAD),
+    .load_valid(load_valid)
+);

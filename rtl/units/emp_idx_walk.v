@@ -252,20 +252,18 @@ module emp_idx_walk #(
                 end
 
                 W_LOAD: begin
-                    if (load_valid) begin
-                        if (abort) begin
-                            fault_code <= CODE_ABORTED;
-                            fault_detail <= {DETAIL_W{1'b0}};
-                            state <= W_FAULT;
-                        end else if (load_job[WALK_CODE_LSB+:CODE_W] != CODE_OK) begin
-                            fault_code <= load_job[WALK_CODE_LSB+:CODE_W];
-                            fault_detail <= load_job[WALK_DETAIL_LSB+:DETAIL_W];
-                            state <= W_FAULT;
-                        end else if (load_job[WALK_BAGS_LSB+:COUNT_W] == {COUNT_W{1'b0}}) begin
-                            state <= W_DRAIN;
-                        end else begin
-                            state <= W_RUN;
-                        end
+                    if (abort) begin
+                        fault_code <= CODE_ABORTED;
+                        fault_detail <= {DETAIL_W{1'b0}};
+                        state <= W_FAULT;
+                    end else if (load_job[WALK_CODE_LSB+:CODE_W] != CODE_OK) begin
+                        fault_code <= load_job[WALK_CODE_LSB+:CODE_W];
+                        fault_detail <= load_job[WALK_DETAIL_LSB+:DETAIL_W];
+                        state <= W_FAULT;
+                    end else if (load_job[WALK_BAGS_LSB+:COUNT_W] == {COUNT_W{1'b0}}) begin
+                        state <= W_DRAIN;
+                    end else begin
+                        state <= W_RUN;
                     end
                 end
 
