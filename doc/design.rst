@@ -345,6 +345,9 @@ emp_abort
 emp_dfetch
    Two descriptor slots per queue (a 32-entry RAM written from R), ring
    pointers, descriptor validation, job slot assignment and the job broadcast.
+   Descriptor reads and job starts each go round robin between queues on the
+   enable and stop of the cycle before, so a queue that stops while it holds a
+   grant drops it and the other queues wait that one cycle.
 
 emp_sched
    One grant per cycle. Control reads and row stream items; DWRR in bytes

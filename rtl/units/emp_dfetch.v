@@ -140,6 +140,7 @@ module emp_dfetch (
 
     // Per queue ring state
     reg  [NUM_QUEUES-1:0]               enable_seen;
+    reg  [NUM_QUEUES-1:0]               run_prev;
     reg  [NUM_QUEUES*RING_PTR_W-1:0]    head;
     reg  [NUM_QUEUES*RING_PTR_W-1:0]    next_fetch;
     reg  [NUM_QUEUES*FETCH_CNT_W-1:0]   fetch_count;
@@ -175,7 +176,6 @@ module emp_dfetch (
     // Queue conditions
 
     reg  [NUM_QUEUES-1:0]            q_rise;
-    reg  [NUM_QUEUES-1:0]            q_run;
     reg  [NUM_QUEUES-1:0]            q_drop;
     reg  [NUM_QUEUES-1:0]            fetch_req;
     reg  [NUM_QUEUES-1:0]            job_req;
@@ -194,16 +194,19 @@ module emp_dfetch (
             fetch_sel[i*DSEL_W +: DSEL_W] = head_sel[i] ^ q_count[0];
 
             q_rise[i] = regs_q_enable[i] && !enable_seen[i];
-            q_run[i]  = regs_q_enable[i] && enable_seen[i] && !abort_q_stop[i];
             q_drop[i] = !regs_q_enable[i] || abort_q_stop[i];
 
-            fetch_req[i] = q_run[i] && fetch_room[regs_q_domain[i*DOMAIN_W +: DOMAIN_W]] &&
+            // The requests use run_prev, the enable and stop of the cycle before, to
+            // keep the late abort_q_stop and regs_q_enable inputs off the arbiters.
+            // A queue that stops in this cycle can still win, and its grant is then
+            // dropped by q_drop, so the other queues lose that one cycle.
+            fetch_req[i] = run_prev[i] && fetch_room[regs_q_domain[i*DOMAIN_W +: DOMAIN_W]] &&
                            (q_count != PREFETCH_MAX) &&
                            (next_fetch[i*RING_PTR_W +: RING_PTR_W] != q_tail) &&
                            !ds_busy[{i[QUEUE_W-1:0], fetch_sel[i*DSEL_W +: DSEL_W]}] &&
                            !ds_full[{i[QUEUE_W-1:0], fetch_sel[i*DSEL_W +: DSEL_W]}];
 
-            job_req[i] = q_run[i] && (q_count != {FETCH_CNT_W{1'b0}}) && (q_head != q_tail) &&
+            job_req[i] = run_prev[i] && (q_count != {FETCH_CNT_W{1'b0}}) && (q_head != q_tail) &&
                          ds_full[{i[QUEUE_W-1:0], head_sel[i]}] &&
                          !job_busy[{i[QUEUE_W-1:0], job_seq[i*JSEQ_W +: JSEQ_W]}];
 
@@ -222,7 +225,8 @@ module emp_dfetch (
     wire [NUM_QUEUES-1:0]  fetch_grant;
     wire                   fetch_any;
     wire                   issue_load = pick_valid && (!dfetch_rd_valid || sched_dfetch_rd_ready);
-    wire                   pick_load  = fetch_any && (!pick_valid || issue_load);
+    wire                   fetch_stop = |(fetch_grant & q_drop);
+    wire                   pick_load  = fetch_any && (!pick_valid || issue_load) && !fetch_stop;
     reg  [QUEUE_W-1:0]     fetch_queue;
 
     emp_rr_arb #(
@@ -283,7 +287,8 @@ module emp_dfetch (
 
     wire [NUM_QUEUES-1:0] job_grant;
     wire                  job_any;
-    wire                  job_fire = job_any && advance;
+    wire                  job_stop = |(job_grant & q_drop);
+    wire                  job_fire = job_any && advance && !job_stop;
     reg  [QUEUE_W-1:0]    job_queue;
 
     emp_rr_arb #(
@@ -397,6 +402,7 @@ module emp_dfetch (
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
             enable_seen <= {NUM_QUEUES{1'b0}};
+            run_prev    <= {NUM_QUEUES{1'b0}};
             head        <= {NUM_QUEUES*RING_PTR_W{1'b0}};
             next_fetch  <= {NUM_QUEUES*RING_PTR_W{1'b0}};
             fetch_count <= {NUM_QUEUES*FETCH_CNT_W{1'b0}};
@@ -405,6 +411,7 @@ module emp_dfetch (
             job_seq     <= {NUM_QUEUES*JSEQ_W{1'b0}};
         end else begin
             enable_seen <= regs_q_enable;
+            run_prev    <= regs_q_enable & ~abort_q_stop;
             head        <= head_next;
             next_fetch  <= fetch_next;
             fetch_count <= count_next;
