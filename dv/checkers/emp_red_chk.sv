@@ -23,9 +23,15 @@ module emp_red_chk (
     input logic                   free_valid,
     input logic                   free_ptr,
     input logic [1:0]             slot_claimed,
-    input logic                   direct_valid,
-    input logic [1:0]             direct_part,
-    input logic [3:0]             copy_valid
+    input logic                   direct_next,
+    input logic [1:0]             part_out,
+    input logic [3:0]             copy_read,
+    input logic                   acc_write,
+    input logic [8:0]             result_addr,
+    input logic [3:0]             bank_we,
+    input logic [27:0]            bank_waddr,
+    input logic [15:0]            buf_we,
+    input logic [79:0]            buf_waddr
 );
 
   // Input held while waiting (environment rule)
@@ -71,7 +77,21 @@ module emp_red_chk (
 
   // A finish buffer bank takes a copy or a direct chunk, never both
   a_buf_port: assert property (@(posedge clk) disable iff (!rst_n)
-      direct_valid |-> !copy_valid[direct_part]);
+      direct_next |-> !copy_read[part_out]);
+
+  // Write port copies agree with the adder output stage and with each other
+  for (genvar part = 0; part < 4; part++) begin : g_copies
+    a_bank_we: assert property (@(posedge clk) disable iff (!rst_n)
+        bank_we[part] == (acc_write && result_addr[8:7] == part));
+    a_bank_waddr: assert property (@(posedge clk) disable iff (!rst_n)
+        bank_waddr[7*part +: 7] == result_addr[6:0]);
+    for (genvar sub = 1; sub < 4; sub++) begin : g_sub
+      a_buf_we: assert property (@(posedge clk) disable iff (!rst_n)
+          buf_we[4*part+sub] == buf_we[4*part]);
+      a_buf_waddr: assert property (@(posedge clk) disable iff (!rst_n)
+          buf_waddr[5*(4*part+sub) +: 5] == buf_waddr[5*(4*part) +: 5]);
+    end
+  end
 
   // Nothing is accepted in reset
   always @(posedge clk) begin
@@ -104,7 +124,13 @@ bind emp_red emp_red_chk u_emp_red_chk (
     .free_valid      (fin_free_valid),
     .free_ptr        (free_ptr),
     .slot_claimed    (slot_claimed),
-    .direct_valid    (direct_valid),
-    .direct_part     (direct_part),
-    .copy_valid      (copy_valid)
+    .direct_next     (direct_next),
+    .part_out        (part_out),
+    .copy_read       (copy_read),
+    .acc_write       (acc_write),
+    .result_addr     (addr_s[5]),
+    .bank_we         (bank_we),
+    .bank_waddr      (bank_waddr),
+    .buf_we          (buf_we),
+    .buf_waddr       (buf_waddr)
 );

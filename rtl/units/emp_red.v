@@ -48,6 +48,8 @@ module emp_red (
     localparam ACC_ADDR_W  = DOMAIN_W + CHUNK_ID_W;
     localparam FWD_ADDR_W  = 2 + ACC_ADDR_W;
     localparam BUF_ADDR_W  = 1 + CHUNK_ID_W;
+    localparam FIN_SUBS    = CHUNK_W / FIN_W;
+    localparam BUF_BANKS   = PARTIALS * FIN_SUBS;
     localparam PTR_W       = CHUNK_ID_W + 1;
     localparam EVENT_DEPTH = 8;
     localparam EVENT_CNT_W = 4;
@@ -341,7 +343,8 @@ module emp_red (
         end
     end
 
-    wire [1:0] part_out = addr_s[OUT][FWD_ADDR_W-1:ACC_ADDR_W];
+    wire [1:0] part_out  = addr_s[OUT][FWD_ADDR_W-1:ACC_ADDR_W];
+    wire [1:0] part_late = addr_s[OUT-1][FWD_ADDR_W-1:ACC_ADDR_W];
 
     // Copy range of the claiming bag
     // A written partial is copied from chunk 0 up to its first chunk still in
@@ -477,6 +480,39 @@ module emp_red (
         end
     endgenerate
 
+    // Bank write ports
+    // Each bank gets its own write enable and address flops, loaded a stage
+    // ahead of the adder output, because addr_s alone would drive the pins of
+    // all 64 accumulator macros. keep stops Yosys from merging the address
+    // copies with addr_s.
+    wire [PARTIALS-1:0]            bank_we;
+    wire [PARTIALS*ACC_ADDR_W-1:0] bank_waddr;
+
+    generate
+        for (part = 0; part < PARTIALS; part = part + 1) begin : g_bank_write
+            localparam [1:0] PART_ID = part;
+            reg                  we;
+            reg [ACC_ADDR_W-1:0] waddr;
+
+            (* keep *)
+            always @(posedge clk or negedge rst_n) begin
+                if (!rst_n) begin
+                    we <= 1'b0;
+                end else begin
+                    we <= valid_s[OUT-1] && row_s[OUT-1] && (part_late == PART_ID);
+                end
+            end
+
+            (* keep *)
+            always @(posedge clk) begin
+                waddr <= addr_s[OUT-1][ACC_ADDR_W-1:0];
+            end
+
+            assign bank_we[part] = we;
+            assign bank_waddr[part*ACC_ADDR_W +: ACC_ADDR_W] = waddr;
+        end
+    endgenerate
+
     emp_red_lanes u_lanes (
         .clk          (clk),
         .rst_n        (rst_n),
@@ -487,6 +523,8 @@ module emp_red (
         .add_data     (data_s1),
         .result_write (acc_write),
         .result_addr  (addr_s[OUT]),
+        .bank_we      (bank_we),
+        .bank_waddr   (bank_waddr),
         .bank_read    (bank_read),
         .bank_raddr   (bank_raddr),
         .bank_rdata   (bank_rdata),
@@ -498,11 +536,8 @@ module emp_red (
     // after the adder output. Copies land the cycle after their bank read.
     reg                  direct_valid;
     reg                  direct_slot;
-    reg [1:0]            direct_part;
-    reg [CHUNK_ID_W-1:0] direct_chunk;
     reg [PARTIALS-1:0]   copy_valid;
     reg                  copy_slot  [0:PARTIALS-1];
-    reg [CHUNK_ID_W-1:0] copy_index [0:PARTIALS-1];
     integer p;
 
     always @(posedge clk or negedge rst_n) begin
@@ -516,27 +551,52 @@ module emp_red (
     end
 
     always @(posedge clk) begin
-        direct_slot  <= dslot_s[OUT];
-        direct_part  <= part_out;
-        direct_chunk <= addr_s[OUT][CHUNK_ID_W-1:0];
+        direct_slot <= dslot_s[OUT];
         for (p = 0; p < PARTIALS; p = p + 1) begin
-            copy_slot[p]  <= copy_grant[older][p] ? older : newer;
-            copy_index[p] <= copy_chunk[p][CHUNK_ID_W-1:0];
+            copy_slot[p] <= copy_grant[older][p] ? older : newer;
         end
     end
 
-    wire [PARTIALS-1:0]            buf_we;
-    wire [PARTIALS*BUF_ADDR_W-1:0] buf_waddr;
-    wire [PARTIALS*CHUNK_W-1:0]    buf_wdata;
+    // Each finish buffer bank gets its own write enable and address flops,
+    // loaded with the copy or direct chunk a cycle ahead, so that no net
+    // drives the pins of more than one bank. keep stops Yosys from merging
+    // the copies of a partial.
+    wire [BUF_BANKS-1:0]            buf_we;
+    wire [BUF_BANKS*BUF_ADDR_W-1:0] buf_waddr;
+    wire [PARTIALS*CHUNK_W-1:0]     buf_wdata;
+    genvar sub;
 
     generate
         for (part = 0; part < PARTIALS; part = part + 1) begin : g_buf
-            wire direct_here = direct_valid && (direct_part == part);
+            localparam [1:0] PART_ID = part;
+            wire                  direct_here = direct_next && (part_out == PART_ID);
+            wire                  copy_source = copy_grant[older][part] ? older : newer;
+            wire [BUF_ADDR_W-1:0] copy_addr   = {copy_source, copy_chunk[part][CHUNK_ID_W-1:0]};
+            wire [BUF_ADDR_W-1:0] direct_addr = {dslot_s[OUT], addr_s[OUT][CHUNK_ID_W-1:0]};
 
-            assign buf_we[part] = copy_valid[part] || direct_here;
-            assign buf_waddr[part*BUF_ADDR_W +: BUF_ADDR_W] = copy_valid[part] ?
-                                                              {copy_slot[part], copy_index[part]} :
-                                                              {direct_slot, direct_chunk};
+            for (sub = 0; sub < FIN_SUBS; sub = sub + 1) begin : g_sub
+                localparam            BANK = part * FIN_SUBS + sub;
+                reg                  we;
+                reg [BUF_ADDR_W-1:0] waddr;
+
+                (* keep *)
+                always @(posedge clk or negedge rst_n) begin
+                    if (!rst_n) begin
+                        we <= 1'b0;
+                    end else begin
+                        we <= copy_read[part] || direct_here;
+                    end
+                end
+
+                (* keep *)
+                always @(posedge clk) begin
+                    waddr <= copy_read[part] ? copy_addr : direct_addr;
+                end
+
+                assign buf_we[BANK] = we;
+                assign buf_waddr[BANK*BUF_ADDR_W +: BUF_ADDR_W] = waddr;
+            end
+
             assign buf_wdata[part*CHUNK_W +: CHUNK_W] = copy_valid[part] ? bank_rdata[part*CHUNK_W +: CHUNK_W] : through_data;
         end
     endgenerate

@@ -30,6 +30,8 @@ module emp_red_fin (
 
     localparam FIN_SLOTS    = 2;
     localparam BUF_ADDR_W   = 1 + CHUNK_ID_W;
+    localparam SUBS         = CHUNK_W / FIN_W;
+    localparam BUF_BANKS    = PARTIALS * SUBS;
 
     input  wire                           clk;
     input  wire                           rst_n;
@@ -39,10 +41,10 @@ module emp_red_fin (
     input  wire [RM_W-1:0]                event_meta;
     output wire                           event_pop;
 
-    // Finish buffer writes, one port per partial
-    input  wire [PARTIALS-1:0]            buf_we;
-    input  wire [PARTIALS*BUF_ADDR_W-1:0] buf_waddr;
-    input  wire [PARTIALS*CHUNK_W-1:0]    buf_wdata;
+    // Finish buffer writes, one port per bank
+    input  wire [BUF_BANKS-1:0]            buf_we;
+    input  wire [BUF_BANKS*BUF_ADDR_W-1:0] buf_waddr;
+    input  wire [PARTIALS*CHUNK_W-1:0]     buf_wdata;
 
     // Finish slots
     input  wire                           read_slot;
@@ -59,7 +61,6 @@ module emp_red_fin (
     output wire [RM_W-1:0]                red_out_meta;
 
     localparam BUF_DEPTH    = FIN_SLOTS * CHUNKS_PER_ROW;
-    localparam SUBS         = CHUNK_W / FIN_W;
     localparam SUB_W        = 2;
     localparam EVENT_DEPTH  = 8;
     localparam EVENT_CNT_W  = 4;
@@ -140,25 +141,52 @@ module emp_red_fin (
     end
 
     // Finish buffer, one bank per partial and group within a chunk
-    wire [BUF_ADDR_W-1:0] buf_raddr = {read_slot, group[FIN_GROUP_W-1:SUB_W]};
-    wire [FIN_W-1:0]      buf_rdata [0:PARTIALS*SUBS-1];
+    wire [FIN_GROUP_W-1:0]         group_next = !issue ? group : issue_last ? {FIN_GROUP_W{1'b0}} : group + 1'b1;
+    wire                           slot_next  = read_slot ^ free_valid;
+    wire                           buf_read   = issue && ev_bag;
+    wire [BUF_BANKS*BUF_ADDR_W-1:0] buf_raddr;
+    wire [BUF_BANKS-1:0]           buf_select;
+    wire [FIN_W-1:0]               buf_rdata [0:BUF_BANKS-1];
 
     genvar part;
     genvar sub;
     generate
         for (part = 0; part < PARTIALS; part = part + 1) begin : g_part
             for (sub = 0; sub < SUBS; sub = sub + 1) begin : g_sub
+                localparam [SUB_W-1:0] SUB_ID = sub;
+                localparam             BANK   = part * SUBS + sub;
+                reg [BUF_ADDR_W-1:0] raddr;
+                reg                  select;
+
+                // Own read address per bank
+                // One set of flops on the address pins of all 96 macros was
+                // far too slow before placement, so every bank loads its own
+                // copy. keep stops Yosys from merging the copies.
+                (* keep *)
+                always @(posedge clk or negedge rst_n) begin
+                    if (!rst_n) begin
+                        raddr  <= {BUF_ADDR_W{1'b0}};
+                        select <= (SUB_ID == {SUB_W{1'b0}});
+                    end else begin
+                        raddr  <= {slot_next, group_next[FIN_GROUP_W-1:SUB_W]};
+                        select <= (group_next[SUB_W-1:0] == SUB_ID);
+                    end
+                end
+
+                assign buf_raddr[BANK*BUF_ADDR_W +: BUF_ADDR_W] = raddr;
+                assign buf_select[BANK] = select;
+
                 emp_ram_1r1w #(
                     .WIDTH  (FIN_W),
                     .DEPTH  (BUF_DEPTH),
                     .ADDR_W (BUF_ADDR_W)
                 ) u_buf (
                     .clk   (clk),
-                    .re    (issue && ev_bag && (group[SUB_W-1:0] == sub)),
-                    .raddr (buf_raddr),
-                    .rdata (buf_rdata[part*SUBS+sub]),
-                    .we    (buf_we[part]),
-                    .waddr (buf_waddr[part*BUF_ADDR_W +: BUF_ADDR_W]),
+                    .re    (buf_read && buf_select[BANK]),
+                    .raddr (buf_raddr[BANK*BUF_ADDR_W +: BUF_ADDR_W]),
+                    .rdata (buf_rdata[BANK]),
+                    .we    (buf_we[BANK]),
+                    .waddr (buf_waddr[BANK*BUF_ADDR_W +: BUF_ADDR_W]),
                     .wdata (buf_wdata[part*CHUNK_W+sub*FIN_W +: FIN_W])
                 );
             end

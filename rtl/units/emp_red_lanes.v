@@ -12,6 +12,8 @@ module emp_red_lanes (
     add_data,
     result_write,
     result_addr,
+    bank_we,
+    bank_waddr,
     bank_read,
     bank_raddr,
     bank_rdata,
@@ -38,6 +40,10 @@ module emp_red_lanes (
     input  wire                           result_write;
     input  wire [FWD_ADDR_W-1:0]          result_addr;
 
+    // Bank write ports, a copy of the adder output stage per bank
+    input  wire [PARTIALS-1:0]            bank_we;
+    input  wire [PARTIALS*ACC_ADDR_W-1:0] bank_waddr;
+
     // Bank read ports, shared by the lanes and the finish slot copies
     input  wire [PARTIALS-1:0]            bank_read;
     input  wire [PARTIALS*ACC_ADDR_W-1:0] bank_raddr;
@@ -50,7 +56,6 @@ module emp_red_lanes (
     localparam [FP_W-1:0] NEG_ZERO = 32'h8000_0000;
 
     wire [1:0]            add_part    = add_addr[FWD_ADDR_W-1:ACC_ADDR_W];
-    wire [1:0]            result_part = result_addr[FWD_ADDR_W-1:ACC_ADDR_W];
     wire [CHUNK_W-1:0]    lane_result;
 
     // Banks, one per partial
@@ -66,8 +71,8 @@ module emp_red_lanes (
                 .re    (bank_read[part]),
                 .raddr (bank_raddr[part*ACC_ADDR_W +: ACC_ADDR_W]),
                 .rdata (bank_rdata[part*CHUNK_W +: CHUNK_W]),
-                .we    (result_write && (result_part == part)),
-                .waddr (result_addr[ACC_ADDR_W-1:0]),
+                .we    (bank_we[part]),
+                .waddr (bank_waddr[part*ACC_ADDR_W +: ACC_ADDR_W]),
                 .wdata (lane_result)
             );
         end

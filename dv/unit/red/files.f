@@ -8,4 +8,5 @@ rtl/units/emp_red_lanes.v
 rtl/units/emp_red_fin.v
 rtl/units/emp_red.v
 dv/checkers/emp_red_chk.sv
+dv/checkers/emp_red_fin_chk.sv
 dv/unit/red/tb_red.sv
