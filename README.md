@@ -140,7 +140,7 @@ as well.
 | emp_rob | 82,560 | 66 | 12,182 | +456.1 | +686.8 | 11 | 4.3 min |
 | emp_cache | 65,364 | 42 | 8,425 | +575.6 | +883.2 | 18 | 5.2 min |
 | emp_deq | | | | | | | stopped at 8 min |
-| emp_red | 268,002 | 160 | 26,184 | -2,072.7 | -2,072.7 | 17 | 18.2 min |
+| emp_red | 267,837 | 160 | 26,381 | +415.7 | +775.0 | 16 | 15.9 min |
 | emp_wr | 53,369 | 31 | 8,415 | +914.2 | +1,153.1 | 27 | 3.0 min |
 
 emp_regs, emp_dfetch, emp_sched and emp_red were synthesized on this version.
@@ -149,16 +149,15 @@ changes (per-entry registers in emp_rdq, a registered lookup ready in
 emp_cache), and emp_idx was stopped on an earlier version. emp_rob and emp_wr
 have not changed since their runs.
 
-Two units miss the clock. emp_dfetch misses by 4.6 ps on a path from its
+One unit misses the clock. emp_dfetch misses by 4.6 ps on a path from its
 `abort_q_stop` input, which the unit budget charges 750 ps although it comes
 straight from a flop of emp_abort. Its register-to-register paths have
-+655.4 ps. emp_red misses on nets that drive the address pins of its RAM
-macros without buffers (`u_fin.group` has 100 loads), where a single gate
-takes up to 3,100 ps, and most of its 2,196 failing endpoints lie behind them.
-The logic on those paths is at most 17 levels deep. On the version before the
-last change to emp_red, the resizer's `repair_design` (run once by hand in
-OpenROAD, still without wire load) brought it to +233.5 ps, so the failure is
-one of fanout rather than logic depth. emp_idx gets through the coarse passes
++655.4 ps. emp_red used to miss by 2,072.7 ps, because single flops drove the
+address pins of up to 96 RAM macros without buffers. Every RAM bank now has
+its own address and enable flops (design document, RAMs). The worst path of
+emp_red now runs from the `deq_chunk_meta` input to `red_chunk_ready`, and its
+worst register-to-register path (43 levels) from a bank write address flop to
+the alignment stage of an adder lane. emp_idx gets through the coarse passes
 in 7 minutes but was stopped after 33, with 26 minutes spent in ABC. emp_deq
 was stopped after 8 minutes, still in the coarse passes, and has no figures.
 Its 64 multipliers and 32 adders make it several times larger than any other
@@ -184,9 +183,6 @@ machine. We chose the area script after one comparison on emp_dfetch:
   has not been run. Timing at 400 MHz is therefore known only for the units in
   the table and only before placement. Paths between units, such as emp_sched's grant driving
   `sched_row_pop` into emp_idx's row buffers in the same cycle, are not timed.
-- emp_red misses the clock at synthesis by 2,072.7 ps on unbuffered nets that
-  fan out to its RAM macro addresses. An earlier version met the clock after
-  the resizer's buffering, which layout has not yet confirmed.
 - emp_dfetch misses by 4.6 ps at synthesis on a path from its `abort_q_stop`
   input under the 750 ps unit input budget. The input comes from a flop of
   emp_abort, so the path is expected to pass at the top, where it is not yet
