@@ -575,7 +575,7 @@ module emp_red (
             wire [BUF_ADDR_W-1:0] direct_addr = {dslot_s[OUT], addr_s[OUT][CHUNK_ID_W-1:0]};
 
             for (sub = 0; sub < FIN_SUBS; sub = sub + 1) begin : g_sub
-                localparam            BANK = part * FIN_SUBS + sub;
+                localparam BANK = part * FIN_SUBS + sub;
                 reg                  we;
                 reg [BUF_ADDR_W-1:0] waddr;
 

@@ -141,12 +141,12 @@ module emp_red_fin (
     end
 
     // Finish buffer, one bank per partial and group within a chunk
-    wire [FIN_GROUP_W-1:0]         group_next = !issue ? group : issue_last ? {FIN_GROUP_W{1'b0}} : group + 1'b1;
-    wire                           slot_next  = read_slot ^ free_valid;
-    wire                           buf_read   = issue && ev_bag;
+    wire [FIN_GROUP_W-1:0]          group_next = !issue ? group : issue_last ? {FIN_GROUP_W{1'b0}} : group + 1'b1;
+    wire                            slot_next  = read_slot ^ free_valid;
+    wire                            buf_read   = issue && ev_bag;
     wire [BUF_BANKS*BUF_ADDR_W-1:0] buf_raddr;
-    wire [BUF_BANKS-1:0]           buf_select;
-    wire [FIN_W-1:0]               buf_rdata [0:BUF_BANKS-1];
+    wire [BUF_BANKS-1:0]            buf_select;
+    wire [FIN_W-1:0]                buf_rdata [0:BUF_BANKS-1];
 
     genvar part;
     genvar sub;
@@ -158,10 +158,10 @@ module emp_red_fin (
                 reg [BUF_ADDR_W-1:0] raddr;
                 reg                  select;
 
-                // Own read address per bank
-                // One set of flops on the address pins of all 96 macros was
-                // far too slow before placement, so every bank loads its own
-                // copy. keep stops Yosys from merging the copies.
+                // Read address per bank
+                // Every bank loads its own copy of the slot and group, because
+                // one set of flops on the address pins of all 96 macros is far
+                // too slow before buffering. keep stops Yosys from merging them.
                 (* keep *)
                 always @(posedge clk or negedge rst_n) begin
                     if (!rst_n) begin
