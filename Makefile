@@ -65,7 +65,7 @@ mutants:
 # SymbiYosys proofs of dv/formal, bounded or unbounded as each .sby states
 .PHONY: formal
 formal:
-	BUILD=$(abspath $(BUILD)) bash dv/formal/run.sh
+	BUILD=$(abspath $(BUILD)) FORMAL_JOBS=$(JOBS) bash dv/formal/run.sh
 
 # Line and branch coverage of rtl/units and rtl/common over the unit and
 # top-level tests, and the cover points of dv/checkers/emp_cover.sv

@@ -891,13 +891,21 @@ Formal proofs
 
 We prove the properties that simulation finds hardest to cover on the units
 that own them: tag and line ownership, ordering, quota limits and abort
-progress. Each proof is a SymbiYosys job in ``dv/formal`` that reads the unit's
-RTL at full size, because none of these units has a size parameter to shrink,
-together with a property module that is bound into the unit. That module holds
+progress, and the FIFOs of emp_idx. Each proof is a SymbiYosys job in
+``dv/formal`` that reads the unit's RTL together with a property module, which
+is bound into the unit or, for emp_idx_buf, instantiates it. That module holds
 the assumptions on the unit's inputs, the shadow state the properties need
-and the assertions. ``make formal`` runs every job and fails unless all of them
-pass. The same properties are written as concurrent assertions in the unit's
-bound checker in ``dv/checkers``, so every simulation checks them too.
+and the assertions. ``make formal`` runs every task of every job and fails
+unless all of them pass, and a cover task fails if any cover statement stays
+unreached. The same properties are written as concurrent assertions in the
+unit's bound checker in ``dv/checkers``, so every simulation checks them too.
+
+Most units have no size parameter, so their proofs read the RTL at full size.
+emp_idx_buf is proved at the two sizes emp_idx builds it with. emp_rdq is also
+proved at a reduced size, for which its job reads ``dv/formal/small/emp_defs.vh``
+in place of the shared include file. That copy holds only the names emp_rdq
+uses, with two domains, eight tags, byte-wide data and two sub-IDs per class
+instead of four.
 
 Every proof starts from reset. The inputs are free apart from these interface
 rules of the neighbouring units:
@@ -923,6 +931,9 @@ rules of the neighbouring units:
   needs three steps, because the room bit of a cycle says nothing about the
   holding FIFO of an arbitrary earlier state.
 * emp_abort needs no assumption.
+* emp_idx_buf sees at most ``PUSH_MAX`` entries pushed per cycle, and never
+  more than the room left after the pop of the same cycle. emp_idx_fill and
+  emp_idx_out keep a stricter rule, because they count room without that pop.
 
 The properties are the following.
 
@@ -931,7 +942,10 @@ emp_rdq
    the cycle after the last beat of its burst. Every beat belongs to the
    oldest burst in flight on its ID, counted in issue order, and reaches the
    destination recorded for its tag (descriptor slot, staging line plus the
-   beat number, or the reorder buffer with the tag and RLAST).
+   beat number, or the reorder buffer with the tag and RLAST). At the reduced
+   size, cover statements show a beat of the second burst on an ID routed,
+   also when that burst was issued behind the first, and a burst issued on an
+   ID in the cycle the last beat of an earlier burst on that ID arrives.
 
 emp_rob
    The lines held by items plus the free count always make 512. A line is
@@ -950,6 +964,15 @@ emp_sched
    domain's count equals its grants minus its returns. For this proof the grants are
    assumed to follow the fit outputs, which the first proof shows.
 
+emp_idx_buf
+   The count equals the entries pushed minus those popped, and the head is
+   valid exactly when the count is not zero. The proof follows one pushed entry
+   of free choice, which must reach the head with its own data after as many
+   pops as there were entries ahead of it. As the entry is arbitrary, every
+   entry leaves once and in push order. The control never looks at the data,
+   so entries of two bits stand for any width. Cover statements reach a full
+   FIFO with the followed entry last and a refill to full during a pop.
+
 emp_abort
    A done pulse comes only after the queue was stopped and not busy, lasts one
    cycle and ends the stop, unless a new abort arrived in the same cycle. The
@@ -959,69 +982,113 @@ emp_abort
 
 .. list-table::
    :header-rows: 1
-   :widths: 34 12 22 16 16
+   :widths: 14 18 30 16 10 6 6
 
-   * - Property
-     - Unit
+   * - Task
+     - Unit and size
+     - Properties
      - Method
      - Depth
+     - CPU
      - Result
-   * - Tag ownership, free on the last beat
-     - emp_rdq
+   * - ``rdq_full``
+     - emp_rdq, full size
+     - Tag ownership, free on the last beat, beat order per ID, destination per tag
      - BMC, smtbmc bitwuzla
      - 10 cycles
+     - 57 s
      - Pass
-   * - Beat order per ID, destination per tag
-     - emp_rdq
+   * - ``rdq_small``
+     - emp_rdq, reduced size
+     - As ``rdq_full``
      - BMC, smtbmc bitwuzla
+     - 11 cycles
+     - 47 s
+     - Pass
+   * - ``rdq_small_cover``
+     - emp_rdq, reduced size
+     - Second burst on an ID routed (step 8), also issued behind the first
+       (step 8), a burst issued at the last beat on its ID (step 5)
+     - Cover, smtbmc bitwuzla
      - 10 cycles
+     - 6 s
      - Pass
-   * - Held plus free is 512, single owner per line
+   * - ``rob``
      - emp_rob
+     - Held plus free is 512, single owner per line, release order per domain
      - BMC, smtbmc bitwuzla
      - 9 cycles
+     - 77 s
      - Pass
-   * - Release order per domain
-     - emp_rob
-     - BMC, smtbmc bitwuzla
-     - 9 cycles
-     - Pass
-   * - Grants only where the counters fit, one per cycle
+   * - ``sched``
      - emp_sched
+     - Grants only where the counters fit, one per cycle, an offer made with
+       room is taken at once
      - k-induction, smtbmc yices
      - Unbounded
+     - 9 s
      - Pass
-   * - An offer made with room is taken at once
-     - emp_sched
-     - k-induction, smtbmc yices
-     - Unbounded
-     - Pass
-   * - Maximum, total, no underflow, exact counts (tags and lines)
-     - emp_sched_acct
+   * - ``sched_acct_tags``, ``sched_acct_lines``
+     - emp_sched_acct, tag and line sizes
+     - Maximum, total, no underflow, exact counts
      - BMC, smtbmc bitwuzla
      - 8 cycles
+     - 75 s, 65 s
      - Pass
-   * - Done once per stop, done within the bound
+   * - ``abort``
      - emp_abort
+     - Done once per stop, done within the bound
      - abc pdr
      - Unbounded
+     - 2 s
+     - Pass
+   * - ``idx_buf_rowq``
+     - emp_idx_buf, 4 entries, one push lane
+     - Count, order, no loss, no duplication
+     - abc pdr
+     - Unbounded
+     - 2 s
+     - Pass
+   * - ``idx_buf_fill``
+     - emp_idx_buf, 6 entries, two push lanes
+     - As ``idx_buf_rowq``
+     - abc pdr
+     - Unbounded
+     - 7 s
+     - Pass
+   * - ``idx_buf_rowq_cover``, ``idx_buf_fill_cover``
+     - emp_idx_buf, both sizes
+     - Refill to full during a pop (steps 5 and 4), full with the followed
+       entry last (steps 6 and 5)
+     - Cover, smtbmc yices
+     - 16 cycles
+     - 1 s each
      - Pass
 
-The bounded proofs stop at the deepest step that finishes in about two
-minutes, because every step costs much more than the one before. Neither
-k-induction nor abc pdr finished on these units within five minutes, even
-with the derived counter registers of emp_sched_acct asserted as invariants.
+The CPU column gives the seconds of each task in one run of ``make formal
+JOBS=2``, which needed 350 CPU seconds in all and took 6 minutes 15 seconds on
+a machine busy with other work.
 
-Note what the depths leave out. In emp_rdq an ID comes back only with the
-fifth request of a domain and class, because the sub-ID rotates over four
-values, and no trace of ten cycles routes a beat of such a burst. Ten
-cycles therefore check the routing, ownership and free of the
-first burst on every ID, but the order of two bursts on one ID is checked
-only by the same assertions in simulation. In emp_rob nine cycles release
-several items of one domain, so the order is exercised. In emp_sched_acct
-eight cycles reach a domain maximum of 33 but not a full table of 256 tags
-or 512 lines. Deeper states of all three units are covered only by
-simulation.
+The bounded proofs stop at the deepest step that finishes in about a minute of
+CPU time, because every step costs much more than the one before. One more
+step of ``rdq_small`` did not finish in four minutes. Neither k-induction nor
+abc pdr finished on the bounded units within five minutes, even with the
+derived counter registers of emp_sched_acct asserted as invariants, and abc pdr
+had not converged on emp_rdq with two domains and eight tags after nine
+minutes.
+
+Note what the depths leave out. At full size an ID of emp_rdq comes back only
+with the fifth request of a domain and class, because the sub-ID rotates over
+four values. The first beat of such a burst is routed in step 10 at the
+earliest, one step past the ten steps (0 to 9) of ``rdq_full``, which
+therefore checks the routing, ownership and free of the first burst on every
+ID. At the reduced size the sub-ID rotates over two values, so a second burst
+on an ID is routed from step 8 on, and ``rdq_small`` checks such traces in its
+last three steps. A third burst on one ID and the full 256 tags and 64 IDs are
+checked only in simulation. In emp_rob nine cycles release several items of
+one domain, so the order is exercised. In emp_sched_acct eight cycles reach a
+domain maximum of 33 but not a full table of 256 tags or 512 lines. Deeper
+states of these units are covered only by simulation.
 
 Synthesis
 ---------

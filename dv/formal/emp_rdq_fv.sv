@@ -97,6 +97,7 @@ module emp_rdq_fv (
     logic [1:0]            rec_class [NUM_TAGS];
     logic [STAGE_ID_W-1:0] rec_dest  [NUM_TAGS];
     logic [SEQ_W-1:0]      rec_seq   [NUM_TAGS];
+    logic                  rec_queued [NUM_TAGS];
     logic [SEQ_W-1:0]      issue_seq [NUM_IDS];
     logic [SEQ_W-1:0]      retire_seq [NUM_IDS];
     logic [BURST_BEATS_W-1:0] beat_count [NUM_IDS];
@@ -110,6 +111,7 @@ module emp_rdq_fv (
             rec_class[next_tag] <= take_class;
             rec_dest[next_tag]  <= sched_ctl_dest_id;
             rec_seq[next_tag]   <= issue_seq[take_id];
+            rec_queued[next_tag] <= issue_seq[take_id] != retire_seq[take_id];
         end
     end
 
@@ -164,6 +166,7 @@ module emp_rdq_fv (
 
     wire [AXI_ID_W-1:0]   got_id = rec_id[free_tag];
     wire [SEQ_W-1:0]      got_seq = rec_seq[free_tag];
+    wire                  got_queued = rec_queued[free_tag];
     wire [1:0]            got_class = rec_class[free_tag];
     wire [STAGE_ID_W-1:0] got_dest = rec_dest[free_tag];
     wire [STAGE_ID_W-1:0] got_line = got_dest + {{(STAGE_ID_W-BURST_BEATS_W){1'b0}}, exp_beat};
@@ -250,6 +253,15 @@ module emp_rdq_fv (
         !rdq_stage_valid || rdq_stage_line == got_line);
     a_route_rob: assert property (@(posedge clk) disable iff (!rst_n)
         !rdq_rob_valid || (rdq_rob_tag == free_tag && rdq_rob_last == exp_last));
+
+    // A second burst on an ID, issued behind the first or as its last beat
+    // arrives, and routed
+    c_second_burst: cover property (@(posedge clk) disable iff (!rst_n)
+        exp_valid && exp_seq != '0);
+    c_second_queued: cover property (@(posedge clk) disable iff (!rst_n)
+        exp_valid && exp_seq != '0 && got_queued);
+    c_take_at_pop: cover property (@(posedge clk) disable iff (!rst_n)
+        take && beat && axi_rlast && axi_rid == take_id);
 
 endmodule
 

@@ -1,6 +1,15 @@
+[tasks]
+full
+small
+small_cover small
+
 [options]
-mode bmc
-depth 10
+full: mode bmc
+full: depth 10
+small: mode bmc
+small: depth 11
+small_cover: mode cover
+small_cover: depth 10
 
 [engines]
 smtbmc bitwuzla
@@ -11,5 +20,6 @@ prep -top emp_rdq
 
 [files]
 rtl/units/emp_rdq.v ../../rtl/units/emp_rdq.v
-rtl/include/emp_defs.vh ../../rtl/include/emp_defs.vh
+full: rtl/include/emp_defs.vh ../../rtl/include/emp_defs.vh
+small: rtl/include/emp_defs.vh small/emp_defs.vh
 emp_rdq_fv.sv

@@ -1,34 +1,42 @@
 #!/usr/bin/env bash
-# Runs every SymbiYosys proof in this folder side by side and fails unless all pass.
+# Runs every SymbiYosys task of this folder side by side and fails unless all pass.
 set -u
 cd "$(dirname "$0")"
-out=${BUILD:-../../build}/formal
-mkdir -p "$out"
+export FORMAL_OUT=${BUILD:-../../build}/formal
+mkdir -p "$FORMAL_OUT"
 
+# One sby process per task, so FORMAL_JOBS bounds the cores in use
 run_one() {
-  local name=$1 out=$2 start end
-  start=$(date +%s)
-  sby -f --prefix "$out/$name" "$name.sby" >"$out/$name.log" 2>&1
-  end=$(date +%s)
-  echo $((end - start)) >"$out/$name.seconds"
+  local job=$1 task=$2 name=$1
+  [ "$task" = - ] && task= || name=${job}_$task
+  TIMEFORMAT='%R %U %S'
+  { time sby -f -j 1 --prefix "$FORMAL_OUT/$job" "$job.sby" $task >"$FORMAL_OUT/$name.log" 2>&1; } \
+    2>"$FORMAL_OUT/$name.time"
 }
 export -f run_one
 
-proofs=$(ls ./*.sby | xargs -n 1 basename | sed 's/\.sby$//')
-printf '%s\n' $proofs | xargs -P "${FORMAL_JOBS:-4}" -I{} bash -c 'run_one "$1" "$2"' _ {} "$out"
+names=()
+pairs=()
+for sby_file in ./*.sby; do
+  job=$(basename "$sby_file" .sby)
+  tasks=$(sby --dumptasks "$sby_file")
+  for task in ${tasks:--}; do
+    pairs+=("$job" "$task")
+    [ "$task" = - ] && names+=("$job") || names+=("${job}_$task")
+  done
+done
+printf '%s\n' "${pairs[@]}" | xargs -n 2 -P "${FORMAL_JOBS:-4}" bash -c 'run_one "$1" "$2"' _
 
-# Tally
+# Tally, with wall and CPU seconds
 failed=0
-for name in $proofs; do
-  # A job with tasks leaves one folder per task
-  status=$(cat "$out/$name"/status "$out/$name"_*/status 2>/dev/null | awk '{print $1}' | sort -u | tr '\n' ' ')
-  status=${status% }
-  seconds=$(cat "$out/$name.seconds" 2>/dev/null)
+for name in "${names[@]}"; do
+  status=$(awk '{print $1}' "$FORMAL_OUT/$name/status" 2>/dev/null)
   if [ "$status" = PASS ]; then
-    echo "PASS  $name (${seconds} s)"
+    awk -v name="$name" '{printf "PASS  %-24s %5.0f s wall %5.0f s CPU\n", name, $1, $2 + $3}' \
+      "$FORMAL_OUT/$name.time"
   else
-    echo "FAIL  $name: ${status:-no status} (see $out/$name.log)"
-    grep -E 'failed assertion|ERROR' "$out/$name.log" | head -n 5 | sed 's/^/      /'
+    echo "FAIL  $name: ${status:-no status} (see $FORMAL_OUT/$name.log)"
+    grep -E 'failed assertion|Unreached cover|ERROR' "$FORMAL_OUT/$name.log" | head -n 5 | sed 's/^/      /'
     failed=$((failed + 1))
   fi
 done
