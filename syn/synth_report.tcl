@@ -26,7 +26,12 @@ set cells 0
 set macros 0
 set cell_area 0.0
 set macro_area 0.0
-foreach cell [get_cells *] {
+# A hierarchical netlist (SYNTH_HIERARCHICAL=1) keeps module instances, which
+# have no library cell, so we count leaf cells only.
+foreach cell [get_cells -hierarchical *] {
+    if {[get_property $cell is_hierarchical]} {
+        continue
+    }
     set lib_cell [get_lib_cells -of_objects $cell]
     set area [get_property $lib_cell area]
     if {[string match "fake*" [get_name $lib_cell]]} {
@@ -74,7 +79,8 @@ if {[llength $internal] > 0} {
 
 # Failing endpoints by unit
 # The unit is the first instance name below the top, the top itself for its
-# own flops, or "ports".
+# own flops, or "ports". Flat netlists join instance names with "." and
+# hierarchical ones with "/".
 set failing [find_timing_paths -path_delay max -slack_max 0 \
     -group_path_count 1000000 -endpoint_path_count 1]
 set units {}
@@ -85,10 +91,10 @@ foreach path $failing {
     set instance [file dirname [string trimleft $endpoint "\\"]]
     if {[string first "/" $endpoint] < 0} {
         set unit ports
-    } elseif {[string first "." $instance] < 0} {
+    } elseif {[regexp {[./]} $instance] == 0} {
         set unit $::env(DESIGN_NAME)
     } else {
-        set unit [lindex [split $instance "."] 0]
+        set unit [lindex [split $instance "./"] 0]
     }
     if {![dict exists $units $unit]} {
         dict set units $unit [list 0 $slack $startpoint $endpoint]
