@@ -139,11 +139,11 @@ as well.
 | emp_rdq | 48,635 | 0 | 6,977 | +452.6 | +1,193.3 | 34 | 3.7 min |
 | emp_rob | 82,560 | 66 | 12,182 | +456.1 | +686.8 | 11 | 4.3 min |
 | emp_cache | 65,364 | 42 | 8,425 | +575.6 | +883.2 | 18 | 5.2 min |
-| emp_deq | | | | | | | stopped at 8 min |
+| emp_deq (hierarchical) | 504,052 | 23 | 25,616 | +585.2 | +1,143.4 | 24 | 23.5 min |
 | emp_red | 268,002 | 160 | 26,184 | -2,072.7 | -2,072.7 | 17 | 18.2 min |
 | emp_wr | 53,369 | 31 | 8,415 | +914.2 | +1,153.1 | 27 | 3.0 min |
 
-emp_regs, emp_dfetch, emp_sched and emp_red were synthesized on this version.
+emp_regs, emp_dfetch, emp_sched, emp_deq and emp_red were synthesized on this version.
 The emp_rdq and emp_cache rows come from the versions before their last
 changes (per-entry registers in emp_rdq, a registered lookup ready in
 emp_cache), and emp_idx was stopped on an earlier version. emp_rob and emp_wr
@@ -159,13 +159,25 @@ The logic on those paths is at most 17 levels deep. On the version before the
 last change to emp_red, the resizer's `repair_design` (run once by hand in
 OpenROAD, still without wire load) brought it to +233.5 ps, so the failure is
 one of fanout rather than logic depth. emp_idx gets through the coarse passes
-in 7 minutes but was stopped after 33, with 26 minutes spent in ABC. emp_deq
-was stopped after 8 minutes, still in the coarse passes, and has no figures.
-Its 64 multipliers and 32 adders make it several times larger than any other
-unit. The arithmetic cores alone meet the clock with room: emp_fp32_add has
-2,084 cells and +1,001 ps of slack, emp_fp32_mul 4,950 cells and +640 ps,
-emp_fp32_recip 6,778 cells and +1,129 ps. The design document explains why
-mapping emp_top as a whole runs so long.
+in 7 minutes but was stopped after 33, with 26 minutes spent in ABC. The
+design document explains why mapping emp_top as a whole runs so long.
+
+emp_deq holds 64 multipliers and 32 adders, which makes it several times
+larger than any other unit. A flat run was stopped after 32 minutes in ABC,
+with the mapper at 7.4 GB. We therefore synthesize it with `make synth
+SYNTH_TOP=emp_deq SYNTH_HIERARCHICAL=1`, which keeps every core as a module of
+its own and maps them one at a time in 1.5 GB. Constants do not cross a kept
+module boundary, so the INT8 scale multipliers keep their full arrays and the
+cell count is higher than a flat netlist would give. The worst path runs from
+`row_skip` to the `deq_line_ready` output in 29 levels, and the worst
+register-to-register path from the weight pipe into the partial products of a
+weight multiplier. The arithmetic cores alone meet the clock with room:
+
+| Core | Cells | Flops | WNS (ps) | Register to register (ps) | Levels | Synthesis time |
+| --- | ---: | ---: | ---: | ---: | ---: | ---: |
+| emp_fp32_mul | 5,454 | 187 | +720.6 | +1,211.1 | 32 | 0.8 min |
+| emp_fp32_add | 2,244 | 211 | +1,013.4 | +1,340.2 | 29 | 0.7 min |
+| emp_fp32_recip | 9,118 | 1,826 | +1,230.3 | +1,885.3 | 18 | 1.0 min |
 
 Run times are wall-clock times of `make synth` with two cores on a shared
 machine. We chose the area script after one comparison on emp_dfetch:
@@ -180,9 +192,10 @@ machine. We chose the area script after one comparison on emp_dfetch:
 - emp_top as a whole has not finished synthesis in two attempts. The second
   spent about 105 minutes in the Yosys passes and was killed when the machine
   ran out of memory as it handed the network to ABC, so the figures above are
-  per unit. emp_idx and emp_deq did not finish on their own either, and layout
-  has not been run. Timing at 400 MHz is therefore known only for the units in
-  the table and only before placement. Paths between units, such as emp_sched's grant driving
+  per unit. emp_idx did not finish on its own either, emp_deq finished only
+  with its cores kept as separate modules, and layout has not been run. Timing
+  at 400 MHz is therefore known only for the units in the table and only before
+  placement. Paths between units, such as emp_sched's grant driving
   `sched_row_pop` into emp_idx's row buffers in the same cycle, are not timed.
 - emp_red misses the clock at synthesis by 2,072.7 ps on unbuffered nets that
   fan out to its RAM macro addresses. An earlier version met the clock after
