@@ -7,9 +7,12 @@ SEED      ?= 1
 RTL_F     := rtl/emp_top.f
 RTL_SRC   := $(wildcard $(shell grep -v "^+" $(RTL_F)) rtl/include/*.vh)
 
+# Verilator's run-once code (constructors, settle, coverage setup) is compiled
+# at -O0 and the rest at -O1. GCC takes minutes at -O1 on the coverage setup
+# of the top level, and the run-once code is too small a part of a run to gain.
 SIMFLAGS  := --binary --timing --assert -j $(JOBS) -Wno-fatal -Wno-lint -Wno-style \
              -Wno-TIMESCALEMOD -Irtl/include --x-assign unique --x-initial unique \
-             -CFLAGS -O1 -CFLAGS -std=c++17
+             -CFLAGS -std=c++17 -MAKEFLAGS OPT_FAST=-O1 -MAKEFLAGS OPT_GLOBAL=-O1 -MAKEFLAGS OPT_SLOW=-O0
 RUNFLAGS  := +verilator+rand+reset+2 +verilator+seed+$(SEED) +SEED=$(SEED)
 
 UNIT_TESTS := $(sort $(notdir $(wildcard dv/unit/*)))
