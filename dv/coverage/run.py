@@ -20,6 +20,8 @@ COVER_FILE = "dv/checkers/emp_cover.sv"
 EXCLUSIONS = "dv/coverage/exclusions.txt"
 KNOWN_FAILING = "dv/known_failing.txt"
 SLOW_BUILDS = ("top", "red", "red_domains")
+LONG_RUNS = ("top-stress_long_s1", "top-stress_long_s2", "top-stress_long_s3", "top-isolation", "top-fairness",
+             "top-fairness_mixed", "top-wr_slow", "top-util_one_queue", "top-fault_order", "top-util")
 GAPS_SHOWN = 12
 
 # Testbench code gets no coverage points, because they only slow the build.
@@ -81,12 +83,15 @@ def run_tests(tests):
     with open(stamp, "w") as text:
         text.write(SIMFLAGS + VLT_TEXT)
 
-    # Each test starts as soon as its binary is built
+    # Each test starts as soon as its binary is built. The top-level tests all
+    # become ready at once, and the longest go first so that none of them
+    # starts late and holds up the end of the run.
     binaries = sorted({binary_of(test) for test in tests}, key=lambda b: (b.split("/")[-2] not in SLOW_BUILDS, b))
+    order = sorted(tests, key=lambda test: LONG_RUNS.index(test) if test in LONG_RUNS else len(LONG_RUNS))
     pending = []
 
     def start(binary, future):
-        pending.extend(runs.submit(run, test, future.result()) for test in tests if binary_of(test) == binary)
+        pending.extend(runs.submit(run, test, future.result()) for test in order if binary_of(test) == binary)
 
     with ThreadPoolExecutor(JOBS) as runs:
         with ThreadPoolExecutor(JOBS) as builds:
