@@ -6,6 +6,9 @@ create_clock -name clk -period $clk_period [get_ports clk]
 # Both interfaces face blocks on the same clock that launch and capture in
 # flops. We give the outside 30% of the cycle on every port (750 ps) for its
 # clock-to-output or input logic and setup, and keep 70% for our own logic.
+# Unit runs apply the same budget to every unit port. Two units joined by
+# logic on both sides of a port can then use 1,750 ps each, so paths between
+# units are checked only when the whole top is run.
 # The minimum input delay of 30 ps lies below the fastest clock-to-output of
 # an ASAP7 flop at the fast corner (about 34 ps). The minimum output delay of
 # -50 ps makes our outputs hold 50 ps after the edge, which covers the
@@ -25,5 +28,8 @@ set_load 2.0 [all_outputs]
 
 # rst_n asserts asynchronously and only reaches the clear pins of
 # emp_rst_sync, which releases the internal reset on the clock, so the port
-# has no timed path.
+# has no timed path. In a unit run rst_n stands for that synchronized reset.
+# It also gates the ready outputs of emp_regs, emp_idx, emp_deq and emp_red
+# there, one gate each, and these paths are timed from the synchronizer flop
+# only when the whole top is run.
 set_false_path -from [get_ports rst_n]
