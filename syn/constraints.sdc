@@ -28,8 +28,7 @@ set_load 2.0 [all_outputs]
 
 # rst_n asserts asynchronously and only reaches the clear pins of
 # emp_rst_sync, which releases the internal reset on the clock, so the port
-# has no timed path. In a unit run rst_n stands for that synchronized reset.
-# It also gates the ready outputs of emp_regs, emp_idx, emp_deq and emp_red
-# there, one gate each, and these paths are timed from the synchronizer flop
-# only when the whole top is run.
+# has no timed path. In a unit run rst_n stands for that synchronized reset,
+# and where it gates a ready output (apb_pready of emp_regs) the path is
+# timed only when the whole top is run.
 set_false_path -from [get_ports rst_n]
