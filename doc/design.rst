@@ -904,8 +904,8 @@ Most units have no size parameter, so their proofs read the RTL at full size.
 emp_idx_buf is proved at the two sizes emp_idx builds it with. emp_rdq is also
 proved at a reduced size, for which its job reads ``dv/formal/small/emp_defs.vh``
 in place of the shared include file. That copy holds only the names emp_rdq
-uses, with two domains, eight tags, byte-wide data and two sub-IDs per class
-instead of four.
+uses, with two domains, four tags, two sub-IDs per class instead of four,
+bursts of up to three beats and one-bit data.
 
 Every proof starts from reset. The inputs are free apart from these interface
 rules of the neighbouring units:
@@ -942,10 +942,19 @@ emp_rdq
    the cycle after the last beat of its burst. Every beat belongs to the
    oldest burst in flight on its ID, counted in issue order, and reaches the
    destination recorded for its tag (descriptor slot, staging line plus the
-   beat number, or the reorder buffer with the tag and RLAST). At the reduced
-   size, cover statements show a beat of the second burst on an ID routed,
-   also when that burst was issued behind the first, and a burst issued on an
-   ID in the cycle the last beat of an earlier burst on that ID arrives.
+   beat number, or the reorder buffer with the tag and RLAST).
+
+   At the reduced size these properties are proved unbounded, by k-induction
+   over two steps with invariants on the internal state added as assertions.
+   Every tag in use sits in the list of its ID at the place its issue order
+   gives it, or is the tag whose free is reported in that cycle. The head and
+   tail of each busy list are the oldest and newest tags of the ID, each link
+   leads to the next tag in issue order, and no two tags in use share an ID
+   and place. The free bitmap, the prefetched tag and the tags in use agree,
+   and the memory model holds, per ID, the reads in flight that have left AR.
+   Cover statements show a beat of the second burst on an ID routed, also when
+   that burst was issued behind the first, and a burst issued on an ID in the
+   cycle the last beat of an earlier burst on that ID arrives.
 
 emp_rob
    The lines held by items plus the free count always make 512. A line is
@@ -996,14 +1005,14 @@ emp_abort
      - Tag ownership, free on the last beat, beat order per ID, destination per tag
      - BMC, smtbmc bitwuzla
      - 10 cycles
-     - 57 s
+     - 75 s
      - Pass
    * - ``rdq_small``
      - emp_rdq, reduced size
-     - As ``rdq_full``
-     - BMC, smtbmc bitwuzla
-     - 11 cycles
-     - 47 s
+     - As ``rdq_full``, with the list invariants
+     - k-induction, smtbmc bitwuzla
+     - Unbounded
+     - 74 s
      - Pass
    * - ``rdq_small_cover``
      - emp_rdq, reduced size
@@ -1011,14 +1020,14 @@ emp_abort
        (step 8), a burst issued at the last beat on its ID (step 5)
      - Cover, smtbmc bitwuzla
      - 10 cycles
-     - 6 s
+     - 7 s
      - Pass
    * - ``rob``
      - emp_rob
      - Held plus free is 512, single owner per line, release order per domain
      - BMC, smtbmc bitwuzla
      - 9 cycles
-     - 77 s
+     - 76 s
      - Pass
    * - ``sched``
      - emp_sched
@@ -1026,14 +1035,14 @@ emp_abort
        room is taken at once
      - k-induction, smtbmc yices
      - Unbounded
-     - 9 s
+     - 10 s
      - Pass
    * - ``sched_acct_tags``, ``sched_acct_lines``
      - emp_sched_acct, tag and line sizes
      - Maximum, total, no underflow, exact counts
      - BMC, smtbmc bitwuzla
      - 8 cycles
-     - 75 s, 65 s
+     - 62 s, 50 s
      - Pass
    * - ``abort``
      - emp_abort
@@ -1054,7 +1063,7 @@ emp_abort
      - As ``idx_buf_rowq``
      - abc pdr
      - Unbounded
-     - 7 s
+     - 4 s
      - Pass
    * - ``idx_buf_rowq_cover``, ``idx_buf_fill_cover``
      - emp_idx_buf, both sizes
@@ -1066,29 +1075,28 @@ emp_abort
      - Pass
 
 The CPU column gives the seconds of each task in one run of ``make formal
-JOBS=2``, which needed 350 CPU seconds in all and took 6 minutes 15 seconds on
-a machine busy with other work.
+JOBS=2``, which needed 364 CPU seconds in all and took 3 minutes 35 seconds.
 
 The bounded proofs stop at the deepest step that finishes in about a minute of
-CPU time, because every step costs much more than the one before. One more
-step of ``rdq_small`` did not finish in four minutes. Neither k-induction nor
-abc pdr finished on the bounded units within five minutes, even with the
-derived counter registers of emp_sched_acct asserted as invariants, and abc pdr
-had not converged on emp_rdq with two domains and eight tags after nine
-minutes.
+CPU time, because every step costs much more than the one before. Neither
+k-induction nor abc pdr finished on the bounded units within five minutes, even
+with the derived counter registers of emp_sched_acct asserted as invariants.
+The induction of emp_rdq needs its invariants and the reduced size. With eight
+tags its induction step did not finish in six minutes, and abc pdr, which needs
+no invariants, had not converged at the reduced size after ten minutes.
 
 Note what the depths leave out. At full size an ID of emp_rdq comes back only
 with the fifth request of a domain and class, because the sub-ID rotates over
 four values. The first beat of such a burst is routed in step 10 at the
 earliest, one step past the ten steps (0 to 9) of ``rdq_full``, which
 therefore checks the routing, ownership and free of the first burst on every
-ID. At the reduced size the sub-ID rotates over two values, so a second burst
-on an ID is routed from step 8 on, and ``rdq_small`` checks such traces in its
-last three steps. A third burst on one ID and the full 256 tags and 64 IDs are
-checked only in simulation. In emp_rob nine cycles release several items of
-one domain, so the order is exercised. In emp_sched_acct eight cycles reach a
-domain maximum of 33 but not a full table of 256 tags or 512 lines. Deeper
-states of these units are covered only by simulation.
+ID. Order across bursts on one ID is proved by ``rdq_small``, for any number
+of bursts but with four tags, two domains and short bursts. The full 256 tags,
+64 IDs and 33-beat bursts are checked beyond ten cycles only in simulation. In
+emp_rob nine cycles release several items of one domain, so the order is
+exercised. In emp_sched_acct eight cycles reach a domain maximum of 33 but not
+a full table of 256 tags or 512 lines. Deeper states of these units are
+covered only by simulation.
 
 Synthesis
 ---------

@@ -27,13 +27,24 @@ module emp_rdq_fv (
     take,
     take_id,
     next_tag,
-    free_tag
+    free_tag,
+    tag_free,
+    next_valid,
+    tag_class,
+    tag_dest,
+    tag_next,
+    id_busy,
+    id_head,
+    id_tail,
+    id_beat
 );
 
 `include "emp_defs.vh"
 
     localparam NUM_IDS   = NUM_DOMAINS << AXI_SUB_W;
-    localparam SEQ_W     = TAG_W;
+    // One bit over the tag width, so that all tags in flight on one ID do not
+    // wrap the count to zero
+    localparam SEQ_W     = TAG_W + 1;
     localparam SLAVE_CAP = 8;
     localparam SLAVE_W   = 4;
 
@@ -69,6 +80,15 @@ module emp_rdq_fv (
     input logic [AXI_ID_W-1:0]      take_id;
     input logic [TAG_W-1:0]         next_tag;
     input logic [TAG_W-1:0]         free_tag;
+    input logic [NUM_TAGS-1:0]      tag_free;
+    input logic                     next_valid;
+    input logic [1:0]               tag_class [NUM_TAGS];
+    input logic [STAGE_ID_W-1:0]    tag_dest  [NUM_TAGS];
+    input logic [TAG_W-1:0]         tag_next  [NUM_TAGS];
+    input logic [NUM_IDS-1:0]       id_busy;
+    input logic [TAG_W-1:0]         id_head   [NUM_IDS];
+    input logic [TAG_W-1:0]         id_tail   [NUM_IDS];
+    input logic [BURST_BEATS_W-1:0] id_beat   [NUM_IDS];
 
     // Reset in the first cycle only
     logic init = 1'b1;
@@ -263,6 +283,100 @@ module emp_rdq_fv (
     c_take_at_pop: cover property (@(posedge clk) disable iff (!rst_n)
         take && beat && axi_rlast && axi_rid == take_id);
 
+    // Invariants that make the properties inductive. Every tag in use is in
+    // the list of its ID at its place in issue order, or is the one whose
+    // free is reported in this cycle. They are built only at the reduced
+    // size, because the pairwise check alone is 32,640 assertions at 256 tags
+    // and the full-size proof is bounded anyway.
+    localparam LEMMAS = (NUM_TAGS <= 16);
+
+    genvar t;
+    genvar u;
+    genvar i;
+    generate
+        if (LEMMAS) begin : g_lemmas
+            for (t = 0; t < NUM_TAGS; t = t + 1) begin : g_tag_inv
+                wire [AXI_ID_W-1:0] id_t   = rec_id[t];
+                wire [SEQ_W-1:0]    seq_t  = rec_seq[t];
+                wire [1:0]          cls_t  = rec_class[t];
+                wire [STAGE_ID_W-1:0] dst_t = rec_dest[t];
+                wire [SEQ_W-1:0]    pos_t  = seq_t - retire_seq[id_t];
+                wire [SEQ_W-1:0]    len_t  = issue_seq[id_t] - retire_seq[id_t];
+                wire                leaving = rdq_tag_free_valid && free_tag == t;
+                wire [TAG_W-1:0]    next_t = tag_next[t];
+                wire                next_use = in_use[next_t];
+                wire [AXI_ID_W-1:0] next_id = rec_id[next_t];
+                wire [SEQ_W-1:0]    next_seq = rec_seq[next_t];
+                wire [1:0]          tcls_t = tag_class[t];
+                wire [STAGE_ID_W-1:0] tdst_t = tag_dest[t];
+
+                l_free_map: assert property (@(posedge clk) disable iff (!rst_n)
+                    in_use[t] == (!tag_free[t] && !(next_valid && next_tag == t)));
+                l_listed: assert property (@(posedge clk) disable iff (!rst_n)
+                    !in_use[t] || (leaving ? pos_t == '1 : pos_t < len_t));
+                l_record: assert property (@(posedge clk) disable iff (!rst_n)
+                    !in_use[t] || (tcls_t == cls_t && tdst_t == dst_t));
+                l_link: assert property (@(posedge clk) disable iff (!rst_n)
+                    !(in_use[t] && !leaving && pos_t + 1'b1 < len_t) ||
+                    (next_use && next_id == id_t && next_seq == seq_t + 1'b1));
+
+                for (u = t + 1; u < NUM_TAGS; u = u + 1) begin : g_pair
+                    wire [AXI_ID_W-1:0] id_u  = rec_id[u];
+                    wire [SEQ_W-1:0]    seq_u = rec_seq[u];
+
+                    l_unique: assert property (@(posedge clk) disable iff (!rst_n)
+                        !(in_use[t] && in_use[u] && id_t == id_u && seq_t == seq_u));
+                end
+            end
+
+            for (i = 0; i < NUM_IDS; i = i + 1) begin : g_id_inv
+                wire [SEQ_W-1:0]    len_i   = issue_seq[i] - retire_seq[i];
+                wire [TAG_W-1:0]    head_i  = id_head[i];
+                wire [TAG_W-1:0]    tail_i  = id_tail[i];
+                wire                head_use = in_use[head_i];
+                wire                tail_use = in_use[tail_i];
+                wire [AXI_ID_W-1:0] head_id = rec_id[head_i];
+                wire [AXI_ID_W-1:0] tail_id = rec_id[tail_i];
+                wire [SEQ_W-1:0]    head_seq = rec_seq[head_i];
+                wire [SEQ_W-1:0]    tail_seq = rec_seq[tail_i];
+                wire [BURST_BEATS_W-1:0] beat_i = id_beat[i];
+                logic [SLAVE_W:0]   in_memory;
+
+                always_comb begin
+                    in_memory = {SLAVE_W+1{1'b0}};
+                    for (int k = 0; k < SLAVE_CAP; k++) begin
+                        in_memory = in_memory + {{SLAVE_W{1'b0}}, slave_valid[k] && slave_id[k] == i};
+                    end
+                    in_memory = in_memory + {{SLAVE_W{1'b0}}, axi_arvalid && axi_arid == i};
+                end
+
+                l_len: assert property (@(posedge clk) disable iff (!rst_n)
+                    len_i <= NUM_TAGS && in_memory == len_i);
+                l_busy: assert property (@(posedge clk) disable iff (!rst_n)
+                    id_busy[i] == (len_i != '0));
+                l_head: assert property (@(posedge clk) disable iff (!rst_n)
+                    !id_busy[i] || (head_use && head_id == i && head_seq == retire_seq[i]));
+                l_tail: assert property (@(posedge clk) disable iff (!rst_n)
+                    !id_busy[i] || (tail_use && tail_id == i && tail_seq == issue_seq[i] - 1'b1));
+                l_beat: assert property (@(posedge clk) disable iff (!rst_n)
+                    beat_i == beat_count[i]);
+            end
+
+            l_next_reserved: assert property (@(posedge clk) disable iff (!rst_n)
+                !next_valid || !tag_free[next_tag]);
+
+            // Memory entries fill from the bottom
+            always_comb begin
+                if (rst_n) begin
+                    assert (slave_count <= SLAVE_CAP);
+                    for (int k = 0; k < SLAVE_CAP; k++) begin
+                        assert (slave_valid[k] == (k < slave_count));
+                    end
+                end
+            end
+        end
+    endgenerate
+
 endmodule
 
 bind emp_rdq emp_rdq_fv u_rdq_fv (
@@ -293,5 +407,14 @@ bind emp_rdq emp_rdq_fv u_rdq_fv (
     .take              (take),
     .take_id           (take_id),
     .next_tag          (next_tag),
-    .free_tag          (free_tag)
+    .free_tag          (free_tag),
+    .tag_free          (tag_free),
+    .next_valid        (next_valid),
+    .tag_class         (tag_class),
+    .tag_dest          (tag_dest),
+    .tag_next          (tag_next),
+    .id_busy           (id_busy),
+    .id_head           (id_head),
+    .id_tail           (id_tail),
+    .id_beat           (id_beat)
 );

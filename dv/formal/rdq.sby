@@ -6,8 +6,8 @@ small_cover small
 [options]
 full: mode bmc
 full: depth 10
-small: mode bmc
-small: depth 11
+small: mode prove
+small: depth 2
 small_cover: mode cover
 small_cover: depth 10
 
