@@ -295,8 +295,10 @@ exclusions, each with its reason in ``dv/coverage/exclusions.txt``. The target
 is 90% of each.
 
 ``make formal`` runs the SymbiYosys proofs described in the design document,
-section "Formal proofs". The same properties run as assertions in every
-simulation.
+section "Formal proofs", one task per job slot (``JOBS``). The same properties
+run as assertions in every simulation. The invariants that the induction of
+emp_rdq adds on the unit's internal state are the exception, because they only
+serve the proof.
 
 ``make mutants`` applies the one-line faults listed in
 ``dv/mutants/table.tsv``, at least 30 and half of them in control logic, each
