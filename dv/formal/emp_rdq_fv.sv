@@ -287,7 +287,7 @@ module emp_rdq_fv (
     // the list of its ID at its place in issue order, or is the one whose
     // free is reported in this cycle. They are built only at the reduced
     // size, because the pairwise check alone is 32,640 assertions at 256 tags
-    // and the full-size proof is bounded anyway.
+    // and the full-size BMC does not need them.
     localparam LEMMAS = (NUM_TAGS <= 16);
 
     genvar t;
@@ -296,52 +296,53 @@ module emp_rdq_fv (
     generate
         if (LEMMAS) begin : g_lemmas
             for (t = 0; t < NUM_TAGS; t = t + 1) begin : g_tag_inv
-                wire [AXI_ID_W-1:0] id_t   = rec_id[t];
-                wire [SEQ_W-1:0]    seq_t  = rec_seq[t];
-                wire [1:0]          cls_t  = rec_class[t];
-                wire [STAGE_ID_W-1:0] dst_t = rec_dest[t];
-                wire [SEQ_W-1:0]    pos_t  = seq_t - retire_seq[id_t];
-                wire [SEQ_W-1:0]    len_t  = issue_seq[id_t] - retire_seq[id_t];
-                wire                leaving = rdq_tag_free_valid && free_tag == t;
-                wire [TAG_W-1:0]    next_t = tag_next[t];
-                wire                next_use = in_use[next_t];
-                wire [AXI_ID_W-1:0] next_id = rec_id[next_t];
-                wire [SEQ_W-1:0]    next_seq = rec_seq[next_t];
-                wire [1:0]          tcls_t = tag_class[t];
-                wire [STAGE_ID_W-1:0] tdst_t = tag_dest[t];
+                wire [AXI_ID_W-1:0]   owner       = rec_id[t];
+                wire [SEQ_W-1:0]      order       = rec_seq[t];
+                wire [SEQ_W-1:0]      place       = order - retire_seq[owner];
+                wire [SEQ_W-1:0]      length      = issue_seq[owner] - retire_seq[owner];
+                wire                  leaving     = rdq_tag_free_valid && free_tag == t;
+                wire [1:0]            class_kept  = tag_class[t];
+                wire [1:0]            class_rec   = rec_class[t];
+                wire [STAGE_ID_W-1:0] dest_kept   = tag_dest[t];
+                wire [STAGE_ID_W-1:0] dest_rec    = rec_dest[t];
+                wire [TAG_W-1:0]      link        = tag_next[t];
+                wire                  link_in_use = in_use[link];
+                wire [AXI_ID_W-1:0]   link_owner  = rec_id[link];
+                wire [SEQ_W-1:0]      link_order  = rec_seq[link];
 
                 l_free_map: assert property (@(posedge clk) disable iff (!rst_n)
                     in_use[t] == (!tag_free[t] && !(next_valid && next_tag == t)));
                 l_listed: assert property (@(posedge clk) disable iff (!rst_n)
-                    !in_use[t] || (leaving ? pos_t == '1 : pos_t < len_t));
+                    !in_use[t] || (leaving ? place == '1 : place < length));
                 l_record: assert property (@(posedge clk) disable iff (!rst_n)
-                    !in_use[t] || (tcls_t == cls_t && tdst_t == dst_t));
+                    !in_use[t] || (class_kept == class_rec && dest_kept == dest_rec));
                 l_link: assert property (@(posedge clk) disable iff (!rst_n)
-                    !(in_use[t] && !leaving && pos_t + 1'b1 < len_t) ||
-                    (next_use && next_id == id_t && next_seq == seq_t + 1'b1));
+                    !(in_use[t] && !leaving && place + 1'b1 < length) ||
+                    (link_in_use && link_owner == owner && link_order == order + 1'b1));
 
                 for (u = t + 1; u < NUM_TAGS; u = u + 1) begin : g_pair
-                    wire [AXI_ID_W-1:0] id_u  = rec_id[u];
-                    wire [SEQ_W-1:0]    seq_u = rec_seq[u];
+                    wire [AXI_ID_W-1:0] other_owner = rec_id[u];
+                    wire [SEQ_W-1:0]    other_order = rec_seq[u];
 
                     l_unique: assert property (@(posedge clk) disable iff (!rst_n)
-                        !(in_use[t] && in_use[u] && id_t == id_u && seq_t == seq_u));
+                        !(in_use[t] && in_use[u] && owner == other_owner && order == other_order));
                 end
             end
 
             for (i = 0; i < NUM_IDS; i = i + 1) begin : g_id_inv
-                wire [SEQ_W-1:0]    len_i   = issue_seq[i] - retire_seq[i];
-                wire [TAG_W-1:0]    head_i  = id_head[i];
-                wire [TAG_W-1:0]    tail_i  = id_tail[i];
-                wire                head_use = in_use[head_i];
-                wire                tail_use = in_use[tail_i];
-                wire [AXI_ID_W-1:0] head_id = rec_id[head_i];
-                wire [AXI_ID_W-1:0] tail_id = rec_id[tail_i];
-                wire [SEQ_W-1:0]    head_seq = rec_seq[head_i];
-                wire [SEQ_W-1:0]    tail_seq = rec_seq[tail_i];
-                wire [BURST_BEATS_W-1:0] beat_i = id_beat[i];
-                logic [SLAVE_W:0]   in_memory;
+                wire [SEQ_W-1:0]         length      = issue_seq[i] - retire_seq[i];
+                wire [TAG_W-1:0]         head        = id_head[i];
+                wire [TAG_W-1:0]         tail        = id_tail[i];
+                wire                     head_in_use = in_use[head];
+                wire                     tail_in_use = in_use[tail];
+                wire [AXI_ID_W-1:0]      head_owner  = rec_id[head];
+                wire [AXI_ID_W-1:0]      tail_owner  = rec_id[tail];
+                wire [SEQ_W-1:0]         head_order  = rec_seq[head];
+                wire [SEQ_W-1:0]         tail_order  = rec_seq[tail];
+                wire [BURST_BEATS_W-1:0] beat_kept   = id_beat[i];
+                logic [SLAVE_W:0]        in_memory;
 
+                // Reads of this ID in the memory model or waiting on AR
                 always_comb begin
                     in_memory = {SLAVE_W+1{1'b0}};
                     for (int k = 0; k < SLAVE_CAP; k++) begin
@@ -350,16 +351,16 @@ module emp_rdq_fv (
                     in_memory = in_memory + {{SLAVE_W{1'b0}}, axi_arvalid && axi_arid == i};
                 end
 
-                l_len: assert property (@(posedge clk) disable iff (!rst_n)
-                    len_i <= NUM_TAGS && in_memory == len_i);
+                l_length: assert property (@(posedge clk) disable iff (!rst_n)
+                    length <= NUM_TAGS && in_memory == length);
                 l_busy: assert property (@(posedge clk) disable iff (!rst_n)
-                    id_busy[i] == (len_i != '0));
+                    id_busy[i] == (length != '0));
                 l_head: assert property (@(posedge clk) disable iff (!rst_n)
-                    !id_busy[i] || (head_use && head_id == i && head_seq == retire_seq[i]));
+                    !id_busy[i] || (head_in_use && head_owner == i && head_order == retire_seq[i]));
                 l_tail: assert property (@(posedge clk) disable iff (!rst_n)
-                    !id_busy[i] || (tail_use && tail_id == i && tail_seq == issue_seq[i] - 1'b1));
+                    !id_busy[i] || (tail_in_use && tail_owner == i && tail_order == issue_seq[i] - 1'b1));
                 l_beat: assert property (@(posedge clk) disable iff (!rst_n)
-                    beat_i == beat_count[i]);
+                    beat_kept == beat_count[i]);
             end
 
             l_next_reserved: assert property (@(posedge clk) disable iff (!rst_n)
