@@ -910,8 +910,8 @@ bursts of up to three beats and one-bit data.
 Every proof starts from reset. The inputs are free apart from these interface
 rules of the neighbouring units:
 
-* emp_rdq sees control reads of 1 to 4 beats and row bursts of 1 to 33 beats,
-  and an AXI memory that returns R beats only for reads in flight, oldest
+* emp_rdq sees control reads of 1 to 4 beats and row bursts of 1 to 33 beats
+  (1 to 2 and 1 to 3 at the reduced size), and an AXI memory that returns R beats only for reads in flight, oldest
   first within an ID, with RLAST on the burst's last beat. The memory model
   holds at most eight reads in flight and keeps ARREADY low while full.
 * emp_rob sees items with a legal kind, ``nlines`` and ``split``, a tag per
