@@ -122,6 +122,15 @@ the model.
        runs the jobs the block started, and the aborted queue's records,
        outputs and log entries are checked by the abort rules. Everything
        else is compared bit for bit. The log is drained as the run goes.
+   * - ``desc_range``
+     - Descriptor ranges where a narrow sum or product would pass a refused
+       job: outputs of 2\ :sup:`32` bytes and more, a window that ends at
+       2\ :sup:`48`, two windows that meet, index and weight arrays that an
+       empty index array skips, and several failing checks in one descriptor.
+   * - ``offset_edges``
+     - Offsets of -1 and 0x80000000 in int32, above 2\ :sup:`32` and with
+       bit 63 set in int64, empty bags at NUM_INDICES, and an out-of-bounds
+       index ahead of backward offsets.
    * - ``init_states``
      - ``bf16_sum`` from 16 random initial states (Verilator seeds 1 to 16).
        It passes only if every run passes. Every other test starts from the

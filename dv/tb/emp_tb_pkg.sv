@@ -2735,6 +2735,7 @@ package emp_tb_pkg;
     `include "emp_tests_stress.svh"
     `include "emp_tests_cache.svh"
     `include "emp_tests_long.svh"
+    `include "emp_tests_rules.svh"
 
     // Test selection and the first reset
     task run();
@@ -2802,6 +2803,8 @@ package emp_tb_pkg;
         "rsv_limit":  test_rsv_limit();
         "inval_active": test_inval_active();
         "stress_long_s1", "stress_long_s2", "stress_long_s3": test_stress_long();
+        "desc_range": test_desc_range();
+        "offset_edges": test_offset_edges();
         default: $fatal(1, "tb: unknown test %s", test_name);
       endcase
       $display("TEST PASSED");
