@@ -131,6 +131,12 @@ the model.
      - Offsets of -1 and 0x80000000 in int32, above 2\ :sup:`32` and with
        bit 63 set in int64, empty bags at NUM_INDICES, and an out-of-bounds
        index ahead of backward offsets.
+   * - ``disable_busy``
+     - ENABLE cleared at a random time with jobs started and descriptors
+       prefetched, eight times. HEAD must not move after the write, started
+       jobs complete as the model runs them, and dropped jobs write nothing.
+       Domain and queue registers are refused until BUSY clears, a doorbell
+       is taken, and the next enable starts at ring slot 0 with PHASE 1.
    * - ``init_states``
      - ``bf16_sum`` from 16 random initial states (Verilator seeds 1 to 16).
        It passes only if every run passes. Every other test starts from the

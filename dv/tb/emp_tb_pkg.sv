@@ -2805,6 +2805,7 @@ package emp_tb_pkg;
         "stress_long_s1", "stress_long_s2", "stress_long_s3": test_stress_long();
         "desc_range": test_desc_range();
         "offset_edges": test_offset_edges();
+        "disable_busy": test_disable_busy();
         default: $fatal(1, "tb: unknown test %s", test_name);
       endcase
       $display("TEST PASSED");

@@ -1,6 +1,28 @@
-// Directed tests of descriptor ranges and offsets, included in the environment class
+// Directed tests of descriptor ranges, offsets and queue disabling, included in the environment class
 
     // Small helpers
+
+    // Write whose outcome the caller judges. The model does not see it.
+    task apb_probe(input logic [15:0] addr, input logic [31:0] data, input logic [2:0] prot, output logic err);
+      logic [31:0] rdata;
+      apb_xfer(1'b1, addr, data, 4'hF, prot, rdata, err);
+    endtask
+
+    task wait_queue_done(input int q);
+      logic [31:0] status;
+      logic [31:0] count;
+      int waits;
+      waits = 0;
+      forever begin
+        read_reg(qreg(q, QREG_STATUS), status);
+        read_reg(qreg(q, QREG_CPL_COUNT), count);
+        if (!status[QSTATUS_BUSY_BIT] && count == q_posted[q]) break;
+        wait_cycles(50);
+        waits += 50;
+        if (waits > IDLE_TIMEOUT)
+          $fatal(1, "tb: queue %0d STATUS %h CPL_COUNT %0d, %0d posted", q, status, count, q_posted[q]);
+      end
+    endtask
 
     function void model_last_job(input int q, output int unsigned code, output int unsigned bag);
       longint unsigned cpl_addr;
@@ -340,5 +362,201 @@
       offsets = '{0, 1};
       write_offsets(desc, offsets);
       post_expect(desc, CODE_BAD_OFFSETS, "a bag of one with no indices", 0);
+      check_all();
+    endtask
+
+    // Disable
+
+    // A write of the current value that must be refused while the queue stays BUSY. A STATUS
+    // read after the write that still shows BUSY proves the queue was active throughout.
+    task freeze_probe(input int q, input logic [15:0] addr, input string name, inout int unsigned hits);
+      logic [31:0] status_before;
+      logic [31:0] status_after;
+      logic err;
+      read_reg(qreg(q, QREG_STATUS), status_before);
+      if (!status_before[QSTATUS_BUSY_BIT]) return;
+      apb_probe(addr, emp_model_apb_read(32'(addr)), PRIV, err);
+      read_reg(qreg(q, QREG_STATUS), status_after);
+      if (!status_after[QSTATUS_BUSY_BIT]) return;
+      if (!err) $fatal(1, "tb: %s write accepted while queue %0d is BUSY with ENABLE clear", name, q);
+      hits++;
+    endtask
+
+    // ENABLE is cleared with jobs started and descriptors prefetched. Started jobs complete with
+    // their own results, no descriptor becomes a job afterwards, the domain stays frozen until
+    // BUSY clears, a doorbell is accepted, and the next enable starts afresh at ring slot 0.
+    task test_disable_busy();
+      desc_t desc;
+      desc_t jobs[$];
+      int unsigned size;
+      int unsigned head0;
+      int unsigned started;
+      int unsigned posted;
+      int unsigned delay;
+      int unsigned doorbell;
+      int unsigned slot;
+      int unsigned found;
+      int unsigned hits;
+      int unsigned total_started;
+      int unsigned total_dropped;
+      logic [31:0] value;
+      logic [31:0] head;
+      logic [31:0] head_before;
+      logic [31:0] head_after;
+      logic [31:0] count0;
+      logic [63:0] cookie;
+      logic [31:0] status;
+      logic [31:0] bag;
+      logic [63:0] m_cookie;
+      logic [31:0] m_status;
+      logic [31:0] m_bag;
+      logic [47:0] ring_end;
+      logic err;
+      int log_start;
+      int waits;
+      int errors;
+
+      setup_domain(0);
+      setup_domain(1, 2);
+      setup_slot(0, 0, 256, 1024, 256, FMT_FP32);
+      setup_slot(0, 1, 64, 128, 64, FMT_BF16);
+      setup_slot(1, 0, 128, 256, 128, FMT_BF16);
+      setup_queue(0, 0, 3);
+      setup_queue(4, 1, 4);
+      size = 1 << q_log2[0];
+      ring_end = q_cpl[0] + 48'(16 * size);
+      mem.write_log = 1'b1;
+      mem.set_latency(60, 400);
+      hits = 0;
+      total_started = 0;
+      total_dropped = 0;
+
+      for (int round = 0; round < 8; round++) begin
+        // Jobs the model sees, now and then enough to wrap the ring, and traffic in domain 1
+        for (int i = int'(urand(size + 3)); i > 0; i--) begin
+          random_job(0, urand(2), desc, 4, 8);
+          post_job(desc);
+        end
+        for (int i = 0; i < 3; i++) begin
+          random_job(4, 0, desc, 6, 12);
+          post_job(desc);
+        end
+        wait_queue_done(0);
+
+        // Jobs the model does not see yet, and ENABLE cleared after a random delay
+        read_reg(qreg(0, QREG_CPL_COUNT), count0);
+        head0 = q_tail[0];
+        log_start = mem.wlog_id.size();
+        save_region(q_cpl[0], 16 * size);
+        jobs.delete();
+        posted = urange(2, size - 1);
+        for (int unsigned j = 0; j < posted; j++) begin
+          random_job(0, urand(2), desc, 6, 16);
+          save_job(desc);
+          jobs.push_back(desc);
+          post_job(desc, 1'b0);
+        end
+        ring_doorbell_raw(0);
+        case (urand(3))
+          0: delay = urand(30);
+          1: delay = urange(30, 600);
+          default: delay = urange(600, 6000);
+        endcase
+        wait_cycles(delay);
+        read_reg(qreg(0, QREG_HEAD), head_before);
+        apb_write_raw(qreg(0, QREG_CTRL), 32'd0);
+        read_reg(qreg(0, QREG_HEAD), head_after);
+        read_reg(qreg(0, QREG_CTRL), value);
+        if (value != 0) $fatal(1, "tb: round %0d CTRL %h after ENABLE was cleared", round, value);
+
+        // Frozen while BUSY, except WEIGHT
+        freeze_probe(0, dreg(0, DREG_TAG_MAX), "TAG_MAX", hits);
+        freeze_probe(0, sreg(0, 3, SREG_ROWS), "slot 3 ROWS", hits);
+        freeze_probe(0, sreg(0, 0, SREG_CFG), "slot 0 CFG", hits);
+        freeze_probe(0, wreg(0, 1, WREG_SIZE_LO), "window 1 SIZE_LO", hits);
+        freeze_probe(0, qreg(0, QREG_RING_LO), "RING_LO", hits);
+        freeze_probe(0, qreg(0, QREG_CPL_LO), "CPL_LO", hits);
+        freeze_probe(0, qreg(0, QREG_CFG), "queue CFG", hits);
+        apb_write(dreg(0, DREG_WEIGHT), urange(1, 4));
+
+        // A doorbell on the disabled queue is taken and starts nothing
+        doorbell = urand(size);
+        apb_probe(qreg(0, QREG_TAIL), doorbell, USER, err);
+        if (err) $fatal(1, "tb: round %0d doorbell %0d refused on a disabled queue", round, doorbell);
+        read_reg(qreg(0, QREG_TAIL), value);
+        if (value != doorbell) $fatal(1, "tb: round %0d TAIL reads %0d after doorbell %0d", round, value, doorbell);
+
+        // HEAD stays put until BUSY clears
+        waits = 0;
+        forever begin
+          read_reg(qreg(0, QREG_STATUS), status);
+          read_reg(qreg(0, QREG_HEAD), head);
+          if (head != head_after)
+            $fatal(1, "tb: round %0d HEAD moved from %0d to %0d after ENABLE was cleared", round, head_after, head);
+          if (status == 0) break;
+          wait_cycles(50);
+          waits += 50;
+          if (waits > IDLE_TIMEOUT) $fatal(1, "tb: round %0d queue 0 STATUS %h after disable", round, status);
+        end
+        if (mem.wr_out_q[0] != 0) $fatal(1, "tb: round %0d queue 0 idle with %0d writes in flight", round, mem.wr_out_q[0]);
+        started = (head_after - head0) & (size - 1);
+        if (started > posted || ((head_before - head0) & (size - 1)) > started)
+          $fatal(1, "tb: round %0d HEAD %0d before disable, %0d after, from %0d with %0d posted", round, head_before,
+                 head_after, head0, posted);
+        $display("tb: round %0d disabled after %0d cycles with %0d of %0d jobs started", round, delay, started, posted);
+        total_started += started;
+        total_dropped += posted - started;
+
+        // The model runs the started jobs and takes the disable and the doorbell
+        void'(emp_model_apb_write(32'(qreg(0, QREG_TAIL)), (head0 + started) & (size - 1), 32'hF, 32'(USER)));
+        void'(emp_model_apb_write(32'(qreg(0, QREG_CTRL)), 32'd0, 32'hF, 32'(PRIV)));
+        void'(emp_model_apb_write(32'(qreg(0, QREG_TAIL)), doorbell, 32'hF, 32'(USER)));
+
+        // One record write per started job, in ring order, and nothing for the dropped ones
+        found = 0;
+        for (int i = log_start; i < mem.wlog_id.size(); i++) begin
+          if (mem.wlog_id[i] != 6'd0 || mem.wlog_addr[i] < q_cpl[0] || mem.wlog_addr[i] >= ring_end) continue;
+          if (found < started && mem.wlog_addr[i] != ((q_cpl[0] + 48'(16 * ((head0 + found) % size))) & ~48'd63))
+            $fatal(1, "tb: round %0d record write %0d of queue 0 to %h", round, found, mem.wlog_addr[i]);
+          found++;
+        end
+        if (found != started) $fatal(1, "tb: round %0d queue 0 wrote %0d records for %0d started jobs", round, found, started);
+        errors = 0;
+        foreach (jobs[j]) begin
+          slot = (head0 + j) % size;
+          if (j < started) begin
+            tb_record(0, slot, cookie, status, bag);
+            model_record(0, slot, m_cookie, m_status, m_bag);
+            if (cookie !== m_cookie || status !== m_status || bag !== m_bag)
+              $fatal(1, "tb: round %0d record of slot %0d is %h %h %h, model %h %h %h", round, slot, cookie, status,
+                     bag, m_cookie, m_status, m_bag);
+          end else begin
+            errors += expect_bytes($sformatf("record %0d", slot), q_cpl[0] + 48'(16 * slot), 16, 1'b0);
+            errors += expect_bytes($sformatf("output of dropped job %0d", j), 48'(jobs[j].out_addr) - GUARD_BYTES,
+                                   out_bytes_of(jobs[j]) + 2 * GUARD_BYTES, 1'b0);
+          end
+        end
+        if (errors != 0) $fatal(1, "tb: round %0d %0d bytes of dropped jobs were written", round, errors);
+        compare_reg(qreg(0, QREG_CPL_COUNT), "CPL_COUNT after disable");
+        compare_reg(qreg(0, QREG_TAIL), "TAIL after disable");
+
+        // Nothing is frozen once BUSY clears
+        apb_write(dreg(0, DREG_TAG_MAX), 32'd200);
+        apb_write(dreg(0, DREG_TAG_MAX), 32'd256);
+        apb_write(qreg(0, QREG_CFG), emp_model_apb_read(32'(qreg(0, QREG_CFG))));
+        setup_slot(0, 1, 64, 128 + 16 * urand(4), 8 * urange(1, 12), FMT_BF16);
+
+        // A fresh pass from ring slot 0 with PHASE 1
+        apb_write(qreg(0, QREG_CTRL), 32'd1 << QCTRL_ENABLE_BIT);
+        compare_reg(qreg(0, QREG_HEAD), "HEAD after enable");
+        compare_reg(qreg(0, QREG_TAIL), "TAIL after enable");
+        compare_reg(qreg(0, QREG_CPL_COUNT), "CPL_COUNT after enable");
+        q_tail[0] = 0;
+        q_posted[0] = count0 + started;
+      end
+      $display("tb: %0d jobs started and %0d dropped over 8 disables, %0d frozen writes refused", total_started,
+               total_dropped, hits);
+      if (total_dropped == 0) $fatal(1, "tb: no disable caught a prefetched or posted descriptor");
+      if (hits == 0) $fatal(1, "tb: no write was made while the queue was BUSY");
       check_all();
     endtask
