@@ -137,6 +137,13 @@ the model.
        jobs complete as the model runs them, and dropped jobs write nothing.
        Domain and queue registers are refused until BUSY clears, a doorbell
        is taken, and the next enable starts at ring slot 0 with PHASE 1.
+   * - ``cpl_response``
+     - 48 jobs on one queue, a quarter of them malformed, with record write
+       responses of 600 to 1,200 cycles and one failing line of the ring.
+       CPL_COUNT and the log count must never run ahead of the record
+       responses seen. IRQ_STATUS is cleared and read up to 300 cycles later,
+       and each bit must be set if and only if a matching response came in
+       between, allowing 16 cycles of slack at both ends.
    * - ``init_states``
      - ``bf16_sum`` from 16 random initial states (Verilator seeds 1 to 16).
        It passes only if every run passes. Every other test starts from the

@@ -2806,6 +2806,7 @@ package emp_tb_pkg;
         "desc_range": test_desc_range();
         "offset_edges": test_offset_edges();
         "disable_busy": test_disable_busy();
+        "cpl_response": test_cpl_response();
         default: $fatal(1, "tb: unknown test %s", test_name);
       endcase
       $display("TEST PASSED");

@@ -1,4 +1,4 @@
-// Directed tests of descriptor ranges, offsets and queue disabling, included in the environment class
+// Directed tests of descriptor ranges, offsets, queue disabling and completion order, included in the environment class
 
     // Small helpers
 
@@ -558,5 +558,150 @@
                total_dropped, hits);
       if (total_dropped == 0) $fatal(1, "tb: no disable caught a prefetched or posted descriptor");
       if (hits == 0) $fatal(1, "tb: no write was made while the queue was BUSY");
+      check_all();
+    endtask
+
+    // Completion order against record responses
+
+    // Record writes of a queue in the write log: how many have their response, how many of those
+    // carry an error (the job's code or the record write's own), and whether any, or any failed
+    // one, was answered in the cycles from lo to hi
+    function void record_responses(input int q, input logic [47:0] ring_end, input longint lo, input longint hi,
+                                   output int unsigned answered, output int unsigned errors,
+                                   output bit any_in, output bit error_in);
+      longint unsigned cpl_addr;
+      longint unsigned out_addr;
+      int unsigned bag_bytes;
+      int unsigned num_bags;
+      int unsigned code;
+      int unsigned bag;
+      int unsigned k;
+      bit failed;
+      answered = 0;
+      errors = 0;
+      any_in = 1'b0;
+      error_in = 1'b0;
+      k = 0;
+      for (int i = 0; i < mem.wlog_id.size(); i++) begin
+        if (mem.wlog_id[i] != 6'(q) || mem.wlog_addr[i] < q_cpl[q] || mem.wlog_addr[i] >= ring_end) continue;
+        if (emp_model_job(q, k, cpl_addr, out_addr, bag_bytes, num_bags, code, bag) == 0)
+          $fatal(1, "tb: record write %0d of queue %0d has no job in the model", k, q);
+        k++;
+        if (mem.wlog_b_cycle[i] == 0) continue;
+        failed = code != CODE_OK || mem.wlog_resp[i] != AXI_RESP_OKAY;
+        answered++;
+        if (failed) errors++;
+        if (longint'(mem.wlog_b_cycle[i]) >= lo && longint'(mem.wlog_b_cycle[i]) <= hi) begin
+          any_in = 1'b1;
+          if (failed) error_in = 1'b1;
+        end
+      end
+    endfunction
+
+    // CPL_COUNT, the log and IRQ_STATUS may show a completion only once its record has its write
+    // response. Record responses take 600 to 1,200 cycles and one line of the ring fails its
+    // writes, so a count, an entry or a status bit taken at the record's W beat runs ahead of
+    // the responses. IRQ_STATUS is cleared without the model and read up to 300 cycles later.
+    // A bit set then needs a response from 16 cycles before the clear on, and a response from
+    // 16 cycles after the clear to 16 cycles before the read must have set it. The 16 cycles
+    // are the slack we allow between a response and its status bit.
+    task test_cpl_response();
+      localparam int JOBS = 48;
+      desc_t desc;
+      logic [31:0] count;
+      logic [31:0] log_status;
+      logic [31:0] irq_status;
+      logic [47:0] ring_end;
+      longint cleared_at;
+      longint read_at;
+      int unsigned answered;
+      int unsigned errors;
+      int unsigned popped;
+      int unsigned posted;
+      int unsigned polls;
+      int unsigned status_hits;
+      int unsigned error_hits;
+      bit any_early;
+      bit error_early;
+      bit any_late;
+      bit error_late;
+
+      setup_domain(0);
+      setup_slot(0, 0, 64, 64, 16, FMT_BF16);
+      setup_slot(0, 1, 64, 128, 32, FMT_FP32);
+      setup_queue(0, 0, 4);
+      apb_write(qreg(0, QREG_IRQ_ENABLE), (32'd1 << QIRQ_CPL_BIT) | (32'd1 << QIRQ_ERR_BIT), USER);
+      ring_end = q_cpl[0] + 48'(16 << q_log2[0]);
+      mem.write_log = 1'b1;
+      mem.add_write_latency_region(q_cpl[0], 49'(16 << q_log2[0]), 600, 1200);
+      inject_write_error(q_cpl[0] + 48'(64 * urand(4)), 64, AXI_RESP_SLVERR);
+
+      popped = 0;
+      posted = 0;
+      polls = 0;
+      status_hits = 0;
+      error_hits = 0;
+      forever begin
+        // Count and log against the responses seen by now
+        read_reg(qreg(0, QREG_CPL_COUNT), count);
+        read_reg(REG_LOG_STATUS, log_status);
+        record_responses(0, ring_end, 0, 0, answered, errors, any_early, error_early);
+        if (count > answered)
+          $fatal(1, "tb: CPL_COUNT %0d with %0d record responses at cycle %0d", count, answered, mem.cycle);
+        if (log_status[4:0] + popped > errors)
+          $fatal(1, "tb: %0d log entries with %0d failed completions answered at cycle %0d", log_status[4:0] + popped,
+                 errors, mem.cycle);
+
+        // Status bits against the responses around a clear
+        cleared_at = longint'(mem.cycle);
+        apb_write_raw(qreg(0, QREG_IRQ_STATUS), (32'd1 << QIRQ_CPL_BIT) | (32'd1 << QIRQ_ERR_BIT), USER);
+        wait_cycles(urand(300));
+        read_at = longint'(mem.cycle);
+        read_reg(qreg(0, QREG_IRQ_STATUS), irq_status);
+        record_responses(0, ring_end, cleared_at - 16, longint'(mem.cycle), answered, errors, any_early, error_early);
+        record_responses(0, ring_end, cleared_at + 16, read_at - 16, answered, errors, any_late, error_late);
+        if (irq_status[QIRQ_CPL_BIT] && !any_early)
+          $fatal(1, "tb: IRQ_STATUS %h at cycle %0d, cleared at %0d, with no record response since", irq_status,
+                 read_at, cleared_at);
+        if (irq_status[QIRQ_ERR_BIT] && !error_early)
+          $fatal(1, "tb: IRQ_STATUS %h at cycle %0d, cleared at %0d, with no failed completion answered since",
+                 irq_status, read_at, cleared_at);
+        if (!irq_status[QIRQ_CPL_BIT] && any_late)
+          $fatal(1, "tb: IRQ_STATUS %h at cycle %0d, cleared at %0d, misses a record response in between",
+                 irq_status, read_at, cleared_at);
+        if (!irq_status[QIRQ_ERR_BIT] && error_late)
+          $fatal(1, "tb: IRQ_STATUS %h at cycle %0d, cleared at %0d, misses a failed completion in between",
+                 irq_status, read_at, cleared_at);
+        if (irq_status[QIRQ_CPL_BIT]) status_hits++;
+        if (irq_status[QIRQ_ERR_BIT]) error_hits++;
+
+        // Entries leave the log in both, since one queue logs in the same order as the model. The
+        // model runs jobs at the doorbell, so we keep its log short of full by popping early and
+        // posting at most eight jobs ahead.
+        if (log_status[4:0] >= 2) begin
+          for (int i = 0; i < int'(log_status[4:0]); i++) apb_write(REG_LOG_CTRL, 32'd1 << LOG_CTRL_POP_BIT, USER);
+          popped += log_status[4:0];
+        end
+
+        // One more job, every fourth one misaligned
+        if (posted < JOBS) begin
+          if (posted - count < 8) begin
+            random_job(0, urand(2), desc, 3, 6);
+            if (posted % 4 == 3) desc.out_addr = desc.out_addr + 4;
+            post_job(desc);
+            posted++;
+          end
+        end else if (count == JOBS) begin
+          break;
+        end
+        polls++;
+        if (polls > 20000) $fatal(1, "tb: CPL_COUNT stays at %0d of %0d", count, JOBS);
+      end
+      $display("tb: %0d polls, CPL set after a clear in %0d and ERR in %0d, %0d log entries popped", polls,
+               status_hits, error_hits, popped);
+      if (status_hits == 0 || error_hits == 0) $fatal(1, "tb: IRQ_STATUS never rose between a clear and a read");
+
+      // Both start from a cleared IRQ_STATUS for the final compare
+      apb_write(qreg(0, QREG_IRQ_STATUS), 32'h7, USER);
       check_all();
     endtask
