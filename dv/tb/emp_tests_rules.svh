@@ -1,4 +1,4 @@
-// Directed tests of descriptor ranges, offsets, queue disabling and completion order, included in the environment class
+// Descriptor range, offset, disable and completion order tests, included in the environment class
 
     // Small helpers
 
