@@ -128,6 +128,28 @@ the model.
        runs the jobs the block started, and the aborted queue's records,
        outputs and log entries are checked by the abort rules. Everything
        else is compared bit for bit. The log is drained as the run goes.
+   * - ``desc_range``
+     - Descriptor ranges where a narrow sum or product would pass a refused
+       job: outputs of 2\ :sup:`32` bytes and more, a window that ends at
+       2\ :sup:`48`, two windows that meet, index and weight arrays that an
+       empty index array skips, and several failing checks in one descriptor.
+   * - ``offset_edges``
+     - Offsets of -1 and 0x80000000 in int32, above 2\ :sup:`32` and with
+       bit 63 set in int64, empty bags at NUM_INDICES, and an out-of-bounds
+       index ahead of backward offsets.
+   * - ``disable_busy``
+     - ENABLE cleared at a random time with jobs started and descriptors
+       prefetched, eight times. HEAD must not move after the write, started
+       jobs complete as the model runs them, and dropped jobs write nothing.
+       Domain and queue registers are refused until BUSY clears, a doorbell
+       is taken, and the next enable starts at ring slot 0 with PHASE 1.
+   * - ``cpl_response``
+     - 48 jobs on one queue, a quarter of them malformed, with record write
+       responses of 600 to 1,200 cycles and one failing line of the ring.
+       CPL_COUNT and the log count must never run ahead of the record
+       responses seen. IRQ_STATUS is cleared and read up to 300 cycles later,
+       and each bit must be set if and only if a matching response came in
+       between, allowing 16 cycles of slack at both ends.
    * - ``init_states``
      - ``bf16_sum`` from 16 random initial states (Verilator seeds 1 to 16).
        It passes only if every run passes. Every other test starts from the
