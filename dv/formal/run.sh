@@ -9,6 +9,8 @@ mkdir -p "$FORMAL_OUT"
 run_one() {
   local job=$1 task=$2 name=$1
   [ "$task" = - ] && task= || name=${job}_$task
+  # A status left from an earlier run must not count
+  rm -rf "${FORMAL_OUT:?}/$name" "$FORMAL_OUT/$name.time"
   TIMEFORMAT='%R %U %S'
   { time sby -f -j 1 --prefix "$FORMAL_OUT/$job" "$job.sby" $task >"$FORMAL_OUT/$name.log" 2>&1; } \
     2>"$FORMAL_OUT/$name.time"
