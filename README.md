@@ -128,55 +128,48 @@ because the reset net is not buffered before placement, and there is no wire
 load yet, so layout will take some of the slack. Every unit port carries the
 750 ps external budget of `syn/constraints.sdc`, so the worst path of a unit
 often starts or ends at a port, and the register-to-register figure is given
-as well.
+as well. Levels are counted on that register-to-register path. The version is
+the commit whose RTL was synthesized.
 
-| Unit | Cells | RAM macros | Flops | WNS (ps) | Register to register (ps) | Levels | Synthesis time |
-| --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: |
-| emp_regs | 93,633 | 0 | 13,683 | +497.5 | +1,404.4 | 26 | 8.0 min |
-| emp_dfetch | 36,443 | 12 | 2,999 | -4.6 | +655.4 | 28 | 5.4 min |
-| emp_sched | 57,097 | 0 | 5,117 | +528.0 | +1,216.6 | 28 | 3.8 min |
-| emp_idx | | | | | | | stopped at 33 min |
-| emp_rdq | 48,635 | 0 | 6,977 | +452.6 | +1,193.3 | 34 | 3.7 min |
-| emp_rob | 82,560 | 66 | 12,182 | +456.1 | +686.8 | 11 | 4.3 min |
-| emp_cache | 65,364 | 42 | 8,425 | +575.6 | +883.2 | 18 | 5.2 min |
-| emp_deq (hierarchical) | 504,052 | 23 | 25,616 | +585.2 | +1,143.4 | 24 | 23.5 min |
-| emp_red | 267,837 | 160 | 26,381 | +415.7 | +775.0 | 16 | 15.9 min |
-| emp_wr | 53,369 | 31 | 8,415 | +914.2 | +1,153.1 | 27 | 3.0 min |
+| Unit | Cells | RAM macros | Flops | WNS (ps) | Register to register (ps) | Levels | Synthesis time | Command | Version |
+| --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- | --- |
+| emp_regs | 93,633 | 0 | 13,683 | +497.5 | +1,404.4 | 26 | 8.0 min | `make synth SYNTH_TOP=emp_regs` | 1a53010 |
+| emp_abort | 255 | 0 | 64 | +1,621.1 | +2,281.5 | 3 | 0.6 min | `make synth SYNTH_TOP=emp_abort` | 32518d4 |
+| emp_dfetch | 36,446 | 12 | 3,015 | +322.9 | +947.7 | 24 | 3.3 min | `make synth SYNTH_TOP=emp_dfetch` | 9062021 |
+| emp_sched | 57,097 | 0 | 5,117 | +528.0 | +1,216.6 | 28 | 3.8 min | `make synth SYNTH_TOP=emp_sched` | 1a53010 |
+| emp_idx | 522,338 | 23 | 76,013 | +196.5 | +377.7 | 38 | 24.0 min | `make synth SYNTH_TOP=emp_idx SYNTH_HIERARCHICAL=1` | 32518d4 |
+| emp_rdq | 47,135 | 0 | 6,977 | +526.3 | +1,271.4 | 32 | 5.3 min | `make synth SYNTH_TOP=emp_rdq` | 32518d4 |
+| emp_rob | 82,560 | 66 | 12,182 | +456.1 | +686.8 | 11 | 3.8 min | `make synth SYNTH_TOP=emp_rob` | 32518d4 |
+| emp_cache | 66,078 | 42 | 8,497 | +809.1 | +859.0 | 15 | 5.5 min | `make synth SYNTH_TOP=emp_cache` | 32518d4 |
+| emp_deq | 504,052 | 23 | 25,616 | +585.2 | +1,143.4 | 24 | 23.5 min | `make synth SYNTH_TOP=emp_deq SYNTH_HIERARCHICAL=1` | 32518d4 |
+| emp_red | 267,837 | 160 | 26,381 | +415.7 | +775.0 | 43 | 15.9 min | `make synth SYNTH_TOP=emp_red` | 49de70d |
+| emp_wr | 53,369 | 31 | 8,415 | +914.2 | +1,153.1 | 27 | 2.6 min | `make synth SYNTH_TOP=emp_wr` | 32518d4 |
+| emp_fp32_mul | 5,454 | 0 | 187 | +720.6 | +1,211.1 | 32 | 0.8 min | `make synth SYNTH_TOP=emp_fp32_mul` | 32518d4 |
+| emp_fp32_add | 2,244 | 0 | 211 | +1,013.4 | +1,340.2 | 29 | 0.7 min | `make synth SYNTH_TOP=emp_fp32_add` | 32518d4 |
+| emp_fp32_recip | 9,118 | 0 | 1,826 | +1,230.3 | +1,885.3 | 18 | 1.0 min | `make synth SYNTH_TOP=emp_fp32_recip` | 32518d4 |
 
-emp_regs, emp_dfetch, emp_sched, emp_deq and emp_red were synthesized on this version.
-The emp_rdq and emp_cache rows come from the versions before their last
-changes (per-entry registers in emp_rdq, a registered lookup ready in
-emp_cache), and emp_idx was stopped on an earlier version. emp_rob and emp_wr
-have not changed since their runs.
+Every unit and core meets the clock on its own. emp_regs and emp_sched have
+not changed since their runs. The rows of emp_idx, emp_deq and emp_red come
+from the versions before their ready outputs lost the reset gate (929bf50),
+and the emp_idx row also predates the walk change of b061a71.
 
-One unit misses the clock. emp_dfetch misses by 4.6 ps on a path from its
-`abort_q_stop` input, which the unit budget charges 750 ps although it comes
-straight from a flop of emp_abort. Its register-to-register paths have
-+655.4 ps. emp_red used to miss by 2,072.7 ps, because single flops drove the
-address pins of up to 96 RAM macros without buffers. Every RAM bank now has
-its own address and enable flops (design document, RAMs). The worst path of
-emp_red now runs from the `deq_chunk_meta` input to `red_chunk_ready`, and its
-worst register-to-register path (43 levels) from a bank write address flop to
-the alignment stage of an adder lane. emp_idx gets through the coarse passes
-in 7 minutes but was stopped after 33, with 26 minutes spent in ABC. The
-design document explains why mapping emp_top as a whole runs so long.
+emp_idx and emp_deq are synthesized with `SYNTH_HIERARCHICAL=1`, because
+their flat runs did not finish. The flat emp_idx run was stopped after 50
+minutes, most of them in ABC, and on emp_deq ABC was killed after 32 minutes
+with 7.4 GB in use. The hierarchical run keeps every module larger than the
+flow's minimum (the area of 1,000 NAND2 gates on ASAP7) apart and maps the
+modules one at a time in at most 1.5 GB. Constants and logic do not cross a
+kept module, so these two cell counts are higher than flat netlists would
+give. In emp_idx the worst path runs from the `sched_idx_room` input through
+the fetch stage into the line address banks of emp_idx_fill, which also end
+its worst register-to-register path. The worst path of emp_deq runs from
+`row_skip` to the `deq_line_ready` output.
 
-emp_deq holds 64 multipliers and 32 adders, which makes it several times
-larger than any other unit. A flat run was stopped after 32 minutes in ABC,
-with the mapper at 7.4 GB. We therefore synthesize it with `make synth
-SYNTH_TOP=emp_deq SYNTH_HIERARCHICAL=1`, which keeps every core as a module of
-its own and maps them one at a time in 1.5 GB. Constants do not cross a kept
-module boundary, so the INT8 scale multipliers keep their full arrays and the
-cell count is higher than a flat netlist would give. The worst path runs from
-`row_skip` to the `deq_line_ready` output in 29 levels, and the worst
-register-to-register path from the weight pipe into the partial products of a
-weight multiplier. The arithmetic cores alone meet the clock with room:
-
-| Core | Cells | Flops | WNS (ps) | Register to register (ps) | Levels | Synthesis time |
-| --- | ---: | ---: | ---: | ---: | ---: | ---: |
-| emp_fp32_mul | 5,454 | 187 | +720.6 | +1,211.1 | 32 | 0.8 min |
-| emp_fp32_add | 2,244 | 211 | +1,013.4 | +1,340.2 | 29 | 0.7 min |
-| emp_fp32_recip | 9,118 | 1,826 | +1,230.3 | +1,885.3 | 18 | 1.0 min |
+emp_red used to miss by 2,072.7 ps, because single flops drove the address
+pins of up to 96 RAM macros without buffers. Every RAM bank now has its own
+address and enable flops (design document, RAMs), and the worst
+register-to-register path runs from a bank write address flop into the
+alignment stage of an adder lane.
 
 Run times are wall-clock times of `make synth` with two cores on a shared
 machine. We chose the area script after one comparison on emp_dfetch:
@@ -191,15 +184,16 @@ machine. We chose the area script after one comparison on emp_dfetch:
 - emp_top as a whole has not finished synthesis in two attempts. The second
   spent about 105 minutes in the Yosys passes and was killed when the machine
   ran out of memory as it handed the network to ABC, so the figures above are
-  per unit. emp_idx did not finish on its own either, emp_deq finished only
-  with its cores kept as separate modules, and layout has not been run. Timing
-  at 400 MHz is therefore known only for the units in the table and only before
-  placement. Paths between units, such as emp_sched's grant driving
-  `sched_row_pop` into emp_idx's row buffers in the same cycle, are not timed.
-- emp_dfetch misses by 4.6 ps at synthesis on a path from its `abort_q_stop`
-  input under the 750 ps unit input budget. The input comes from a flop of
-  emp_abort, so the path is expected to pass at the top, where it is not yet
-  timed.
+  per unit. emp_idx and emp_deq finished only with their modules kept apart,
+  and layout has not been run. Timing at 400 MHz is therefore known only for
+  the units in the table and only before placement. The design document
+  explains why mapping the whole top runs so long.
+- The unit port budgets do not add up between units. Every unit port leaves
+  750 ps to the outside, so logic on both sides of a port between two units
+  can take 1,750 ps each. Paths between units stay untimed until the top
+  synthesizes, for example `axi_arready` through emp_rdq to `rdq_ctl_ready`
+  and on into emp_sched, emp_deq's `deq_line_ready` into emp_rob, and
+  emp_sched's grant driving `sched_row_pop` into emp_idx's row buffers.
 - Domains whose slots share cached table memory also share its fill latency:
   a request that merges into another domain's fill waits for that fill (review
   finding DR-21). A cache write waits while R beats are written into the same
