@@ -137,7 +137,7 @@ the commit whose RTL was synthesized.
 | emp_abort | 255 | 0 | 64 | +1,621.1 | +2,281.5 | 3 | 0.6 min | `make synth SYNTH_TOP=emp_abort` | 32518d4 |
 | emp_dfetch | 36,446 | 12 | 3,015 | +322.9 | +947.7 | 24 | 3.3 min | `make synth SYNTH_TOP=emp_dfetch` | 9062021 |
 | emp_sched | 57,097 | 0 | 5,117 | +528.0 | +1,216.6 | 28 | 3.8 min | `make synth SYNTH_TOP=emp_sched` | 1a53010 |
-| emp_idx | 522,338 | 23 | 76,013 | +196.5 | +377.7 | 38 | 24.0 min | `make synth SYNTH_TOP=emp_idx SYNTH_HIERARCHICAL=1` | 32518d4 |
+| emp_idx | 521,719 | 23 | 76,013 | +195.4 | +367.7 | 38 | 22.3 min | `make synth SYNTH_TOP=emp_idx SYNTH_HIERARCHICAL=1` | 9062021 |
 | emp_rdq | 47,135 | 0 | 6,977 | +526.3 | +1,271.4 | 32 | 5.3 min | `make synth SYNTH_TOP=emp_rdq` | 32518d4 |
 | emp_rob | 82,560 | 66 | 12,182 | +456.1 | +686.8 | 11 | 3.8 min | `make synth SYNTH_TOP=emp_rob` | 32518d4 |
 | emp_cache | 66,078 | 42 | 8,497 | +809.1 | +859.0 | 15 | 5.5 min | `make synth SYNTH_TOP=emp_cache` | 32518d4 |
@@ -150,8 +150,7 @@ the commit whose RTL was synthesized.
 
 Every unit and core meets the clock on its own. emp_regs and emp_sched have
 not changed since their runs. The rows of emp_idx, emp_deq and emp_red come
-from the versions before their ready outputs lost the reset gate (929bf50),
-and the emp_idx row also predates the walk change of b061a71.
+from the versions before their ready outputs lost the reset gate (929bf50).
 
 emp_idx and emp_deq are synthesized with `SYNTH_HIERARCHICAL=1`, because
 their flat runs did not finish. The flat emp_idx run was stopped after 50
