@@ -111,7 +111,7 @@ Working and covered by the tests of `make test`:
 | Line coverage of rtl/units and rtl/common | 90% | 100.0% (1,536 points) | `make coverage` |
 | Branch coverage | 90% | 100.0% (1,202 points) | `make coverage` |
 | Cover points of the test plan | all hit | 29 of 29 | `make coverage` |
-| Formal proofs | all pass | 5 jobs pass, 2 unbounded, 3 bounded at 8 to 10 cycles | `make formal` |
+| Formal proofs | all pass | 12 tasks pass, 5 unbounded, 4 bounded at 8 to 10 cycles, 3 covers reached | `make formal` |
 | Mutants (deliberate test bugs on copies) | every one killed or proved equivalent, at most 2 waived | 32 run, 31 killed, 1 proved equivalent, none waived | `make mutants` |
 
 The cache line protocol models (`make model`) pass with 92,260 states for the
@@ -201,15 +201,21 @@ machine. We chose the area script after one comparison on emp_dfetch:
   reads only and another domain caches them, which jobs see the error is not
   predicted, so the long random tests give the second domain an empty way mask
   on such a table. `cache_slverr_merge` checks the rule directly.
-- The unit testbench of emp_cache models emp_rob's write ready with the older
-  rule, where an R beat blocks a cache write into its bank in the same cycle.
-  emp_rob now blocks it in the next cycle. The top-level tests use the real
-  emp_rob.
 - The RAM macro models hold their read data between reads, which the design
   relies on. The kit's macros come without models, so this is unchecked.
-- The formal proof of emp_rdq's per-ID order is bounded at 10 cycles, which is
-  too short to reach a second burst on one ID. Only simulation checks it.
+- The formal proof of emp_rdq's per-ID order is unbounded only at a reduced
+  size (four tags, two domains, bursts of up to three beats). At full size it
+  is bounded at 10 cycles, one short of a second burst on one ID, which there
+  only simulation checks.
 - Every test of `make test` starts from the initial state of one seed, except
-  `init_states`, which runs bf16_sum from 16.
+  `init_states`, which runs bf16_sum from 16. The top-level tests were also
+  run by hand on seeds 2 to 6 and the cache tests on seeds 2 to 10, and all
+  passed, but CI does not repeat that.
+- `cpl_response` allows 16 cycles between a record's write response and its
+  IRQ_STATUS bit. The interface gives no bound, so the figure is the test's
+  own choice.
+- Only the unit testbench of emp_dfetch stops a queue in the cycle in which it
+  holds an arbiter grant (the grant is then cancelled). No top-level test
+  reaches that cycle.
 - Verilator counts line coverage only in procedural blocks, so continuous
   assignments are not part of the line figure.
