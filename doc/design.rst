@@ -411,16 +411,16 @@ flops. The behavioural macro models in ``syn/models`` hold their output
 between reads. That must be checked against the real macros before tape-out.
 
 A macro input pin loads a net about ten times as much as a flop input, and
-synthesis inserts no buffer on a net that runs straight from a flop to macro
-pins. In emp_red one group counter used to drive the read address of all 96
-finish buffer macros, and one pipeline register the write address of all 64
-accumulator macros, so a single gate took up to 3,100 ps. We now give every
-bank of both RAMs its own address and enable flops, loaded from the same
-next-state logic, so that no flop drives more than 16 macro pins. The copies
-carry a ``keep`` attribute on their always block, because Yosys ``opt_merge``
-folds identical flops into one and a ``keep`` on the reg alone does not stop
-it. The bound checkers of emp_red and emp_red_fin assert that the copies agree
-in every cycle.
+synthesis buffers no net that runs straight from a flop to macro pins. A
+single set of address flops would drive all 96 finish buffer macros or all 64
+accumulator macros of emp_red, and one gate on such a net takes about
+3,100 ps. emp_red therefore gives every bank of both RAMs its own address and
+enable flops, so that no flop drives more than 16 macro pins. The copies, and
+the registers whose value some of them repeat (``addr_s``, ``group`` and
+``free_ptr``), carry a ``keep`` attribute on their always blocks, because
+Yosys ``opt_merge`` folds identical flops into one and a ``keep`` on the reg
+alone does not stop it. The bound checkers of emp_red and emp_red_fin assert
+in every cycle that each copy holds the value it stands for.
 
 .. list-table::
    :header-rows: 1

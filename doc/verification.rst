@@ -379,6 +379,8 @@ Rows moved so far:
 - M05 re-pointed from emp_abort.v:48 to emp_abort.v:46, the line moved in an edit.
 - M08 re-pointed from emp_dfetch.v:423 to emp_dfetch.v:440, the line moved in two edits.
 - M09 re-pointed from emp_dfetch.v:422 to emp_dfetch.v:439, the line moved in two edits.
+- M08 re-pointed again from emp_dfetch.v:440 to emp_dfetch.v:447, the line moved when a stopping queue began to cancel its fetch grant.
+- M09 re-pointed again from emp_dfetch.v:439 to emp_dfetch.v:446, the line moved when a stopping queue began to cancel its fetch grant.
 - M10 re-pointed from emp_sched.v:638 to emp_sched.v:541, the line moved in a split (emp_sched_cand, emp_sched_ctl) and an edit.
 - M16 re-pointed from emp_rdq.v:193 to emp_rdq.v:198, the line moved in an edit.
 - M18 re-pointed from emp_rdq.v:175 to emp_rdq.v:182, the line moved in an edit.
@@ -392,9 +394,9 @@ Rows moved so far:
 - M28 re-pointed from emp_red.v:636 to emp_red.v:566, the line moved in a split (emp_red_lanes) and an edit.
 - M29 re-pointed from emp_red.v:632 to emp_red.v:562, the line moved in a split (emp_red_lanes) and an edit.
 - M30 re-pointed from emp_red.v:390 to emp_red.v:360, the line moved in a split (emp_red_lanes) and an edit.
-- M28 re-pointed again from emp_red.v:566 to emp_red.v:626, the line moved when the bank write ports got their own flops.
-- M29 re-pointed again from emp_red.v:562 to emp_red.v:622, the line moved when the bank write ports got their own flops.
-- M30 re-pointed again from emp_red.v:360 to emp_red.v:363, the line moved when the bank write ports got their own flops.
+- M28 re-pointed again from emp_red.v:566 to emp_red.v:637, the line moved when the RAM banks got their own address flops.
+- M29 re-pointed again from emp_red.v:562 to emp_red.v:633, the line moved when the RAM banks got their own address flops.
+- M30 re-pointed again from emp_red.v:360 to emp_red.v:374, the line moved when the RAM banks got their own address flops.
 - M32 re-pointed from emp_cache_lookup.v:379 to emp_cache_lookup.v:410, the line moved in an edit.
 - M34 re-pointed from emp_cache_lookup.v:381 to emp_cache_lookup.v:412, the line moved in an edit.
 - M36 re-pointed from emp_cache_lookup.v:158 to emp_cache_lookup.v:159, the line moved in an edit.

@@ -1,19 +1,33 @@
 // Read address copies of the emp_red finish buffer.
 module emp_red_fin_chk (
-    input logic        clk,
-    input logic        rst_n,
-    input logic        read_slot,
-    input logic [5:0]  group,
-    input logic [79:0] buf_raddr,
-    input logic [15:0] buf_select
+    clk,
+    rst_n,
+    read_slot,
+    group,
+    buf_raddr,
+    buf_select
 );
 
+  `include "emp_defs.vh"
+
+  localparam int BUF_ADDR_W = 1 + CHUNK_ID_W;
+  localparam int FIN_SUBS   = CHUNK_W / FIN_W;
+  localparam int BUF_BANKS  = PARTIALS * FIN_SUBS;
+  localparam int SUB_W      = $clog2(FIN_SUBS);
+
+  input logic                            clk;
+  input logic                            rst_n;
+  input logic                            read_slot;
+  input logic [FIN_GROUP_W-1:0]          group;
+  input logic [BUF_BANKS*BUF_ADDR_W-1:0] buf_raddr;
+  input logic [BUF_BANKS-1:0]            buf_select;
+
   // Every bank's copy matches the read slot and group
-  for (genvar bank = 0; bank < 16; bank++) begin : g_bank
+  for (genvar bank = 0; bank < BUF_BANKS; bank++) begin : g_bank
     a_raddr: assert property (@(posedge clk) disable iff (!rst_n)
-        buf_raddr[5*bank +: 5] == {read_slot, group[5:2]});
+        buf_raddr[bank*BUF_ADDR_W +: BUF_ADDR_W] == {read_slot, group[FIN_GROUP_W-1:SUB_W]});
     a_select: assert property (@(posedge clk) disable iff (!rst_n)
-        buf_select[bank] == (group[1:0] == bank % 4));
+        buf_select[bank] == (group[SUB_W-1:0] == bank % FIN_SUBS));
   end
 
 endmodule

@@ -327,7 +327,6 @@ module emp_red (
         seq_s[1]    <= in_seq;
         event_s[1]  <= event_item;
         dslot_s[1]  <= claim_ptr;
-        addr_s[1]   <= {in_part, in_domain, in_index};
         meta_s[1]   <= in_meta;
         data_s1     <= in_data;
         for (stage = 2; stage <= OUT; stage = stage + 1) begin
@@ -338,8 +337,20 @@ module emp_red (
             seq_s[stage]    <= seq_s[stage-1];
             event_s[stage]  <= event_s[stage-1];
             dslot_s[stage]  <= claim_tag[stage-1] ? claim_ptr : dslot_s[stage-1];
-            addr_s[stage]   <= addr_s[stage-1];
             meta_s[stage]   <= meta_s[stage-1];
+        end
+    end
+
+    // Address pipeline
+    // keep holds addr_s apart from the bank write address copies, which
+    // Yosys would otherwise merge with its last stage.
+    integer step;
+
+    (* keep *)
+    always @(posedge clk) begin
+        addr_s[1] <= {in_part, in_domain, in_index};
+        for (step = 2; step <= OUT; step = step + 1) begin
+            addr_s[step] <= addr_s[step-1];
         end
     end
 
@@ -407,6 +418,8 @@ module emp_red (
     wire [PARTIALS-1:0] copy_read = copy_grant[0] | copy_grant[1];
 
     // Slot bookkeeping
+    // keep holds free_ptr apart from the read slot copies in the finisher.
+    (* keep *)
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
             slot_claimed <= {FIN_SLOTS{1'b0}};
@@ -460,6 +473,7 @@ module emp_red (
 
     // Accumulator banks and lanes
     wire                           acc_write = valid_s[OUT] && row_s[OUT];
+    wire [PARTIALS-1:0]            copy_source;
     wire [DOMAIN_W-1:0]            copy_domain [0:PARTIALS-1];
     wire [PTR_W-1:0]               copy_chunk  [0:PARTIALS-1];
     wire [PARTIALS-1:0]            bank_read = lane_read | copy_read;
@@ -470,10 +484,9 @@ module emp_red (
     generate
         for (part = 0; part < PARTIALS; part = part + 1) begin : g_bank
             localparam [1:0] PART_ID = part;
-            wire source = copy_grant[older][part] ? older : newer;
-
-            assign copy_domain[part] = slot_domain[source];
-            assign copy_chunk[part]  = copy_ptr[{source, PART_ID}];
+            assign copy_source[part] = copy_grant[older][part] ? older : newer;
+            assign copy_domain[part] = slot_domain[copy_source[part]];
+            assign copy_chunk[part]  = copy_ptr[{copy_source[part], PART_ID}];
             assign bank_raddr[part*ACC_ADDR_W +: ACC_ADDR_W] = lane_read[part] ?
                                                                {in_domain, in_index} :
                                                                {copy_domain[part], copy_chunk[part][CHUNK_ID_W-1:0]};
@@ -481,10 +494,9 @@ module emp_red (
     endgenerate
 
     // Bank write ports
-    // Each bank gets its own write enable and address flops, loaded a stage
+    // Every bank has its own write enable and address flops, loaded a stage
     // ahead of the adder output, because addr_s alone would drive the pins of
-    // all 64 accumulator macros. keep stops Yosys from merging the address
-    // copies with addr_s.
+    // all 64 accumulator macros. keep stops Yosys from merging the copies.
     wire [PARTIALS-1:0]            bank_we;
     wire [PARTIALS*ACC_ADDR_W-1:0] bank_waddr;
 
@@ -553,14 +565,14 @@ module emp_red (
     always @(posedge clk) begin
         direct_slot <= dslot_s[OUT];
         for (p = 0; p < PARTIALS; p = p + 1) begin
-            copy_slot[p] <= copy_grant[older][p] ? older : newer;
+            copy_slot[p] <= copy_source[p];
         end
     end
 
-    // Each finish buffer bank gets its own write enable and address flops,
-    // loaded with the copy or direct chunk a cycle ahead, so that no net
-    // drives the pins of more than one bank. keep stops Yosys from merging
-    // the copies of a partial.
+    // Finish buffer write ports
+    // Every bank has its own write enable and address flops, loaded with the
+    // copy or direct chunk a cycle ahead, so that no flop drives the pins of
+    // more than one bank. keep stops Yosys from merging the copies.
     wire [BUF_BANKS-1:0]            buf_we;
     wire [BUF_BANKS*BUF_ADDR_W-1:0] buf_waddr;
     wire [PARTIALS*CHUNK_W-1:0]     buf_wdata;
@@ -570,8 +582,7 @@ module emp_red (
         for (part = 0; part < PARTIALS; part = part + 1) begin : g_buf
             localparam [1:0] PART_ID = part;
             wire                  direct_here = direct_next && (part_out == PART_ID);
-            wire                  copy_source = copy_grant[older][part] ? older : newer;
-            wire [BUF_ADDR_W-1:0] copy_addr   = {copy_source, copy_chunk[part][CHUNK_ID_W-1:0]};
+            wire [BUF_ADDR_W-1:0] copy_addr   = {copy_source[part], copy_chunk[part][CHUNK_ID_W-1:0]};
             wire [BUF_ADDR_W-1:0] direct_addr = {dslot_s[OUT], addr_s[OUT][CHUNK_ID_W-1:0]};
 
             for (sub = 0; sub < FIN_SUBS; sub = sub + 1) begin : g_sub

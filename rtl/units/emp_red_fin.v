@@ -30,8 +30,8 @@ module emp_red_fin (
 
     localparam FIN_SLOTS    = 2;
     localparam BUF_ADDR_W   = 1 + CHUNK_ID_W;
-    localparam SUBS         = CHUNK_W / FIN_W;
-    localparam BUF_BANKS    = PARTIALS * SUBS;
+    localparam FIN_SUBS     = CHUNK_W / FIN_W;
+    localparam BUF_BANKS    = PARTIALS * FIN_SUBS;
 
     input  wire                           clk;
     input  wire                           rst_n;
@@ -124,6 +124,8 @@ module emp_red_fin (
     assign event_pop  = issue && issue_last;
     assign free_valid = issue && issue_last && ev_bag;
 
+    // keep holds group apart from the read address copies of the banks
+    (* keep *)
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
             group    <= {FIN_GROUP_W{1'b0}};
@@ -152,9 +154,9 @@ module emp_red_fin (
     genvar sub;
     generate
         for (part = 0; part < PARTIALS; part = part + 1) begin : g_part
-            for (sub = 0; sub < SUBS; sub = sub + 1) begin : g_sub
+            for (sub = 0; sub < FIN_SUBS; sub = sub + 1) begin : g_sub
                 localparam [SUB_W-1:0] SUB_ID = sub;
-                localparam             BANK   = part * SUBS + sub;
+                localparam             BANK   = part * FIN_SUBS + sub;
                 reg [BUF_ADDR_W-1:0] raddr;
                 reg                  select;
 
@@ -236,7 +238,7 @@ module emp_red_fin (
 
     generate
         for (part = 0; part < PARTIALS; part = part + 1) begin : g_word
-            assign part_word[part] = pipe_bag[0] ? buf_rdata[part*SUBS+{{(FP_W-SUB_W){1'b0}}, sub_f1}] : {FIN_W{1'b0}};
+            assign part_word[part] = pipe_bag[0] ? buf_rdata[part*FIN_SUBS+{{(FP_W-SUB_W){1'b0}}, sub_f1}] : {FIN_W{1'b0}};
         end
     endgenerate
 
