@@ -142,15 +142,15 @@ the commit whose RTL was synthesized.
 | emp_rob | 82,560 | 66 | 12,182 | +456.1 | +686.8 | 11 | 3.8 min | `make synth SYNTH_TOP=emp_rob` | 32518d4 |
 | emp_cache | 66,078 | 42 | 8,497 | +809.1 | +859.0 | 15 | 5.5 min | `make synth SYNTH_TOP=emp_cache` | 32518d4 |
 | emp_deq | 504,052 | 23 | 25,616 | +585.2 | +1,143.4 | 24 | 23.5 min | `make synth SYNTH_TOP=emp_deq SYNTH_HIERARCHICAL=1` | 32518d4 |
-| emp_red | 267,837 | 160 | 26,381 | +415.7 | +775.0 | 43 | 15.9 min | `make synth SYNTH_TOP=emp_red` | 49de70d |
+| emp_red | 266,349 | 160 | 26,385 | +409.6 | +732.4 | 42 | 14.3 min | `make synth SYNTH_TOP=emp_red NUM_CORES=1` | 2768cd7 |
 | emp_wr | 53,369 | 31 | 8,415 | +914.2 | +1,153.1 | 27 | 2.6 min | `make synth SYNTH_TOP=emp_wr` | 32518d4 |
 | emp_fp32_mul | 5,454 | 0 | 187 | +720.6 | +1,211.1 | 32 | 0.8 min | `make synth SYNTH_TOP=emp_fp32_mul` | 32518d4 |
 | emp_fp32_add | 2,244 | 0 | 211 | +1,013.4 | +1,340.2 | 29 | 0.7 min | `make synth SYNTH_TOP=emp_fp32_add` | 32518d4 |
 | emp_fp32_recip | 9,118 | 0 | 1,826 | +1,230.3 | +1,885.3 | 18 | 1.0 min | `make synth SYNTH_TOP=emp_fp32_recip` | 32518d4 |
 
 Every unit and core meets the clock on its own. emp_regs and emp_sched have
-not changed since their runs. The rows of emp_idx, emp_deq and emp_red come
-from the versions before their ready outputs lost the reset gate (929bf50).
+not changed since their runs. The rows of emp_idx and emp_deq come from the
+versions before their ready outputs lost the reset gate (929bf50).
 
 emp_idx and emp_deq are synthesized with `SYNTH_HIERARCHICAL=1`, because
 their flat runs did not finish. The flat emp_idx run was stopped after 50
@@ -164,9 +164,9 @@ the fetch stage into the line address banks of emp_idx_fill, which also end
 its worst register-to-register path. The worst path of emp_deq runs from
 `row_skip` to the `deq_line_ready` output.
 
-emp_red used to miss by 2,072.7 ps, because single flops drove the address
-pins of up to 96 RAM macros without buffers. Every RAM bank now has its own
-address and enable flops (design document, RAMs), and the worst
+In emp_red every RAM bank of the accumulator and the finish buffer has its
+own address and enable flops, so no flop drives the pins of more than 16
+macros before placement (design document, RAMs). Its worst
 register-to-register path runs from a bank write address flop into the
 alignment stage of an adder lane.
 
