@@ -394,9 +394,9 @@ Rows moved so far:
 - M28 re-pointed from emp_red.v:636 to emp_red.v:566, the line moved in a split (emp_red_lanes) and an edit.
 - M29 re-pointed from emp_red.v:632 to emp_red.v:562, the line moved in a split (emp_red_lanes) and an edit.
 - M30 re-pointed from emp_red.v:390 to emp_red.v:360, the line moved in a split (emp_red_lanes) and an edit.
-- M28 re-pointed again from emp_red.v:566 to emp_red.v:637, the line moved when the RAM banks got their own address flops.
-- M29 re-pointed again from emp_red.v:562 to emp_red.v:633, the line moved when the RAM banks got their own address flops.
-- M30 re-pointed again from emp_red.v:360 to emp_red.v:374, the line moved when the RAM banks got their own address flops.
+- M28 re-pointed again from emp_red.v:566 to emp_red.v:639, the line moved when the RAM banks got their own address flops.
+- M29 re-pointed again from emp_red.v:562 to emp_red.v:635, the line moved when the RAM banks got their own address flops.
+- M30 re-pointed again from emp_red.v:360 to emp_red.v:376, the line moved when the RAM banks got their own address flops.
 - M32 re-pointed from emp_cache_lookup.v:379 to emp_cache_lookup.v:410, the line moved in an edit.
 - M34 re-pointed from emp_cache_lookup.v:381 to emp_cache_lookup.v:412, the line moved in an edit.
 - M36 re-pointed from emp_cache_lookup.v:158 to emp_cache_lookup.v:159, the line moved in an edit.

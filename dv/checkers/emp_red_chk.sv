@@ -218,7 +218,7 @@ bind emp_red emp_red_chk u_emp_red_chk (
     .copy_grant_slot1 (copy_grant[1]),
     .older           (older),
     .acc_write       (acc_write),
-    .result_addr     (addr_s[OUT]),
+    .result_addr     (result_addr),
     .bank_raddr      (bank_raddr),
     .bank_we         (bank_we),
     .bank_waddr      (bank_waddr),

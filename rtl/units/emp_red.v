@@ -290,7 +290,8 @@ module emp_red (
     reg                  event_s  [1:OUT];
     reg [OUT:1]          direct_s;
     reg                  dslot_s  [1:OUT];
-    reg [FWD_ADDR_W-1:0] addr_s   [1:OUT];
+    reg [FWD_ADDR_W-1:0] addr_s   [1:OUT-1];
+    reg [FWD_ADDR_W-1:0] result_addr;
     reg [RM_W-1:0]       meta_s   [1:OUT];
     reg [CHUNK_W-1:0]    data_s1;
     integer stage;
@@ -342,19 +343,20 @@ module emp_red (
     end
 
     // Address pipeline
-    // keep holds addr_s apart from the bank write address copies, which
-    // Yosys would otherwise merge with its last stage.
+    // The adder output stage is a plain reg, because keep holds it apart from
+    // the bank write address copies only outside an array.
     integer step;
 
     (* keep *)
     always @(posedge clk) begin
         addr_s[1] <= {in_part, in_domain, in_index};
-        for (step = 2; step <= OUT; step = step + 1) begin
+        for (step = 2; step < OUT; step = step + 1) begin
             addr_s[step] <= addr_s[step-1];
         end
+        result_addr <= addr_s[OUT-1];
     end
 
-    wire [1:0] part_out  = addr_s[OUT][FWD_ADDR_W-1:ACC_ADDR_W];
+    wire [1:0] part_out  = result_addr[FWD_ADDR_W-1:ACC_ADDR_W];
     wire [1:0] part_late = addr_s[OUT-1][FWD_ADDR_W-1:ACC_ADDR_W];
 
     // Copy range of the claiming bag
@@ -534,7 +536,7 @@ module emp_red (
         .add_addr     (addr_s[1]),
         .add_data     (data_s1),
         .result_write (acc_write),
-        .result_addr  (addr_s[OUT]),
+        .result_addr  (result_addr),
         .bank_we      (bank_we),
         .bank_waddr   (bank_waddr),
         .bank_read    (bank_read),
@@ -583,7 +585,7 @@ module emp_red (
             localparam [1:0] PART_ID = part;
             wire                  direct_here = direct_next && (part_out == PART_ID);
             wire [BUF_ADDR_W-1:0] copy_addr   = {copy_source[part], copy_chunk[part][CHUNK_ID_W-1:0]};
-            wire [BUF_ADDR_W-1:0] direct_addr = {dslot_s[OUT], addr_s[OUT][CHUNK_ID_W-1:0]};
+            wire [BUF_ADDR_W-1:0] direct_addr = {dslot_s[OUT], result_addr[CHUNK_ID_W-1:0]};
 
             for (sub = 0; sub < FIN_SUBS; sub = sub + 1) begin : g_sub
                 localparam BANK = part * FIN_SUBS + sub;
