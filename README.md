@@ -142,7 +142,7 @@ the commit whose RTL was synthesized.
 | emp_rob | 82,560 | 66 | 12,182 | +456.1 | +686.8 | 11 | 3.8 min | `make synth SYNTH_TOP=emp_rob` | 32518d4 |
 | emp_cache | 66,078 | 42 | 8,497 | +809.1 | +859.0 | 15 | 5.5 min | `make synth SYNTH_TOP=emp_cache` | 32518d4 |
 | emp_deq | 504,052 | 23 | 25,616 | +585.2 | +1,143.4 | 24 | 23.5 min | `make synth SYNTH_TOP=emp_deq SYNTH_HIERARCHICAL=1` | 32518d4 |
-| emp_red | 266,349 | 160 | 26,385 | +409.6 | +732.4 | 42 | 14.3 min | `make synth SYNTH_TOP=emp_red NUM_CORES=1` | 2768cd7 |
+| emp_red | 269,407 | 160 | 26,392 | +472.9 | +911.6 | 39 | 12.6 min | `make synth SYNTH_TOP=emp_red NUM_CORES=1` | 323927d |
 | emp_wr | 53,369 | 31 | 8,415 | +914.2 | +1,153.1 | 27 | 2.6 min | `make synth SYNTH_TOP=emp_wr` | 32518d4 |
 | emp_fp32_mul | 5,454 | 0 | 187 | +720.6 | +1,211.1 | 32 | 0.8 min | `make synth SYNTH_TOP=emp_fp32_mul` | 32518d4 |
 | emp_fp32_add | 2,244 | 0 | 211 | +1,013.4 | +1,340.2 | 29 | 0.7 min | `make synth SYNTH_TOP=emp_fp32_add` | 32518d4 |
@@ -166,9 +166,11 @@ its worst register-to-register path. The worst path of emp_deq runs from
 
 In emp_red every RAM bank of the accumulator and the finish buffer has its
 own address and enable flops, so no flop drives the pins of more than 16
-macros before placement (design document, RAMs). Its worst
-register-to-register path runs from a bank write address flop into the
-alignment stage of an adder lane.
+macros before placement (design document, RAMs). A single flop on the pins
+of all 96 finish buffer macros took about 3,100 ps before buffering. The
+worst path of emp_red runs from the `deq_chunk_meta` input to
+`red_chunk_ready`, and its worst register-to-register path from the read data
+of a finish buffer macro into a finisher adder.
 
 Run times are wall-clock times of `make synth` with two cores on a shared
 machine. We chose the area script after one comparison on emp_dfetch:
