@@ -5,14 +5,16 @@ cd "$(dirname "$0")"
 export FORMAL_OUT=${BUILD:-../../build}/formal
 mkdir -p "$FORMAL_OUT"
 
-# One sby process per task, so FORMAL_JOBS bounds the cores in use
+# One sby process per task, so FORMAL_JOBS bounds the cores in use. Each task
+# gets its own work folder through -d, because with --prefix the tasks of one
+# file share a status database, which breaks when they start together.
 run_one() {
   local job=$1 task=$2 name=$1
   [ "$task" = - ] && task= || name=${job}_$task
   # A status left from an earlier run must not count
   rm -rf "${FORMAL_OUT:?}/$name" "$FORMAL_OUT/$name.time"
   TIMEFORMAT='%R %U %S'
-  { time sby -f -j 1 --prefix "$FORMAL_OUT/$job" "$job.sby" $task >"$FORMAL_OUT/$name.log" 2>&1; } \
+  { time sby -f -j 1 -d "$FORMAL_OUT/$name" "$job.sby" $task >"$FORMAL_OUT/$name.log" 2>&1; } \
     2>"$FORMAL_OUT/$name.time"
 }
 export -f run_one
