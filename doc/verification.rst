@@ -337,8 +337,9 @@ is 90% of each.
 ``make formal`` runs the SymbiYosys proofs described in the design document,
 section "Formal proofs", one task per job slot (``JOBS``). The same properties
 run as assertions in every simulation. The invariants that the induction of
-emp_rdq adds on the unit's internal state are the exception, because they only
-serve the proof.
+emp_rdq adds on the unit's internal state run there too, at full size, apart
+from the pairwise check that no two tags in use share an ID and place and the
+fill order of the proof's own memory model.
 
 ``make mutants`` applies the one-line faults listed in
 ``dv/mutants/table.tsv``, at least 30 and half of them in control logic, each

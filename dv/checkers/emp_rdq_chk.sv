@@ -45,7 +45,15 @@ module emp_rdq_chk #(
     input logic [5:0]          take_id,
     input logic [7:0]          next_tag,
     input logic [7:0]          free_tag,
-    input logic [NUM_IDS-1:0]  id_busy
+    input logic [NUM_TAGS-1:0] tag_free,
+    input logic                next_valid,
+    input logic [1:0]          tag_class [NUM_TAGS],
+    input logic [7:0]          tag_dest  [NUM_TAGS],
+    input logic [7:0]          tag_next  [NUM_TAGS],
+    input logic [NUM_IDS-1:0]  id_busy,
+    input logic [7:0]          id_head   [NUM_IDS],
+    input logic [7:0]          id_tail   [NUM_IDS],
+    input logic [5:0]          id_beat   [NUM_IDS]
 );
 
   logic [NUM_TAGS-1:0] in_use;
@@ -112,17 +120,22 @@ module emp_rdq_chk #(
   localparam logic [1:0] CLASS_STAGE = 2'd1;
   localparam logic [1:0] CLASS_ROB   = 2'd2;
 
-  logic [5:0] rec_id     [NUM_TAGS];
-  logic [1:0] rec_class  [NUM_TAGS];
-  logic [7:0] rec_dest   [NUM_TAGS];
-  logic [7:0] rec_seq    [NUM_TAGS];
-  logic [7:0] issue_seq  [NUM_IDS];
-  logic [7:0] retire_seq [NUM_IDS];
-  logic [5:0] beat_count [NUM_IDS];
-  logic       beat;
-  logic [1:0] take_class;
+  // One bit over the tag width, so that all tags in flight on one ID do not
+  // wrap the count to zero
+  localparam int SEQ_W = $clog2(NUM_TAGS) + 1;
 
-  logic [7:0] beat_seq;
+  logic [5:0]       rec_id     [NUM_TAGS];
+  logic [1:0]       rec_class  [NUM_TAGS];
+  logic [7:0]       rec_dest   [NUM_TAGS];
+  logic [SEQ_W-1:0] rec_seq    [NUM_TAGS];
+  logic [SEQ_W-1:0] issue_seq  [NUM_IDS];
+  logic [SEQ_W-1:0] retire_seq [NUM_IDS];
+  logic [SEQ_W-1:0] ar_seq     [NUM_IDS];
+  logic [5:0]       beat_count [NUM_IDS];
+  logic             beat;
+  logic [1:0]       take_class;
+
+  logic [SEQ_W-1:0] beat_seq;
   logic [5:0] beat_index;
 
   assign beat       = axi_rvalid && axi_rready;
@@ -143,12 +156,14 @@ module emp_rdq_chk #(
     if (!rst_n) begin
       issue_seq  <= '{default: '0};
       retire_seq <= '{default: '0};
+      ar_seq     <= '{default: '0};
       beat_count <= '{default: '0};
     end else begin
-      if (take) issue_seq[take_id] <= issue_seq[take_id] + 8'd1;
+      if (take) issue_seq[take_id] <= issue_seq[take_id] + 1'b1;
+      if (axi_arvalid && axi_arready) ar_seq[axi_arid] <= ar_seq[axi_arid] + 1'b1;
       if (beat) begin
         beat_count[axi_rid] <= axi_rlast ? 6'd0 : beat_count[axi_rid] + 6'd1;
-        if (axi_rlast) retire_seq[axi_rid] <= retire_seq[axi_rid] + 8'd1;
+        if (axi_rlast) retire_seq[axi_rid] <= retire_seq[axi_rid] + 1'b1;
       end
     end
   end
@@ -171,6 +186,91 @@ module emp_rdq_chk #(
       beat |=> !rdq_stage_valid || rdq_stage_line == rec_dest[free_tag] + {2'b00, $past(beat_index)});
   a_route_rob: assert property (@(posedge clk) disable iff (!rst_n)
       beat |=> !rdq_rob_valid || (rdq_rob_tag == free_tag && rdq_rob_last == $past(axi_rlast)));
+
+  // Free bitmap against the tags in use and the prefetched tag
+  logic [NUM_TAGS-1:0] next_held;
+
+  always_comb begin
+    next_held = '0;
+    if (next_valid) next_held[next_tag] = 1'b1;
+  end
+
+  a_free_map: assert property (@(posedge clk) disable iff (!rst_n)
+      in_use == (~tag_free & ~next_held));
+  a_next_reserved: assert property (@(posedge clk) disable iff (!rst_n)
+      next_valid |-> !tag_free[next_tag]);
+
+  // Per-ID lists against the shadow counts. An ID's reads in flight are those
+  // accepted on AR plus the one waiting there, and the memory holds the ones
+  // accepted and not yet retired.
+  logic [NUM_IDS-1:0] id_count_bad;
+  logic [NUM_IDS-1:0] id_busy_bad;
+  logic [NUM_IDS-1:0] id_head_bad;
+  logic [NUM_IDS-1:0] id_tail_bad;
+  logic [NUM_IDS-1:0] id_beat_bad;
+
+  always_comb begin
+    for (int i = 0; i < NUM_IDS; i++) begin
+      logic [SEQ_W-1:0] length;
+      logic [SEQ_W-1:0] waiting;
+
+      length  = issue_seq[i] - retire_seq[i];
+      waiting = SEQ_W'(axi_arvalid && axi_arid == 6'(i));
+      id_count_bad[i] = length > SEQ_W'(NUM_TAGS) || issue_seq[i] != ar_seq[i] + waiting;
+      id_busy_bad[i]  = id_busy[i] != (length != '0);
+      id_head_bad[i]  = id_busy[i] && !(in_use[id_head[i]] && rec_id[id_head[i]] == 6'(i) &&
+                                        rec_seq[id_head[i]] == retire_seq[i]);
+      id_tail_bad[i]  = id_busy[i] && !(in_use[id_tail[i]] && rec_id[id_tail[i]] == 6'(i) &&
+                                        rec_seq[id_tail[i]] == issue_seq[i] - 1'b1);
+      id_beat_bad[i]  = id_beat[i] != beat_count[i];
+    end
+  end
+
+  a_id_count: assert property (@(posedge clk) disable iff (!rst_n) id_count_bad == '0)
+    else $error("emp_rdq: issued reads and AR transfers disagree for IDs %h", id_count_bad);
+  a_id_busy: assert property (@(posedge clk) disable iff (!rst_n) id_busy_bad == '0)
+    else $error("emp_rdq: busy flag wrong for IDs %h", id_busy_bad);
+  a_id_head: assert property (@(posedge clk) disable iff (!rst_n) id_head_bad == '0)
+    else $error("emp_rdq: list head is not the oldest tag for IDs %h", id_head_bad);
+  a_id_tail: assert property (@(posedge clk) disable iff (!rst_n) id_tail_bad == '0)
+    else $error("emp_rdq: list tail is not the newest tag for IDs %h", id_tail_bad);
+  a_id_beat: assert property (@(posedge clk) disable iff (!rst_n) id_beat_bad == '0)
+    else $error("emp_rdq: beat count wrong for IDs %h", id_beat_bad);
+
+  // Every tag in use sits in its ID's list at its place in issue order, or is
+  // the tag whose free is reported in this cycle, one place behind the head.
+  // Tags are not compared in pairs here, because that is 32,640 checks at
+  // full size. The reduced-size proof covers uniqueness.
+  logic [NUM_TAGS-1:0] tag_listed_bad;
+  logic [NUM_TAGS-1:0] tag_record_bad;
+  logic [NUM_TAGS-1:0] tag_link_bad;
+
+  always_comb begin
+    for (int t = 0; t < NUM_TAGS; t++) begin
+      logic [5:0]       owner;
+      logic [SEQ_W-1:0] place;
+      logic [SEQ_W-1:0] length;
+      logic             leaving;
+      logic [7:0]       link;
+
+      owner   = rec_id[t];
+      place   = rec_seq[t] - retire_seq[owner];
+      length  = issue_seq[owner] - retire_seq[owner];
+      leaving = rdq_tag_free_valid && free_tag == 8'(t);
+      link    = tag_next[t];
+      tag_listed_bad[t] = in_use[t] && !(leaving ? place == '1 : place < length);
+      tag_record_bad[t] = in_use[t] && !(tag_class[t] == rec_class[t] && tag_dest[t] == rec_dest[t]);
+      tag_link_bad[t]   = in_use[t] && !leaving && place + 1'b1 < length &&
+                          !(in_use[link] && rec_id[link] == owner && rec_seq[link] == rec_seq[t] + 1'b1);
+    end
+  end
+
+  a_tag_listed: assert property (@(posedge clk) disable iff (!rst_n) tag_listed_bad == '0)
+    else $error("emp_rdq: tags in use outside their ID's list %h", tag_listed_bad);
+  a_tag_record: assert property (@(posedge clk) disable iff (!rst_n) tag_record_bad == '0)
+    else $error("emp_rdq: class or destination changed for tags %h", tag_record_bad);
+  a_tag_link: assert property (@(posedge clk) disable iff (!rst_n) tag_link_bad == '0)
+    else $error("emp_rdq: link does not lead to the next tag for tags %h", tag_link_bad);
 
 endmodule
 
@@ -220,5 +320,13 @@ bind emp_rdq emp_rdq_chk #(
     .take_id            (take_id),
     .next_tag           (next_tag),
     .free_tag           (free_tag),
-    .id_busy            (id_busy)
+    .tag_free           (tag_free),
+    .next_valid         (next_valid),
+    .tag_class          (tag_class),
+    .tag_dest           (tag_dest),
+    .tag_next           (tag_next),
+    .id_busy            (id_busy),
+    .id_head            (id_head),
+    .id_tail            (id_tail),
+    .id_beat            (id_beat)
 );
