@@ -133,10 +133,14 @@ the model.
        job: outputs of 2\ :sup:`32` bytes and more, a window that ends at
        2\ :sup:`48`, two windows that meet, index and weight arrays that an
        empty index array skips, and several failing checks in one descriptor.
+       Index, offset and weight arrays that run past 2\ :sup:`48` must be
+       refused as well, so that a range end cut to 48 bits is caught.
    * - ``offset_edges``
      - Offsets of -1 and 0x80000000 in int32, above 2\ :sup:`32` and with
        bit 63 set in int64, empty bags at NUM_INDICES, and an out-of-bounds
-       index ahead of backward offsets.
+       index ahead of backward offsets. The int32 offsets 0x80000001 and
+       2\ :sup:`24` + 2 would close a legal bag if their sign were taken from
+       a lower bit, and both must be refused.
    * - ``disable_busy``
      - ENABLE cleared at a random time with jobs started and descriptors
        prefetched, eight times. HEAD must not move after the write, started

@@ -248,6 +248,17 @@
       build_job(2, 0, MODE_SUM, 1'b0, 1'b0, 1'b0, lens, rows, desc);
       desc.out_addr = 64'(TOP_BASE + TOP_SIZE - 48'd64);
       post_expect(desc, CODE_BAD_RANGE, "output running 32 bytes past 2^48");
+
+      // Arrays running past 2^48, which an end cut to 48 bits would wrap back into the window
+      build_job(2, 0, MODE_WSUM, 1'b1, 1'b1, 1'b0, lens, rows, desc);
+      desc.index_addr = 64'(TOP_BASE + TOP_SIZE - 48'd16);
+      post_expect(desc, CODE_BAD_RANGE, "int64 indices running 24 bytes past 2^48");
+      build_job(2, 0, MODE_WSUM, 1'b1, 1'b1, 1'b0, lens, rows, desc);
+      desc.offset_addr = 64'(TOP_BASE + TOP_SIZE - 48'd8);
+      post_expect(desc, CODE_BAD_RANGE, "int64 offsets running 24 bytes past 2^48");
+      build_job(2, 0, MODE_WSUM, 1'b1, 1'b1, 1'b0, lens, rows, desc);
+      desc.weight_addr = 64'(TOP_BASE + TOP_SIZE - 48'd8);
+      post_expect(desc, CODE_BAD_RANGE, "weights running 12 bytes past 2^48");
       check_all();
 
       // Domain 3: ranges across the seam of two windows that meet are refused, ranges that end
@@ -310,6 +321,17 @@
       offsets = '{0, 2, 32'h8000_0000, 3};
       write_offsets(desc, offsets);
       post_expect(desc, CODE_BAD_OFFSETS, "int32 offset 0x80000000 closing the second bag", 1);
+
+      // Offsets whose low bits alone would make a legal bag
+      build_job(0, 1, MODE_SUM, 1'b0, 1'b0, 1'b0, lens, rows, desc);
+      offsets = '{0, 1, 32'h8000_0001, 3};
+      write_offsets(desc, offsets);
+      post_expect(desc, CODE_BAD_OFFSETS, "int32 offset 0x80000001 closing the second bag", 1);
+      build_job(0, 1, MODE_SUM, 1'b0, 1'b0, 1'b0, lens, rows, desc);
+      offsets = '{0, 1, 32'h0100_0002, 3};
+      write_offsets(desc, offsets);
+      post_expect(desc, CODE_BAD_OFFSETS, "int32 offset 2^24 + 2 closing the second bag", 1);
+
       build_job(0, 1, MODE_MAX, 1'b0, 1'b0, 1'b1, lens, rows, desc);
       offsets = '{0, 1, 4, 3};
       write_offsets(desc, offsets);
