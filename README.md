@@ -55,7 +55,7 @@ the register map for software is `sw/emp_regs.h`.
 | `bash .ci/run` | What CI runs: installs the Python packages, then `make ci` |
 
 The test command is `make ci` (lint, elab, test, formal, mutants and coverage),
-which took 28 minutes on 8 cores in its last run through `bash .ci/run`.
+which took 27 minutes on 8 cores in its last run through `bash .ci/run`.
 The tools expected on the machine are Verilator 5.052, slang, Yosys with
 `read_slang`, SymbiYosys with yices and bitwuzla, gcc and Python 3 with pip.
 
