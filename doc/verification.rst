@@ -21,8 +21,10 @@ whose binary did not build is not run and fails with the build log, even when
 In simulation an asynchronous reset acts only on a falling edge of ``rst_n``
 or at a clock edge while it is low. The reset synchronizer can start with its
 output already low, and then the units keep their random initial state until
-the first clock edge, so the in-reset rules of the unit checkers start at that
-edge or at an earlier falling edge and hold for every later reset.
+the first clock edge, so the in-reset ready rule of the unit checkers
+(``emp_reset_ready_chk``, used by the emp_idx, emp_red and emp_deq checkers)
+starts at that edge or at an earlier falling edge and holds for every later
+reset.
 
 Top-level tests
 ---------------

@@ -72,14 +72,8 @@ module emp_deq_chk (
   a_no_x:         assert property (@(posedge clk) disable iff (!rst_n)
                                    !$isunknown({deq_line_ready, deq_chunk_valid}));
 
-  // Nothing is accepted in reset, once the reset has reached the flops. A
-  // reset that is low from time zero has no falling edge, so the simulator
-  // keeps the random initial state until the first clock edge.
-  logic reset_applied = 1'b0;
-  always @(posedge clk or negedge rst_n) if (!rst_n) reset_applied <= 1'b1;
-
-  a_no_ready_in_reset: assert property (@(posedge clk) reset_applied && !rst_n |-> !deq_line_ready)
-    else $error("emp_deq: line ready in reset");
+  // Nothing is accepted in reset
+  emp_reset_ready_chk #(.UNIT("emp_deq")) u_reset_ready (.clk(clk), .rst_n(rst_n), .ready(deq_line_ready));
 
 endmodule
 

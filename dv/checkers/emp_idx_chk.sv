@@ -82,16 +82,14 @@ module emp_idx_chk (
     endproperty
     a_land_expected: assert property (p_land_expected);
 
-    // Job intake is closed in reset, once the reset has reached the flops. A
-    // reset that is low from time zero has no falling edge, so the simulator
-    // keeps the random initial state until the first clock edge.
-    logic reset_applied = 1'b0;
-    always @(posedge clk or negedge rst_n) if (!rst_n) reset_applied <= 1'b1;
-
-    property p_no_ready_in_reset;
-        @(posedge clk) reset_applied && !rst_n |-> !idx_job_ready;
-    endproperty
-    a_no_ready_in_reset: assert property (p_no_ready_in_reset);
+    // Job intake is closed in reset
+    emp_reset_ready_chk #(
+        .UNIT ("emp_idx")
+    ) u_reset_ready (
+        .clk  (clk),
+        .rst_n(rst_n),
+        .ready(idx_job_ready)
+    );
 
     // Row heads: pops only with a head, and a head holds until popped
     genvar q;

@@ -173,14 +173,8 @@ module emp_red_chk (
     end
   end
 
-  // Nothing is accepted in reset, once the reset has reached the flops. A
-  // reset that is low from time zero has no falling edge, so the simulator
-  // keeps the random initial state until the first clock edge.
-  logic reset_applied = 1'b0;
-  always @(posedge clk or negedge rst_n) if (!rst_n) reset_applied <= 1'b1;
-
-  a_no_ready_in_reset: assert property (@(posedge clk) reset_applied && !rst_n |-> !red_chunk_ready)
-    else $error("emp_red: ready in reset");
+  // Nothing is accepted in reset
+  emp_reset_ready_chk #(.UNIT("emp_red")) u_reset_ready (.clk(clk), .rst_n(rst_n), .ready(red_chunk_ready));
 
 endmodule
 

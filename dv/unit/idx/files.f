@@ -10,6 +10,7 @@ rtl/units/emp_idx_fetch.v
 rtl/units/emp_idx_fill.v
 rtl/units/emp_idx_out.v
 rtl/units/emp_idx.v
+dv/checkers/emp_reset_chk.sv
 dv/checkers/emp_idx_chk.sv
 dv/checkers/emp_idx_buf_chk.sv
 dv/unit/idx/tb_idx.sv

@@ -7,6 +7,7 @@ rtl/units/emp_red_max.v
 rtl/units/emp_red_lanes.v
 rtl/units/emp_red_fin.v
 rtl/units/emp_red.v
+dv/checkers/emp_reset_chk.sv
 dv/checkers/emp_red_chk.sv
 dv/checkers/emp_red_fin_chk.sv
 dv/unit/red/tb_red.sv
