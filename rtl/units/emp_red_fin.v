@@ -124,6 +124,8 @@ module emp_red_fin (
     assign event_pop  = issue && issue_last;
     assign free_valid = issue && issue_last && ev_bag;
 
+    wire [FIN_GROUP_W-1:0] group_next = !issue ? group : issue_last ? {FIN_GROUP_W{1'b0}} : group + 1'b1;
+
     // keep holds group apart from the read address copies of the banks
     (* keep *)
     always @(posedge clk or negedge rst_n) begin
@@ -131,9 +133,7 @@ module emp_red_fin (
             group    <= {FIN_GROUP_W{1'b0}};
             inflight <= {OUT_CNT_W{1'b0}};
         end else begin
-            if (issue) begin
-                group <= issue_last ? {FIN_GROUP_W{1'b0}} : group + 1'b1;
-            end
+            group <= group_next;
             if (issue && !out_push) begin
                 inflight <= inflight + 1'b1;
             end else if (out_push && !issue) begin
@@ -143,7 +143,6 @@ module emp_red_fin (
     end
 
     // Finish buffer, one bank per partial and group within a chunk
-    wire [FIN_GROUP_W-1:0]          group_next = !issue ? group : issue_last ? {FIN_GROUP_W{1'b0}} : group + 1'b1;
     wire                            slot_next  = read_slot ^ free_valid;
     wire                            buf_read   = issue && ev_bag;
     wire [BUF_BANKS*BUF_ADDR_W-1:0] buf_raddr;
