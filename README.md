@@ -55,7 +55,7 @@ the register map for software is `sw/emp_regs.h`.
 | `bash .ci/run` | What CI runs: installs the Python packages, then `make ci` |
 
 The test command is `make ci` (lint, elab, test, formal, mutants and coverage),
-which took 27 minutes on 8 cores in its last run through `bash .ci/run`.
+which took 25 minutes on 8 cores in its last run through `bash .ci/run`.
 The tools expected on the machine are Verilator 5.052, slang, Yosys with
 `read_slang`, SymbiYosys with yices and bitwuzla, gcc and Python 3 with pip.
 
@@ -109,7 +109,7 @@ Working and covered by the tests of `make test`:
 | Check | Target | Result | Command |
 | --- | --- | --- | --- |
 | Line coverage of rtl/units and rtl/common | 90% | 100.0% (1,542 points) | `make coverage` |
-| Branch coverage | 90% | 100.0% (1,210 points) | `make coverage` |
+| Branch coverage | 90% | 100.0% (1,206 points) | `make coverage` |
 | Cover points of the test plan | all hit | 29 of 29 | `make coverage` |
 | Formal proofs | all pass | 12 tasks pass, 5 unbounded, 4 bounded at 8 to 10 cycles, 3 covers reached | `make formal` |
 | Mutants (deliberate test bugs on copies) | every one killed or proved equivalent, at most 2 waived | 32 run, 31 killed, 1 proved equivalent, none waived | `make mutants` |
