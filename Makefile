@@ -5,6 +5,7 @@ VERILATOR ?= verilator
 JOBS      ?= $(shell nproc)
 SEED      ?= 1
 RTL_F     := rtl/emp_top.f
+RTL_FMT   := $(wildcard rtl/units/*.v rtl/common/*.v rtl/top/*.v rtl/include/*.vh)
 RTL_SRC   := $(wildcard $(shell grep -v "^+" $(RTL_F)) rtl/include/*.vh)
 
 # Verilator's run-once code (constructors, settle, coverage setup) is compiled
@@ -26,10 +27,15 @@ all: lint test elab
 # What CI runs
 ci: lint elab test formal mutants coverage
 
-# Lint: Verilator -Wall and slang on the shipped build
+# Lint: Verilator -Wall and slang on the shipped build, and Verible's
+# formatting of every RTL file under rtl/verible.flags
 lint:
 	$(VERILATOR) --lint-only -Wall -Irtl/include -f $(RTL_F) rtl/lint_waivers.vlt --top-module emp_top
 	slang -q --top emp_top -f $(RTL_F) --error-limit 20
+	@command -v verible-verilog-format >/dev/null || { echo "verible-verilog-format not found"; exit 1; }
+	@unformatted=0; for f in $(RTL_FMT); do \
+	  verible-verilog-format --flagfile=rtl/verible.flags --verify $$f >/dev/null 2>&1 || { echo "not formatted: $$f"; unformatted=1; }; \
+	done; exit $$unformatted
 	@echo "lint clean"
 
 # Yosys elaboration: no latch, loop, undriven or multiply driven net

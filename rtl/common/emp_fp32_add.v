@@ -12,13 +12,13 @@ module emp_fp32_add (
     output wire [31:0] sum
 );
 
-`include "emp_defs.vh"
+    `include "emp_defs.vh"
 
-    localparam EXP_W   = 8;
-    localparam FRAC_W  = 23;
-    localparam MANT_W  = 24;
-    localparam EXT_W   = MANT_W + 3;
-    localparam SUM_W   = EXT_W + 1;
+    localparam EXP_W = 8;
+    localparam FRAC_W = 23;
+    localparam MANT_W = 24;
+    localparam EXT_W = MANT_W + 3;
+    localparam SUM_W = EXT_W + 1;
     localparam SHIFT_W = 5;
     localparam [EXP_W-1:0] EXP_MAX = {EXP_W{1'b1}};
     localparam [SHIFT_W-1:0] ALIGN_MAX = MANT_W + 2;

@@ -12,16 +12,16 @@ module emp_fp32_mul (
     output wire [31:0] prod
 );
 
-`include "emp_defs.vh"
+    `include "emp_defs.vh"
 
-    localparam EXP_W    = 8;
-    localparam FRAC_W   = 23;
-    localparam MANT_W   = 24;
-    localparam HALF_W   = 12;
-    localparam PART_W   = MANT_W + HALF_W;
-    localparam PROD_W   = 2 * MANT_W;
-    localparam SCALE_W  = 11;
-    localparam SHIFT_W  = 6;
+    localparam EXP_W = 8;
+    localparam FRAC_W = 23;
+    localparam MANT_W = 24;
+    localparam HALF_W = 12;
+    localparam PART_W = MANT_W + HALF_W;
+    localparam PROD_W = 2 * MANT_W;
+    localparam SCALE_W = 11;
+    localparam SHIFT_W = 6;
     localparam [EXP_W-1:0] EXP_MAX = {EXP_W{1'b1}};
     localparam [FP_W-1:0] POS_INF = {1'b0, EXP_MAX, {FRAC_W{1'b0}}};
     // Biased exponent of the product is a_exp + b_exp - EXP_OFFSET - leading zeros
@@ -151,7 +151,7 @@ module emp_fp32_mul (
         end else if (inf_s2 || (!zero_s2 && overflow)) begin
             prod_s3 <= {sign_s2, POS_INF[FP_W-2:0]};
         end else if (zero_s2) begin
-            prod_s3 <= {sign_s2, {(FP_W-1){1'b0}}};
+            prod_s3 <= {sign_s2, {(FP_W - 1) {1'b0}}};
         end else begin
             prod_s3 <= {sign_s2, rounded[FP_W-2:0]};
         end

@@ -14,16 +14,16 @@ module emp_fp32_recip #(
     output wire [31:0] recip
 );
 
-`include "emp_defs.vh"
+    `include "emp_defs.vh"
 
-    localparam EXP_W      = 8;
-    localparam FRAC_W     = 23;
-    localparam MANT_W     = 24;
-    localparam REM_W      = MANT_W + 1;
-    localparam SHIFT_W    = 5;
-    localparam QBITS      = MANT_W - 1;
+    localparam EXP_W = 8;
+    localparam FRAC_W = 23;
+    localparam MANT_W = 24;
+    localparam REM_W = MANT_W + 1;
+    localparam SHIFT_W = 5;
+    localparam QBITS = MANT_W - 1;
     localparam CORE_DEPTH = QBITS + 4;
-    localparam PAD_DEPTH  = LATENCY - CORE_DEPTH;
+    localparam PAD_DEPTH = LATENCY - CORE_DEPTH;
     localparam [EXP_W-1:0] EXP_MAX = {EXP_W{1'b1}};
     // Exponent field of 1/len is EXP_BASE plus the leading zeros of len, plus
     // one more when len is a power of two
@@ -137,7 +137,7 @@ module emp_fp32_recip #(
         end else if (pow2_r) begin
             recip_p <= {1'b0, exp_r + 1'b1, {FRAC_W{1'b0}}};
         end else begin
-            recip_p <= {1'b0, exp_r, quot_r} + {{(FP_W-1){1'b0}}, round_up_r};
+            recip_p <= {1'b0, exp_r, quot_r} + {{(FP_W - 1) {1'b0}}, round_up_r};
         end
     end
 

@@ -19,7 +19,7 @@ module emp_ram_1r1w #(
 
 `ifdef EMP_ASAP7_MACROS
     localparam FLOP_MAX_BITS = 4096;
-    localparam USE_MACRO     = (WIDTH * DEPTH > FLOP_MAX_BITS);
+    localparam USE_MACRO = (WIDTH * DEPTH > FLOP_MAX_BITS);
 `else
     localparam USE_MACRO = 0;
 `endif
@@ -27,7 +27,7 @@ module emp_ram_1r1w #(
     // Behavioural array
     generate
         if (!USE_MACRO) begin : g_flop
-            reg [WIDTH-1:0] mem [0:DEPTH-1];
+            reg [WIDTH-1:0] mem[0:DEPTH-1];
 
             always @(posedge clk) begin
                 if (re) begin
@@ -43,13 +43,13 @@ module emp_ram_1r1w #(
 `ifdef EMP_ASAP7_MACROS
     // Tile choice
     // The shallowest macro that covers DEPTH, or 128 words tiled in depth.
-    localparam TILE_DEPTH  = (DEPTH <= 32) ? 32 : (DEPTH <= 64) ? 64 : 128;
-    localparam TILE_WIDTH  = (TILE_DEPTH == 32) ? 46 : 64;
+    localparam TILE_DEPTH = (DEPTH <= 32) ? 32 : (DEPTH <= 64) ? 64 : 128;
+    localparam TILE_WIDTH = (TILE_DEPTH == 32) ? 46 : 64;
     localparam TILE_ADDR_W = (TILE_DEPTH == 32) ? 5 : (TILE_DEPTH == 64) ? 6 : 7;
-    localparam COLS        = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
-    localparam ROWS        = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
-    localparam FULL_W      = COLS * TILE_WIDTH;
-    localparam ROW_W       = (ADDR_W > TILE_ADDR_W) ? ADDR_W - TILE_ADDR_W : 1;
+    localparam COLS = (WIDTH + TILE_WIDTH - 1) / TILE_WIDTH;
+    localparam ROWS = (DEPTH + TILE_DEPTH - 1) / TILE_DEPTH;
+    localparam FULL_W = COLS * TILE_WIDTH;
+    localparam ROW_W = (ADDR_W > TILE_ADDR_W) ? ADDR_W - TILE_ADDR_W : 1;
     localparam FULL_ADDR_W = TILE_ADDR_W + ROW_W;
 
     generate

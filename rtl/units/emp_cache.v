@@ -44,62 +44,62 @@ module emp_cache (
     cache_tag_free_domain
 );
 
-`include "emp_defs.vh"
+    `include "emp_defs.vh"
 
-    input  wire                              clk;
-    input  wire                              rst_n;
+    input wire clk;
+    input wire rst_n;
 
     // Configuration
-    input  wire [NUM_DOMAINS*CACHE_WAYS-1:0] regs_d_way_mask;
-    input  wire [NUM_SLOTS*ADDR_W-1:0]       regs_s_base;
-    input  wire [NUM_SLOTS*ROWS_W-1:0]       regs_s_rows;
-    input  wire [NUM_SLOTS*STRIDE_W-1:0]     regs_s_stride;
-    input  wire [NUM_SLOTS*DIM_W-1:0]        regs_s_dim;
-    input  wire [NUM_SLOTS*FMT_W-1:0]        regs_s_fmt;
-    input  wire [NUM_SLOTS-1:0]              regs_s_inval;
-    output wire [NUM_SLOTS-1:0]              cache_s_inval_pending;
+    input wire [NUM_DOMAINS*CACHE_WAYS-1:0] regs_d_way_mask;
+    input wire [NUM_SLOTS*ADDR_W-1:0] regs_s_base;
+    input wire [NUM_SLOTS*ROWS_W-1:0] regs_s_rows;
+    input wire [NUM_SLOTS*STRIDE_W-1:0] regs_s_stride;
+    input wire [NUM_SLOTS*DIM_W-1:0] regs_s_dim;
+    input wire [NUM_SLOTS*FMT_W-1:0] regs_s_fmt;
+    input wire [NUM_SLOTS-1:0] regs_s_inval;
+    output wire [NUM_SLOTS-1:0] cache_s_inval_pending;
 
     // Lookups
-    input  wire                              rob_lookup_valid;
-    output wire                              cache_lookup_ready;
-    input  wire [DOMAIN_W-1:0]               rob_lookup_domain;
-    input  wire [JSLOT_W-1:0]                rob_lookup_jslot;
-    input  wire [SLOT_W-1:0]                 rob_lookup_slot;
-    input  wire [LINE_ADDR_W-1:0]            rob_lookup_laddr;
-    input  wire [LINE_ID_W-1:0]              rob_lookup_line;
-    input  wire [LINE_ID_W-1:0]              rob_lookup_row;
+    input wire rob_lookup_valid;
+    output wire cache_lookup_ready;
+    input wire [DOMAIN_W-1:0] rob_lookup_domain;
+    input wire [JSLOT_W-1:0] rob_lookup_jslot;
+    input wire [SLOT_W-1:0] rob_lookup_slot;
+    input wire [LINE_ADDR_W-1:0] rob_lookup_laddr;
+    input wire [LINE_ID_W-1:0] rob_lookup_line;
+    input wire [LINE_ID_W-1:0] rob_lookup_row;
 
     // One-beat reads issued by emp_rob
-    output wire                              cache_rd_valid;
-    input  wire                              rob_cache_rd_ready;
-    output wire [DOMAIN_W-1:0]               cache_rd_domain;
-    output wire [LINE_ADDR_W-1:0]            cache_rd_laddr;
-    output wire [LINE_ID_W-1:0]              cache_rd_line;
-    output wire [LINE_ID_W-1:0]              cache_rd_row;
-    output wire                              cache_rd_fill;
-    output wire [MSHR_W-1:0]                 cache_rd_mshr;
+    output wire cache_rd_valid;
+    input wire rob_cache_rd_ready;
+    output wire [DOMAIN_W-1:0] cache_rd_domain;
+    output wire [LINE_ADDR_W-1:0] cache_rd_laddr;
+    output wire [LINE_ID_W-1:0] cache_rd_line;
+    output wire [LINE_ID_W-1:0] cache_rd_row;
+    output wire cache_rd_fill;
+    output wire [MSHR_W-1:0] cache_rd_mshr;
 
     // Fill beats
-    input  wire                              rob_fill_valid;
-    input  wire [MSHR_W-1:0]                 rob_fill_mshr;
-    input  wire                              rob_fill_err;
-    input  wire [LINE_BITS-1:0]              rob_fill_data;
+    input wire rob_fill_valid;
+    input wire [MSHR_W-1:0] rob_fill_mshr;
+    input wire rob_fill_err;
+    input wire [LINE_BITS-1:0] rob_fill_data;
 
     // Writes into reorder lines
-    output wire                              cache_wr_valid;
-    input  wire                              rob_cache_wr_ready;
-    output wire [LINE_ID_W-1:0]              cache_wr_line;
-    output wire [LINE_ID_W-1:0]              cache_wr_row;
-    output wire                              cache_wr_err;
-    output wire [LINE_BITS-1:0]              cache_wr_data;
+    output wire cache_wr_valid;
+    input wire rob_cache_wr_ready;
+    output wire [LINE_ID_W-1:0] cache_wr_line;
+    output wire [LINE_ID_W-1:0] cache_wr_row;
+    output wire cache_wr_err;
+    output wire [LINE_BITS-1:0] cache_wr_data;
 
     // Tag returns
-    output wire                              cache_tag_free_valid;
-    output wire [DOMAIN_W-1:0]               cache_tag_free_domain;
+    output wire cache_tag_free_valid;
+    output wire [DOMAIN_W-1:0] cache_tag_free_domain;
 
     localparam RDQ_DEPTH = 4;
     localparam RDQ_CNT_W = 3;
-    localparam RDQ_W     = DOMAIN_W + LINE_ADDR_W + 2 * LINE_ID_W + 1 + MSHR_W;
+    localparam RDQ_W = DOMAIN_W + LINE_ADDR_W + 2 * LINE_ID_W + 1 + MSHR_W;
 
     // Lookup to MSHR
     wire [LINE_ADDR_W-1:0] s1_laddr;
@@ -174,159 +174,159 @@ module emp_cache (
     wire [NUM_SLOTS-1:0]   inval_now = cache_s_inval_pending | regs_s_inval;
 
     emp_cache_lookup u_lookup (
-        .clk                (clk),
-        .rst_n              (rst_n),
-        .rob_lookup_valid   (rob_lookup_valid),
-        .cache_lookup_ready (cache_lookup_ready),
-        .rob_lookup_domain  (rob_lookup_domain),
-        .rob_lookup_jslot   (rob_lookup_jslot),
-        .rob_lookup_slot    (rob_lookup_slot),
-        .rob_lookup_laddr   (rob_lookup_laddr),
-        .rob_lookup_line    (rob_lookup_line),
-        .rob_lookup_row     (rob_lookup_row),
-        .regs_d_way_mask    (regs_d_way_mask),
-        .inval_now          (inval_now),
-        .s1_laddr           (s1_laddr),
-        .cam_match          (cam_match),
-        .cam_accept         (cam_accept),
-        .cam_accept_id      (cam_accept_id),
-        .cam_accept_index   (cam_accept_index),
-        .free_any           (free_any),
-        .free_id            (free_id),
-        .alloc_valid        (alloc_valid),
-        .alloc_id           (alloc_id),
-        .merge_valid        (merge_valid),
-        .merge_id           (merge_id),
-        .merge_index        (merge_index),
-        .s1_domain          (s1_domain),
-        .s1_jslot           (s1_jslot),
-        .s1_line            (s1_line),
-        .s1_row             (s1_row),
-        .rd_room            (rd_room),
-        .s1_fire            (s1_fire),
-        .s1_rd_valid        (s1_rd_valid),
-        .s1_rd_fill         (s1_rd_fill),
-        .outq_room_lookup   (outq_room_lookup),
-        .s1_reserve         (s1_reserve),
-        .s2_write           (s2_write),
-        .s2_domain          (s2_domain),
-        .s2_line            (s2_line),
-        .s2_row             (s2_row),
-        .s2_data            (s2_data),
-        .engine_hold        (engine_hold),
-        .inst_req           (inst_req),
-        .inst_laddr         (inst_laddr),
-        .inst_mask          (inst_mask),
-        .inst_data          (inst_data),
-        .inst_done          (inst_done),
-        .walk_valid         (walk_valid),
-        .walk_set           (walk_set),
-        .walk_lo            (walk_lo),
-        .walk_hi            (walk_hi),
-        .walk_take          (walk_take)
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .rob_lookup_valid  (rob_lookup_valid),
+        .cache_lookup_ready(cache_lookup_ready),
+        .rob_lookup_domain (rob_lookup_domain),
+        .rob_lookup_jslot  (rob_lookup_jslot),
+        .rob_lookup_slot   (rob_lookup_slot),
+        .rob_lookup_laddr  (rob_lookup_laddr),
+        .rob_lookup_line   (rob_lookup_line),
+        .rob_lookup_row    (rob_lookup_row),
+        .regs_d_way_mask   (regs_d_way_mask),
+        .inval_now         (inval_now),
+        .s1_laddr          (s1_laddr),
+        .cam_match         (cam_match),
+        .cam_accept        (cam_accept),
+        .cam_accept_id     (cam_accept_id),
+        .cam_accept_index  (cam_accept_index),
+        .free_any          (free_any),
+        .free_id           (free_id),
+        .alloc_valid       (alloc_valid),
+        .alloc_id          (alloc_id),
+        .merge_valid       (merge_valid),
+        .merge_id          (merge_id),
+        .merge_index       (merge_index),
+        .s1_domain         (s1_domain),
+        .s1_jslot          (s1_jslot),
+        .s1_line           (s1_line),
+        .s1_row            (s1_row),
+        .rd_room           (rd_room),
+        .s1_fire           (s1_fire),
+        .s1_rd_valid       (s1_rd_valid),
+        .s1_rd_fill        (s1_rd_fill),
+        .outq_room_lookup  (outq_room_lookup),
+        .s1_reserve        (s1_reserve),
+        .s2_write          (s2_write),
+        .s2_domain         (s2_domain),
+        .s2_line           (s2_line),
+        .s2_row            (s2_row),
+        .s2_data           (s2_data),
+        .engine_hold       (engine_hold),
+        .inst_req          (inst_req),
+        .inst_laddr        (inst_laddr),
+        .inst_mask         (inst_mask),
+        .inst_data         (inst_data),
+        .inst_done         (inst_done),
+        .walk_valid        (walk_valid),
+        .walk_set          (walk_set),
+        .walk_lo           (walk_lo),
+        .walk_hi           (walk_hi),
+        .walk_take         (walk_take)
     );
 
     emp_cache_mshr u_mshr (
-        .clk              (clk),
-        .rst_n            (rst_n),
-        .regs_d_way_mask  (regs_d_way_mask),
-        .s1_laddr         (s1_laddr),
-        .cam_match        (cam_match),
-        .cam_accept       (cam_accept),
-        .cam_accept_id    (cam_accept_id),
-        .cam_accept_index (cam_accept_index),
-        .free_any         (free_any),
-        .free_id          (free_id),
-        .alloc_valid      (alloc_valid),
-        .alloc_id         (alloc_id),
-        .merge_valid      (merge_valid),
-        .merge_id         (merge_id),
-        .merge_index      (merge_index),
-        .s1_domain        (s1_domain),
-        .s1_jslot         (s1_jslot),
-        .s1_line          (s1_line),
-        .s1_row           (s1_row),
-        .rob_fill_valid   (rob_fill_valid),
-        .rob_fill_mshr    (rob_fill_mshr),
-        .rob_fill_err     (rob_fill_err),
-        .rob_fill_data    (rob_fill_data),
-        .mark_index       (mark_index),
-        .mark_laddr       (mark_laddr),
-        .mark_busy        (mark_busy),
-        .mark_valid       (mark_valid),
-        .mark_id          (mark_id),
-        .inst_req         (inst_req),
-        .inst_laddr       (inst_laddr),
-        .inst_mask        (inst_mask),
-        .inst_data        (inst_data),
-        .inst_done        (inst_done),
-        .inst_freeze      (inst_freeze),
-        .s1_fire          (s1_fire),
-        .s2_write         (s2_write),
-        .outq_room_engine (outq_room_engine),
-        .rd_room          (rd_room),
-        .engine_hold      (engine_hold),
-        .eng_wr_valid     (eng_wr_valid),
-        .eng_wr_domain    (eng_wr_domain),
-        .eng_wr_line      (eng_wr_line),
-        .eng_wr_row       (eng_wr_row),
-        .eng_wr_err       (eng_wr_err),
-        .eng_wr_data      (eng_wr_data),
-        .eng_rd_valid     (eng_rd_valid),
-        .eng_rd_domain    (eng_rd_domain),
-        .eng_rd_laddr     (eng_rd_laddr),
-        .eng_rd_line      (eng_rd_line),
-        .eng_rd_row       (eng_rd_row)
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .regs_d_way_mask (regs_d_way_mask),
+        .s1_laddr        (s1_laddr),
+        .cam_match       (cam_match),
+        .cam_accept      (cam_accept),
+        .cam_accept_id   (cam_accept_id),
+        .cam_accept_index(cam_accept_index),
+        .free_any        (free_any),
+        .free_id         (free_id),
+        .alloc_valid     (alloc_valid),
+        .alloc_id        (alloc_id),
+        .merge_valid     (merge_valid),
+        .merge_id        (merge_id),
+        .merge_index     (merge_index),
+        .s1_domain       (s1_domain),
+        .s1_jslot        (s1_jslot),
+        .s1_line         (s1_line),
+        .s1_row          (s1_row),
+        .rob_fill_valid  (rob_fill_valid),
+        .rob_fill_mshr   (rob_fill_mshr),
+        .rob_fill_err    (rob_fill_err),
+        .rob_fill_data   (rob_fill_data),
+        .mark_index      (mark_index),
+        .mark_laddr      (mark_laddr),
+        .mark_busy       (mark_busy),
+        .mark_valid      (mark_valid),
+        .mark_id         (mark_id),
+        .inst_req        (inst_req),
+        .inst_laddr      (inst_laddr),
+        .inst_mask       (inst_mask),
+        .inst_data       (inst_data),
+        .inst_done       (inst_done),
+        .inst_freeze     (inst_freeze),
+        .s1_fire         (s1_fire),
+        .s2_write        (s2_write),
+        .outq_room_engine(outq_room_engine),
+        .rd_room         (rd_room),
+        .engine_hold     (engine_hold),
+        .eng_wr_valid    (eng_wr_valid),
+        .eng_wr_domain   (eng_wr_domain),
+        .eng_wr_line     (eng_wr_line),
+        .eng_wr_row      (eng_wr_row),
+        .eng_wr_err      (eng_wr_err),
+        .eng_wr_data     (eng_wr_data),
+        .eng_rd_valid    (eng_rd_valid),
+        .eng_rd_domain   (eng_rd_domain),
+        .eng_rd_laddr    (eng_rd_laddr),
+        .eng_rd_line     (eng_rd_line),
+        .eng_rd_row      (eng_rd_row)
     );
 
     emp_cache_sweep u_sweep (
-        .clk           (clk),
-        .rst_n         (rst_n),
-        .regs_s_base   (regs_s_base),
-        .regs_s_rows   (regs_s_rows),
-        .regs_s_stride (regs_s_stride),
-        .regs_s_dim    (regs_s_dim),
-        .regs_s_fmt    (regs_s_fmt),
-        .regs_s_inval  (regs_s_inval),
-        .pending       (cache_s_inval_pending),
-        .mark_index    (mark_index),
-        .mark_laddr    (mark_laddr),
-        .mark_busy     (mark_busy),
-        .mark_valid    (mark_valid),
-        .mark_id       (mark_id),
-        .walk_valid    (walk_valid),
-        .walk_set      (walk_set),
-        .walk_take     (walk_take),
-        .walk_lo       (walk_lo),
-        .walk_hi       (walk_hi),
-        .inst_freeze   (inst_freeze)
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .regs_s_base  (regs_s_base),
+        .regs_s_rows  (regs_s_rows),
+        .regs_s_stride(regs_s_stride),
+        .regs_s_dim   (regs_s_dim),
+        .regs_s_fmt   (regs_s_fmt),
+        .regs_s_inval (regs_s_inval),
+        .pending      (cache_s_inval_pending),
+        .mark_index   (mark_index),
+        .mark_laddr   (mark_laddr),
+        .mark_busy    (mark_busy),
+        .mark_valid   (mark_valid),
+        .mark_id      (mark_id),
+        .walk_valid   (walk_valid),
+        .walk_set     (walk_set),
+        .walk_take    (walk_take),
+        .walk_lo      (walk_lo),
+        .walk_hi      (walk_hi),
+        .inst_freeze  (inst_freeze)
     );
 
     // Output queues
     // Stage 2 and the engine never write in the same cycle, because the engine
     // waits while stage 2 holds the port.
     emp_cache_outq u_outq (
-        .clk                   (clk),
-        .rst_n                 (rst_n),
-        .lookup_reserve        (s1_reserve),
-        .lookup_domain         (s1_domain),
-        .room_lookup           (outq_room_lookup),
-        .room_engine           (outq_room_engine),
-        .wr_valid              (s2_write || eng_wr_valid),
-        .wr_from_engine        (eng_wr_valid),
-        .wr_domain             (s2_write ? s2_domain : eng_wr_domain),
-        .wr_line               (s2_write ? s2_line : eng_wr_line),
-        .wr_row                (s2_write ? s2_row : eng_wr_row),
-        .wr_err                (!s2_write && eng_wr_err),
-        .wr_data               (s2_write ? s2_data : eng_wr_data),
-        .cache_wr_valid        (cache_wr_valid),
-        .rob_cache_wr_ready    (rob_cache_wr_ready),
-        .cache_wr_line         (cache_wr_line),
-        .cache_wr_row          (cache_wr_row),
-        .cache_wr_err          (cache_wr_err),
-        .cache_wr_data         (cache_wr_data),
-        .cache_tag_free_valid  (cache_tag_free_valid),
-        .cache_tag_free_domain (cache_tag_free_domain)
+        .clk                  (clk),
+        .rst_n                (rst_n),
+        .lookup_reserve       (s1_reserve),
+        .lookup_domain        (s1_domain),
+        .room_lookup          (outq_room_lookup),
+        .room_engine          (outq_room_engine),
+        .wr_valid             (s2_write || eng_wr_valid),
+        .wr_from_engine       (eng_wr_valid),
+        .wr_domain            (s2_write ? s2_domain : eng_wr_domain),
+        .wr_line              (s2_write ? s2_line : eng_wr_line),
+        .wr_row               (s2_write ? s2_row : eng_wr_row),
+        .wr_err               (!s2_write && eng_wr_err),
+        .wr_data              (s2_write ? s2_data : eng_wr_data),
+        .cache_wr_valid       (cache_wr_valid),
+        .rob_cache_wr_ready   (rob_cache_wr_ready),
+        .cache_wr_line        (cache_wr_line),
+        .cache_wr_row         (cache_wr_row),
+        .cache_wr_err         (cache_wr_err),
+        .cache_wr_data        (cache_wr_data),
+        .cache_tag_free_valid (cache_tag_free_valid),
+        .cache_tag_free_domain(cache_tag_free_domain)
     );
 
     // Reads for emp_rob
@@ -337,19 +337,19 @@ module emp_cache (
         {s1_domain, s1_laddr, s1_line, s1_row, s1_rd_fill, s1_rd_fill ? alloc_id : {MSHR_W{1'b0}}};
 
     emp_fifo #(
-        .WIDTH (RDQ_W),
-        .DEPTH (RDQ_DEPTH),
-        .CNT_W (RDQ_CNT_W)
+        .WIDTH(RDQ_W),
+        .DEPTH(RDQ_DEPTH),
+        .CNT_W(RDQ_CNT_W)
     ) u_read_queue (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .in_valid  (s1_rd_valid || eng_rd_valid),
-        .in_ready  (rdq_in_ready),
-        .in_data   (rdq_in),
-        .out_valid (cache_rd_valid),
-        .out_ready (rob_cache_rd_ready),
-        .out_data  ({cache_rd_domain, cache_rd_laddr, cache_rd_line, cache_rd_row, cache_rd_fill, cache_rd_mshr}),
-        .count     (rdq_count)
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (s1_rd_valid || eng_rd_valid),
+        .in_ready (rdq_in_ready),
+        .in_data  (rdq_in),
+        .out_valid(cache_rd_valid),
+        .out_ready(rob_cache_rd_ready),
+        .out_data ({cache_rd_domain, cache_rd_laddr, cache_rd_line, cache_rd_row, cache_rd_fill, cache_rd_mshr}),
+        .count    (rdq_count)
     );
 
 endmodule

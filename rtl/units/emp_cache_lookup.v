@@ -58,76 +58,76 @@ module emp_cache_lookup (
     walk_take
 );
 
-`include "emp_defs.vh"
+    `include "emp_defs.vh"
 
-    input  wire                              clk;
-    input  wire                              rst_n;
+    input wire clk;
+    input wire rst_n;
 
     // Lookups from emp_rob
-    input  wire                              rob_lookup_valid;
-    output wire                              cache_lookup_ready;
-    input  wire [DOMAIN_W-1:0]               rob_lookup_domain;
-    input  wire [JSLOT_W-1:0]                rob_lookup_jslot;
-    input  wire [SLOT_W-1:0]                 rob_lookup_slot;
-    input  wire [LINE_ADDR_W-1:0]            rob_lookup_laddr;
-    input  wire [LINE_ID_W-1:0]              rob_lookup_line;
-    input  wire [LINE_ID_W-1:0]              rob_lookup_row;
+    input wire rob_lookup_valid;
+    output wire cache_lookup_ready;
+    input wire [DOMAIN_W-1:0] rob_lookup_domain;
+    input wire [JSLOT_W-1:0] rob_lookup_jslot;
+    input wire [SLOT_W-1:0] rob_lookup_slot;
+    input wire [LINE_ADDR_W-1:0] rob_lookup_laddr;
+    input wire [LINE_ID_W-1:0] rob_lookup_line;
+    input wire [LINE_ID_W-1:0] rob_lookup_row;
 
-    input  wire [NUM_DOMAINS*CACHE_WAYS-1:0] regs_d_way_mask;
-    input  wire [NUM_SLOTS-1:0]              inval_now;
+    input wire [NUM_DOMAINS*CACHE_WAYS-1:0] regs_d_way_mask;
+    input wire [NUM_SLOTS-1:0] inval_now;
 
     // MSHR table, searched with the stage 1 line address
-    output wire [LINE_ADDR_W-1:0]            s1_laddr;
-    input  wire                              cam_match;
-    input  wire                              cam_accept;
-    input  wire [MSHR_W-1:0]                 cam_accept_id;
-    input  wire [WAITER_W-1:0]               cam_accept_index;
-    input  wire                              free_any;
-    input  wire [MSHR_W-1:0]                 free_id;
+    output wire [LINE_ADDR_W-1:0] s1_laddr;
+    input wire cam_match;
+    input wire cam_accept;
+    input wire [MSHR_W-1:0] cam_accept_id;
+    input wire [WAITER_W-1:0] cam_accept_index;
+    input wire free_any;
+    input wire [MSHR_W-1:0] free_id;
 
-    output wire                              alloc_valid;
-    output wire [MSHR_W-1:0]                 alloc_id;
-    output wire                              merge_valid;
-    output wire [MSHR_W-1:0]                 merge_id;
-    output wire [WAITER_W-1:0]               merge_index;
-    output wire [DOMAIN_W-1:0]               s1_domain;
-    output wire [JSLOT_W-1:0]                s1_jslot;
-    output wire [LINE_ID_W-1:0]              s1_line;
-    output wire [LINE_ID_W-1:0]              s1_row;
+    output wire alloc_valid;
+    output wire [MSHR_W-1:0] alloc_id;
+    output wire merge_valid;
+    output wire [MSHR_W-1:0] merge_id;
+    output wire [WAITER_W-1:0] merge_index;
+    output wire [DOMAIN_W-1:0] s1_domain;
+    output wire [JSLOT_W-1:0] s1_jslot;
+    output wire [LINE_ID_W-1:0] s1_line;
+    output wire [LINE_ID_W-1:0] s1_row;
 
     // Reads for emp_rob
-    input  wire                              rd_room;
-    output wire                              s1_fire;
-    output wire                              s1_rd_valid;
-    output wire                              s1_rd_fill;
+    input wire rd_room;
+    output wire s1_fire;
+    output wire s1_rd_valid;
+    output wire s1_rd_fill;
 
     // Output queues
-    input  wire [NUM_DOMAINS-1:0]            outq_room_lookup;
-    output wire                              s1_reserve;
-    output reg                               s2_write;
-    output reg  [DOMAIN_W-1:0]               s2_domain;
-    output reg  [LINE_ID_W-1:0]              s2_line;
-    output reg  [LINE_ID_W-1:0]              s2_row;
-    output wire [LINE_BITS-1:0]              s2_data;
+    input wire [NUM_DOMAINS-1:0] outq_room_lookup;
+    output wire s1_reserve;
+    output reg s2_write;
+    output reg [DOMAIN_W-1:0] s2_domain;
+    output reg [LINE_ID_W-1:0] s2_line;
+    output reg [LINE_ID_W-1:0] s2_row;
+    output wire [LINE_BITS-1:0] s2_data;
 
-    input  wire                              engine_hold;
+    input wire engine_hold;
 
     // Install of a fill
-    input  wire                              inst_req;
-    input  wire [LINE_ADDR_W-1:0]            inst_laddr;
-    input  wire [CACHE_WAYS-1:0]             inst_mask;
-    input  wire [LINE_BITS-1:0]              inst_data;
-    output wire                              inst_done;
+    input wire inst_req;
+    input wire [LINE_ADDR_W-1:0] inst_laddr;
+    input wire [CACHE_WAYS-1:0] inst_mask;
+    input wire [LINE_BITS-1:0] inst_data;
+    output wire inst_done;
 
     // Invalidation walk
-    input  wire                              walk_valid;
-    input  wire [SET_W-1:0]                  walk_set;
-    input  wire [LINE_ADDR_W-1:0]            walk_lo;
-    input  wire [ADDR_W-1:0]                 walk_hi;
-    output wire                              walk_take;
+    input wire walk_valid;
+    input wire [SET_W-1:0] walk_set;
+    input wire [LINE_ADDR_W-1:0] walk_lo;
+    input wire [ADDR_W-1:0] walk_hi;
+    output wire walk_take;
 
-    localparam LRU_W  = 6;
-    localparam HI_W   = ADDR_W;
+    localparam LRU_W = 6;
+    localparam HI_W = ADDR_W;
 
     genvar g;
 
@@ -166,7 +166,7 @@ module emp_cache_lookup (
 
     // The allowed way that every other allowed way was used after
     function [CACHE_WAYS-1:0] lru_oldest;
-        input [LRU_W-1:0]      lru;
+        input [LRU_W-1:0] lru;
         input [CACHE_WAYS-1:0] mask;
         begin
             lru_oldest[0] = mask[0] && (!mask[1] || !lru[0]) && (!mask[2] || !lru[1]) && (!mask[3] || !lru[2]);
@@ -212,8 +212,7 @@ module emp_cache_lookup (
     wire s1_conflict;
     wire walk_force;
 
-    assign s1_fire = s1_valid && s1_tags_ok && outq_room_lookup[s1_domain_q] && rd_room && !engine_hold &&
-                     !s1_conflict;
+    assign s1_fire = s1_valid && s1_tags_ok && outq_room_lookup[s1_domain_q] && rd_room && !engine_hold && !s1_conflict;
 
     wire s1_stall = s1_valid && !s1_fire;
 
@@ -351,17 +350,17 @@ module emp_cache_lookup (
     generate
         for (g = 0; g < CACHE_WAYS; g = g + 1) begin : g_tag
             emp_ram_1r1w #(
-                .WIDTH  (CACHE_TAG_W),
-                .DEPTH  (CACHE_SETS),
-                .ADDR_W (SET_W)
+                .WIDTH (CACHE_TAG_W),
+                .DEPTH (CACHE_SETS),
+                .ADDR_W(SET_W)
             ) u_tag_ram (
-                .clk   (clk),
-                .re    (tag_re),
-                .raddr (tag_raddr),
-                .rdata (tag_rdata[g]),
-                .we    (inst_we[g]),
-                .waddr (inst_set),
-                .wdata (inst_tag)
+                .clk  (clk),
+                .re   (tag_re),
+                .raddr(tag_raddr),
+                .rdata(tag_rdata[g]),
+                .we   (inst_we[g]),
+                .waddr(inst_set),
+                .wdata(inst_tag)
             );
         end
     endgenerate
@@ -447,23 +446,23 @@ module emp_cache_lookup (
 
     // Data RAMs
 
-    wire [LINE_BITS-1:0] data_rdata [0:CACHE_WAYS-1];
+    wire [LINE_BITS-1:0] data_rdata[0:CACHE_WAYS-1];
 
     generate
         for (g = 0; g < CACHE_WAYS; g = g + 1) begin : g_data
             wire rd = hit_fire && hit_1h[g];
 
             emp_ram_1rw #(
-                .WIDTH  (LINE_BITS),
-                .DEPTH  (CACHE_SETS),
-                .ADDR_W (SET_W)
+                .WIDTH (LINE_BITS),
+                .DEPTH (CACHE_SETS),
+                .ADDR_W(SET_W)
             ) u_data_ram (
-                .clk   (clk),
-                .en    (rd || inst_we[g]),
-                .we    (inst_we[g]),
-                .addr  (inst_we[g] ? inst_set : s1_set),
-                .wdata (inst_data),
-                .rdata (data_rdata[g])
+                .clk  (clk),
+                .en   (rd || inst_we[g]),
+                .we   (inst_we[g]),
+                .addr (inst_we[g] ? inst_set : s1_set),
+                .wdata(inst_data),
+                .rdata(data_rdata[g])
             );
         end
     endgenerate
@@ -532,14 +531,14 @@ module emp_cache_lookup (
                     lru_q[g*LRU_W +: LRU_W]             <= {LRU_W{1'b0}};
                 end else begin
                     if (inst_here) begin
-                        valid_q[g*CACHE_WAYS +: CACHE_WAYS] <= inst_valid_new;
+                        valid_q[g*CACHE_WAYS+:CACHE_WAYS] <= inst_valid_new;
                     end else if (walk_here) begin
-                        valid_q[g*CACHE_WAYS +: CACHE_WAYS] <= walk_valid_new;
+                        valid_q[g*CACHE_WAYS+:CACHE_WAYS] <= walk_valid_new;
                     end
                     if (inst_here) begin
-                        lru_q[g*LRU_W +: LRU_W] <= inst_lru_new;
+                        lru_q[g*LRU_W+:LRU_W] <= inst_lru_new;
                     end else if (hit_here) begin
-                        lru_q[g*LRU_W +: LRU_W] <= hit_lru_new;
+                        lru_q[g*LRU_W+:LRU_W] <= hit_lru_new;
                     end
                 end
             end

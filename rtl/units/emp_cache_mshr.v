@@ -57,80 +57,80 @@ module emp_cache_mshr (
     eng_rd_row
 );
 
-`include "emp_defs.vh"
+    `include "emp_defs.vh"
 
-    input  wire                              clk;
-    input  wire                              rst_n;
+    input wire clk;
+    input wire rst_n;
 
-    input  wire [NUM_DOMAINS*CACHE_WAYS-1:0] regs_d_way_mask;
+    input wire [NUM_DOMAINS*CACHE_WAYS-1:0] regs_d_way_mask;
 
     // Search by the stage 1 line address
-    input  wire [LINE_ADDR_W-1:0]            s1_laddr;
-    output wire                              cam_match;
-    output wire                              cam_accept;
-    output reg  [MSHR_W-1:0]                 cam_accept_id;
-    output reg  [WAITER_W-1:0]               cam_accept_index;
-    output reg                               free_any;
-    output reg  [MSHR_W-1:0]                 free_id;
+    input wire [LINE_ADDR_W-1:0] s1_laddr;
+    output wire cam_match;
+    output wire cam_accept;
+    output reg [MSHR_W-1:0] cam_accept_id;
+    output reg [WAITER_W-1:0] cam_accept_index;
+    output reg free_any;
+    output reg [MSHR_W-1:0] free_id;
 
     // Allocation and merge from stage 1
-    input  wire                              alloc_valid;
-    input  wire [MSHR_W-1:0]                 alloc_id;
-    input  wire                              merge_valid;
-    input  wire [MSHR_W-1:0]                 merge_id;
-    input  wire [WAITER_W-1:0]               merge_index;
-    input  wire [DOMAIN_W-1:0]               s1_domain;
-    input  wire [JSLOT_W-1:0]                s1_jslot;
-    input  wire [LINE_ID_W-1:0]              s1_line;
-    input  wire [LINE_ID_W-1:0]              s1_row;
+    input wire alloc_valid;
+    input wire [MSHR_W-1:0] alloc_id;
+    input wire merge_valid;
+    input wire [MSHR_W-1:0] merge_id;
+    input wire [WAITER_W-1:0] merge_index;
+    input wire [DOMAIN_W-1:0] s1_domain;
+    input wire [JSLOT_W-1:0] s1_jslot;
+    input wire [LINE_ID_W-1:0] s1_line;
+    input wire [LINE_ID_W-1:0] s1_row;
 
     // Fill beats from emp_rob
-    input  wire                              rob_fill_valid;
-    input  wire [MSHR_W-1:0]                 rob_fill_mshr;
-    input  wire                              rob_fill_err;
-    input  wire [LINE_BITS-1:0]              rob_fill_data;
+    input wire rob_fill_valid;
+    input wire [MSHR_W-1:0] rob_fill_mshr;
+    input wire rob_fill_err;
+    input wire [LINE_BITS-1:0] rob_fill_data;
 
     // Invalidation marks
-    input  wire [MSHR_W-1:0]                 mark_index;
-    output wire [LINE_ADDR_W-1:0]            mark_laddr;
-    output wire                              mark_busy;
-    input  wire                              mark_valid;
-    input  wire [MSHR_W-1:0]                 mark_id;
+    input wire [MSHR_W-1:0] mark_index;
+    output wire [LINE_ADDR_W-1:0] mark_laddr;
+    output wire mark_busy;
+    input wire mark_valid;
+    input wire [MSHR_W-1:0] mark_id;
 
     // Install port
-    output wire                              inst_req;
-    output wire [LINE_ADDR_W-1:0]            inst_laddr;
-    output wire [CACHE_WAYS-1:0]             inst_mask;
-    output wire [LINE_BITS-1:0]              inst_data;
-    input  wire                              inst_done;
-    input  wire                              inst_freeze;
+    output wire inst_req;
+    output wire [LINE_ADDR_W-1:0] inst_laddr;
+    output wire [CACHE_WAYS-1:0] inst_mask;
+    output wire [LINE_BITS-1:0] inst_data;
+    input wire inst_done;
+    input wire inst_freeze;
 
     // Shared ports of the lookup pipeline
-    input  wire                              s1_fire;
-    input  wire                              s2_write;
-    input  wire [NUM_DOMAINS-1:0]            outq_room_engine;
-    input  wire                              rd_room;
-    output reg                               engine_hold;
+    input wire s1_fire;
+    input wire s2_write;
+    input wire [NUM_DOMAINS-1:0] outq_room_engine;
+    input wire rd_room;
+    output reg engine_hold;
 
     // Replays and error writes
-    output wire                              eng_wr_valid;
-    output wire [DOMAIN_W-1:0]               eng_wr_domain;
-    output wire [LINE_ID_W-1:0]              eng_wr_line;
-    output wire [LINE_ID_W-1:0]              eng_wr_row;
-    output wire                              eng_wr_err;
-    output wire [LINE_BITS-1:0]              eng_wr_data;
+    output wire eng_wr_valid;
+    output wire [DOMAIN_W-1:0] eng_wr_domain;
+    output wire [LINE_ID_W-1:0] eng_wr_line;
+    output wire [LINE_ID_W-1:0] eng_wr_row;
+    output wire eng_wr_err;
+    output wire [LINE_BITS-1:0] eng_wr_data;
 
     // Uncached re-issue after a failed fill
-    output wire                              eng_rd_valid;
-    output wire [DOMAIN_W-1:0]               eng_rd_domain;
-    output wire [LINE_ADDR_W-1:0]            eng_rd_laddr;
-    output wire [LINE_ID_W-1:0]              eng_rd_line;
-    output wire [LINE_ID_W-1:0]              eng_rd_row;
+    output wire eng_rd_valid;
+    output wire [DOMAIN_W-1:0] eng_rd_domain;
+    output wire [LINE_ADDR_W-1:0] eng_rd_laddr;
+    output wire [LINE_ID_W-1:0] eng_rd_line;
+    output wire [LINE_ID_W-1:0] eng_rd_row;
 
-    localparam WCOUNT_W   = WAITER_W + 1;
+    localparam WCOUNT_W = WAITER_W + 1;
     localparam WAITER_REC = DOMAIN_W + JSLOT_W + 2 * LINE_ID_W;
     localparam SLOT_ADDR_W = MSHR_W + WAITER_W;
-    localparam RQ_CNT_W   = MSHR_W + 1;
+    localparam RQ_CNT_W = MSHR_W + 1;
 
     genvar g;
 
@@ -235,19 +235,19 @@ module emp_cache_mshr (
     wire [RQ_CNT_W-1:0] rq_count;
 
     emp_fifo #(
-        .WIDTH (MSHR_W),
-        .DEPTH (NUM_MSHRS),
-        .CNT_W (RQ_CNT_W)
+        .WIDTH(MSHR_W),
+        .DEPTH(NUM_MSHRS),
+        .CNT_W(RQ_CNT_W)
     ) u_fill_queue (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .in_valid  (rob_fill_valid),
-        .in_ready  (rq_in_ready),
-        .in_data   (rob_fill_mshr),
-        .out_valid (rq_valid),
-        .out_ready (rq_pop),
-        .out_data  (rq_mshr),
-        .count     (rq_count)
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (rob_fill_valid),
+        .in_ready (rq_in_ready),
+        .in_data  (rob_fill_mshr),
+        .out_valid(rq_valid),
+        .out_ready(rq_pop),
+        .out_data (rq_mshr),
+        .count    (rq_count)
     );
 
     // Engine, stage E0 issues one item a cycle and stage E1 carries it out.
@@ -330,31 +330,31 @@ module emp_cache_mshr (
     wire [WAITER_REC-1:0] waiter_rdata;
 
     emp_ram_1r1w #(
-        .WIDTH  (LINE_BITS),
-        .DEPTH  (NUM_MSHRS),
-        .ADDR_W (MSHR_W)
+        .WIDTH (LINE_BITS),
+        .DEPTH (NUM_MSHRS),
+        .ADDR_W(MSHR_W)
     ) u_fill_ram (
-        .clk   (clk),
-        .re    (issue_head),
-        .raddr (rq_mshr),
-        .rdata (fill_rdata),
-        .we    (rob_fill_valid),
-        .waddr (rob_fill_mshr),
-        .wdata (rob_fill_data)
+        .clk  (clk),
+        .re   (issue_head),
+        .raddr(rq_mshr),
+        .rdata(fill_rdata),
+        .we   (rob_fill_valid),
+        .waddr(rob_fill_mshr),
+        .wdata(rob_fill_data)
     );
 
     emp_ram_1r1w #(
-        .WIDTH  (WAITER_REC),
-        .DEPTH  (NUM_MSHRS * MSHR_WAITERS),
-        .ADDR_W (SLOT_ADDR_W)
+        .WIDTH (WAITER_REC),
+        .DEPTH (NUM_MSHRS * MSHR_WAITERS),
+        .ADDR_W(SLOT_ADDR_W)
     ) u_waiter_ram (
-        .clk   (clk),
-        .re    (issue_waiter),
-        .raddr ({cur_mshr, cur_next[WAITER_W-1:0]}),
-        .rdata (waiter_rdata),
-        .we    (merge_valid),
-        .waddr ({merge_id, merge_index}),
-        .wdata ({s1_domain, s1_jslot, s1_line, s1_row})
+        .clk  (clk),
+        .re   (issue_waiter),
+        .raddr({cur_mshr, cur_next[WAITER_W-1:0]}),
+        .rdata(waiter_rdata),
+        .we   (merge_valid),
+        .waddr({merge_id, merge_index}),
+        .wdata({s1_domain, s1_jslot, s1_line, s1_row})
     );
 
     // Stage E1
@@ -448,7 +448,7 @@ module emp_cache_mshr (
                         installed[g] <= 1'b1;
                     end
                     if (merge_here) begin
-                        count[g*WCOUNT_W +: WCOUNT_W] <= count[g*WCOUNT_W +: WCOUNT_W] + 1'b1;
+                        count[g*WCOUNT_W+:WCOUNT_W] <= count[g*WCOUNT_W+:WCOUNT_W] + 1'b1;
                     end
                 end
             end

@@ -25,43 +25,43 @@ module emp_cache_outq (
     cache_tag_free_domain
 );
 
-`include "emp_defs.vh"
+    `include "emp_defs.vh"
 
-    input  wire                   clk;
-    input  wire                   rst_n;
+    input wire clk;
+    input wire rst_n;
 
     // Reservations
-    input  wire                   lookup_reserve;
-    input  wire [DOMAIN_W-1:0]    lookup_domain;
+    input wire lookup_reserve;
+    input wire [DOMAIN_W-1:0] lookup_domain;
     output wire [NUM_DOMAINS-1:0] room_lookup;
     output wire [NUM_DOMAINS-1:0] room_engine;
 
     // Writes, each with its place reserved
-    input  wire                   wr_valid;
-    input  wire                   wr_from_engine;
-    input  wire [DOMAIN_W-1:0]    wr_domain;
-    input  wire [LINE_ID_W-1:0]   wr_line;
-    input  wire [LINE_ID_W-1:0]   wr_row;
-    input  wire                   wr_err;
-    input  wire [LINE_BITS-1:0]   wr_data;
+    input wire wr_valid;
+    input wire wr_from_engine;
+    input wire [DOMAIN_W-1:0] wr_domain;
+    input wire [LINE_ID_W-1:0] wr_line;
+    input wire [LINE_ID_W-1:0] wr_row;
+    input wire wr_err;
+    input wire [LINE_BITS-1:0] wr_data;
 
     // Writes into reorder lines
-    output reg                    cache_wr_valid;
-    input  wire                   rob_cache_wr_ready;
-    output reg  [LINE_ID_W-1:0]   cache_wr_line;
-    output reg  [LINE_ID_W-1:0]   cache_wr_row;
-    output reg                    cache_wr_err;
-    output wire [LINE_BITS-1:0]   cache_wr_data;
+    output reg cache_wr_valid;
+    input wire rob_cache_wr_ready;
+    output reg [LINE_ID_W-1:0] cache_wr_line;
+    output reg [LINE_ID_W-1:0] cache_wr_row;
+    output reg cache_wr_err;
+    output wire [LINE_BITS-1:0] cache_wr_data;
 
-    output reg                    cache_tag_free_valid;
-    output reg  [DOMAIN_W-1:0]    cache_tag_free_domain;
+    output reg cache_tag_free_valid;
+    output reg [DOMAIN_W-1:0] cache_tag_free_domain;
 
-    localparam DEPTH      = 4;
-    localparam PTR_W      = 2;
-    localparam CNT_W      = 3;
-    localparam ENTRIES    = NUM_DOMAINS * DEPTH;
-    localparam ENTRY_W    = DOMAIN_W + PTR_W;
-    localparam META_W     = 2 * LINE_ID_W + 1;
+    localparam DEPTH = 4;
+    localparam PTR_W = 2;
+    localparam CNT_W = 3;
+    localparam ENTRIES = NUM_DOMAINS * DEPTH;
+    localparam ENTRY_W = DOMAIN_W + PTR_W;
+    localparam META_W = 2 * LINE_ID_W + 1;
 
     genvar g;
 
@@ -86,14 +86,14 @@ module emp_cache_outq (
     wire load = any && (!cache_wr_valid || take);
 
     emp_rr_arb #(
-        .N (NUM_DOMAINS)
+        .N(NUM_DOMAINS)
     ) u_domain_arb (
-        .clk     (clk),
-        .rst_n   (rst_n),
-        .req     (has_data),
-        .advance (load),
-        .grant   (grant),
-        .any     (any)
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .req    (has_data),
+        .advance(load),
+        .grant  (grant),
+        .any    (any)
     );
 
     reg [DOMAIN_W-1:0] grant_domain;
@@ -115,17 +115,17 @@ module emp_cache_outq (
     // Line data
 
     emp_ram_1r1w #(
-        .WIDTH  (LINE_BITS),
-        .DEPTH  (ENTRIES),
-        .ADDR_W (ENTRY_W)
+        .WIDTH (LINE_BITS),
+        .DEPTH (ENTRIES),
+        .ADDR_W(ENTRY_W)
     ) u_data_ram (
-        .clk   (clk),
-        .re    (load),
-        .raddr (rd_entry),
-        .rdata (cache_wr_data),
-        .we    (wr_valid),
-        .waddr (wr_entry),
-        .wdata (wr_data)
+        .clk  (clk),
+        .re   (load),
+        .raddr(rd_entry),
+        .rdata(cache_wr_data),
+        .we   (wr_valid),
+        .waddr(wr_entry),
+        .wdata(wr_data)
     );
 
     always @(posedge clk) begin : b_meta
@@ -133,7 +133,7 @@ module emp_cache_outq (
 
         for (i = 0; i < ENTRIES; i = i + 1) begin
             if (wr_valid && wr_entry == i[ENTRY_W-1:0]) begin
-                meta[i*META_W +: META_W] <= {wr_line, wr_row, wr_err};
+                meta[i*META_W+:META_W] <= {wr_line, wr_row, wr_err};
             end
         end
     end
@@ -192,15 +192,15 @@ module emp_cache_outq (
                                                   {{(CNT_W-1){1'b0}}, rsv_engine} -
                                                   {{(CNT_W-1){1'b0}}, read};
                     if (written && !read) begin
-                        ready_cnt[g*CNT_W +: CNT_W] <= ready_cnt[g*CNT_W +: CNT_W] + 1'b1;
+                        ready_cnt[g*CNT_W+:CNT_W] <= ready_cnt[g*CNT_W+:CNT_W] + 1'b1;
                     end else if (read && !written) begin
-                        ready_cnt[g*CNT_W +: CNT_W] <= ready_cnt[g*CNT_W +: CNT_W] - 1'b1;
+                        ready_cnt[g*CNT_W+:CNT_W] <= ready_cnt[g*CNT_W+:CNT_W] - 1'b1;
                     end
                     if (written) begin
-                        wr_ptr[g*PTR_W +: PTR_W] <= wr_ptr[g*PTR_W +: PTR_W] + 1'b1;
+                        wr_ptr[g*PTR_W+:PTR_W] <= wr_ptr[g*PTR_W+:PTR_W] + 1'b1;
                     end
                     if (read) begin
-                        rd_ptr[g*PTR_W +: PTR_W] <= rd_ptr[g*PTR_W +: PTR_W] + 1'b1;
+                        rd_ptr[g*PTR_W+:PTR_W] <= rd_ptr[g*PTR_W+:PTR_W] + 1'b1;
                     end
                 end
             end

@@ -27,50 +27,50 @@ module emp_cache_sweep (
     inst_freeze
 );
 
-`include "emp_defs.vh"
+    `include "emp_defs.vh"
 
-    input  wire                          clk;
-    input  wire                          rst_n;
+    input wire clk;
+    input wire rst_n;
 
-    input  wire [NUM_SLOTS*ADDR_W-1:0]   regs_s_base;
-    input  wire [NUM_SLOTS*ROWS_W-1:0]   regs_s_rows;
-    input  wire [NUM_SLOTS*STRIDE_W-1:0] regs_s_stride;
-    input  wire [NUM_SLOTS*DIM_W-1:0]    regs_s_dim;
-    input  wire [NUM_SLOTS*FMT_W-1:0]    regs_s_fmt;
-    input  wire [NUM_SLOTS-1:0]          regs_s_inval;
-    output reg  [NUM_SLOTS-1:0]          pending;
+    input wire [NUM_SLOTS*ADDR_W-1:0] regs_s_base;
+    input wire [NUM_SLOTS*ROWS_W-1:0] regs_s_rows;
+    input wire [NUM_SLOTS*STRIDE_W-1:0] regs_s_stride;
+    input wire [NUM_SLOTS*DIM_W-1:0] regs_s_dim;
+    input wire [NUM_SLOTS*FMT_W-1:0] regs_s_fmt;
+    input wire [NUM_SLOTS-1:0] regs_s_inval;
+    output reg [NUM_SLOTS-1:0] pending;
 
     // MSHR marks
-    output reg  [MSHR_W-1:0]             mark_index;
-    input  wire [LINE_ADDR_W-1:0]        mark_laddr;
-    input  wire                          mark_busy;
-    output reg                           mark_valid;
-    output reg  [MSHR_W-1:0]             mark_id;
+    output reg [MSHR_W-1:0] mark_index;
+    input wire [LINE_ADDR_W-1:0] mark_laddr;
+    input wire mark_busy;
+    output reg mark_valid;
+    output reg [MSHR_W-1:0] mark_id;
 
     // Set walk
-    output wire                          walk_valid;
-    output reg  [SET_W-1:0]              walk_set;
-    input  wire                          walk_take;
-    output reg  [LINE_ADDR_W-1:0]        walk_lo;
-    output reg  [ADDR_W-1:0]             walk_hi;
-    output wire                          inst_freeze;
+    output wire walk_valid;
+    output reg [SET_W-1:0] walk_set;
+    input wire walk_take;
+    output reg [LINE_ADDR_W-1:0] walk_lo;
+    output reg [ADDR_W-1:0] walk_hi;
+    output wire inst_freeze;
 
-    localparam PROD_W     = ROWS_W + STRIDE_W;
-    localparam END_W      = PROD_W + 2;
-    localparam HI_W       = END_W - LINE_OFS_W;
-    localparam ROWB_W     = DIM_W + 3;
+    localparam PROD_W = ROWS_W + STRIDE_W;
+    localparam END_W = PROD_W + 2;
+    localparam HI_W = END_W - LINE_OFS_W;
+    localparam ROWB_W = DIM_W + 3;
 
     // Sweep states
-    localparam ST_W       = 3;
-    localparam ST_IDLE    = 3'd0;
-    localparam ST_MUL     = 3'd1;
-    localparam ST_END     = 3'd2;
-    localparam ST_BOUNDS  = 3'd3;
-    localparam ST_WALK    = 3'd4;
-    localparam ST_DONE    = 3'd5;
+    localparam ST_W = 3;
+    localparam ST_IDLE = 3'd0;
+    localparam ST_MUL = 3'd1;
+    localparam ST_END = 3'd2;
+    localparam ST_BOUNDS = 3'd3;
+    localparam ST_WALK = 3'd4;
+    localparam ST_DONE = 3'd5;
 
     // Cycles from the last MSHR read to its mark being seen by the installs
-    localparam MARK_TAIL  = 3;
+    localparam MARK_TAIL = 3;
 
     reg  [ST_W-1:0]      state;
     reg  [SLOT_ID_W-1:0] slot;
@@ -91,14 +91,14 @@ module emp_cache_sweep (
     wire                 start = (state == ST_IDLE) && slot_any;
 
     emp_rr_arb #(
-        .N (NUM_SLOTS)
+        .N(NUM_SLOTS)
     ) u_slot_arb (
-        .clk     (clk),
-        .rst_n   (rst_n),
-        .req     (pending),
-        .advance (start),
-        .grant   (slot_grant),
-        .any     (slot_any)
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .req    (pending),
+        .advance(start),
+        .grant  (slot_grant),
+        .any    (slot_any)
     );
 
     reg [SLOT_ID_W-1:0] pick_slot;
@@ -280,8 +280,7 @@ module emp_cache_sweep (
         end
     end
 
-    wire [NUM_SLOTS-1:0] finished = (done && !again) ? ({{(NUM_SLOTS-1){1'b0}}, 1'b1} << slot) :
-                                                        {NUM_SLOTS{1'b0}};
+    wire [NUM_SLOTS-1:0] finished = (done && !again) ? ({{(NUM_SLOTS - 1) {1'b0}}, 1'b1} << slot) : {NUM_SLOTS{1'b0}};
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin

@@ -23,45 +23,45 @@ module emp_deq (
     deq_chunk_last
 );
 
-`include "emp_defs.vh"
+    `include "emp_defs.vh"
 
-    input  wire                  clk;
-    input  wire                  rst_n;
+    input wire clk;
+    input wire rst_n;
 
     // Lines from emp_rob
-    input  wire                  rob_line_valid;
-    output wire                  deq_line_ready;
-    input  wire [LINE_BITS-1:0]  rob_line_data;
-    input  wire [RM_W-1:0]       rob_line_meta;
-    input  wire                  rob_line_first;
-    input  wire                  rob_line_last;
-    input  wire                  rob_line_sb;
+    input wire rob_line_valid;
+    output wire deq_line_ready;
+    input wire [LINE_BITS-1:0] rob_line_data;
+    input wire [RM_W-1:0] rob_line_meta;
+    input wire rob_line_first;
+    input wire rob_line_last;
+    input wire rob_line_sb;
 
     // Chunks to emp_red
-    output wire                  deq_chunk_valid;
-    input  wire                  red_chunk_ready;
-    output wire [CHUNK_W-1:0]    deq_chunk_data;
-    output wire [RM_W-1:0]       deq_chunk_meta;
+    output wire deq_chunk_valid;
+    input wire red_chunk_ready;
+    output wire [CHUNK_W-1:0] deq_chunk_data;
+    output wire [RM_W-1:0] deq_chunk_meta;
     output wire [CHUNK_ID_W-1:0] deq_chunk_index;
-    output wire                  deq_chunk_last;
+    output wire deq_chunk_last;
 
-    localparam HALF_LANES   = LANES / 2;
-    localparam WIN_W        = 6;
-    localparam OPS_W        = 5;
-    localparam LANE_CNT_W   = 6;
-    localparam SKIP_W       = 4;
-    localparam CHUNK_SHIFT  = 5;
-    localparam BUF_DEPTH    = 16;
-    localparam BUF_PTR_W    = 4;
-    localparam BUF_CNT_W    = 5;
-    localparam SIDE_W       = RM_W + CHUNK_ID_W + 1 + LANE_CNT_W;
-    localparam MUL_LATENCY  = 3;
-    localparam ADD_LATENCY  = 4;
+    localparam HALF_LANES = LANES / 2;
+    localparam WIN_W = 6;
+    localparam OPS_W = 5;
+    localparam LANE_CNT_W = 6;
+    localparam SKIP_W = 4;
+    localparam CHUNK_SHIFT = 5;
+    localparam BUF_DEPTH = 16;
+    localparam BUF_PTR_W = 4;
+    localparam BUF_CNT_W = 5;
+    localparam SIDE_W = RM_W + CHUNK_ID_W + 1 + LANE_CNT_W;
+    localparam MUL_LATENCY = 3;
+    localparam ADD_LATENCY = 4;
     localparam INT8_ZERO_BITS = 16;
 
-    localparam [FP_W-1:0] FP32_ONE      = 32'h3F80_0000;
+    localparam [FP_W-1:0] FP32_ONE = 32'h3F80_0000;
     localparam [FP_W-1:0] FP32_NEG_ZERO = 32'h8000_0000;
-    localparam [FP_W-1:0] FP32_POS_INF  = 32'h7F80_0000;
+    localparam [FP_W-1:0] FP32_POS_INF = 32'h7F80_0000;
 
     genvar g;
 
@@ -320,7 +320,7 @@ module emp_deq (
         if (op_go) begin
             for (i = 0; i < LANES; i = i + 1) begin
                 if (is_marker || is_zero) begin
-                    x_lanes[i*FP_W +: FP_W] <= {FP_W{1'b0}};
+                    x_lanes[i*FP_W+:FP_W] <= {FP_W{1'b0}};
                 end else begin
                     case (row_fmt)
                         FMT_FP16: x_lanes[i*FP_W +: FP_W] <= widen_fp16(window[i*16 +: 16]);
@@ -328,7 +328,7 @@ module emp_deq (
                         FMT_INT8: x_lanes[i*FP_W +: FP_W] <= int8_to_fp32(window[(op_sub ? LANES * 8 : 0) + i*8 +: 8]);
                         default: begin
                             if ((i >= HALF_LANES) == op_window[0]) begin
-                                x_lanes[i*FP_W +: FP_W] <= window[(i % HALF_LANES)*FP_W +: FP_W];
+                                x_lanes[i*FP_W+:FP_W] <= window[(i%HALF_LANES)*FP_W+:FP_W];
                             end
                         end
                     endcase
@@ -372,33 +372,33 @@ module emp_deq (
             wire [FP_W-1:0] scale_b = x_int8 ? x_scale : lane_x;
 
             emp_fp32_mul u_scale (
-                .clk       (clk),
-                .rst_n     (rst_n),
-                .in_valid  (x_valid),
-                .a         (scale_a),
-                .b         (scale_b),
-                .out_valid (scaled_valid[g]),
-                .prod      (scaled[g*FP_W +: FP_W])
+                .clk      (clk),
+                .rst_n    (rst_n),
+                .in_valid (x_valid),
+                .a        (scale_a),
+                .b        (scale_b),
+                .out_valid(scaled_valid[g]),
+                .prod     (scaled[g*FP_W+:FP_W])
             );
 
             emp_fp32_add u_bias (
-                .clk       (clk),
-                .rst_n     (rst_n),
-                .in_valid  (scaled_valid[g]),
-                .a         (scaled[g*FP_W +: FP_W]),
-                .b         (add_b),
-                .out_valid (biased_valid[g]),
-                .sum       (biased[g*FP_W +: FP_W])
+                .clk      (clk),
+                .rst_n    (rst_n),
+                .in_valid (scaled_valid[g]),
+                .a        (scaled[g*FP_W+:FP_W]),
+                .b        (add_b),
+                .out_valid(biased_valid[g]),
+                .sum      (biased[g*FP_W+:FP_W])
             );
 
             emp_fp32_mul u_weight (
-                .clk       (clk),
-                .rst_n     (rst_n),
-                .in_valid  (biased_valid[g]),
-                .a         (biased[g*FP_W +: FP_W]),
-                .b         (weight_b),
-                .out_valid (weighted_valid[g]),
-                .prod      (weighted[g*FP_W +: FP_W])
+                .clk      (clk),
+                .rst_n    (rst_n),
+                .in_valid (biased_valid[g]),
+                .a        (biased[g*FP_W+:FP_W]),
+                .b        (weight_b),
+                .out_valid(weighted_valid[g]),
+                .prod     (weighted[g*FP_W+:FP_W])
             );
         end
     endgenerate
@@ -471,29 +471,29 @@ module emp_deq (
 
         for (i = 0; i < BUF_DEPTH; i = i + 1) begin
             if (alloc && (alloc_ptr == i[BUF_PTR_W-1:0])) begin
-                side_mem[i*SIDE_W +: SIDE_W] <= {hold_meta, op_chunk, op_last_chunk, op_lanes};
+                side_mem[i*SIDE_W+:SIDE_W] <= {hold_meta, op_chunk, op_last_chunk, op_lanes};
             end
         end
         if (read_go) begin
-            out_side <= side_mem[read_ptr*SIDE_W +: SIDE_W];
+            out_side <= side_mem[read_ptr*SIDE_W+:SIDE_W];
         end
     end
 
     emp_ram_1r1w #(
-        .WIDTH  (CHUNK_W),
-        .DEPTH  (BUF_DEPTH),
-        .ADDR_W (BUF_PTR_W)
+        .WIDTH (CHUNK_W),
+        .DEPTH (BUF_DEPTH),
+        .ADDR_W(BUF_PTR_W)
     ) u_out_ram (
-        .clk   (clk),
-        .re    (read_go),
-        .raddr (read_ptr),
-        .rdata (out_data),
-        .we    (exit_valid),
-        .waddr (exit_ptr),
-        .wdata (weighted)
+        .clk  (clk),
+        .re   (read_go),
+        .raddr(read_ptr),
+        .rdata(out_data),
+        .we   (exit_valid),
+        .waddr(exit_ptr),
+        .wdata(weighted)
     );
 
-    wire [LANE_CNT_W-1:0]  out_lanes = out_side[LANE_CNT_W-1:0];
+    wire [LANE_CNT_W-1:0] out_lanes = out_side[LANE_CNT_W-1:0];
 
     assign deq_chunk_valid = out_valid;
     assign deq_chunk_meta  = out_side[SIDE_W-1 -: RM_W];
@@ -502,7 +502,7 @@ module emp_deq (
 
     generate
         for (g = 0; g < LANES; g = g + 1) begin : g_mask
-            assign deq_chunk_data[g*FP_W +: FP_W] = (g < out_lanes) ? out_data[g*FP_W +: FP_W] : {FP_W{1'b0}};
+            assign deq_chunk_data[g*FP_W+:FP_W] = (g < out_lanes) ? out_data[g*FP_W+:FP_W] : {FP_W{1'b0}};
         end
     endgenerate
 

@@ -67,74 +67,74 @@ module emp_dfetch (
     wr_cpl_jslot
 );
 
-`include "emp_defs.vh"
+    `include "emp_defs.vh"
 
     localparam FETCH_CNT_W = 2;
-    localparam DSEL_W      = DSLOT_W - QUEUE_W;
-    localparam DESC_SHIFT  = $clog2(DESC_BYTES);
+    localparam DSEL_W = DSLOT_W - QUEUE_W;
+    localparam DESC_SHIFT = $clog2(DESC_BYTES);
     localparam [FETCH_CNT_W-1:0] PREFETCH_MAX = DSLOTS_PER_QUEUE;
 
-    input  wire                            clk;
-    input  wire                            rst_n;
-    input  wire [NUM_QUEUES*ADDR_W-1:0]      regs_q_ring_base;
-    input  wire [NUM_QUEUES*ADDR_W-1:0]      regs_q_cpl_base;
-    input  wire [NUM_QUEUES*RING_LOG2_W-1:0] regs_q_log2size;
-    input  wire [NUM_QUEUES*DOMAIN_W-1:0]    regs_q_domain;
-    input  wire [NUM_QUEUES-1:0]             regs_q_oob_fault;
-    input  wire [NUM_QUEUES-1:0]             regs_q_enable;
-    input  wire [NUM_QUEUES*RING_PTR_W-1:0]  regs_q_tail;
-    input  wire [NUM_WINDOWS*ADDR_W-1:0]     regs_w_base;
-    input  wire [NUM_WINDOWS*ADDR_W-1:0]     regs_w_size;
-    input  wire [NUM_SLOTS*ADDR_W-1:0]       regs_s_base;
-    input  wire [NUM_SLOTS*ROWS_W-1:0]       regs_s_rows;
-    input  wire [NUM_SLOTS*STRIDE_W-1:0]     regs_s_stride;
-    input  wire [NUM_SLOTS*DIM_W-1:0]        regs_s_dim;
-    input  wire [NUM_SLOTS*FMT_W-1:0]        regs_s_fmt;
-    input  wire [NUM_SLOTS-1:0]              regs_s_cacheable;
-    input  wire [NUM_SLOTS-1:0]              regs_s_valid;
-    input  wire [NUM_QUEUES-1:0]             abort_q_stop;
-    output reg  [NUM_QUEUES*RING_PTR_W-1:0]  dfetch_q_head;
-    output reg  [NUM_QUEUES-1:0]             dfetch_q_busy;
-    output reg                               dfetch_rd_valid;
-    input  wire                              sched_dfetch_rd_ready;
-    output reg  [QUEUE_W-1:0]                dfetch_rd_queue;
-    output reg  [DOMAIN_W-1:0]               dfetch_rd_domain;
-    output reg  [ADDR_W-1:0]                 dfetch_rd_addr;
-    output reg  [DSLOT_W-1:0]                dfetch_rd_dslot;
-    input  wire [NUM_DOMAINS-1:0]            sched_dfetch_room;
-    input  wire [LINE_BITS-1:0]              rdq_r_data;
-    input  wire                              rdq_r_err;
-    input  wire                              rdq_desc_valid;
-    input  wire [DSLOT_W-1:0]                rdq_desc_dslot;
-    output wire                              dfetch_job_valid;
-    input  wire                              idx_job_ready;
-    output wire [JSLOT_W-1:0]                dfetch_job_jslot;
-    output wire [DOMAIN_W-1:0]               dfetch_job_domain;
-    output wire [SLOT_W-1:0]                 dfetch_job_slot;
-    output wire                              dfetch_job_cacheable;
-    output wire [CODE_W-1:0]                 dfetch_job_code;
-    output wire [DETAIL_W-1:0]               dfetch_job_detail;
-    output wire [ADDR_W-1:0]                 dfetch_job_row_base;
-    output wire [ROWS_W-1:0]                 dfetch_job_rows;
-    output wire [STRIDE_W-1:0]               dfetch_job_stride;
-    output wire [DIM_W-1:0]                  dfetch_job_dim;
-    output wire [FMT_W-1:0]                  dfetch_job_fmt;
-    output wire [MODE_W-1:0]                 dfetch_job_mode;
-    output wire                              dfetch_job_idx64;
-    output wire                              dfetch_job_off64;
-    output wire                              dfetch_job_oob_fault;
-    output wire [COUNT_W-1:0]                dfetch_job_num_bags;
-    output wire [COUNT_W-1:0]                dfetch_job_num_indices;
-    output wire [ADDR_W-1:0]                 dfetch_job_index_addr;
-    output wire [ADDR_W-1:0]                 dfetch_job_offset_addr;
-    output wire [ADDR_W-1:0]                 dfetch_job_weight_addr;
-    output wire [ADDR_W-1:0]                 dfetch_job_out_addr;
-    output wire                              dfetch_job_out_bf16;
-    output wire [COOKIE_W-1:0]               dfetch_job_cookie;
-    output wire [ADDR_W-1:0]                 dfetch_job_cpl_addr;
-    output wire                              dfetch_job_phase;
-    input  wire                              wr_cpl_valid;
-    input  wire [JSLOT_W-1:0]                wr_cpl_jslot;
+    input wire clk;
+    input wire rst_n;
+    input wire [NUM_QUEUES*ADDR_W-1:0] regs_q_ring_base;
+    input wire [NUM_QUEUES*ADDR_W-1:0] regs_q_cpl_base;
+    input wire [NUM_QUEUES*RING_LOG2_W-1:0] regs_q_log2size;
+    input wire [NUM_QUEUES*DOMAIN_W-1:0] regs_q_domain;
+    input wire [NUM_QUEUES-1:0] regs_q_oob_fault;
+    input wire [NUM_QUEUES-1:0] regs_q_enable;
+    input wire [NUM_QUEUES*RING_PTR_W-1:0] regs_q_tail;
+    input wire [NUM_WINDOWS*ADDR_W-1:0] regs_w_base;
+    input wire [NUM_WINDOWS*ADDR_W-1:0] regs_w_size;
+    input wire [NUM_SLOTS*ADDR_W-1:0] regs_s_base;
+    input wire [NUM_SLOTS*ROWS_W-1:0] regs_s_rows;
+    input wire [NUM_SLOTS*STRIDE_W-1:0] regs_s_stride;
+    input wire [NUM_SLOTS*DIM_W-1:0] regs_s_dim;
+    input wire [NUM_SLOTS*FMT_W-1:0] regs_s_fmt;
+    input wire [NUM_SLOTS-1:0] regs_s_cacheable;
+    input wire [NUM_SLOTS-1:0] regs_s_valid;
+    input wire [NUM_QUEUES-1:0] abort_q_stop;
+    output reg [NUM_QUEUES*RING_PTR_W-1:0] dfetch_q_head;
+    output reg [NUM_QUEUES-1:0] dfetch_q_busy;
+    output reg dfetch_rd_valid;
+    input wire sched_dfetch_rd_ready;
+    output reg [QUEUE_W-1:0] dfetch_rd_queue;
+    output reg [DOMAIN_W-1:0] dfetch_rd_domain;
+    output reg [ADDR_W-1:0] dfetch_rd_addr;
+    output reg [DSLOT_W-1:0] dfetch_rd_dslot;
+    input wire [NUM_DOMAINS-1:0] sched_dfetch_room;
+    input wire [LINE_BITS-1:0] rdq_r_data;
+    input wire rdq_r_err;
+    input wire rdq_desc_valid;
+    input wire [DSLOT_W-1:0] rdq_desc_dslot;
+    output wire dfetch_job_valid;
+    input wire idx_job_ready;
+    output wire [JSLOT_W-1:0] dfetch_job_jslot;
+    output wire [DOMAIN_W-1:0] dfetch_job_domain;
+    output wire [SLOT_W-1:0] dfetch_job_slot;
+    output wire dfetch_job_cacheable;
+    output wire [CODE_W-1:0] dfetch_job_code;
+    output wire [DETAIL_W-1:0] dfetch_job_detail;
+    output wire [ADDR_W-1:0] dfetch_job_row_base;
+    output wire [ROWS_W-1:0] dfetch_job_rows;
+    output wire [STRIDE_W-1:0] dfetch_job_stride;
+    output wire [DIM_W-1:0] dfetch_job_dim;
+    output wire [FMT_W-1:0] dfetch_job_fmt;
+    output wire [MODE_W-1:0] dfetch_job_mode;
+    output wire dfetch_job_idx64;
+    output wire dfetch_job_off64;
+    output wire dfetch_job_oob_fault;
+    output wire [COUNT_W-1:0] dfetch_job_num_bags;
+    output wire [COUNT_W-1:0] dfetch_job_num_indices;
+    output wire [ADDR_W-1:0] dfetch_job_index_addr;
+    output wire [ADDR_W-1:0] dfetch_job_offset_addr;
+    output wire [ADDR_W-1:0] dfetch_job_weight_addr;
+    output wire [ADDR_W-1:0] dfetch_job_out_addr;
+    output wire dfetch_job_out_bf16;
+    output wire [COOKIE_W-1:0] dfetch_job_cookie;
+    output wire [ADDR_W-1:0] dfetch_job_cpl_addr;
+    output wire dfetch_job_phase;
+    input wire wr_cpl_valid;
+    input wire [JSLOT_W-1:0] wr_cpl_jslot;
 
     integer i;
 
@@ -230,14 +230,14 @@ module emp_dfetch (
     reg  [QUEUE_W-1:0]     fetch_queue;
 
     emp_rr_arb #(
-        .N (NUM_QUEUES)
+        .N(NUM_QUEUES)
     ) u_fetch_arb (
-        .clk     (clk),
-        .rst_n   (rst_n),
-        .req     (fetch_req),
-        .advance (pick_load),
-        .grant   (fetch_grant),
-        .any     (fetch_any)
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .req    (fetch_req),
+        .advance(pick_load),
+        .grant  (fetch_grant),
+        .any    (fetch_any)
     );
 
     always @* begin
@@ -247,7 +247,7 @@ module emp_dfetch (
         end
     end
 
-    wire [DSLOT_W-1:0] fetch_dslot = {fetch_queue, fetch_sel[fetch_queue*DSEL_W +: DSEL_W]};
+    wire [DSLOT_W-1:0] fetch_dslot = {fetch_queue, fetch_sel[fetch_queue*DSEL_W+:DSEL_W]};
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -292,14 +292,14 @@ module emp_dfetch (
     reg  [QUEUE_W-1:0]    job_queue;
 
     emp_rr_arb #(
-        .N (NUM_QUEUES)
+        .N(NUM_QUEUES)
     ) u_job_arb (
-        .clk     (clk),
-        .rst_n   (rst_n),
-        .req     (job_req),
-        .advance (job_fire),
-        .grant   (job_grant),
-        .any     (job_any)
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .req    (job_req),
+        .advance(job_fire),
+        .grant  (job_grant),
+        .any    (job_any)
     );
 
     always @* begin
@@ -314,17 +314,17 @@ module emp_dfetch (
     wire [LINE_BITS-1:0] desc_s1;
 
     emp_ram_1r1w #(
-        .WIDTH  (LINE_BITS),
-        .DEPTH  (NUM_DSLOTS),
-        .ADDR_W (DSLOT_W)
+        .WIDTH (LINE_BITS),
+        .DEPTH (NUM_DSLOTS),
+        .ADDR_W(DSLOT_W)
     ) u_desc_ram (
-        .clk   (clk),
-        .re    (job_fire),
-        .raddr (job_dslot),
-        .rdata (desc_s1),
-        .we    (rdq_desc_valid),
-        .waddr (rdq_desc_dslot),
-        .wdata (rdq_r_data)
+        .clk  (clk),
+        .re   (job_fire),
+        .raddr(job_dslot),
+        .rdata(desc_s1),
+        .we   (rdq_desc_valid),
+        .waddr(rdq_desc_dslot),
+        .wdata(rdq_r_data)
     );
 
     reg                    valid_s1;
@@ -371,7 +371,7 @@ module emp_dfetch (
         count_next = fetch_count;
         phase_next = phase;
         for (i = 0; i < NUM_QUEUES; i = i + 1) begin
-            head_step = (head[i*RING_PTR_W +: RING_PTR_W] + 1'b1) & ring_mask[i*RING_PTR_W +: RING_PTR_W];
+            head_step = (head[i*RING_PTR_W+:RING_PTR_W] + 1'b1) & ring_mask[i*RING_PTR_W+:RING_PTR_W];
             if (pick_load && fetch_grant[i]) begin
                 fetch_next[i*RING_PTR_W +: RING_PTR_W] =
                     (next_fetch[i*RING_PTR_W +: RING_PTR_W] + 1'b1) & ring_mask[i*RING_PTR_W +: RING_PTR_W];
@@ -481,54 +481,54 @@ module emp_dfetch (
     // Validation and broadcast
 
     emp_dfetch_check u_check (
-        .clk                    (clk),
-        .rst_n                  (rst_n),
-        .advance                (advance),
-        .valid_s1               (valid_s1),
-        .jslot_s1               (jslot_s1),
-        .domain_s1              (domain_s1),
-        .index_s1               (index_s1),
-        .phase_s1               (phase_s1),
-        .err_s1                 (err_s1),
-        .oob_fault_s1           (oob_fault_s1),
-        .ring_base_s1           (regs_q_ring_base[queue_s1*ADDR_W +: ADDR_W]),
-        .cpl_base_s1            (regs_q_cpl_base[queue_s1*ADDR_W +: ADDR_W]),
-        .desc_s1                (desc_s1),
-        .regs_w_base            (regs_w_base),
-        .regs_w_size            (regs_w_size),
-        .regs_s_base            (regs_s_base),
-        .regs_s_rows            (regs_s_rows),
-        .regs_s_stride          (regs_s_stride),
-        .regs_s_dim             (regs_s_dim),
-        .regs_s_fmt             (regs_s_fmt),
-        .regs_s_cacheable       (regs_s_cacheable),
-        .regs_s_valid           (regs_s_valid),
-        .dfetch_job_valid       (dfetch_job_valid),
-        .dfetch_job_jslot       (dfetch_job_jslot),
-        .dfetch_job_domain      (dfetch_job_domain),
-        .dfetch_job_slot        (dfetch_job_slot),
-        .dfetch_job_cacheable   (dfetch_job_cacheable),
-        .dfetch_job_code        (dfetch_job_code),
-        .dfetch_job_detail      (dfetch_job_detail),
-        .dfetch_job_row_base    (dfetch_job_row_base),
-        .dfetch_job_rows        (dfetch_job_rows),
-        .dfetch_job_stride      (dfetch_job_stride),
-        .dfetch_job_dim         (dfetch_job_dim),
-        .dfetch_job_fmt         (dfetch_job_fmt),
-        .dfetch_job_mode        (dfetch_job_mode),
-        .dfetch_job_idx64       (dfetch_job_idx64),
-        .dfetch_job_off64       (dfetch_job_off64),
-        .dfetch_job_oob_fault   (dfetch_job_oob_fault),
-        .dfetch_job_num_bags    (dfetch_job_num_bags),
-        .dfetch_job_num_indices (dfetch_job_num_indices),
-        .dfetch_job_index_addr  (dfetch_job_index_addr),
-        .dfetch_job_offset_addr (dfetch_job_offset_addr),
-        .dfetch_job_weight_addr (dfetch_job_weight_addr),
-        .dfetch_job_out_addr    (dfetch_job_out_addr),
-        .dfetch_job_out_bf16    (dfetch_job_out_bf16),
-        .dfetch_job_cookie      (dfetch_job_cookie),
-        .dfetch_job_cpl_addr    (dfetch_job_cpl_addr),
-        .dfetch_job_phase       (dfetch_job_phase)
+        .clk                   (clk),
+        .rst_n                 (rst_n),
+        .advance               (advance),
+        .valid_s1              (valid_s1),
+        .jslot_s1              (jslot_s1),
+        .domain_s1             (domain_s1),
+        .index_s1              (index_s1),
+        .phase_s1              (phase_s1),
+        .err_s1                (err_s1),
+        .oob_fault_s1          (oob_fault_s1),
+        .ring_base_s1          (regs_q_ring_base[queue_s1*ADDR_W+:ADDR_W]),
+        .cpl_base_s1           (regs_q_cpl_base[queue_s1*ADDR_W+:ADDR_W]),
+        .desc_s1               (desc_s1),
+        .regs_w_base           (regs_w_base),
+        .regs_w_size           (regs_w_size),
+        .regs_s_base           (regs_s_base),
+        .regs_s_rows           (regs_s_rows),
+        .regs_s_stride         (regs_s_stride),
+        .regs_s_dim            (regs_s_dim),
+        .regs_s_fmt            (regs_s_fmt),
+        .regs_s_cacheable      (regs_s_cacheable),
+        .regs_s_valid          (regs_s_valid),
+        .dfetch_job_valid      (dfetch_job_valid),
+        .dfetch_job_jslot      (dfetch_job_jslot),
+        .dfetch_job_domain     (dfetch_job_domain),
+        .dfetch_job_slot       (dfetch_job_slot),
+        .dfetch_job_cacheable  (dfetch_job_cacheable),
+        .dfetch_job_code       (dfetch_job_code),
+        .dfetch_job_detail     (dfetch_job_detail),
+        .dfetch_job_row_base   (dfetch_job_row_base),
+        .dfetch_job_rows       (dfetch_job_rows),
+        .dfetch_job_stride     (dfetch_job_stride),
+        .dfetch_job_dim        (dfetch_job_dim),
+        .dfetch_job_fmt        (dfetch_job_fmt),
+        .dfetch_job_mode       (dfetch_job_mode),
+        .dfetch_job_idx64      (dfetch_job_idx64),
+        .dfetch_job_off64      (dfetch_job_off64),
+        .dfetch_job_oob_fault  (dfetch_job_oob_fault),
+        .dfetch_job_num_bags   (dfetch_job_num_bags),
+        .dfetch_job_num_indices(dfetch_job_num_indices),
+        .dfetch_job_index_addr (dfetch_job_index_addr),
+        .dfetch_job_offset_addr(dfetch_job_offset_addr),
+        .dfetch_job_weight_addr(dfetch_job_weight_addr),
+        .dfetch_job_out_addr   (dfetch_job_out_addr),
+        .dfetch_job_out_bf16   (dfetch_job_out_bf16),
+        .dfetch_job_cookie     (dfetch_job_cookie),
+        .dfetch_job_cpl_addr   (dfetch_job_cpl_addr),
+        .dfetch_job_phase      (dfetch_job_phase)
     );
 
 endmodule

@@ -51,53 +51,53 @@ module emp_idx (
     sched_row_pop
 );
 
-`include "emp_defs.vh"
-`include "emp_idx_defs.vh"
+    `include "emp_defs.vh"
+    `include "emp_idx_defs.vh"
 
-    input  wire                               clk;
-    input  wire                               rst_n;
-    input  wire                               dfetch_job_valid;
-    output wire                               idx_job_ready;
-    input  wire [JSLOT_W-1:0]                 dfetch_job_jslot;
-    input  wire [DOMAIN_W-1:0]                dfetch_job_domain;
-    input  wire [SLOT_W-1:0]                  dfetch_job_slot;
-    input  wire                               dfetch_job_cacheable;
-    input  wire [CODE_W-1:0]                  dfetch_job_code;
-    input  wire [DETAIL_W-1:0]                dfetch_job_detail;
-    input  wire [ADDR_W-1:0]                  dfetch_job_row_base;
-    input  wire [ROWS_W-1:0]                  dfetch_job_rows;
-    input  wire [STRIDE_W-1:0]                dfetch_job_stride;
-    input  wire [DIM_W-1:0]                   dfetch_job_dim;
-    input  wire [FMT_W-1:0]                   dfetch_job_fmt;
-    input  wire [MODE_W-1:0]                  dfetch_job_mode;
-    input  wire                               dfetch_job_idx64;
-    input  wire                               dfetch_job_off64;
-    input  wire                               dfetch_job_oob_fault;
-    input  wire [COUNT_W-1:0]                 dfetch_job_num_bags;
-    input  wire [COUNT_W-1:0]                 dfetch_job_num_indices;
-    input  wire [ADDR_W-1:0]                  dfetch_job_index_addr;
-    input  wire [ADDR_W-1:0]                  dfetch_job_offset_addr;
-    input  wire [ADDR_W-1:0]                  dfetch_job_weight_addr;
-    input  wire [NUM_QUEUES-1:0]              abort_q_stop;
-    input  wire                               rob_stop_valid;
-    input  wire [JSLOT_W-1:0]                 rob_stop_jslot;
-    input  wire [NUM_DOMAINS-1:0]             sched_idx_room;
-    output wire                               idx_rd_valid;
-    input  wire                               sched_idx_rd_ready;
-    output wire [QUEUE_W-1:0]                 idx_rd_queue;
-    output wire [DOMAIN_W-1:0]                idx_rd_domain;
-    output wire [ADDR_W-1:0]                  idx_rd_addr;
-    output wire [CTL_BEATS_W-1:0]             idx_rd_beats;
-    output wire [STAGE_ID_W-1:0]              idx_rd_sline;
-    input  wire [LINE_BITS-1:0]               rdq_r_data;
-    input  wire                               rdq_r_err;
-    input  wire                               rdq_stage_valid;
-    input  wire [STAGE_ID_W-1:0]              rdq_stage_line;
-    output wire [NUM_QUEUES-1:0]              idx_row_valid;
-    output wire [NUM_QUEUES*RM_W-1:0]         idx_row_meta;
-    output wire [NUM_QUEUES*ADDR_W-1:0]       idx_row_addr;
-    output wire [NUM_QUEUES*ROW_LINES_W-1:0]  idx_row_split;
-    input  wire [NUM_QUEUES-1:0]              sched_row_pop;
+    input wire clk;
+    input wire rst_n;
+    input wire dfetch_job_valid;
+    output wire idx_job_ready;
+    input wire [JSLOT_W-1:0] dfetch_job_jslot;
+    input wire [DOMAIN_W-1:0] dfetch_job_domain;
+    input wire [SLOT_W-1:0] dfetch_job_slot;
+    input wire dfetch_job_cacheable;
+    input wire [CODE_W-1:0] dfetch_job_code;
+    input wire [DETAIL_W-1:0] dfetch_job_detail;
+    input wire [ADDR_W-1:0] dfetch_job_row_base;
+    input wire [ROWS_W-1:0] dfetch_job_rows;
+    input wire [STRIDE_W-1:0] dfetch_job_stride;
+    input wire [DIM_W-1:0] dfetch_job_dim;
+    input wire [FMT_W-1:0] dfetch_job_fmt;
+    input wire [MODE_W-1:0] dfetch_job_mode;
+    input wire dfetch_job_idx64;
+    input wire dfetch_job_off64;
+    input wire dfetch_job_oob_fault;
+    input wire [COUNT_W-1:0] dfetch_job_num_bags;
+    input wire [COUNT_W-1:0] dfetch_job_num_indices;
+    input wire [ADDR_W-1:0] dfetch_job_index_addr;
+    input wire [ADDR_W-1:0] dfetch_job_offset_addr;
+    input wire [ADDR_W-1:0] dfetch_job_weight_addr;
+    input wire [NUM_QUEUES-1:0] abort_q_stop;
+    input wire rob_stop_valid;
+    input wire [JSLOT_W-1:0] rob_stop_jslot;
+    input wire [NUM_DOMAINS-1:0] sched_idx_room;
+    output wire idx_rd_valid;
+    input wire sched_idx_rd_ready;
+    output wire [QUEUE_W-1:0] idx_rd_queue;
+    output wire [DOMAIN_W-1:0] idx_rd_domain;
+    output wire [ADDR_W-1:0] idx_rd_addr;
+    output wire [CTL_BEATS_W-1:0] idx_rd_beats;
+    output wire [STAGE_ID_W-1:0] idx_rd_sline;
+    input wire [LINE_BITS-1:0] rdq_r_data;
+    input wire rdq_r_err;
+    input wire rdq_stage_valid;
+    input wire [STAGE_ID_W-1:0] rdq_stage_line;
+    output wire [NUM_QUEUES-1:0] idx_row_valid;
+    output wire [NUM_QUEUES*RM_W-1:0] idx_row_meta;
+    output wire [NUM_QUEUES*ADDR_W-1:0] idx_row_addr;
+    output wire [NUM_QUEUES*ROW_LINES_W-1:0] idx_row_split;
+    input wire [NUM_QUEUES-1:0] sched_row_pop;
 
     // Registered stop inputs
     reg  [NUM_QUEUES-1:0] abort_s1;

@@ -57,57 +57,57 @@ module emp_idx_fetch (
     clear
 );
 
-`include "emp_defs.vh"
-`include "emp_idx_defs.vh"
+    `include "emp_defs.vh"
+    `include "emp_idx_defs.vh"
 
-    input  wire                            clk;
-    input  wire                            rst_n;
-    input  wire                            setup_valid;
-    input  wire [QUEUE_W-1:0]              setup_queue;
-    input  wire [STREAM_W-1:0]             setup_stream;
-    input  wire [JSEQ_W-1:0]               setup_seq;
-    input  wire [LADDR_W-1:0]              setup_line;
-    input  wire [LINES_W-1:0]              setup_lines;
-    input  wire [ENTRY_W-1:0]              setup_first;
-    input  wire [ENTRY_W-1:0]              setup_last;
-    input  wire                            setup_wide;
-    input  wire                            setup_wsum;
-    input  wire [NUM_QUEUES-1:0]           drain;
-    input  wire [NUM_QUEUES*JSEQ_W-1:0]    walk_seq;
-    input  wire [NUM_QUEUES-1:0]           abort;
-    input  wire [NUM_QUEUES*DOMAIN_W-1:0]  queue_domain;
-    input  wire [NUM_DOMAINS-1:0]          sched_idx_room;
-    input  wire                            free_valid;
-    input  wire [QUEUE_W-1:0]              free_queue;
-    input  wire [STREAM_W-1:0]             free_stream;
-    input  wire                            land_valid;
-    input  wire [QUEUE_W-1:0]              land_queue;
-    output reg                             idx_rd_valid;
-    input  wire                            sched_idx_rd_ready;
-    output reg  [QUEUE_W-1:0]              idx_rd_queue;
-    output reg  [DOMAIN_W-1:0]             idx_rd_domain;
-    output reg  [ADDR_W-1:0]               idx_rd_addr;
-    output reg  [CTL_BEATS_W-1:0]          idx_rd_beats;
-    output reg  [STAGE_ID_W-1:0]           idx_rd_sline;
-    output wire                            alloc_valid;
-    output reg  [QUEUE_W-1:0]              alloc_queue;
-    output reg  [RING_W-1:0]               alloc_pos;
-    output reg  [CTL_BEATS_W-1:0]          alloc_count;
-    output reg  [JSEQ_W-1:0]               alloc_seq;
-    output reg                             alloc_head;
-    output reg  [ENTRY_W-1:0]              alloc_first;
-    output reg                             alloc_tail;
-    output reg  [ENTRY_W-1:0]              alloc_last;
-    output reg                             alloc_wide;
-    output reg  [LADDR_W-1:0]              alloc_line;
-    output wire [NUM_STREAMS*USE_W-1:0]    in_use_all;
-    output reg  [NUM_QUEUES-1:0]           layout_wsum;
-    output wire                            ring_reset;
-    output wire [NUM_QUEUES-1:0]           off_free;
-    output wire [NUM_QUEUES-1:0]           idx_free;
-    output wire [NUM_QUEUES-1:0]           wgt_free;
-    output wire [NUM_QUEUES-1:0]           rings_idle;
-    output wire [NUM_QUEUES-1:0]           clear;
+    input wire clk;
+    input wire rst_n;
+    input wire setup_valid;
+    input wire [QUEUE_W-1:0] setup_queue;
+    input wire [STREAM_W-1:0] setup_stream;
+    input wire [JSEQ_W-1:0] setup_seq;
+    input wire [LADDR_W-1:0] setup_line;
+    input wire [LINES_W-1:0] setup_lines;
+    input wire [ENTRY_W-1:0] setup_first;
+    input wire [ENTRY_W-1:0] setup_last;
+    input wire setup_wide;
+    input wire setup_wsum;
+    input wire [NUM_QUEUES-1:0] drain;
+    input wire [NUM_QUEUES*JSEQ_W-1:0] walk_seq;
+    input wire [NUM_QUEUES-1:0] abort;
+    input wire [NUM_QUEUES*DOMAIN_W-1:0] queue_domain;
+    input wire [NUM_DOMAINS-1:0] sched_idx_room;
+    input wire free_valid;
+    input wire [QUEUE_W-1:0] free_queue;
+    input wire [STREAM_W-1:0] free_stream;
+    input wire land_valid;
+    input wire [QUEUE_W-1:0] land_queue;
+    output reg idx_rd_valid;
+    input wire sched_idx_rd_ready;
+    output reg [QUEUE_W-1:0] idx_rd_queue;
+    output reg [DOMAIN_W-1:0] idx_rd_domain;
+    output reg [ADDR_W-1:0] idx_rd_addr;
+    output reg [CTL_BEATS_W-1:0] idx_rd_beats;
+    output reg [STAGE_ID_W-1:0] idx_rd_sline;
+    output wire alloc_valid;
+    output reg [QUEUE_W-1:0] alloc_queue;
+    output reg [RING_W-1:0] alloc_pos;
+    output reg [CTL_BEATS_W-1:0] alloc_count;
+    output reg [JSEQ_W-1:0] alloc_seq;
+    output reg alloc_head;
+    output reg [ENTRY_W-1:0] alloc_first;
+    output reg alloc_tail;
+    output reg [ENTRY_W-1:0] alloc_last;
+    output reg alloc_wide;
+    output reg [LADDR_W-1:0] alloc_line;
+    output wire [NUM_STREAMS*USE_W-1:0] in_use_all;
+    output reg [NUM_QUEUES-1:0] layout_wsum;
+    output wire ring_reset;
+    output wire [NUM_QUEUES-1:0] off_free;
+    output wire [NUM_QUEUES-1:0] idx_free;
+    output wire [NUM_QUEUES-1:0] wgt_free;
+    output wire [NUM_QUEUES-1:0] rings_idle;
+    output wire [NUM_QUEUES-1:0] clear;
 
     localparam [CTL_BEATS_W-1:0] GROUP_BEATS = 3'd4;
 

@@ -45,46 +45,46 @@ module emp_idx_fill (
     clear
 );
 
-`include "emp_defs.vh"
-`include "emp_idx_defs.vh"
+    `include "emp_defs.vh"
+    `include "emp_idx_defs.vh"
 
-    input  wire                               clk;
-    input  wire                               rst_n;
-    input  wire                               alloc_valid;
-    input  wire [QUEUE_W-1:0]                 alloc_queue;
-    input  wire [RING_W-1:0]                  alloc_pos;
-    input  wire [CTL_BEATS_W-1:0]             alloc_count;
-    input  wire [JSEQ_W-1:0]                  alloc_seq;
-    input  wire                               alloc_head;
-    input  wire [ENTRY_W-1:0]                 alloc_first;
-    input  wire                               alloc_tail;
-    input  wire [ENTRY_W-1:0]                 alloc_last;
-    input  wire                               alloc_wide;
-    input  wire [LADDR_W-1:0]                 alloc_line;
-    input  wire                               ring_reset;
-    input  wire [QUEUE_W-1:0]                 ring_reset_queue;
-    input  wire [NUM_QUEUES-1:0]              layout_wsum;
-    input  wire [NUM_STREAMS*USE_W-1:0]       in_use_all;
-    input  wire [NUM_JSLOTS*ROWS_W-1:0]       rows_all;
-    input  wire [NUM_QUEUES-1:0]              drain;
-    input  wire [NUM_QUEUES*JSEQ_W-1:0]       walk_seq;
-    input  wire                               rdq_stage_valid;
-    input  wire [STAGE_ID_W-1:0]              rdq_stage_line;
-    input  wire [LINE_BITS-1:0]               rdq_r_data;
-    input  wire                               rdq_r_err;
-    output wire                               free_valid;
-    output reg  [QUEUE_W-1:0]                 free_queue;
-    output reg  [STREAM_W-1:0]                free_stream;
-    input  wire [NUM_QUEUES-1:0]              off_pop;
-    input  wire [NUM_QUEUES-1:0]              ix_pop;
-    input  wire [NUM_QUEUES-1:0]              wt_pop;
-    output wire [NUM_QUEUES-1:0]              off_valid;
-    output wire [NUM_QUEUES*OFF_ENTRY_W-1:0]  off_head;
-    output wire [NUM_QUEUES-1:0]              ix_valid;
-    output wire [NUM_QUEUES*IX_ENTRY_W-1:0]   ix_head;
-    output wire [NUM_QUEUES-1:0]              wt_valid;
-    output wire [NUM_QUEUES*WT_ENTRY_W-1:0]   wt_head;
-    output wire [NUM_QUEUES-1:0]              clear;
+    input wire clk;
+    input wire rst_n;
+    input wire alloc_valid;
+    input wire [QUEUE_W-1:0] alloc_queue;
+    input wire [RING_W-1:0] alloc_pos;
+    input wire [CTL_BEATS_W-1:0] alloc_count;
+    input wire [JSEQ_W-1:0] alloc_seq;
+    input wire alloc_head;
+    input wire [ENTRY_W-1:0] alloc_first;
+    input wire alloc_tail;
+    input wire [ENTRY_W-1:0] alloc_last;
+    input wire alloc_wide;
+    input wire [LADDR_W-1:0] alloc_line;
+    input wire ring_reset;
+    input wire [QUEUE_W-1:0] ring_reset_queue;
+    input wire [NUM_QUEUES-1:0] layout_wsum;
+    input wire [NUM_STREAMS*USE_W-1:0] in_use_all;
+    input wire [NUM_JSLOTS*ROWS_W-1:0] rows_all;
+    input wire [NUM_QUEUES-1:0] drain;
+    input wire [NUM_QUEUES*JSEQ_W-1:0] walk_seq;
+    input wire rdq_stage_valid;
+    input wire [STAGE_ID_W-1:0] rdq_stage_line;
+    input wire [LINE_BITS-1:0] rdq_r_data;
+    input wire rdq_r_err;
+    output wire free_valid;
+    output reg [QUEUE_W-1:0] free_queue;
+    output reg [STREAM_W-1:0] free_stream;
+    input wire [NUM_QUEUES-1:0] off_pop;
+    input wire [NUM_QUEUES-1:0] ix_pop;
+    input wire [NUM_QUEUES-1:0] wt_pop;
+    output wire [NUM_QUEUES-1:0] off_valid;
+    output wire [NUM_QUEUES*OFF_ENTRY_W-1:0] off_head;
+    output wire [NUM_QUEUES-1:0] ix_valid;
+    output wire [NUM_QUEUES*IX_ENTRY_W-1:0] ix_head;
+    output wire [NUM_QUEUES-1:0] wt_valid;
+    output wire [NUM_QUEUES*WT_ENTRY_W-1:0] wt_head;
+    output wire [NUM_QUEUES-1:0] clear;
 
     localparam BANKS = 4;
     localparam BANK_ADDR_W = QUEUE_W + 2;

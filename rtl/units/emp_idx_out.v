@@ -18,20 +18,20 @@ module emp_idx_out (
     sched_row_pop
 );
 
-`include "emp_defs.vh"
+    `include "emp_defs.vh"
 
-    input  wire                               clk;
-    input  wire                               rst_n;
-    input  wire [NUM_QUEUES-1:0]              item_valid;
-    output wire [NUM_QUEUES-1:0]              item_grant;
-    input  wire [NUM_QUEUES*RM_W-1:0]         item_meta;
-    input  wire [NUM_QUEUES*ADDR_W-1:0]       item_base;
-    input  wire [NUM_QUEUES*STRIDE_W-1:0]     item_stride;
-    output wire [NUM_QUEUES-1:0]              idx_row_valid;
-    output wire [NUM_QUEUES*RM_W-1:0]         idx_row_meta;
-    output wire [NUM_QUEUES*ADDR_W-1:0]       idx_row_addr;
-    output wire [NUM_QUEUES*ROW_LINES_W-1:0]  idx_row_split;
-    input  wire [NUM_QUEUES-1:0]              sched_row_pop;
+    input wire clk;
+    input wire rst_n;
+    input wire [NUM_QUEUES-1:0] item_valid;
+    output wire [NUM_QUEUES-1:0] item_grant;
+    input wire [NUM_QUEUES*RM_W-1:0] item_meta;
+    input wire [NUM_QUEUES*ADDR_W-1:0] item_base;
+    input wire [NUM_QUEUES*STRIDE_W-1:0] item_stride;
+    output wire [NUM_QUEUES-1:0] idx_row_valid;
+    output wire [NUM_QUEUES*RM_W-1:0] idx_row_meta;
+    output wire [NUM_QUEUES*ADDR_W-1:0] idx_row_addr;
+    output wire [NUM_QUEUES*ROW_LINES_W-1:0] idx_row_split;
+    input wire [NUM_QUEUES-1:0] sched_row_pop;
 
     localparam ROWQ_DEPTH = 4;
     localparam ROWQ_CNT_W = 3;

@@ -43,46 +43,46 @@ module emp_idx_setup (
     busy
 );
 
-`include "emp_defs.vh"
-`include "emp_idx_defs.vh"
+    `include "emp_defs.vh"
+    `include "emp_idx_defs.vh"
 
-    input  wire                          clk;
-    input  wire                          rst_n;
-    input  wire                          job_we;
-    input  wire [JSLOT_W-1:0]            job_waddr;
-    input  wire [ARR_W-1:0]              job_wdata;
-    input  wire [NUM_QUEUES-1:0]         load_req;
-    input  wire [NUM_QUEUES-1:0]         off_req;
-    input  wire [NUM_QUEUES-1:0]         idx_req;
-    input  wire [NUM_QUEUES-1:0]         wgt_req;
-    input  wire [NUM_QUEUES*JSEQ_W-1:0]  load_seq;
-    input  wire [NUM_QUEUES*JSEQ_W-1:0]  off_seq;
-    input  wire [NUM_QUEUES*JSEQ_W-1:0]  pend_seq;
-    input  wire [NUM_QUEUES*OFS_W-1:0]   pend_start;
-    output wire [NUM_QUEUES-1:0]         load_ack;
-    output wire [NUM_QUEUES-1:0]         off_ack;
-    output wire [NUM_QUEUES-1:0]         idx_ack;
-    output wire [NUM_QUEUES-1:0]         wgt_ack;
-    input  wire [NUM_QUEUES-1:0]         drain;
-    input  wire [NUM_QUEUES*JSEQ_W-1:0]  walk_seq;
-    output wire                          wr_valid;
-    output wire [QUEUE_W-1:0]            wr_queue;
-    output wire [STREAM_W-1:0]           wr_stream;
-    output wire [JSEQ_W-1:0]             wr_seq;
-    output wire [LADDR_W-1:0]            wr_line;
-    output wire [LINES_W-1:0]            wr_lines;
-    output wire [ENTRY_W-1:0]            wr_first;
-    output wire [ENTRY_W-1:0]            wr_last;
-    output wire                          wr_wide;
-    output wire                          wr_wsum;
-    output wire                          job_valid;
-    output wire [QUEUE_W-1:0]            job_queue;
-    output wire [JSEQ_W-1:0]             job_seq;
-    output wire [COUNT_W-1:0]            job_num_bags;
-    output wire [COUNT_W-1:0]            job_num_indices;
-    output wire [MODE_W-1:0]             job_mode;
-    output wire                          job_bad;
-    output wire [NUM_QUEUES-1:0]         busy;
+    input wire clk;
+    input wire rst_n;
+    input wire job_we;
+    input wire [JSLOT_W-1:0] job_waddr;
+    input wire [ARR_W-1:0] job_wdata;
+    input wire [NUM_QUEUES-1:0] load_req;
+    input wire [NUM_QUEUES-1:0] off_req;
+    input wire [NUM_QUEUES-1:0] idx_req;
+    input wire [NUM_QUEUES-1:0] wgt_req;
+    input wire [NUM_QUEUES*JSEQ_W-1:0] load_seq;
+    input wire [NUM_QUEUES*JSEQ_W-1:0] off_seq;
+    input wire [NUM_QUEUES*JSEQ_W-1:0] pend_seq;
+    input wire [NUM_QUEUES*OFS_W-1:0] pend_start;
+    output wire [NUM_QUEUES-1:0] load_ack;
+    output wire [NUM_QUEUES-1:0] off_ack;
+    output wire [NUM_QUEUES-1:0] idx_ack;
+    output wire [NUM_QUEUES-1:0] wgt_ack;
+    input wire [NUM_QUEUES-1:0] drain;
+    input wire [NUM_QUEUES*JSEQ_W-1:0] walk_seq;
+    output wire wr_valid;
+    output wire [QUEUE_W-1:0] wr_queue;
+    output wire [STREAM_W-1:0] wr_stream;
+    output wire [JSEQ_W-1:0] wr_seq;
+    output wire [LADDR_W-1:0] wr_line;
+    output wire [LINES_W-1:0] wr_lines;
+    output wire [ENTRY_W-1:0] wr_first;
+    output wire [ENTRY_W-1:0] wr_last;
+    output wire wr_wide;
+    output wire wr_wsum;
+    output wire job_valid;
+    output wire [QUEUE_W-1:0] job_queue;
+    output wire [JSEQ_W-1:0] job_seq;
+    output wire [COUNT_W-1:0] job_num_bags;
+    output wire [COUNT_W-1:0] job_num_indices;
+    output wire [MODE_W-1:0] job_mode;
+    output wire job_bad;
+    output wire [NUM_QUEUES-1:0] busy;
 
     localparam SPAN_W = OFS_W + 3;
     localparam KIND_LOAD = 2'd3;

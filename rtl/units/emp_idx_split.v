@@ -42,44 +42,44 @@ module emp_idx_split (
     bag_pop
 );
 
-`include "emp_defs.vh"
-`include "emp_idx_defs.vh"
+    `include "emp_defs.vh"
+    `include "emp_idx_defs.vh"
 
-    input  wire                    clk;
-    input  wire                    rst_n;
-    input  wire                    abort;
-    input  wire                    drain;
-    input  wire [JPTR_W-1:0]       walk_ptr;
-    input  wire [JPTR_W-1:0]       wr_ptr;
-    output reg  [JPTR_W-1:0]       split_ptr;
-    output wire                    load_req;
-    input  wire                    load_ack;
-    input  wire                    job_valid;
-    input  wire [JSEQ_W-1:0]       job_seq;
-    input  wire [COUNT_W-1:0]      job_num_bags;
-    input  wire [COUNT_W-1:0]      job_num_indices;
-    input  wire [MODE_W-1:0]       job_mode;
-    input  wire                    job_bad;
-    output reg                     pend_idx;
-    output reg                     pend_wgt;
-    output reg  [OFS_W-1:0]        pend_start;
-    output wire                    pend_wsum;
-    input  wire                    idx_ack;
-    input  wire                    wgt_ack;
-    input  wire                    off_valid;
-    input  wire [OFF_ENTRY_W-1:0]  off_head;
-    output wire                    off_pop;
-    output wire                    rec_req;
-    output wire [LEN_W-1:0]        rec_len;
-    output wire [BAG_PTR_W-1:0]    rec_slot;
-    input  wire                    rec_grant;
-    input  wire                    done_valid;
-    input  wire [BAG_PTR_W-1:0]    done_slot;
-    input  wire [FP_W-1:0]         done_recip;
-    output wire                    bag_present;
-    output wire                    bag_done;
-    output wire [BAG_ENTRY_W-1:0]  bag_head;
-    input  wire                    bag_pop;
+    input wire clk;
+    input wire rst_n;
+    input wire abort;
+    input wire drain;
+    input wire [JPTR_W-1:0] walk_ptr;
+    input wire [JPTR_W-1:0] wr_ptr;
+    output reg [JPTR_W-1:0] split_ptr;
+    output wire load_req;
+    input wire load_ack;
+    input wire job_valid;
+    input wire [JSEQ_W-1:0] job_seq;
+    input wire [COUNT_W-1:0] job_num_bags;
+    input wire [COUNT_W-1:0] job_num_indices;
+    input wire [MODE_W-1:0] job_mode;
+    input wire job_bad;
+    output reg pend_idx;
+    output reg pend_wgt;
+    output reg [OFS_W-1:0] pend_start;
+    output wire pend_wsum;
+    input wire idx_ack;
+    input wire wgt_ack;
+    input wire off_valid;
+    input wire [OFF_ENTRY_W-1:0] off_head;
+    output wire off_pop;
+    output wire rec_req;
+    output wire [LEN_W-1:0] rec_len;
+    output wire [BAG_PTR_W-1:0] rec_slot;
+    input wire rec_grant;
+    input wire done_valid;
+    input wire [BAG_PTR_W-1:0] done_slot;
+    input wire [FP_W-1:0] done_recip;
+    output wire bag_present;
+    output wire bag_done;
+    output wire [BAG_ENTRY_W-1:0] bag_head;
+    input wire bag_pop;
 
     localparam STATE_W = 3;
     localparam [STATE_W-1:0] SP_IDLE = 3'd0;

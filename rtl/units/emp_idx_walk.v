@@ -36,37 +36,37 @@ module emp_idx_walk #(
     job_stride
 );
 
-`include "emp_defs.vh"
-`include "emp_idx_defs.vh"
+    `include "emp_defs.vh"
+    `include "emp_idx_defs.vh"
 
-    input  wire                    clk;
-    input  wire                    rst_n;
-    input  wire [JPTR_W-1:0]       wr_ptr;
-    output wire                    load_req;
-    input  wire                    load_ack;
-    input  wire                    load_valid;
-    input  wire [WALK_W-1:0]       load_job;
-    input  wire                    abort;
-    input  wire                    rob_stop_valid;
-    input  wire [JSLOT_W-1:0]      rob_stop_jslot;
-    input  wire                    bag_present;
-    input  wire                    bag_done;
-    input  wire [BAG_ENTRY_W-1:0]  bag_head;
-    output wire                    bag_pop;
-    input  wire                    ix_valid;
-    input  wire [IX_ENTRY_W-1:0]   ix_head;
-    output wire                    ix_pop;
-    input  wire                    wt_valid;
-    input  wire [WT_ENTRY_W-1:0]   wt_head;
-    output wire                    wt_pop;
-    input  wire                    drain_clear;
-    output reg  [JPTR_W-1:0]       walk_ptr;
-    output wire                    drain;
-    output wire                    item_valid;
-    input  wire                    item_grant;
-    output reg  [RM_W-1:0]         item_meta;
-    output wire [ADDR_W-1:0]       job_row_base;
-    output wire [STRIDE_W-1:0]     job_stride;
+    input wire clk;
+    input wire rst_n;
+    input wire [JPTR_W-1:0] wr_ptr;
+    output wire load_req;
+    input wire load_ack;
+    input wire load_valid;
+    input wire [WALK_W-1:0] load_job;
+    input wire abort;
+    input wire rob_stop_valid;
+    input wire [JSLOT_W-1:0] rob_stop_jslot;
+    input wire bag_present;
+    input wire bag_done;
+    input wire [BAG_ENTRY_W-1:0] bag_head;
+    output wire bag_pop;
+    input wire ix_valid;
+    input wire [IX_ENTRY_W-1:0] ix_head;
+    output wire ix_pop;
+    input wire wt_valid;
+    input wire [WT_ENTRY_W-1:0] wt_head;
+    output wire wt_pop;
+    input wire drain_clear;
+    output reg [JPTR_W-1:0] walk_ptr;
+    output wire drain;
+    output wire item_valid;
+    input wire item_grant;
+    output reg [RM_W-1:0] item_meta;
+    output wire [ADDR_W-1:0] job_row_base;
+    output wire [STRIDE_W-1:0] job_stride;
 
     localparam [FP_W-1:0] FP32_ONE = 32'h3F80_0000;
     localparam [QUEUE_W-1:0] QUEUE_ID = QUEUE;

@@ -49,70 +49,70 @@ module emp_rdq (
     rdq_tag_free_domain
 );
 
-`include "emp_defs.vh"
+    `include "emp_defs.vh"
 
-    input  wire                     clk;
-    input  wire                     rst_n;
+    input wire clk;
+    input wire rst_n;
 
     // Control read grants
-    input  wire                     sched_ctl_valid;
-    output wire                     rdq_ctl_ready;
-    input  wire [DOMAIN_W-1:0]      sched_ctl_domain;
-    input  wire [ADDR_W-1:0]        sched_ctl_addr;
-    input  wire [CTL_BEATS_W-1:0]   sched_ctl_beats;
-    input  wire [DEST_W-1:0]        sched_ctl_dest;
-    input  wire [STAGE_ID_W-1:0]    sched_ctl_dest_id;
+    input wire sched_ctl_valid;
+    output wire rdq_ctl_ready;
+    input wire [DOMAIN_W-1:0] sched_ctl_domain;
+    input wire [ADDR_W-1:0] sched_ctl_addr;
+    input wire [CTL_BEATS_W-1:0] sched_ctl_beats;
+    input wire [DEST_W-1:0] sched_ctl_dest;
+    input wire [STAGE_ID_W-1:0] sched_ctl_dest_id;
 
     // Row bursts
-    input  wire                     rob_burst_valid;
-    output wire                     rdq_burst_ready;
-    input  wire [DOMAIN_W-1:0]      rob_burst_domain;
-    input  wire [ADDR_W-1:0]        rob_burst_addr;
-    input  wire [BURST_BEATS_W-1:0] rob_burst_beats;
-    output wire [TAG_W-1:0]         rdq_burst_tag;
+    input wire rob_burst_valid;
+    output wire rdq_burst_ready;
+    input wire [DOMAIN_W-1:0] rob_burst_domain;
+    input wire [ADDR_W-1:0] rob_burst_addr;
+    input wire [BURST_BEATS_W-1:0] rob_burst_beats;
+    output wire [TAG_W-1:0] rdq_burst_tag;
 
     // AXI read address
-    output reg  [AXI_ID_W-1:0]      axi_arid;
-    output reg  [ADDR_W-1:0]        axi_araddr;
-    output reg  [AXI_LEN_W-1:0]     axi_arlen;
-    output wire [2:0]               axi_arsize;
-    output wire [1:0]               axi_arburst;
-    output wire                     axi_arlock;
-    output wire [3:0]               axi_arcache;
-    output wire [2:0]               axi_arprot;
-    output reg                      axi_arvalid;
-    input  wire                     axi_arready;
+    output reg [AXI_ID_W-1:0] axi_arid;
+    output reg [ADDR_W-1:0] axi_araddr;
+    output reg [AXI_LEN_W-1:0] axi_arlen;
+    output wire [2:0] axi_arsize;
+    output wire [1:0] axi_arburst;
+    output wire axi_arlock;
+    output wire [3:0] axi_arcache;
+    output wire [2:0] axi_arprot;
+    output reg axi_arvalid;
+    input wire axi_arready;
 
     // AXI read data
-    input  wire [AXI_ID_W-1:0]      axi_rid;
-    input  wire [AXI_DATA_W-1:0]    axi_rdata;
-    input  wire [1:0]               axi_rresp;
-    input  wire                     axi_rlast;
-    input  wire                     axi_rvalid;
-    output reg                      axi_rready;
+    input wire [AXI_ID_W-1:0] axi_rid;
+    input wire [AXI_DATA_W-1:0] axi_rdata;
+    input wire [1:0] axi_rresp;
+    input wire axi_rlast;
+    input wire axi_rvalid;
+    output reg axi_rready;
 
     // Routed beats
-    output reg  [LINE_BITS-1:0]     rdq_r_data;
-    output reg                      rdq_r_err;
-    output reg                      rdq_desc_valid;
-    output reg  [DSLOT_W-1:0]       rdq_desc_dslot;
-    output reg                      rdq_stage_valid;
-    output reg  [STAGE_ID_W-1:0]    rdq_stage_line;
-    output reg                      rdq_rob_valid;
-    output reg  [TAG_W-1:0]         rdq_rob_tag;
-    output reg                      rdq_rob_last;
-    output reg                      rdq_tag_free_valid;
-    output reg  [DOMAIN_W-1:0]      rdq_tag_free_domain;
+    output reg [LINE_BITS-1:0] rdq_r_data;
+    output reg rdq_r_err;
+    output reg rdq_desc_valid;
+    output reg [DSLOT_W-1:0] rdq_desc_dslot;
+    output reg rdq_stage_valid;
+    output reg [STAGE_ID_W-1:0] rdq_stage_line;
+    output reg rdq_rob_valid;
+    output reg [TAG_W-1:0] rdq_rob_tag;
+    output reg rdq_rob_last;
+    output reg rdq_tag_free_valid;
+    output reg [DOMAIN_W-1:0] rdq_tag_free_domain;
 
-    localparam NUM_IDS    = NUM_DOMAINS << AXI_SUB_W;
-    localparam ROT_W      = AXI_SUB_W - 1;
-    localparam CLASS_W    = 2;
+    localparam NUM_IDS = NUM_DOMAINS << AXI_SUB_W;
+    localparam ROT_W = AXI_SUB_W - 1;
+    localparam CLASS_W = 2;
     localparam BEAT_CNT_W = BURST_BEATS_W;
 
     // Destination classes kept per tag
-    localparam [CLASS_W-1:0] CLASS_DESC  = 2'd0;
+    localparam [CLASS_W-1:0] CLASS_DESC = 2'd0;
     localparam [CLASS_W-1:0] CLASS_STAGE = 2'd1;
-    localparam [CLASS_W-1:0] CLASS_ROB   = 2'd2;
+    localparam [CLASS_W-1:0] CLASS_ROB = 2'd2;
 
     assign axi_arsize  = AXI_SIZE_64B;
     assign axi_arburst = AXI_BURST_INCR;

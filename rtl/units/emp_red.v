@@ -23,40 +23,40 @@ module emp_red (
     red_out_meta
 );
 
-`include "emp_defs.vh"
+    `include "emp_defs.vh"
 
-    input  wire                   clk;
-    input  wire                   rst_n;
+    input wire clk;
+    input wire rst_n;
 
     // Chunks from emp_deq
-    input  wire                   deq_chunk_valid;
-    output wire                   red_chunk_ready;
-    input  wire [CHUNK_W-1:0]     deq_chunk_data;
-    input  wire [RM_W-1:0]        deq_chunk_meta;
-    input  wire [CHUNK_ID_W-1:0]  deq_chunk_index;
-    input  wire                   deq_chunk_last;
+    input wire deq_chunk_valid;
+    output wire red_chunk_ready;
+    input wire [CHUNK_W-1:0] deq_chunk_data;
+    input wire [RM_W-1:0] deq_chunk_meta;
+    input wire [CHUNK_ID_W-1:0] deq_chunk_index;
+    input wire deq_chunk_last;
 
     // Finished groups to emp_wr
-    output wire                   red_out_valid;
-    input  wire                   wr_out_ready;
-    output wire [FIN_W-1:0]       red_out_data;
+    output wire red_out_valid;
+    input wire wr_out_ready;
+    output wire [FIN_W-1:0] red_out_data;
     output wire [FIN_GROUP_W-1:0] red_out_group;
-    output wire                   red_out_last;
-    output wire [RM_W-1:0]        red_out_meta;
+    output wire red_out_last;
+    output wire [RM_W-1:0] red_out_meta;
 
-    localparam FIN_SLOTS   = 2;
-    localparam ACC_ADDR_W  = DOMAIN_W + CHUNK_ID_W;
-    localparam FWD_ADDR_W  = 2 + ACC_ADDR_W;
-    localparam BUF_ADDR_W  = 1 + CHUNK_ID_W;
-    localparam FIN_SUBS    = CHUNK_W / FIN_W;
-    localparam BUF_BANKS   = PARTIALS * FIN_SUBS;
-    localparam PTR_W       = CHUNK_ID_W + 1;
+    localparam FIN_SLOTS = 2;
+    localparam ACC_ADDR_W = DOMAIN_W + CHUNK_ID_W;
+    localparam FWD_ADDR_W = 2 + ACC_ADDR_W;
+    localparam BUF_ADDR_W = 1 + CHUNK_ID_W;
+    localparam FIN_SUBS = CHUNK_W / FIN_W;
+    localparam BUF_BANKS = PARTIALS * FIN_SUBS;
+    localparam PTR_W = CHUNK_ID_W + 1;
     localparam EVENT_DEPTH = 8;
     localparam EVENT_CNT_W = 4;
-    localparam SEQ_W       = 3;
-    localparam CLAIM_W     = DOMAIN_W + SEQ_W + PARTIALS + CHUNK_ID_W;
-    localparam ADD_LAT     = 4;
-    localparam OUT         = ADD_LAT + 1;
+    localparam SEQ_W = 3;
+    localparam CLAIM_W = DOMAIN_W + SEQ_W + PARTIALS + CHUNK_ID_W;
+    localparam ADD_LAT = 4;
+    localparam OUT = ADD_LAT + 1;
 
     // ZERO expansion
     // A ZERO row may arrive as one item. We replay it as zero chunks up to the
@@ -214,19 +214,19 @@ module emp_red (
     wire claim        = claim_direct || claim_pop;
 
     emp_fifo #(
-        .WIDTH (CLAIM_W),
-        .DEPTH (EVENT_DEPTH),
-        .CNT_W (EVENT_CNT_W)
+        .WIDTH(CLAIM_W),
+        .DEPTH(EVENT_DEPTH),
+        .CNT_W(EVENT_CNT_W)
     ) u_claim_fifo (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .in_valid  (claim_push),
-        .in_ready  (claim_ready_unused),
-        .in_data   ({in_domain, in_seq, in_written, last_chunk}),
-        .out_valid (claim_queue_valid),
-        .out_ready (slot_open),
-        .out_data  (claim_queue_head),
-        .count     (claim_queue_count_unused)
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (claim_push),
+        .in_ready (claim_ready_unused),
+        .in_data  ({in_domain, in_seq, in_written, last_chunk}),
+        .out_valid(claim_queue_valid),
+        .out_ready(slot_open),
+        .out_data (claim_queue_head),
+        .count    (claim_queue_count_unused)
     );
 
     wire [DOMAIN_W-1:0]   queue_domain = claim_queue_head[CLAIM_W-1 -: DOMAIN_W];
@@ -528,21 +528,21 @@ module emp_red (
     endgenerate
 
     emp_red_lanes u_lanes (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .add_valid    (valid_s[1] && row_s[1]),
-        .add_first    (first_s[1]),
-        .add_max      (max_s[1]),
-        .add_addr     (addr_s[1]),
-        .add_data     (data_s1),
-        .result_write (acc_write),
-        .result_addr  (result_addr),
-        .bank_we      (bank_we),
-        .bank_waddr   (bank_waddr),
-        .bank_read    (bank_read),
-        .bank_raddr   (bank_raddr),
-        .bank_rdata   (bank_rdata),
-        .through_data (through_data)
+        .clk         (clk),
+        .rst_n       (rst_n),
+        .add_valid   (valid_s[1] && row_s[1]),
+        .add_first   (first_s[1]),
+        .add_max     (max_s[1]),
+        .add_addr    (addr_s[1]),
+        .add_data    (data_s1),
+        .result_write(acc_write),
+        .result_addr (result_addr),
+        .bank_we     (bank_we),
+        .bank_waddr  (bank_waddr),
+        .bank_read   (bank_read),
+        .bank_raddr  (bank_raddr),
+        .bank_rdata  (bank_rdata),
+        .through_data(through_data)
     );
 
     // Finish buffer writes
@@ -642,24 +642,24 @@ module emp_red (
 
     // Finisher
     emp_red_fin u_fin (
-        .clk           (clk),
-        .rst_n         (rst_n),
-        .event_push    (valid_s[OUT] && event_s[OUT]),
-        .event_meta    (meta_s[OUT]),
-        .event_pop     (event_pop),
-        .buf_we        (buf_we),
-        .buf_waddr     (buf_waddr),
-        .buf_wdata     (buf_wdata),
-        .read_slot     (free_ptr),
-        .slot_ready    (slot_ready),
-        .slot_written  ({slot_written[1], slot_written[0]}),
-        .free_valid    (fin_free_valid),
-        .red_out_valid (red_out_valid),
-        .wr_out_ready  (wr_out_ready),
-        .red_out_data  (red_out_data),
-        .red_out_group (red_out_group),
-        .red_out_last  (red_out_last),
-        .red_out_meta  (red_out_meta)
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .event_push   (valid_s[OUT] && event_s[OUT]),
+        .event_meta   (meta_s[OUT]),
+        .event_pop    (event_pop),
+        .buf_we       (buf_we),
+        .buf_waddr    (buf_waddr),
+        .buf_wdata    (buf_wdata),
+        .read_slot    (free_ptr),
+        .slot_ready   (slot_ready),
+        .slot_written ({slot_written[1], slot_written[0]}),
+        .free_valid   (fin_free_valid),
+        .red_out_valid(red_out_valid),
+        .wr_out_ready (wr_out_ready),
+        .red_out_data (red_out_data),
+        .red_out_group(red_out_group),
+        .red_out_last (red_out_last),
+        .red_out_meta (red_out_meta)
     );
 
 endmodule

@@ -26,54 +26,54 @@ module emp_red_fin (
     red_out_meta
 );
 
-`include "emp_defs.vh"
+    `include "emp_defs.vh"
 
-    localparam FIN_SLOTS    = 2;
-    localparam BUF_ADDR_W   = 1 + CHUNK_ID_W;
-    localparam FIN_SUBS     = CHUNK_W / FIN_W;
-    localparam BUF_BANKS    = PARTIALS * FIN_SUBS;
+    localparam FIN_SLOTS = 2;
+    localparam BUF_ADDR_W = 1 + CHUNK_ID_W;
+    localparam FIN_SUBS = CHUNK_W / FIN_W;
+    localparam BUF_BANKS = PARTIALS * FIN_SUBS;
 
-    input  wire                           clk;
-    input  wire                           rst_n;
+    input wire clk;
+    input wire rst_n;
 
     // Events in lane order
-    input  wire                           event_push;
-    input  wire [RM_W-1:0]                event_meta;
-    output wire                           event_pop;
+    input wire event_push;
+    input wire [RM_W-1:0] event_meta;
+    output wire event_pop;
 
     // Finish buffer writes, one port per bank
-    input  wire [BUF_BANKS-1:0]            buf_we;
-    input  wire [BUF_BANKS*BUF_ADDR_W-1:0] buf_waddr;
-    input  wire [PARTIALS*CHUNK_W-1:0]     buf_wdata;
+    input wire [BUF_BANKS-1:0] buf_we;
+    input wire [BUF_BANKS*BUF_ADDR_W-1:0] buf_waddr;
+    input wire [PARTIALS*CHUNK_W-1:0] buf_wdata;
 
     // Finish slots
-    input  wire                           read_slot;
-    input  wire [FIN_SLOTS-1:0]           slot_ready;
-    input  wire [FIN_SLOTS*PARTIALS-1:0]  slot_written;
-    output wire                           free_valid;
+    input wire read_slot;
+    input wire [FIN_SLOTS-1:0] slot_ready;
+    input wire [FIN_SLOTS*PARTIALS-1:0] slot_written;
+    output wire free_valid;
 
     // Finished groups to emp_wr
-    output wire                           red_out_valid;
-    input  wire                           wr_out_ready;
-    output wire [FIN_W-1:0]               red_out_data;
-    output wire [FIN_GROUP_W-1:0]         red_out_group;
-    output wire                           red_out_last;
-    output wire [RM_W-1:0]                red_out_meta;
+    output wire red_out_valid;
+    input wire wr_out_ready;
+    output wire [FIN_W-1:0] red_out_data;
+    output wire [FIN_GROUP_W-1:0] red_out_group;
+    output wire red_out_last;
+    output wire [RM_W-1:0] red_out_meta;
 
-    localparam BUF_DEPTH    = FIN_SLOTS * CHUNKS_PER_ROW;
-    localparam SUB_W        = 2;
-    localparam EVENT_DEPTH  = 8;
-    localparam EVENT_CNT_W  = 4;
-    localparam OUT_DEPTH    = 16;
-    localparam OUT_CNT_W    = 5;
-    localparam ADD_LAT      = 4;
-    localparam MUL_LAT      = 3;
-    localparam PIPE_LEN     = 1 + 2 * ADD_LAT + MUL_LAT;
-    localparam ADD_B_STAGE  = ADD_LAT;
-    localparam MUL_STAGE    = 2 * ADD_LAT;
+    localparam BUF_DEPTH = FIN_SLOTS * CHUNKS_PER_ROW;
+    localparam SUB_W = 2;
+    localparam EVENT_DEPTH = 8;
+    localparam EVENT_CNT_W = 4;
+    localparam OUT_DEPTH = 16;
+    localparam OUT_CNT_W = 5;
+    localparam ADD_LAT = 4;
+    localparam MUL_LAT = 3;
+    localparam PIPE_LEN = 1 + 2 * ADD_LAT + MUL_LAT;
+    localparam ADD_B_STAGE = ADD_LAT;
+    localparam MUL_STAGE = 2 * ADD_LAT;
     localparam [FP_W-1:0] POS_ZERO = 32'h0000_0000;
     localparam [FP_W-1:0] NEG_ZERO = 32'h8000_0000;
-    localparam [FP_W-1:0] FP_ONE   = 32'h3F80_0000;
+    localparam [FP_W-1:0] FP_ONE = 32'h3F80_0000;
 
     // Event queue
     wire                   ev_valid;
@@ -82,19 +82,19 @@ module emp_red_fin (
     wire                   ev_ready_unused;
 
     emp_fifo #(
-        .WIDTH (RM_W),
-        .DEPTH (EVENT_DEPTH),
-        .CNT_W (EVENT_CNT_W)
+        .WIDTH(RM_W),
+        .DEPTH(EVENT_DEPTH),
+        .CNT_W(EVENT_CNT_W)
     ) u_event_fifo (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .in_valid  (event_push),
-        .in_ready  (ev_ready_unused),
-        .in_data   (event_meta),
-        .out_valid (ev_valid),
-        .out_ready (event_pop),
-        .out_data  (ev_meta),
-        .count     (ev_count_unused)
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (event_push),
+        .in_ready (ev_ready_unused),
+        .in_data  (event_meta),
+        .out_valid(ev_valid),
+        .out_ready(event_pop),
+        .out_data (ev_meta),
+        .count    (ev_count_unused)
     );
 
     wire [KIND_W-1:0] ev_kind = ev_meta[RM_KIND_LSB +: KIND_W];
@@ -155,7 +155,7 @@ module emp_red_fin (
         for (part = 0; part < PARTIALS; part = part + 1) begin : g_part
             for (sub = 0; sub < FIN_SUBS; sub = sub + 1) begin : g_sub
                 localparam [SUB_W-1:0] SUB_ID = sub;
-                localparam             BANK   = part * FIN_SUBS + sub;
+                localparam BANK = part * FIN_SUBS + sub;
                 reg [BUF_ADDR_W-1:0] raddr;
                 reg                  select;
 
@@ -178,17 +178,17 @@ module emp_red_fin (
                 assign buf_select[BANK] = select;
 
                 emp_ram_1r1w #(
-                    .WIDTH  (FIN_W),
-                    .DEPTH  (BUF_DEPTH),
-                    .ADDR_W (BUF_ADDR_W)
+                    .WIDTH (FIN_W),
+                    .DEPTH (BUF_DEPTH),
+                    .ADDR_W(BUF_ADDR_W)
                 ) u_buf (
-                    .clk   (clk),
-                    .re    (buf_read && buf_select[BANK]),
-                    .raddr (buf_raddr[BANK*BUF_ADDR_W +: BUF_ADDR_W]),
-                    .rdata (buf_rdata[BANK]),
-                    .we    (buf_we[BANK]),
-                    .waddr (buf_waddr[BANK*BUF_ADDR_W +: BUF_ADDR_W]),
-                    .wdata (buf_wdata[part*CHUNK_W+sub*FIN_W +: FIN_W])
+                    .clk  (clk),
+                    .re   (buf_read && buf_select[BANK]),
+                    .raddr(buf_raddr[BANK*BUF_ADDR_W+:BUF_ADDR_W]),
+                    .rdata(buf_rdata[BANK]),
+                    .we   (buf_we[BANK]),
+                    .waddr(buf_waddr[BANK*BUF_ADDR_W+:BUF_ADDR_W]),
+                    .wdata(buf_wdata[part*CHUNK_W+sub*FIN_W+:FIN_W])
                 );
             end
         end
@@ -233,7 +233,7 @@ module emp_red_fin (
     end
 
     // Partials of the group, empty bags and markers read as +0
-    wire [FIN_W-1:0] part_word [0:PARTIALS-1];
+    wire [FIN_W-1:0] part_word[0:PARTIALS-1];
 
     generate
         for (part = 0; part < PARTIALS; part = part + 1) begin : g_word
@@ -268,62 +268,62 @@ module emp_red_fin (
             wire [FP_W-1:0] max_all;
 
             emp_red_max u_max01 (
-                .a   (p0),
-                .b   (p1),
-                .larger (max01)
+                .a     (p0),
+                .b     (p1),
+                .larger(max01)
             );
 
             emp_red_max u_max23 (
-                .a   (p2),
-                .b   (p3),
-                .larger (max23)
+                .a     (p2),
+                .b     (p3),
+                .larger(max23)
             );
 
             emp_fp32_add u_add01 (
-                .clk       (clk),
-                .rst_n     (rst_n),
-                .in_valid  (pipe_valid[0]),
-                .a         (pipe_max[0] ? max01 : p0),
-                .b         (pipe_max[0] ? NEG_ZERO : p1),
-                .out_valid (core_valid_unused[3*elem]),
-                .sum       (pair_low[elem*FP_W +: FP_W])
+                .clk      (clk),
+                .rst_n    (rst_n),
+                .in_valid (pipe_valid[0]),
+                .a        (pipe_max[0] ? max01 : p0),
+                .b        (pipe_max[0] ? NEG_ZERO : p1),
+                .out_valid(core_valid_unused[3*elem]),
+                .sum      (pair_low[elem*FP_W+:FP_W])
             );
 
             emp_fp32_add u_add23 (
-                .clk       (clk),
-                .rst_n     (rst_n),
-                .in_valid  (pipe_valid[0]),
-                .a         (pipe_max[0] ? max23 : p2),
-                .b         (pipe_max[0] ? NEG_ZERO : p3),
-                .out_valid (core_valid_unused[3*elem+1]),
-                .sum       (pair_high[elem*FP_W +: FP_W])
+                .clk      (clk),
+                .rst_n    (rst_n),
+                .in_valid (pipe_valid[0]),
+                .a        (pipe_max[0] ? max23 : p2),
+                .b        (pipe_max[0] ? NEG_ZERO : p3),
+                .out_valid(core_valid_unused[3*elem+1]),
+                .sum      (pair_high[elem*FP_W+:FP_W])
             );
 
             emp_red_max u_max_all (
-                .a   (pair_low[elem*FP_W +: FP_W]),
-                .b   (pair_high[elem*FP_W +: FP_W]),
-                .larger (max_all)
+                .a     (pair_low[elem*FP_W+:FP_W]),
+                .b     (pair_high[elem*FP_W+:FP_W]),
+                .larger(max_all)
             );
 
             emp_fp32_add u_add_total (
-                .clk       (clk),
-                .rst_n     (rst_n),
-                .in_valid  (pipe_valid[ADD_B_STAGE]),
-                .a         (pipe_max[ADD_B_STAGE] ? max_all : pair_low[elem*FP_W +: FP_W]),
-                .b         (pipe_max[ADD_B_STAGE] ? NEG_ZERO : pair_high[elem*FP_W +: FP_W]),
-                .out_valid (core_valid_unused[3*elem+2]),
-                .sum       (total[elem*FP_W +: FP_W])
+                .clk      (clk),
+                .rst_n    (rst_n),
+                .in_valid (pipe_valid[ADD_B_STAGE]),
+                .a        (pipe_max[ADD_B_STAGE] ? max_all : pair_low[elem*FP_W+:FP_W]),
+                .b        (pipe_max[ADD_B_STAGE] ? NEG_ZERO : pair_high[elem*FP_W+:FP_W]),
+                .out_valid(core_valid_unused[3*elem+2]),
+                .sum      (total[elem*FP_W+:FP_W])
             );
 
             // Sum and max multiply by 1.0, which is exact
             emp_fp32_mul u_scale (
-                .clk       (clk),
-                .rst_n     (rst_n),
-                .in_valid  (pipe_valid[MUL_STAGE]),
-                .a         (total[elem*FP_W +: FP_W]),
-                .b         (recip_f9),
-                .out_valid (scale_valid_unused[elem]),
-                .prod      (scaled[elem*FP_W +: FP_W])
+                .clk      (clk),
+                .rst_n    (rst_n),
+                .in_valid (pipe_valid[MUL_STAGE]),
+                .a        (total[elem*FP_W+:FP_W]),
+                .b        (recip_f9),
+                .out_valid(scale_valid_unused[elem]),
+                .prod     (scaled[elem*FP_W+:FP_W])
             );
         end
     endgenerate
@@ -347,51 +347,51 @@ module emp_red_fin (
     wire [OUT_CNT_W-1:0]        tag_count_unused;
 
     emp_fifo #(
-        .WIDTH (FIN_W),
-        .DEPTH (OUT_DEPTH),
-        .CNT_W (OUT_CNT_W)
+        .WIDTH(FIN_W),
+        .DEPTH(OUT_DEPTH),
+        .CNT_W(OUT_CNT_W)
     ) u_out_fifo (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .in_valid  (out_push),
-        .in_ready  (out_ready_unused),
-        .in_data   (scaled),
-        .out_valid (out_valid),
-        .out_ready (wr_out_ready),
-        .out_data  (out_data),
-        .count     (out_count)
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (out_push),
+        .in_ready (out_ready_unused),
+        .in_data  (scaled),
+        .out_valid(out_valid),
+        .out_ready(wr_out_ready),
+        .out_data (out_data),
+        .count    (out_count)
     );
 
     emp_fifo #(
-        .WIDTH (FIN_GROUP_W + 1),
-        .DEPTH (OUT_DEPTH),
-        .CNT_W (OUT_CNT_W)
+        .WIDTH(FIN_GROUP_W + 1),
+        .DEPTH(OUT_DEPTH),
+        .CNT_W(OUT_CNT_W)
     ) u_out_tag_fifo (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .in_valid  (out_push),
-        .in_ready  (tag_ready_unused),
-        .in_data   ({pipe_group[PIPE_LEN-1], pipe_last[PIPE_LEN-1]}),
-        .out_valid (tag_valid_unused),
-        .out_ready (wr_out_ready),
-        .out_data  (out_tag),
-        .count     (tag_count_unused)
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (out_push),
+        .in_ready (tag_ready_unused),
+        .in_data  ({pipe_group[PIPE_LEN-1], pipe_last[PIPE_LEN-1]}),
+        .out_valid(tag_valid_unused),
+        .out_ready(wr_out_ready),
+        .out_data (out_tag),
+        .count    (tag_count_unused)
     );
 
     emp_fifo #(
-        .WIDTH (RM_W),
-        .DEPTH (OUT_DEPTH),
-        .CNT_W (OUT_CNT_W)
+        .WIDTH(RM_W),
+        .DEPTH(OUT_DEPTH),
+        .CNT_W(OUT_CNT_W)
     ) u_meta_fifo (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .in_valid  (issue && (group == {FIN_GROUP_W{1'b0}})),
-        .in_ready  (meta_ready_unused),
-        .in_data   (push_meta),
-        .out_valid (meta_valid_unused),
-        .out_ready (red_out_valid && wr_out_ready && red_out_last),
-        .out_data  (red_out_meta),
-        .count     (meta_count_unused)
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (issue && (group == {FIN_GROUP_W{1'b0}})),
+        .in_ready (meta_ready_unused),
+        .in_data  (push_meta),
+        .out_valid(meta_valid_unused),
+        .out_ready(red_out_valid && wr_out_ready && red_out_last),
+        .out_data (red_out_meta),
+        .count    (meta_count_unused)
     );
 
     assign red_out_valid = out_valid;

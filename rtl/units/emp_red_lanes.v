@@ -20,37 +20,37 @@ module emp_red_lanes (
     through_data
 );
 
-`include "emp_defs.vh"
+    `include "emp_defs.vh"
 
     localparam ACC_ADDR_W = DOMAIN_W + CHUNK_ID_W;
-    localparam ACC_DEPTH  = NUM_DOMAINS * CHUNKS_PER_ROW;
+    localparam ACC_DEPTH = NUM_DOMAINS * CHUNKS_PER_ROW;
     localparam FWD_ADDR_W = 2 + ACC_ADDR_W;
 
-    input  wire                           clk;
-    input  wire                           rst_n;
+    input wire clk;
+    input wire rst_n;
 
     // Adder input stage
-    input  wire                           add_valid;
-    input  wire                           add_first;
-    input  wire                           add_max;
-    input  wire [FWD_ADDR_W-1:0]          add_addr;
-    input  wire [CHUNK_W-1:0]             add_data;
+    input wire add_valid;
+    input wire add_first;
+    input wire add_max;
+    input wire [FWD_ADDR_W-1:0] add_addr;
+    input wire [CHUNK_W-1:0] add_data;
 
     // Adder output stage
-    input  wire                           result_write;
-    input  wire [FWD_ADDR_W-1:0]          result_addr;
+    input wire result_write;
+    input wire [FWD_ADDR_W-1:0] result_addr;
 
     // Bank write ports, a copy of the adder output stage per bank
-    input  wire [PARTIALS-1:0]            bank_we;
-    input  wire [PARTIALS*ACC_ADDR_W-1:0] bank_waddr;
+    input wire [PARTIALS-1:0] bank_we;
+    input wire [PARTIALS*ACC_ADDR_W-1:0] bank_waddr;
 
     // Bank read ports, shared by the lanes and the finish slot copies
-    input  wire [PARTIALS-1:0]            bank_read;
-    input  wire [PARTIALS*ACC_ADDR_W-1:0] bank_raddr;
-    output wire [PARTIALS*CHUNK_W-1:0]    bank_rdata;
+    input wire [PARTIALS-1:0] bank_read;
+    input wire [PARTIALS*ACC_ADDR_W-1:0] bank_raddr;
+    output wire [PARTIALS*CHUNK_W-1:0] bank_rdata;
 
     // Results a cycle after the adder output
-    output reg  [CHUNK_W-1:0]             through_data;
+    output reg [CHUNK_W-1:0] through_data;
 
     localparam [FP_W-1:0] POS_ZERO = 32'h0000_0000;
     localparam [FP_W-1:0] NEG_ZERO = 32'h8000_0000;
@@ -63,17 +63,17 @@ module emp_red_lanes (
     generate
         for (part = 0; part < PARTIALS; part = part + 1) begin : g_bank
             emp_ram_1r1w #(
-                .WIDTH  (CHUNK_W),
-                .DEPTH  (ACC_DEPTH),
-                .ADDR_W (ACC_ADDR_W)
+                .WIDTH (CHUNK_W),
+                .DEPTH (ACC_DEPTH),
+                .ADDR_W(ACC_ADDR_W)
             ) u_acc (
-                .clk   (clk),
-                .re    (bank_read[part]),
-                .raddr (bank_raddr[part*ACC_ADDR_W +: ACC_ADDR_W]),
-                .rdata (bank_rdata[part*CHUNK_W +: CHUNK_W]),
-                .we    (bank_we[part]),
-                .waddr (bank_waddr[part*ACC_ADDR_W +: ACC_ADDR_W]),
-                .wdata (lane_result)
+                .clk  (clk),
+                .re   (bank_read[part]),
+                .raddr(bank_raddr[part*ACC_ADDR_W+:ACC_ADDR_W]),
+                .rdata(bank_rdata[part*CHUNK_W+:CHUNK_W]),
+                .we   (bank_we[part]),
+                .waddr(bank_waddr[part*ACC_ADDR_W+:ACC_ADDR_W]),
+                .wdata(lane_result)
             );
         end
     endgenerate
@@ -114,20 +114,20 @@ module emp_red_lanes (
             wire [FP_W-1:0] larger;
 
             emp_red_max u_max (
-                .a      (x),
-                .b      (peer),
-                .larger (larger)
+                .a     (x),
+                .b     (peer),
+                .larger(larger)
             );
 
             // Max passes through the adder with -0, the first sum row adds +0
             emp_fp32_add u_add (
-                .clk       (clk),
-                .rst_n     (rst_n),
-                .in_valid  (add_valid),
-                .a         (add_max ? larger : x),
-                .b         (add_max ? NEG_ZERO : (add_first ? POS_ZERO : acc)),
-                .out_valid (lane_valid_unused[lane]),
-                .sum       (lane_result[lane*FP_W +: FP_W])
+                .clk      (clk),
+                .rst_n    (rst_n),
+                .in_valid (add_valid),
+                .a        (add_max ? larger : x),
+                .b        (add_max ? NEG_ZERO : (add_first ? POS_ZERO : acc)),
+                .out_valid(lane_valid_unused[lane]),
+                .sum      (lane_result[lane*FP_W+:FP_W])
             );
         end
     endgenerate

@@ -5,13 +5,13 @@ module emp_red_max (
     larger
 );
 
-`include "emp_defs.vh"
+    `include "emp_defs.vh"
 
-    input  wire [FP_W-1:0] a;
-    input  wire [FP_W-1:0] b;
+    input wire [FP_W-1:0] a;
+    input wire [FP_W-1:0] b;
     output wire [FP_W-1:0] larger;
 
-    localparam EXP_W  = 8;
+    localparam EXP_W = 8;
     localparam FRAC_W = 23;
 
     wire a_nan = (a[FP_W-2:FRAC_W] == {EXP_W{1'b1}}) && (a[FRAC_W-1:0] != {FRAC_W{1'b0}});

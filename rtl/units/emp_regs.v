@@ -54,100 +54,100 @@ module emp_regs (
     irq
 );
 
-`include "emp_defs.vh"
-`include "emp_regmap.vh"
-`include "emp_regs_sel.vh"
+    `include "emp_defs.vh"
+    `include "emp_regmap.vh"
+    `include "emp_regs_sel.vh"
 
-    localparam STRB_W       = APB_DATA_W / 8;
-    localparam PROT_W       = 3;
-    localparam WAY_MASK_W   = 4;
-    localparam IRQ_W        = 3;
-    localparam WIN_ID_W     = DOMAIN_W + 1;
-    localparam CPL_COUNT_W  = 32;
-    localparam LOG_COUNT_W  = $clog2(LOG_DEPTH + 1);
-    localparam OVERFLOW_W   = 16;
-    localparam LOG_ENTRY_W  = CODE_W + QUEUE_W + COOKIE_W + DETAIL_W;
-    localparam TAG_SUM_W    = TAG_CNT_W + DOMAIN_W;
-    localparam LINE_SUM_W   = LINE_CNT_W + DOMAIN_W;
-    localparam END_W        = ADDR_W + 1;
+    localparam STRB_W = APB_DATA_W / 8;
+    localparam PROT_W = 3;
+    localparam WAY_MASK_W = 4;
+    localparam IRQ_W = 3;
+    localparam WIN_ID_W = DOMAIN_W + 1;
+    localparam CPL_COUNT_W = 32;
+    localparam LOG_COUNT_W = $clog2(LOG_DEPTH + 1);
+    localparam OVERFLOW_W = 16;
+    localparam LOG_ENTRY_W = CODE_W + QUEUE_W + COOKIE_W + DETAIL_W;
+    localparam TAG_SUM_W = TAG_CNT_W + DOMAIN_W;
+    localparam LINE_SUM_W = LINE_CNT_W + DOMAIN_W;
+    localparam END_W = ADDR_W + 1;
 
     // Rule operands
-    localparam BASE_ALIGN_W            = LINE_OFS_W;
-    localparam STRIDE_ALIGN_W          = 2;
-    localparam DIM_ALIGN_W             = 3;
-    localparam SHIFT_W                 = RING_LOG2_W + 1;
+    localparam BASE_ALIGN_W = LINE_OFS_W;
+    localparam STRIDE_ALIGN_W = 2;
+    localparam DIM_ALIGN_W = 3;
+    localparam SHIFT_W = RING_LOG2_W + 1;
     localparam [SHIFT_W-1:0] DESC_SHIFT = LINE_OFS_W[SHIFT_W-1:0];
     localparam CPL_SHIFT_INT = $clog2(CPL_BYTES);
-    localparam [SHIFT_W-1:0] CPL_SHIFT  = CPL_SHIFT_INT[SHIFT_W-1:0];
-    localparam [END_W-1:0]   RING_END_RESET = {{(END_W-1){1'b0}}, 1'b1} << LINE_OFS_W;
-    localparam [END_W-1:0]   CPL_END_RESET  = {{(END_W-1){1'b0}}, 1'b1} << CPL_SHIFT_INT;
+    localparam [SHIFT_W-1:0] CPL_SHIFT = CPL_SHIFT_INT[SHIFT_W-1:0];
+    localparam [END_W-1:0] RING_END_RESET = {{(END_W - 1) {1'b0}}, 1'b1} << LINE_OFS_W;
+    localparam [END_W-1:0] CPL_END_RESET = {{(END_W - 1) {1'b0}}, 1'b1} << CPL_SHIFT_INT;
 
     // A maximum must cover the largest single request, 33 lines and 33 tags,
     // and the reservations together leave one such request in the pool
-    localparam [TAG_CNT_W-1:0]  TAG_MAX_LOW  = MAX_ROW_LINES;
+    localparam [TAG_CNT_W-1:0] TAG_MAX_LOW = MAX_ROW_LINES;
     localparam [LINE_CNT_W-1:0] LINE_MAX_LOW = MAX_ROW_LINES;
-    localparam [TAG_SUM_W-1:0]  TAG_RSV_TOP  = NUM_TAGS - MAX_ROW_LINES;
+    localparam [TAG_SUM_W-1:0] TAG_RSV_TOP = NUM_TAGS - MAX_ROW_LINES;
     localparam [LINE_SUM_W-1:0] LINE_RSV_TOP = ROB_LINES - MAX_ROW_LINES;
-    localparam [TAG_CNT_W-1:0]  TAG_TOP      = NUM_TAGS;
-    localparam [LINE_CNT_W-1:0] LINE_TOP     = ROB_LINES;
-    localparam [DIM_W-1:0]      DIM_LOW      = MIN_DIM;
-    localparam [DIM_W-1:0]      DIM_TOP      = MAX_DIM;
+    localparam [TAG_CNT_W-1:0] TAG_TOP = NUM_TAGS;
+    localparam [LINE_CNT_W-1:0] LINE_TOP = ROB_LINES;
+    localparam [DIM_W-1:0] DIM_LOW = MIN_DIM;
+    localparam [DIM_W-1:0] DIM_TOP = MAX_DIM;
 
     // Slot extent
     localparam HALF_ROWS_W = ROWS_W / 2;
-    localparam PART_W      = HALF_ROWS_W + STRIDE_W;
-    localparam EXTENT_W    = ROWS_W + STRIDE_W + 2;
+    localparam PART_W = HALF_ROWS_W + STRIDE_W;
+    localparam EXTENT_W = ROWS_W + STRIDE_W + 2;
     localparam ROW_BYTES_W = DIM_W + 2;
     localparam [ROW_BYTES_W-1:0] INT8_TAIL_BYTES = 8;
-    localparam [EXTENT_W-1:0]    EXTENT_TOP      = {{(EXTENT_W-ADDR_W-1){1'b0}}, 1'b1, {ADDR_W{1'b0}}};
+    localparam [EXTENT_W-1:0] EXTENT_TOP = {{(EXTENT_W - ADDR_W - 1) {1'b0}}, 1'b1, {ADDR_W{1'b0}}};
 
-    input  wire                               clk;
-    input  wire                               rst_n;
-    input  wire                               apb_psel;
-    input  wire                               apb_penable;
-    input  wire                               apb_pwrite;
-    input  wire [APB_ADDR_W-1:0]              apb_paddr;
-    input  wire [APB_DATA_W-1:0]              apb_pwdata;
-    input  wire [STRB_W-1:0]                  apb_pstrb;
-    input  wire [PROT_W-1:0]                  apb_pprot;
-    output wire [APB_DATA_W-1:0]              apb_prdata;
-    output wire                               apb_pready;
-    output wire                               apb_pslverr;
-    output reg  [NUM_QUEUES*ADDR_W-1:0]       regs_q_ring_base;
-    output reg  [NUM_QUEUES*ADDR_W-1:0]       regs_q_cpl_base;
-    output reg  [NUM_QUEUES*RING_LOG2_W-1:0]  regs_q_log2size;
-    output reg  [NUM_QUEUES*DOMAIN_W-1:0]     regs_q_domain;
-    output reg  [NUM_QUEUES-1:0]              regs_q_oob_fault;
-    output reg  [NUM_QUEUES-1:0]              regs_q_enable;
-    output reg  [NUM_QUEUES*RING_PTR_W-1:0]   regs_q_tail;
-    output reg  [NUM_QUEUES-1:0]              regs_q_abort;
-    output reg  [NUM_DOMAINS*WEIGHT_W-1:0]    regs_d_weight;
-    output reg  [NUM_DOMAINS*TAG_CNT_W-1:0]   regs_d_tag_rsv;
-    output reg  [NUM_DOMAINS*TAG_CNT_W-1:0]   regs_d_tag_max;
-    output reg  [NUM_DOMAINS*LINE_CNT_W-1:0]  regs_d_line_rsv;
-    output reg  [NUM_DOMAINS*LINE_CNT_W-1:0]  regs_d_line_max;
-    output reg  [NUM_DOMAINS*WAY_MASK_W-1:0]  regs_d_way_mask;
-    output reg  [NUM_WINDOWS*ADDR_W-1:0]      regs_w_base;
-    output reg  [NUM_WINDOWS*ADDR_W-1:0]      regs_w_size;
-    output reg  [NUM_SLOTS*ADDR_W-1:0]        regs_s_base;
-    output reg  [NUM_SLOTS*ROWS_W-1:0]        regs_s_rows;
-    output reg  [NUM_SLOTS*STRIDE_W-1:0]      regs_s_stride;
-    output reg  [NUM_SLOTS*DIM_W-1:0]         regs_s_dim;
-    output reg  [NUM_SLOTS*FMT_W-1:0]         regs_s_fmt;
-    output reg  [NUM_SLOTS-1:0]               regs_s_cacheable;
-    output reg  [NUM_SLOTS-1:0]               regs_s_valid;
-    output reg  [NUM_SLOTS-1:0]               regs_s_inval;
-    input  wire [NUM_SLOTS-1:0]               cache_s_inval_pending;
-    input  wire [NUM_QUEUES*RING_PTR_W-1:0]   dfetch_q_head;
-    input  wire [NUM_QUEUES-1:0]              dfetch_q_busy;
-    input  wire [NUM_QUEUES-1:0]              abort_q_stop;
-    input  wire [NUM_QUEUES-1:0]              abort_q_done;
-    input  wire                               wr_cpl_valid;
-    input  wire [JSLOT_W-1:0]                 wr_cpl_jslot;
-    input  wire [CODE_W-1:0]                  wr_cpl_code;
-    input  wire [COOKIE_W-1:0]                wr_cpl_cookie;
-    input  wire [DETAIL_W-1:0]                wr_cpl_detail;
-    output reg  [NUM_QUEUES-1:0]              irq;
+    input wire clk;
+    input wire rst_n;
+    input wire apb_psel;
+    input wire apb_penable;
+    input wire apb_pwrite;
+    input wire [APB_ADDR_W-1:0] apb_paddr;
+    input wire [APB_DATA_W-1:0] apb_pwdata;
+    input wire [STRB_W-1:0] apb_pstrb;
+    input wire [PROT_W-1:0] apb_pprot;
+    output wire [APB_DATA_W-1:0] apb_prdata;
+    output wire apb_pready;
+    output wire apb_pslverr;
+    output reg [NUM_QUEUES*ADDR_W-1:0] regs_q_ring_base;
+    output reg [NUM_QUEUES*ADDR_W-1:0] regs_q_cpl_base;
+    output reg [NUM_QUEUES*RING_LOG2_W-1:0] regs_q_log2size;
+    output reg [NUM_QUEUES*DOMAIN_W-1:0] regs_q_domain;
+    output reg [NUM_QUEUES-1:0] regs_q_oob_fault;
+    output reg [NUM_QUEUES-1:0] regs_q_enable;
+    output reg [NUM_QUEUES*RING_PTR_W-1:0] regs_q_tail;
+    output reg [NUM_QUEUES-1:0] regs_q_abort;
+    output reg [NUM_DOMAINS*WEIGHT_W-1:0] regs_d_weight;
+    output reg [NUM_DOMAINS*TAG_CNT_W-1:0] regs_d_tag_rsv;
+    output reg [NUM_DOMAINS*TAG_CNT_W-1:0] regs_d_tag_max;
+    output reg [NUM_DOMAINS*LINE_CNT_W-1:0] regs_d_line_rsv;
+    output reg [NUM_DOMAINS*LINE_CNT_W-1:0] regs_d_line_max;
+    output reg [NUM_DOMAINS*WAY_MASK_W-1:0] regs_d_way_mask;
+    output reg [NUM_WINDOWS*ADDR_W-1:0] regs_w_base;
+    output reg [NUM_WINDOWS*ADDR_W-1:0] regs_w_size;
+    output reg [NUM_SLOTS*ADDR_W-1:0] regs_s_base;
+    output reg [NUM_SLOTS*ROWS_W-1:0] regs_s_rows;
+    output reg [NUM_SLOTS*STRIDE_W-1:0] regs_s_stride;
+    output reg [NUM_SLOTS*DIM_W-1:0] regs_s_dim;
+    output reg [NUM_SLOTS*FMT_W-1:0] regs_s_fmt;
+    output reg [NUM_SLOTS-1:0] regs_s_cacheable;
+    output reg [NUM_SLOTS-1:0] regs_s_valid;
+    output reg [NUM_SLOTS-1:0] regs_s_inval;
+    input wire [NUM_SLOTS-1:0] cache_s_inval_pending;
+    input wire [NUM_QUEUES*RING_PTR_W-1:0] dfetch_q_head;
+    input wire [NUM_QUEUES-1:0] dfetch_q_busy;
+    input wire [NUM_QUEUES-1:0] abort_q_stop;
+    input wire [NUM_QUEUES-1:0] abort_q_done;
+    input wire wr_cpl_valid;
+    input wire [JSLOT_W-1:0] wr_cpl_jslot;
+    input wire [CODE_W-1:0] wr_cpl_code;
+    input wire [COOKIE_W-1:0] wr_cpl_cookie;
+    input wire [DETAIL_W-1:0] wr_cpl_detail;
+    output reg [NUM_QUEUES-1:0] irq;
 
     integer i;
 
@@ -173,7 +173,7 @@ module emp_regs (
         domain_active  = {NUM_DOMAINS{1'b0}};
         for (i = 0; i < NUM_QUEUES; i = i + 1) begin
             if (queue_active[i]) begin
-                domain_active[regs_q_domain[i*DOMAIN_W +: DOMAIN_W]] = 1'b1;
+                domain_active[regs_q_domain[i*DOMAIN_W+:DOMAIN_W]] = 1'b1;
             end
         end
     end
@@ -586,7 +586,7 @@ module emp_regs (
                         end else begin
                             regs_q_enable[queue_s1] <= ctrl_enable;
                             if (enable_rise) begin
-                                regs_q_tail[queue_s1*RING_PTR_W +: RING_PTR_W] <= {RING_PTR_W{1'b0}};
+                                regs_q_tail[queue_s1*RING_PTR_W+:RING_PTR_W] <= {RING_PTR_W{1'b0}};
                             end
                         end
                     end
@@ -640,7 +640,7 @@ module emp_regs (
 
     always @* begin
         for (i = 0; i < NUM_QUEUES; i = i + 1) begin
-            irq[i] = |(irq_status[i*IRQ_W +: IRQ_W] & irq_enable[i*IRQ_W +: IRQ_W]);
+            irq[i] = |(irq_status[i*IRQ_W+:IRQ_W] & irq_enable[i*IRQ_W+:IRQ_W]);
         end
     end
 
@@ -655,16 +655,16 @@ module emp_regs (
         .CNT_W     (LOG_COUNT_W),
         .OVERFLOW_W(OVERFLOW_W)
     ) u_log (
-        .clk        (clk),
-        .rst_n      (rst_n),
-        .push_valid (wr_cpl_valid && cpl_error),
-        .push_entry ({wr_cpl_code, cpl_queue, wr_cpl_cookie, wr_cpl_detail}),
-        .pop        (log_ctrl_write && merged_s1[LOG_CTRL_POP_BIT] && log_head_valid),
-        .clear      (log_ctrl_write && merged_s1[LOG_CTRL_CLEAR_BIT]),
-        .head_valid (log_head_valid),
-        .head_entry (log_head),
-        .count      (log_count),
-        .overflow   (log_overflow)
+        .clk       (clk),
+        .rst_n     (rst_n),
+        .push_valid(wr_cpl_valid && cpl_error),
+        .push_entry({wr_cpl_code, cpl_queue, wr_cpl_cookie, wr_cpl_detail}),
+        .pop       (log_ctrl_write && merged_s1[LOG_CTRL_POP_BIT] && log_head_valid),
+        .clear     (log_ctrl_write && merged_s1[LOG_CTRL_CLEAR_BIT]),
+        .head_valid(log_head_valid),
+        .head_entry(log_head),
+        .count     (log_count),
+        .overflow  (log_overflow)
     );
 
 endmodule

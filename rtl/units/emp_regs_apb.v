@@ -79,125 +79,125 @@ module emp_regs_apb (
     line_others_s1
 );
 
-`include "emp_defs.vh"
-`include "emp_regmap.vh"
-`include "emp_regs_sel.vh"
+    `include "emp_defs.vh"
+    `include "emp_regmap.vh"
+    `include "emp_regs_sel.vh"
 
-    localparam STRB_W       = APB_DATA_W / 8;
-    localparam PROT_W       = 3;
-    localparam WAY_MASK_W   = 4;
-    localparam IRQ_W        = 3;
-    localparam HALF_W       = 16;
-    localparam OFS_W        = 8;
-    localparam WIN_ID_W     = DOMAIN_W + 1;
-    localparam CPL_COUNT_W  = 32;
-    localparam LOG_COUNT_W  = $clog2(LOG_DEPTH + 1);
-    localparam OVERFLOW_W   = 16;
-    localparam LOG_ENTRY_W  = CODE_W + QUEUE_W + COOKIE_W + DETAIL_W;
-    localparam END_W        = ADDR_W + 1;
-    localparam TAG_SUM_W    = TAG_CNT_W + DOMAIN_W;
-    localparam LINE_SUM_W   = LINE_CNT_W + DOMAIN_W;
+    localparam STRB_W = APB_DATA_W / 8;
+    localparam PROT_W = 3;
+    localparam WAY_MASK_W = 4;
+    localparam IRQ_W = 3;
+    localparam HALF_W = 16;
+    localparam OFS_W = 8;
+    localparam WIN_ID_W = DOMAIN_W + 1;
+    localparam CPL_COUNT_W = 32;
+    localparam LOG_COUNT_W = $clog2(LOG_DEPTH + 1);
+    localparam OVERFLOW_W = 16;
+    localparam LOG_ENTRY_W = CODE_W + QUEUE_W + COOKIE_W + DETAIL_W;
+    localparam END_W = ADDR_W + 1;
+    localparam TAG_SUM_W = TAG_CNT_W + DOMAIN_W;
+    localparam LINE_SUM_W = LINE_CNT_W + DOMAIN_W;
 
     // Field positions not in the register map include
-    localparam LOG_INFO_QUEUE_LSB      = 8;
+    localparam LOG_INFO_QUEUE_LSB = 8;
     localparam LOG_STATUS_OVERFLOW_LSB = 16;
 
     // Address decode
     localparam DOMAIN_SHIFT = $clog2(DOMAIN_STRIDE);
-    localparam QUEUE_SHIFT  = $clog2(QUEUE_STRIDE);
-    localparam WIN_SHIFT    = $clog2(DREG_WIN_STRIDE);
-    localparam SLOT_SHIFT   = $clog2(DREG_SLOT_STRIDE);
+    localparam QUEUE_SHIFT = $clog2(QUEUE_STRIDE);
+    localparam WIN_SHIFT = $clog2(DREG_WIN_STRIDE);
+    localparam SLOT_SHIFT = $clog2(DREG_SLOT_STRIDE);
     localparam DOMAIN_REL_W = DOMAIN_SHIFT + DOMAIN_W;
-    localparam QUEUE_REL_W  = QUEUE_SHIFT + QUEUE_W;
+    localparam QUEUE_REL_W = QUEUE_SHIFT + QUEUE_W;
     localparam [APB_ADDR_W-1:0] DOMAIN_END = DOMAIN_BASE + NUM_DOMAINS * DOMAIN_STRIDE;
-    localparam [APB_ADDR_W-1:0] QUEUE_END  = QUEUE_BASE + NUM_QUEUES * QUEUE_STRIDE;
-    localparam [OFS_W-1:0] WIN_END  = DREG_WIN_BASE + WINDOWS_PER_DOMAIN * DREG_WIN_STRIDE;
+    localparam [APB_ADDR_W-1:0] QUEUE_END = QUEUE_BASE + NUM_QUEUES * QUEUE_STRIDE;
+    localparam [OFS_W-1:0] WIN_END = DREG_WIN_BASE + WINDOWS_PER_DOMAIN * DREG_WIN_STRIDE;
     localparam [OFS_W-1:0] SLOT_END = DREG_SLOT_BASE + SLOTS_PER_DOMAIN * DREG_SLOT_STRIDE;
-    localparam [OFS_W-1:0] WIN_REG_MASK  = DREG_WIN_STRIDE - 8'd1;
+    localparam [OFS_W-1:0] WIN_REG_MASK = DREG_WIN_STRIDE - 8'd1;
     localparam [OFS_W-1:0] SLOT_REG_MASK = DREG_SLOT_STRIDE - 8'd1;
 
-    input  wire                               clk;
-    input  wire                               apb_psel;
-    input  wire                               apb_penable;
-    input  wire                               apb_pwrite;
-    input  wire [APB_ADDR_W-1:0]              apb_paddr;
-    input  wire [APB_DATA_W-1:0]              apb_pwdata;
-    input  wire [STRB_W-1:0]                  apb_pstrb;
-    input  wire [PROT_W-1:0]                  apb_pprot;
+    input wire clk;
+    input wire apb_psel;
+    input wire apb_penable;
+    input wire apb_pwrite;
+    input wire [APB_ADDR_W-1:0] apb_paddr;
+    input wire [APB_DATA_W-1:0] apb_pwdata;
+    input wire [STRB_W-1:0] apb_pstrb;
+    input wire [PROT_W-1:0] apb_pprot;
 
     // Register values
-    input  wire [NUM_QUEUES*ADDR_W-1:0]       regs_q_ring_base;
-    input  wire [NUM_QUEUES*ADDR_W-1:0]       regs_q_cpl_base;
-    input  wire [NUM_QUEUES*RING_LOG2_W-1:0]  regs_q_log2size;
-    input  wire [NUM_QUEUES*DOMAIN_W-1:0]     regs_q_domain;
-    input  wire [NUM_QUEUES-1:0]              regs_q_oob_fault;
-    input  wire [NUM_QUEUES-1:0]              regs_q_enable;
-    input  wire [NUM_QUEUES*RING_PTR_W-1:0]   regs_q_tail;
-    input  wire [NUM_DOMAINS*WEIGHT_W-1:0]    regs_d_weight;
-    input  wire [NUM_DOMAINS*TAG_CNT_W-1:0]   regs_d_tag_rsv;
-    input  wire [NUM_DOMAINS*TAG_CNT_W-1:0]   regs_d_tag_max;
-    input  wire [NUM_DOMAINS*LINE_CNT_W-1:0]  regs_d_line_rsv;
-    input  wire [NUM_DOMAINS*LINE_CNT_W-1:0]  regs_d_line_max;
-    input  wire [NUM_DOMAINS*WAY_MASK_W-1:0]  regs_d_way_mask;
-    input  wire [NUM_WINDOWS*ADDR_W-1:0]      regs_w_base;
-    input  wire [NUM_WINDOWS*ADDR_W-1:0]      regs_w_size;
-    input  wire [NUM_SLOTS*ADDR_W-1:0]        regs_s_base;
-    input  wire [NUM_SLOTS*ROWS_W-1:0]        regs_s_rows;
-    input  wire [NUM_SLOTS*STRIDE_W-1:0]      regs_s_stride;
-    input  wire [NUM_SLOTS*DIM_W-1:0]         regs_s_dim;
-    input  wire [NUM_SLOTS*FMT_W-1:0]         regs_s_fmt;
-    input  wire [NUM_SLOTS-1:0]               regs_s_cacheable;
-    input  wire [NUM_SLOTS-1:0]               regs_s_valid;
+    input wire [NUM_QUEUES*ADDR_W-1:0] regs_q_ring_base;
+    input wire [NUM_QUEUES*ADDR_W-1:0] regs_q_cpl_base;
+    input wire [NUM_QUEUES*RING_LOG2_W-1:0] regs_q_log2size;
+    input wire [NUM_QUEUES*DOMAIN_W-1:0] regs_q_domain;
+    input wire [NUM_QUEUES-1:0] regs_q_oob_fault;
+    input wire [NUM_QUEUES-1:0] regs_q_enable;
+    input wire [NUM_QUEUES*RING_PTR_W-1:0] regs_q_tail;
+    input wire [NUM_DOMAINS*WEIGHT_W-1:0] regs_d_weight;
+    input wire [NUM_DOMAINS*TAG_CNT_W-1:0] regs_d_tag_rsv;
+    input wire [NUM_DOMAINS*TAG_CNT_W-1:0] regs_d_tag_max;
+    input wire [NUM_DOMAINS*LINE_CNT_W-1:0] regs_d_line_rsv;
+    input wire [NUM_DOMAINS*LINE_CNT_W-1:0] regs_d_line_max;
+    input wire [NUM_DOMAINS*WAY_MASK_W-1:0] regs_d_way_mask;
+    input wire [NUM_WINDOWS*ADDR_W-1:0] regs_w_base;
+    input wire [NUM_WINDOWS*ADDR_W-1:0] regs_w_size;
+    input wire [NUM_SLOTS*ADDR_W-1:0] regs_s_base;
+    input wire [NUM_SLOTS*ROWS_W-1:0] regs_s_rows;
+    input wire [NUM_SLOTS*STRIDE_W-1:0] regs_s_stride;
+    input wire [NUM_SLOTS*DIM_W-1:0] regs_s_dim;
+    input wire [NUM_SLOTS*FMT_W-1:0] regs_s_fmt;
+    input wire [NUM_SLOTS-1:0] regs_s_cacheable;
+    input wire [NUM_SLOTS-1:0] regs_s_valid;
 
     // Status
-    input  wire [NUM_QUEUES*RING_PTR_W-1:0]   dfetch_q_head;
-    input  wire [NUM_QUEUES-1:0]              dfetch_q_busy;
-    input  wire [NUM_QUEUES-1:0]              queue_aborting;
-    input  wire [NUM_QUEUES-1:0]              irq;
-    input  wire [NUM_QUEUES*IRQ_W-1:0]        irq_status;
-    input  wire [NUM_QUEUES*IRQ_W-1:0]        irq_enable;
-    input  wire [NUM_QUEUES*CPL_COUNT_W-1:0]  cpl_count;
-    input  wire                               log_head_valid;
-    input  wire [LOG_ENTRY_W-1:0]             log_head;
-    input  wire [LOG_COUNT_W-1:0]             log_count;
-    input  wire [OVERFLOW_W-1:0]              log_overflow;
-    input  wire [NUM_SLOTS-1:0]               regs_s_inval;
-    input  wire [NUM_SLOTS-1:0]               cache_s_inval_pending;
+    input wire [NUM_QUEUES*RING_PTR_W-1:0] dfetch_q_head;
+    input wire [NUM_QUEUES-1:0] dfetch_q_busy;
+    input wire [NUM_QUEUES-1:0] queue_aborting;
+    input wire [NUM_QUEUES-1:0] irq;
+    input wire [NUM_QUEUES*IRQ_W-1:0] irq_status;
+    input wire [NUM_QUEUES*IRQ_W-1:0] irq_enable;
+    input wire [NUM_QUEUES*CPL_COUNT_W-1:0] cpl_count;
+    input wire log_head_valid;
+    input wire [LOG_ENTRY_W-1:0] log_head;
+    input wire [LOG_COUNT_W-1:0] log_count;
+    input wire [OVERFLOW_W-1:0] log_overflow;
+    input wire [NUM_SLOTS-1:0] regs_s_inval;
+    input wire [NUM_SLOTS-1:0] cache_s_inval_pending;
 
     // Derived ends and totals
-    input  wire [NUM_QUEUES*END_W-1:0]        ring_end;
-    input  wire [NUM_QUEUES*END_W-1:0]        cpl_end;
-    input  wire [NUM_WINDOWS*END_W-1:0]       win_end;
-    input  wire [TAG_SUM_W-1:0]               tag_rsv_total;
-    input  wire [LINE_SUM_W-1:0]              line_rsv_total;
+    input wire [NUM_QUEUES*END_W-1:0] ring_end;
+    input wire [NUM_QUEUES*END_W-1:0] cpl_end;
+    input wire [NUM_WINDOWS*END_W-1:0] win_end;
+    input wire [TAG_SUM_W-1:0] tag_rsv_total;
+    input wire [LINE_SUM_W-1:0] line_rsv_total;
 
     // Captured access
-    output reg                                access_s1;
-    output reg  [SEL_W-1:0]                   sel_s1;
-    output reg  [DOMAIN_W-1:0]                dom_s1;
-    output reg  [WIN_ID_W-1:0]                win_s1;
-    output reg  [SLOT_ID_W-1:0]               slot_s1;
-    output reg  [QUEUE_W-1:0]                 queue_s1;
-    output reg                                write_s1;
-    output reg                                priv_s1;
-    output reg  [APB_DATA_W-1:0]              read_s1;
-    output reg  [APB_DATA_W-1:0]              merged_s1;
-    output reg  [APB_DATA_W-1:0]              strobed_s1;
-    output reg  [ADDR_W-1:0]                  wide_new_s1;
-    output reg  [ADDR_W-1:0]                  win_base_new_s1;
-    output reg  [ADDR_W-1:0]                  win_size_new_s1;
-    output reg  [ADDR_W-1:0]                  ring_s1;
-    output reg  [ADDR_W-1:0]                  cpl_s1;
-    output reg  [RING_LOG2_W-1:0]             log2_s1;
-    output reg  [2*ADDR_W-1:0]                qwin_base_s1;
-    output reg  [2*END_W-1:0]                 qwin_end_s1;
-    output reg  [ADDR_W-1:0]                  slot_base_s1;
-    output reg  [ROWS_W-1:0]                  slot_rows_s1;
-    output reg  [STRIDE_W-1:0]                slot_stride_s1;
-    output reg  [END_W-1:0]                   ring_end_s1;
-    output reg  [END_W-1:0]                   cpl_end_s1;
-    output reg  [TAG_SUM_W-1:0]               tag_others_s1;
-    output reg  [LINE_SUM_W-1:0]              line_others_s1;
+    output reg access_s1;
+    output reg [SEL_W-1:0] sel_s1;
+    output reg [DOMAIN_W-1:0] dom_s1;
+    output reg [WIN_ID_W-1:0] win_s1;
+    output reg [SLOT_ID_W-1:0] slot_s1;
+    output reg [QUEUE_W-1:0] queue_s1;
+    output reg write_s1;
+    output reg priv_s1;
+    output reg [APB_DATA_W-1:0] read_s1;
+    output reg [APB_DATA_W-1:0] merged_s1;
+    output reg [APB_DATA_W-1:0] strobed_s1;
+    output reg [ADDR_W-1:0] wide_new_s1;
+    output reg [ADDR_W-1:0] win_base_new_s1;
+    output reg [ADDR_W-1:0] win_size_new_s1;
+    output reg [ADDR_W-1:0] ring_s1;
+    output reg [ADDR_W-1:0] cpl_s1;
+    output reg [RING_LOG2_W-1:0] log2_s1;
+    output reg [2*ADDR_W-1:0] qwin_base_s1;
+    output reg [2*END_W-1:0] qwin_end_s1;
+    output reg [ADDR_W-1:0] slot_base_s1;
+    output reg [ROWS_W-1:0] slot_rows_s1;
+    output reg [STRIDE_W-1:0] slot_stride_s1;
+    output reg [END_W-1:0] ring_end_s1;
+    output reg [END_W-1:0] cpl_end_s1;
+    output reg [TAG_SUM_W-1:0] tag_others_s1;
+    output reg [LINE_SUM_W-1:0] line_others_s1;
 
     integer i;
 
@@ -362,11 +362,11 @@ module emp_regs_apb (
     end
 
     // PSTRB merge against the current value
-    reg  [APB_DATA_W-1:0] strb_mask_s0;
+    reg [APB_DATA_W-1:0] strb_mask_s0;
 
     always @* begin
         for (i = 0; i < STRB_W; i = i + 1) begin
-            strb_mask_s0[i*8 +: 8] = {8{apb_pstrb[i]}};
+            strb_mask_s0[i*8+:8] = {8{apb_pstrb[i]}};
         end
     end
 

@@ -25,19 +25,19 @@ module emp_regs_log #(
     // A pop in the cycle a new entry arrives makes room for it, so a full log
     // with both takes the entry and drops nothing.
     emp_fifo #(
-        .WIDTH (WIDTH),
-        .DEPTH (DEPTH),
-        .CNT_W (CNT_W)
+        .WIDTH(WIDTH),
+        .DEPTH(DEPTH),
+        .CNT_W(CNT_W)
     ) u_fifo (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .in_valid  (push_valid),
-        .in_ready  (push_ready),
-        .in_data   (push_entry),
-        .out_valid (head_valid),
-        .out_ready (pop),
-        .out_data  (head_entry),
-        .count     (count)
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (push_valid),
+        .in_ready (push_ready),
+        .in_data  (push_entry),
+        .out_valid(head_valid),
+        .out_ready(pop),
+        .out_data (head_entry),
+        .count    (count)
     );
 
     // Drop count, a drop wins over a same-cycle clear
@@ -45,7 +45,7 @@ module emp_regs_log #(
         if (!rst_n) begin
             overflow <= {OVERFLOW_W{1'b0}};
         end else if (clear) begin
-            overflow <= dropped ? {{(OVERFLOW_W-1){1'b0}}, 1'b1} : {OVERFLOW_W{1'b0}};
+            overflow <= dropped ? {{(OVERFLOW_W - 1) {1'b0}}, 1'b1} : {OVERFLOW_W{1'b0}};
         end else if (dropped && (overflow != OVERFLOW_MAX)) begin
             overflow <= overflow + 1'b1;
         end

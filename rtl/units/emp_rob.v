@@ -65,89 +65,89 @@ module emp_rob (
     rob_line_sb
 );
 
-`include "emp_defs.vh"
+    `include "emp_defs.vh"
 
-    localparam SB_CNT_W   = 2;
+    localparam SB_CNT_W = 2;
     localparam META_RAM_W = RM_W + SB_CNT_W + 2 * LINE_ID_W;
 
-    input  wire                     clk;
-    input  wire                     rst_n;
+    input wire clk;
+    input wire rst_n;
 
     // Granted items
-    input  wire                     sched_row_valid;
-    output wire                     rob_row_ready;
-    input  wire [RM_W-1:0]          sched_row_meta;
-    input  wire [ADDR_W-1:0]        sched_row_addr;
-    input  wire [ROW_LINES_W-1:0]   sched_row_split;
+    input wire sched_row_valid;
+    output wire rob_row_ready;
+    input wire [RM_W-1:0] sched_row_meta;
+    input wire [ADDR_W-1:0] sched_row_addr;
+    input wire [ROW_LINES_W-1:0] sched_row_split;
 
     // Row bursts and R beats
-    output wire                     rob_burst_valid;
-    input  wire                     rdq_burst_ready;
-    output wire [DOMAIN_W-1:0]      rob_burst_domain;
-    output wire [ADDR_W-1:0]        rob_burst_addr;
+    output wire rob_burst_valid;
+    input wire rdq_burst_ready;
+    output wire [DOMAIN_W-1:0] rob_burst_domain;
+    output wire [ADDR_W-1:0] rob_burst_addr;
     output wire [BURST_BEATS_W-1:0] rob_burst_beats;
-    input  wire [TAG_W-1:0]         rdq_burst_tag;
-    input  wire [LINE_BITS-1:0]     rdq_r_data;
-    input  wire                     rdq_r_err;
-    input  wire                     rdq_rob_valid;
-    input  wire [TAG_W-1:0]         rdq_rob_tag;
-    input  wire                     rdq_rob_last;
+    input wire [TAG_W-1:0] rdq_burst_tag;
+    input wire [LINE_BITS-1:0] rdq_r_data;
+    input wire rdq_r_err;
+    input wire rdq_rob_valid;
+    input wire [TAG_W-1:0] rdq_rob_tag;
+    input wire rdq_rob_last;
 
     // Cache lookups
-    output wire                     rob_lookup_valid;
-    input  wire                     cache_lookup_ready;
-    output wire [DOMAIN_W-1:0]      rob_lookup_domain;
-    output wire [JSLOT_W-1:0]       rob_lookup_jslot;
-    output wire [SLOT_W-1:0]        rob_lookup_slot;
-    output wire [LINE_ADDR_W-1:0]   rob_lookup_laddr;
-    output wire [LINE_ID_W-1:0]     rob_lookup_line;
-    output wire [LINE_ID_W-1:0]     rob_lookup_row;
+    output wire rob_lookup_valid;
+    input wire cache_lookup_ready;
+    output wire [DOMAIN_W-1:0] rob_lookup_domain;
+    output wire [JSLOT_W-1:0] rob_lookup_jslot;
+    output wire [SLOT_W-1:0] rob_lookup_slot;
+    output wire [LINE_ADDR_W-1:0] rob_lookup_laddr;
+    output wire [LINE_ID_W-1:0] rob_lookup_line;
+    output wire [LINE_ID_W-1:0] rob_lookup_row;
 
     // One-beat reads for the cache
-    input  wire                     cache_rd_valid;
-    output wire                     rob_cache_rd_ready;
-    input  wire [DOMAIN_W-1:0]      cache_rd_domain;
-    input  wire [LINE_ADDR_W-1:0]   cache_rd_laddr;
-    input  wire [LINE_ID_W-1:0]     cache_rd_line;
-    input  wire [LINE_ID_W-1:0]     cache_rd_row;
-    input  wire                     cache_rd_fill;
-    input  wire [MSHR_W-1:0]        cache_rd_mshr;
+    input wire cache_rd_valid;
+    output wire rob_cache_rd_ready;
+    input wire [DOMAIN_W-1:0] cache_rd_domain;
+    input wire [LINE_ADDR_W-1:0] cache_rd_laddr;
+    input wire [LINE_ID_W-1:0] cache_rd_line;
+    input wire [LINE_ID_W-1:0] cache_rd_row;
+    input wire cache_rd_fill;
+    input wire [MSHR_W-1:0] cache_rd_mshr;
 
     // Fill copies
-    output wire                     rob_fill_valid;
-    output wire [MSHR_W-1:0]        rob_fill_mshr;
-    output wire                     rob_fill_err;
-    output wire [LINE_BITS-1:0]     rob_fill_data;
+    output wire rob_fill_valid;
+    output wire [MSHR_W-1:0] rob_fill_mshr;
+    output wire rob_fill_err;
+    output wire [LINE_BITS-1:0] rob_fill_data;
 
     // Cache writes into lines
-    input  wire                     cache_wr_valid;
-    output wire                     rob_cache_wr_ready;
-    input  wire [LINE_ID_W-1:0]     cache_wr_line;
-    input  wire [LINE_ID_W-1:0]     cache_wr_row;
-    input  wire                     cache_wr_err;
-    input  wire [LINE_BITS-1:0]     cache_wr_data;
+    input wire cache_wr_valid;
+    output wire rob_cache_wr_ready;
+    input wire [LINE_ID_W-1:0] cache_wr_line;
+    input wire [LINE_ID_W-1:0] cache_wr_row;
+    input wire cache_wr_err;
+    input wire [LINE_BITS-1:0] cache_wr_data;
 
     // Line returns and job stops
-    output wire                     rob_line_free_valid;
-    output wire [DOMAIN_W-1:0]      rob_line_free_domain;
-    output wire                     rob_stop_valid;
-    output wire [JSLOT_W-1:0]       rob_stop_jslot;
+    output wire rob_line_free_valid;
+    output wire [DOMAIN_W-1:0] rob_line_free_domain;
+    output wire rob_stop_valid;
+    output wire [JSLOT_W-1:0] rob_stop_jslot;
 
     // Bag starts and output room
-    output wire                     rob_bag_valid;
-    output wire [DOMAIN_W-1:0]      rob_bag_domain;
-    output wire [JSLOT_W-1:0]       rob_bag_jslot;
-    output wire [DIM_W-1:0]         rob_bag_dim;
-    input  wire [NUM_DOMAINS-1:0]   wr_d_room;
+    output wire rob_bag_valid;
+    output wire [DOMAIN_W-1:0] rob_bag_domain;
+    output wire [JSLOT_W-1:0] rob_bag_jslot;
+    output wire [DIM_W-1:0] rob_bag_dim;
+    input wire [NUM_DOMAINS-1:0] wr_d_room;
 
     // Released lines
-    output wire                     rob_line_valid;
-    input  wire                     deq_line_ready;
-    output wire [LINE_BITS-1:0]     rob_line_data;
-    output wire [RM_W-1:0]          rob_line_meta;
-    output wire                     rob_line_first;
-    output wire                     rob_line_last;
-    output wire                     rob_line_sb;
+    output wire rob_line_valid;
+    input wire deq_line_ready;
+    output wire [LINE_BITS-1:0] rob_line_data;
+    output wire [RM_W-1:0] rob_line_meta;
+    output wire rob_line_first;
+    output wire rob_line_last;
+    output wire rob_line_sb;
 
     // Out of reset one cycle after rst_n rises
     reg running;
@@ -184,17 +184,17 @@ module emp_rob (
                                        (free_ram_count != {LINE_CNT_W{1'b0}});
 
     emp_ram_1r1w #(
-        .WIDTH  (LINE_ID_W),
-        .DEPTH  (ROB_LINES),
-        .ADDR_W (LINE_ID_W)
+        .WIDTH (LINE_ID_W),
+        .DEPTH (ROB_LINES),
+        .ADDR_W(LINE_ID_W)
     ) u_free_ram (
-        .clk   (clk),
-        .re    (free_load),
-        .raddr (free_rd_ptr),
-        .rdata (free_head_line),
-        .we    (free_push),
-        .waddr (free_wr_ptr),
-        .wdata (free_push_line)
+        .clk  (clk),
+        .re   (free_load),
+        .raddr(free_rd_ptr),
+        .rdata(free_head_line),
+        .we   (free_push),
+        .waddr(free_wr_ptr),
+        .wdata(free_push_line)
     );
 
     always @(posedge clk or negedge rst_n) begin
@@ -244,51 +244,51 @@ module emp_rob (
     wire [MSHR_W-1:0]      issue_mshr;
 
     emp_rob_alloc u_alloc (
-        .clk                (clk),
-        .rst_n              (rst_n),
-        .running            (running),
-        .sched_row_valid    (sched_row_valid),
-        .rob_row_ready      (rob_row_ready),
-        .sched_row_meta     (sched_row_meta),
-        .sched_row_addr     (sched_row_addr),
-        .sched_row_split    (sched_row_split),
-        .free_empty         (free_empty),
-        .free_line          (alloc_line),
-        .alloc_step         (alloc_step),
-        .alloc_at_first     (alloc_at_first),
-        .alloc_prev_line    (alloc_prev_line),
-        .alloc_row_line     (alloc_row_line),
-        .alloc_done         (alloc_done),
-        .alloc_domain       (alloc_domain),
-        .alloc_is_row       (alloc_is_row),
-        .alloc_lines        (alloc_lines),
-        .meta_wdata         (meta_wdata),
-        .rob_lookup_valid   (rob_lookup_valid),
-        .cache_lookup_ready (cache_lookup_ready),
-        .rob_lookup_domain  (rob_lookup_domain),
-        .rob_lookup_jslot   (rob_lookup_jslot),
-        .rob_lookup_slot    (rob_lookup_slot),
-        .rob_lookup_laddr   (rob_lookup_laddr),
-        .rob_lookup_line    (rob_lookup_line),
-        .rob_lookup_row     (rob_lookup_row),
-        .cache_rd_valid     (cache_rd_valid),
-        .rob_cache_rd_ready (rob_cache_rd_ready),
-        .cache_rd_domain    (cache_rd_domain),
-        .cache_rd_laddr     (cache_rd_laddr),
-        .cache_rd_line      (cache_rd_line),
-        .cache_rd_row       (cache_rd_row),
-        .cache_rd_fill      (cache_rd_fill),
-        .cache_rd_mshr      (cache_rd_mshr),
-        .rob_burst_valid    (rob_burst_valid),
-        .rdq_burst_ready    (rdq_burst_ready),
-        .rob_burst_domain   (rob_burst_domain),
-        .rob_burst_addr     (rob_burst_addr),
-        .rob_burst_beats    (rob_burst_beats),
-        .issue_valid        (issue_valid),
-        .issue_line         (issue_line),
-        .issue_row          (issue_row),
-        .issue_fill         (issue_fill),
-        .issue_mshr         (issue_mshr)
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .running           (running),
+        .sched_row_valid   (sched_row_valid),
+        .rob_row_ready     (rob_row_ready),
+        .sched_row_meta    (sched_row_meta),
+        .sched_row_addr    (sched_row_addr),
+        .sched_row_split   (sched_row_split),
+        .free_empty        (free_empty),
+        .free_line         (alloc_line),
+        .alloc_step        (alloc_step),
+        .alloc_at_first    (alloc_at_first),
+        .alloc_prev_line   (alloc_prev_line),
+        .alloc_row_line    (alloc_row_line),
+        .alloc_done        (alloc_done),
+        .alloc_domain      (alloc_domain),
+        .alloc_is_row      (alloc_is_row),
+        .alloc_lines       (alloc_lines),
+        .meta_wdata        (meta_wdata),
+        .rob_lookup_valid  (rob_lookup_valid),
+        .cache_lookup_ready(cache_lookup_ready),
+        .rob_lookup_domain (rob_lookup_domain),
+        .rob_lookup_jslot  (rob_lookup_jslot),
+        .rob_lookup_slot   (rob_lookup_slot),
+        .rob_lookup_laddr  (rob_lookup_laddr),
+        .rob_lookup_line   (rob_lookup_line),
+        .rob_lookup_row    (rob_lookup_row),
+        .cache_rd_valid    (cache_rd_valid),
+        .rob_cache_rd_ready(rob_cache_rd_ready),
+        .cache_rd_domain   (cache_rd_domain),
+        .cache_rd_laddr    (cache_rd_laddr),
+        .cache_rd_line     (cache_rd_line),
+        .cache_rd_row      (cache_rd_row),
+        .cache_rd_fill     (cache_rd_fill),
+        .cache_rd_mshr     (cache_rd_mshr),
+        .rob_burst_valid   (rob_burst_valid),
+        .rdq_burst_ready   (rdq_burst_ready),
+        .rob_burst_domain  (rob_burst_domain),
+        .rob_burst_addr    (rob_burst_addr),
+        .rob_burst_beats   (rob_burst_beats),
+        .issue_valid       (issue_valid),
+        .issue_line        (issue_line),
+        .issue_row         (issue_row),
+        .issue_fill        (issue_fill),
+        .issue_mshr        (issue_mshr)
     );
 
     // Line links, tags, arrivals and data
@@ -302,44 +302,44 @@ module emp_rob (
     wire [LINE_BITS-1:0]   data_rdata;
 
     emp_rob_lines u_lines (
-        .clk                (clk),
-        .rst_n              (rst_n),
-        .running            (running),
-        .alloc_step         (alloc_step),
-        .alloc_at_first     (alloc_at_first),
-        .alloc_line         (alloc_line),
-        .alloc_prev_line    (alloc_prev_line),
-        .alloc_is_row       (alloc_is_row),
-        .alloc_lines        (alloc_lines),
-        .walk_read          (free_push),
-        .issue_valid        (issue_valid),
-        .rdq_burst_tag      (rdq_burst_tag),
-        .issue_line         (issue_line),
-        .issue_row          (issue_row),
-        .issue_fill         (issue_fill),
-        .issue_mshr         (issue_mshr),
-        .rdq_r_data         (rdq_r_data),
-        .rdq_r_err          (rdq_r_err),
-        .rdq_rob_valid      (rdq_rob_valid),
-        .rdq_rob_tag        (rdq_rob_tag),
-        .rdq_rob_last       (rdq_rob_last),
-        .cache_wr_valid     (cache_wr_valid),
-        .rob_cache_wr_ready (rob_cache_wr_ready),
-        .cache_wr_line      (cache_wr_line),
-        .cache_wr_row       (cache_wr_row),
-        .cache_wr_err       (cache_wr_err),
-        .cache_wr_data      (cache_wr_data),
-        .rob_fill_valid     (rob_fill_valid),
-        .rob_fill_mshr      (rob_fill_mshr),
-        .rob_fill_err       (rob_fill_err),
-        .rob_fill_data      (rob_fill_data),
-        .arrived            (arrived),
-        .row_err            (row_err),
-        .walk_line          (walk_line),
-        .walk_next_line     (walk_next_line),
-        .data_re            (data_re),
-        .data_raddr         (data_raddr),
-        .data_rdata         (data_rdata)
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .running           (running),
+        .alloc_step        (alloc_step),
+        .alloc_at_first    (alloc_at_first),
+        .alloc_line        (alloc_line),
+        .alloc_prev_line   (alloc_prev_line),
+        .alloc_is_row      (alloc_is_row),
+        .alloc_lines       (alloc_lines),
+        .walk_read         (free_push),
+        .issue_valid       (issue_valid),
+        .rdq_burst_tag     (rdq_burst_tag),
+        .issue_line        (issue_line),
+        .issue_row         (issue_row),
+        .issue_fill        (issue_fill),
+        .issue_mshr        (issue_mshr),
+        .rdq_r_data        (rdq_r_data),
+        .rdq_r_err         (rdq_r_err),
+        .rdq_rob_valid     (rdq_rob_valid),
+        .rdq_rob_tag       (rdq_rob_tag),
+        .rdq_rob_last      (rdq_rob_last),
+        .cache_wr_valid    (cache_wr_valid),
+        .rob_cache_wr_ready(rob_cache_wr_ready),
+        .cache_wr_line     (cache_wr_line),
+        .cache_wr_row      (cache_wr_row),
+        .cache_wr_err      (cache_wr_err),
+        .cache_wr_data     (cache_wr_data),
+        .rob_fill_valid    (rob_fill_valid),
+        .rob_fill_mshr     (rob_fill_mshr),
+        .rob_fill_err      (rob_fill_err),
+        .rob_fill_data     (rob_fill_data),
+        .arrived           (arrived),
+        .row_err           (row_err),
+        .walk_line         (walk_line),
+        .walk_next_line    (walk_next_line),
+        .data_re           (data_re),
+        .data_raddr        (data_raddr),
+        .data_rdata        (data_rdata)
     );
 
     // Release
@@ -349,40 +349,40 @@ module emp_rob (
     wire [LINE_ID_W-1:0]   sel_line;
 
     emp_rob_release u_release (
-        .clk                  (clk),
-        .rst_n                (rst_n),
-        .alloc_done           (alloc_done),
-        .alloc_domain         (alloc_domain),
-        .alloc_row_line       (alloc_row_line),
-        .meta_wdata           (meta_wdata),
-        .arrived              (arrived),
-        .row_err              (row_err),
-        .wr_d_room            (wr_d_room),
-        .walk_line            (walk_line),
-        .walk_next_line       (walk_next_line),
-        .data_re              (data_re),
-        .data_raddr           (data_raddr),
-        .data_rdata           (data_rdata),
-        .free_push            (free_push),
-        .free_push_line       (free_push_line),
-        .sel_fire             (sel_fire),
-        .sel_domain           (sel_domain),
-        .sel_line             (sel_line),
-        .rob_line_free_valid  (rob_line_free_valid),
-        .rob_line_free_domain (rob_line_free_domain),
-        .rob_stop_valid       (rob_stop_valid),
-        .rob_stop_jslot       (rob_stop_jslot),
-        .rob_bag_valid        (rob_bag_valid),
-        .rob_bag_domain       (rob_bag_domain),
-        .rob_bag_jslot        (rob_bag_jslot),
-        .rob_bag_dim          (rob_bag_dim),
-        .rob_line_valid       (rob_line_valid),
-        .deq_line_ready       (deq_line_ready),
-        .rob_line_data        (rob_line_data),
-        .rob_line_meta        (rob_line_meta),
-        .rob_line_first       (rob_line_first),
-        .rob_line_last        (rob_line_last),
-        .rob_line_sb          (rob_line_sb)
+        .clk                 (clk),
+        .rst_n               (rst_n),
+        .alloc_done          (alloc_done),
+        .alloc_domain        (alloc_domain),
+        .alloc_row_line      (alloc_row_line),
+        .meta_wdata          (meta_wdata),
+        .arrived             (arrived),
+        .row_err             (row_err),
+        .wr_d_room           (wr_d_room),
+        .walk_line           (walk_line),
+        .walk_next_line      (walk_next_line),
+        .data_re             (data_re),
+        .data_raddr          (data_raddr),
+        .data_rdata          (data_rdata),
+        .free_push           (free_push),
+        .free_push_line      (free_push_line),
+        .sel_fire            (sel_fire),
+        .sel_domain          (sel_domain),
+        .sel_line            (sel_line),
+        .rob_line_free_valid (rob_line_free_valid),
+        .rob_line_free_domain(rob_line_free_domain),
+        .rob_stop_valid      (rob_stop_valid),
+        .rob_stop_jslot      (rob_stop_jslot),
+        .rob_bag_valid       (rob_bag_valid),
+        .rob_bag_domain      (rob_bag_domain),
+        .rob_bag_jslot       (rob_bag_jslot),
+        .rob_bag_dim         (rob_bag_dim),
+        .rob_line_valid      (rob_line_valid),
+        .deq_line_ready      (deq_line_ready),
+        .rob_line_data       (rob_line_data),
+        .rob_line_meta       (rob_line_meta),
+        .rob_line_first      (rob_line_first),
+        .rob_line_last       (rob_line_last),
+        .rob_line_sb         (rob_line_sb)
     );
 
 endmodule

@@ -50,65 +50,65 @@ module emp_rob_alloc (
     issue_mshr
 );
 
-`include "emp_defs.vh"
+    `include "emp_defs.vh"
 
-    localparam SB_CNT_W        = 2;
-    localparam SB_OFS_W        = DIM_W + 1;
-    localparam META_RAM_W      = RM_W + SB_CNT_W + 2 * LINE_ID_W;
+    localparam SB_CNT_W = 2;
+    localparam SB_OFS_W = DIM_W + 1;
+    localparam META_RAM_W = RM_W + SB_CNT_W + 2 * LINE_ID_W;
     localparam SB_ONE_LINE_MAX = LINE_BYTES - 2 * FP_W / 8;
 
-    localparam BURSTQ_DEPTH    = 4;
-    localparam BURSTQ_CNT_W    = 3;
-    localparam BURSTQ_W        = DOMAIN_W + LINE_ADDR_W + BURST_BEATS_W + 2 * LINE_ID_W;
-    localparam READQ_DEPTH     = 2;
-    localparam READQ_CNT_W     = 2;
-    localparam READQ_W         = DOMAIN_W + LINE_ADDR_W + 2 * LINE_ID_W + 1 + MSHR_W;
+    localparam BURSTQ_DEPTH = 4;
+    localparam BURSTQ_CNT_W = 3;
+    localparam BURSTQ_W = DOMAIN_W + LINE_ADDR_W + BURST_BEATS_W + 2 * LINE_ID_W;
+    localparam READQ_DEPTH = 2;
+    localparam READQ_CNT_W = 2;
+    localparam READQ_W = DOMAIN_W + LINE_ADDR_W + 2 * LINE_ID_W + 1 + MSHR_W;
 
-    input  wire                     clk;
-    input  wire                     rst_n;
-    input  wire                     running;
-    input  wire                     sched_row_valid;
-    output wire                     rob_row_ready;
-    input  wire [RM_W-1:0]          sched_row_meta;
-    input  wire [ADDR_W-1:0]        sched_row_addr;
-    input  wire [ROW_LINES_W-1:0]   sched_row_split;
-    input  wire                     free_empty;
-    input  wire [LINE_ID_W-1:0]     free_line;
-    output wire                     alloc_step;
-    output wire                     alloc_at_first;
-    output reg  [LINE_ID_W-1:0]     alloc_prev_line;
-    output wire [LINE_ID_W-1:0]     alloc_row_line;
-    output wire                     alloc_done;
-    output wire [DOMAIN_W-1:0]      alloc_domain;
-    output reg                      alloc_is_row;
-    output reg  [ROW_LINES_W-1:0]   alloc_lines;
-    output wire [META_RAM_W-1:0]    meta_wdata;
-    output wire                     rob_lookup_valid;
-    input  wire                     cache_lookup_ready;
-    output wire [DOMAIN_W-1:0]      rob_lookup_domain;
-    output wire [JSLOT_W-1:0]       rob_lookup_jslot;
-    output wire [SLOT_W-1:0]        rob_lookup_slot;
-    output wire [LINE_ADDR_W-1:0]   rob_lookup_laddr;
-    output wire [LINE_ID_W-1:0]     rob_lookup_line;
-    output wire [LINE_ID_W-1:0]     rob_lookup_row;
-    input  wire                     cache_rd_valid;
-    output wire                     rob_cache_rd_ready;
-    input  wire [DOMAIN_W-1:0]      cache_rd_domain;
-    input  wire [LINE_ADDR_W-1:0]   cache_rd_laddr;
-    input  wire [LINE_ID_W-1:0]     cache_rd_line;
-    input  wire [LINE_ID_W-1:0]     cache_rd_row;
-    input  wire                     cache_rd_fill;
-    input  wire [MSHR_W-1:0]        cache_rd_mshr;
-    output reg                      rob_burst_valid;
-    input  wire                     rdq_burst_ready;
-    output reg  [DOMAIN_W-1:0]      rob_burst_domain;
-    output wire [ADDR_W-1:0]        rob_burst_addr;
-    output reg  [BURST_BEATS_W-1:0] rob_burst_beats;
-    output wire                     issue_valid;
-    output reg  [LINE_ID_W-1:0]     issue_line;
-    output reg  [LINE_ID_W-1:0]     issue_row;
-    output reg                      issue_fill;
-    output reg  [MSHR_W-1:0]        issue_mshr;
+    input wire clk;
+    input wire rst_n;
+    input wire running;
+    input wire sched_row_valid;
+    output wire rob_row_ready;
+    input wire [RM_W-1:0] sched_row_meta;
+    input wire [ADDR_W-1:0] sched_row_addr;
+    input wire [ROW_LINES_W-1:0] sched_row_split;
+    input wire free_empty;
+    input wire [LINE_ID_W-1:0] free_line;
+    output wire alloc_step;
+    output wire alloc_at_first;
+    output reg [LINE_ID_W-1:0] alloc_prev_line;
+    output wire [LINE_ID_W-1:0] alloc_row_line;
+    output wire alloc_done;
+    output wire [DOMAIN_W-1:0] alloc_domain;
+    output reg alloc_is_row;
+    output reg [ROW_LINES_W-1:0] alloc_lines;
+    output wire [META_RAM_W-1:0] meta_wdata;
+    output wire rob_lookup_valid;
+    input wire cache_lookup_ready;
+    output wire [DOMAIN_W-1:0] rob_lookup_domain;
+    output wire [JSLOT_W-1:0] rob_lookup_jslot;
+    output wire [SLOT_W-1:0] rob_lookup_slot;
+    output wire [LINE_ADDR_W-1:0] rob_lookup_laddr;
+    output wire [LINE_ID_W-1:0] rob_lookup_line;
+    output wire [LINE_ID_W-1:0] rob_lookup_row;
+    input wire cache_rd_valid;
+    output wire rob_cache_rd_ready;
+    input wire [DOMAIN_W-1:0] cache_rd_domain;
+    input wire [LINE_ADDR_W-1:0] cache_rd_laddr;
+    input wire [LINE_ID_W-1:0] cache_rd_line;
+    input wire [LINE_ID_W-1:0] cache_rd_row;
+    input wire cache_rd_fill;
+    input wire [MSHR_W-1:0] cache_rd_mshr;
+    output reg rob_burst_valid;
+    input wire rdq_burst_ready;
+    output reg [DOMAIN_W-1:0] rob_burst_domain;
+    output wire [ADDR_W-1:0] rob_burst_addr;
+    output reg [BURST_BEATS_W-1:0] rob_burst_beats;
+    output wire issue_valid;
+    output reg [LINE_ID_W-1:0] issue_line;
+    output reg [LINE_ID_W-1:0] issue_row;
+    output reg issue_fill;
+    output reg [MSHR_W-1:0] issue_mshr;
 
     // Allocation state
 
@@ -204,7 +204,7 @@ module emp_rob_alloc (
     end
 
     // Row meta, written at the first line once the last line is taken
-    wire [LINE_ID_W-1:0]     sb_first_line = (alloc_count == alloc_sb_index) ? free_line : alloc_sb_line;
+    wire [LINE_ID_W-1:0] sb_first_line = (alloc_count == alloc_sb_index) ? free_line : alloc_sb_line;
 
     assign meta_wdata = {free_line, sb_first_line, alloc_sb_cnt, alloc_meta};
 
@@ -232,19 +232,19 @@ module emp_rob_alloc (
     wire                     burstq_in_ready;
 
     emp_fifo #(
-        .WIDTH (BURSTQ_W),
-        .DEPTH (BURSTQ_DEPTH),
-        .CNT_W (BURSTQ_CNT_W)
+        .WIDTH(BURSTQ_W),
+        .DEPTH(BURSTQ_DEPTH),
+        .CNT_W(BURSTQ_CNT_W)
     ) u_burstq (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .in_valid  (burst_first || burst_second),
-        .in_ready  (burstq_in_ready),
-        .in_data   (burstq_in),
-        .out_valid (burstq_valid),
-        .out_ready (burstq_pop),
-        .out_data  (burstq_out),
-        .count     (burstq_count)
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (burst_first || burst_second),
+        .in_ready (burstq_in_ready),
+        .in_data  (burstq_in),
+        .out_valid(burstq_valid),
+        .out_ready(burstq_pop),
+        .out_data (burstq_out),
+        .count    (burstq_count)
     );
 
     // Cache reads
@@ -257,19 +257,19 @@ module emp_rob_alloc (
     assign rob_cache_rd_ready = running && (readq_count != READQ_DEPTH[READQ_CNT_W-1:0]);
 
     emp_fifo #(
-        .WIDTH (READQ_W),
-        .DEPTH (READQ_DEPTH),
-        .CNT_W (READQ_CNT_W)
+        .WIDTH(READQ_W),
+        .DEPTH(READQ_DEPTH),
+        .CNT_W(READQ_CNT_W)
     ) u_readq (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .in_valid  (cache_rd_valid && rob_cache_rd_ready),
-        .in_ready  (readq_in_ready),
-        .in_data   ({cache_rd_domain, cache_rd_laddr, cache_rd_line, cache_rd_row, cache_rd_fill, cache_rd_mshr}),
-        .out_valid (readq_valid),
-        .out_ready (readq_pop),
-        .out_data  (readq_out),
-        .count     (readq_count)
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (cache_rd_valid && rob_cache_rd_ready),
+        .in_ready (readq_in_ready),
+        .in_data  ({cache_rd_domain, cache_rd_laddr, cache_rd_line, cache_rd_row, cache_rd_fill, cache_rd_mshr}),
+        .out_valid(readq_valid),
+        .out_ready(readq_pop),
+        .out_data (readq_out),
+        .count    (readq_count)
     );
 
     wire [DOMAIN_W-1:0]      row_domain;

@@ -44,50 +44,50 @@ module emp_rob_lines (
     data_rdata
 );
 
-`include "emp_defs.vh"
+    `include "emp_defs.vh"
 
-    localparam BANK_LINES  = ROB_LINES / 2;
+    localparam BANK_LINES = ROB_LINES / 2;
     localparam BANK_ADDR_W = LINE_ID_W - 1;
     localparam ISSUE_RAM_W = 2 * LINE_ID_W + 1 + MSHR_W;
 
-    input  wire                   clk;
-    input  wire                   rst_n;
-    input  wire                   running;
-    input  wire                   alloc_step;
-    input  wire                   alloc_at_first;
-    input  wire [LINE_ID_W-1:0]   alloc_line;
-    input  wire [LINE_ID_W-1:0]   alloc_prev_line;
-    input  wire                   alloc_is_row;
-    input  wire [ROW_LINES_W-1:0] alloc_lines;
-    input  wire                   walk_read;
-    input  wire                   issue_valid;
-    input  wire [TAG_W-1:0]       rdq_burst_tag;
-    input  wire [LINE_ID_W-1:0]   issue_line;
-    input  wire [LINE_ID_W-1:0]   issue_row;
-    input  wire                   issue_fill;
-    input  wire [MSHR_W-1:0]      issue_mshr;
-    input  wire [LINE_BITS-1:0]   rdq_r_data;
-    input  wire                   rdq_r_err;
-    input  wire                   rdq_rob_valid;
-    input  wire [TAG_W-1:0]       rdq_rob_tag;
-    input  wire                   rdq_rob_last;
-    input  wire                   cache_wr_valid;
-    output wire                   rob_cache_wr_ready;
-    input  wire [LINE_ID_W-1:0]   cache_wr_line;
-    input  wire [LINE_ID_W-1:0]   cache_wr_row;
-    input  wire                   cache_wr_err;
-    input  wire [LINE_BITS-1:0]   cache_wr_data;
-    output wire                   rob_fill_valid;
-    output wire [MSHR_W-1:0]      rob_fill_mshr;
-    output wire                   rob_fill_err;
-    output reg  [LINE_BITS-1:0]   rob_fill_data;
-    output reg  [ROB_LINES-1:0]   arrived;
-    output reg  [ROB_LINES-1:0]   row_err;
-    input  wire [LINE_ID_W-1:0]   walk_line;
-    output wire [LINE_ID_W-1:0]   walk_next_line;
-    input  wire                   data_re;
-    input  wire [LINE_ID_W-1:0]   data_raddr;
-    output wire [LINE_BITS-1:0]   data_rdata;
+    input wire clk;
+    input wire rst_n;
+    input wire running;
+    input wire alloc_step;
+    input wire alloc_at_first;
+    input wire [LINE_ID_W-1:0] alloc_line;
+    input wire [LINE_ID_W-1:0] alloc_prev_line;
+    input wire alloc_is_row;
+    input wire [ROW_LINES_W-1:0] alloc_lines;
+    input wire walk_read;
+    input wire issue_valid;
+    input wire [TAG_W-1:0] rdq_burst_tag;
+    input wire [LINE_ID_W-1:0] issue_line;
+    input wire [LINE_ID_W-1:0] issue_row;
+    input wire issue_fill;
+    input wire [MSHR_W-1:0] issue_mshr;
+    input wire [LINE_BITS-1:0] rdq_r_data;
+    input wire rdq_r_err;
+    input wire rdq_rob_valid;
+    input wire [TAG_W-1:0] rdq_rob_tag;
+    input wire rdq_rob_last;
+    input wire cache_wr_valid;
+    output wire rob_cache_wr_ready;
+    input wire [LINE_ID_W-1:0] cache_wr_line;
+    input wire [LINE_ID_W-1:0] cache_wr_row;
+    input wire cache_wr_err;
+    input wire [LINE_BITS-1:0] cache_wr_data;
+    output wire rob_fill_valid;
+    output wire [MSHR_W-1:0] rob_fill_mshr;
+    output wire rob_fill_err;
+    output reg [LINE_BITS-1:0] rob_fill_data;
+    output reg [ROB_LINES-1:0] arrived;
+    output reg [ROB_LINES-1:0] row_err;
+    input wire [LINE_ID_W-1:0] walk_line;
+    output wire [LINE_ID_W-1:0] walk_next_line;
+    input wire data_re;
+    input wire [LINE_ID_W-1:0] data_raddr;
+    output wire [LINE_BITS-1:0] data_rdata;
 
     genvar g;
 
@@ -101,17 +101,17 @@ module emp_rob_lines (
 
     // Release walk copy of the line links
     emp_ram_1r1w #(
-        .WIDTH  (LINE_ID_W),
-        .DEPTH  (ROB_LINES),
-        .ADDR_W (LINE_ID_W)
+        .WIDTH (LINE_ID_W),
+        .DEPTH (ROB_LINES),
+        .ADDR_W(LINE_ID_W)
     ) u_walk_link_ram (
-        .clk   (clk),
-        .re    (walk_read),
-        .raddr (walk_line),
-        .rdata (walk_next_line),
-        .we    (link_write),
-        .waddr (alloc_prev_line),
-        .wdata (alloc_line)
+        .clk  (clk),
+        .re   (walk_read),
+        .raddr(walk_line),
+        .rdata(walk_next_line),
+        .we   (link_write),
+        .waddr(alloc_prev_line),
+        .wdata(alloc_line)
     );
 
     // Beat stage 0: tag reads
@@ -139,31 +139,31 @@ module emp_rob_lines (
     reg  [LINE_ID_W-1:0]  written_line;
 
     emp_ram_1r1w #(
-        .WIDTH  (ISSUE_RAM_W),
-        .DEPTH  (NUM_TAGS),
-        .ADDR_W (TAG_W)
+        .WIDTH (ISSUE_RAM_W),
+        .DEPTH (NUM_TAGS),
+        .ADDR_W(TAG_W)
     ) u_issue_ram (
-        .clk   (clk),
-        .re    (rdq_rob_valid),
-        .raddr (rdq_rob_tag),
-        .rdata ({issue_first_line, count_row, count_fill, count_mshr}),
-        .we    (issue_valid),
-        .waddr (rdq_burst_tag),
-        .wdata ({issue_line, issue_row, issue_fill, issue_mshr})
+        .clk  (clk),
+        .re   (rdq_rob_valid),
+        .raddr(rdq_rob_tag),
+        .rdata({issue_first_line, count_row, count_fill, count_mshr}),
+        .we   (issue_valid),
+        .waddr(rdq_burst_tag),
+        .wdata({issue_line, issue_row, issue_fill, issue_mshr})
     );
 
     emp_ram_1r1w #(
-        .WIDTH  (LINE_ID_W),
-        .DEPTH  (NUM_TAGS),
-        .ADDR_W (TAG_W)
+        .WIDTH (LINE_ID_W),
+        .DEPTH (NUM_TAGS),
+        .ADDR_W(TAG_W)
     ) u_current_ram (
-        .clk   (clk),
-        .re    (rdq_rob_valid),
-        .raddr (rdq_rob_tag),
-        .rdata (current_line),
-        .we    (advance_valid_s2),
-        .waddr (advance_tag_s2),
-        .wdata (advance_line_s2)
+        .clk  (clk),
+        .re   (rdq_rob_valid),
+        .raddr(rdq_rob_tag),
+        .rdata(current_line),
+        .we   (advance_valid_s2),
+        .waddr(advance_tag_s2),
+        .wdata(advance_line_s2)
     );
 
     // A new burst on a tag overrides what is left of its previous burst
@@ -213,17 +213,17 @@ module emp_rob_lines (
     wire                  beat_advance = count_valid && !beat_last_s1;
 
     emp_ram_1r1w #(
-        .WIDTH  (LINE_ID_W),
-        .DEPTH  (ROB_LINES),
-        .ADDR_W (LINE_ID_W)
+        .WIDTH (LINE_ID_W),
+        .DEPTH (ROB_LINES),
+        .ADDR_W(LINE_ID_W)
     ) u_beat_link_ram (
-        .clk   (clk),
-        .re    (beat_advance),
-        .raddr (beat_line),
-        .rdata (advance_line_s2),
-        .we    (link_write),
-        .waddr (alloc_prev_line),
-        .wdata (alloc_line)
+        .clk  (clk),
+        .re   (beat_advance),
+        .raddr(beat_line),
+        .rdata(advance_line_s2),
+        .we   (link_write),
+        .waddr(alloc_prev_line),
+        .wdata(alloc_line)
     );
 
     // Beat stage 2: current line write
@@ -248,7 +248,7 @@ module emp_rob_lines (
     end
 
     // The R beat always takes its bank
-    wire                  cache_wr_fire = cache_wr_valid && rob_cache_wr_ready;
+    wire cache_wr_fire = cache_wr_valid && rob_cache_wr_ready;
 
     assign rob_cache_wr_ready = running && !(count_valid && (beat_line[0] == cache_wr_line[0]));
 
@@ -302,17 +302,17 @@ module emp_rob_lines (
             wire c_we = cache_wr_fire && (cache_wr_line[0] == g[0]);
 
             emp_ram_1r1w #(
-                .WIDTH  (LINE_BITS),
-                .DEPTH  (BANK_LINES),
-                .ADDR_W (BANK_ADDR_W)
+                .WIDTH (LINE_BITS),
+                .DEPTH (BANK_LINES),
+                .ADDR_W(BANK_ADDR_W)
             ) u_data_ram (
-                .clk   (clk),
-                .re    (data_re && (data_raddr[0] == g[0])),
-                .raddr (data_raddr[LINE_ID_W-1:1]),
-                .rdata (bank_rdata[g]),
-                .we    (r_we || c_we),
-                .waddr (r_we ? beat_line[LINE_ID_W-1:1] : cache_wr_line[LINE_ID_W-1:1]),
-                .wdata (r_we ? rob_fill_data : cache_wr_data)
+                .clk  (clk),
+                .re   (data_re && (data_raddr[0] == g[0])),
+                .raddr(data_raddr[LINE_ID_W-1:1]),
+                .rdata(bank_rdata[g]),
+                .we   (r_we || c_we),
+                .waddr(r_we ? beat_line[LINE_ID_W-1:1] : cache_wr_line[LINE_ID_W-1:1]),
+                .wdata(r_we ? rob_fill_data : cache_wr_data)
             );
         end
     endgenerate

@@ -39,58 +39,58 @@ module emp_rob_release (
     rob_line_sb
 );
 
-`include "emp_defs.vh"
+    `include "emp_defs.vh"
 
     // Release actions
-    localparam ACT_W        = 2;
-    localparam ACT_SEND     = 2'd0;
-    localparam ACT_MARK     = 2'd1;
-    localparam ACT_DROP     = 2'd2;
+    localparam ACT_W = 2;
+    localparam ACT_SEND = 2'd0;
+    localparam ACT_MARK = 2'd1;
+    localparam ACT_DROP = 2'd2;
 
-    localparam SB_CNT_W     = 2;
-    localparam META_RAM_W   = RM_W + SB_CNT_W + 2 * LINE_ID_W;
+    localparam SB_CNT_W = 2;
+    localparam META_RAM_W = RM_W + SB_CNT_W + 2 * LINE_ID_W;
 
-    localparam ROWQ_DEPTH   = 3;
-    localparam ROWQ_CNT_W   = 2;
-    localparam ROWQ_W       = DOMAIN_W + LINE_ID_W + RM_W + ACT_W + ROW_LINES_W + SB_CNT_W + 2 * LINE_ID_W;
-    localparam OUTQ_DEPTH   = 4;
-    localparam OUTQ_CNT_W   = 3;
-    localparam OUTQ_W       = LINE_BITS + RM_W + 3;
+    localparam ROWQ_DEPTH = 3;
+    localparam ROWQ_CNT_W = 2;
+    localparam ROWQ_W = DOMAIN_W + LINE_ID_W + RM_W + ACT_W + ROW_LINES_W + SB_CNT_W + 2 * LINE_ID_W;
+    localparam OUTQ_DEPTH = 4;
+    localparam OUTQ_CNT_W = 3;
+    localparam OUTQ_W = LINE_BITS + RM_W + 3;
 
-    input  wire                   clk;
-    input  wire                   rst_n;
-    input  wire                   alloc_done;
-    input  wire [DOMAIN_W-1:0]    alloc_domain;
-    input  wire [LINE_ID_W-1:0]   alloc_row_line;
-    input  wire [META_RAM_W-1:0]  meta_wdata;
-    input  wire [ROB_LINES-1:0]   arrived;
-    input  wire [ROB_LINES-1:0]   row_err;
-    input  wire [NUM_DOMAINS-1:0] wr_d_room;
-    output wire [LINE_ID_W-1:0]   walk_line;
-    input  wire [LINE_ID_W-1:0]   walk_next_line;
-    output wire                   data_re;
-    output wire [LINE_ID_W-1:0]   data_raddr;
-    input  wire [LINE_BITS-1:0]   data_rdata;
-    output wire                   free_push;
-    output wire [LINE_ID_W-1:0]   free_push_line;
-    output wire                   sel_fire;
-    output wire [DOMAIN_W-1:0]    sel_domain;
-    output wire [LINE_ID_W-1:0]   sel_line;
-    output reg                    rob_line_free_valid;
-    output reg  [DOMAIN_W-1:0]    rob_line_free_domain;
-    output reg                    rob_stop_valid;
-    output reg  [JSLOT_W-1:0]     rob_stop_jslot;
-    output wire                   rob_bag_valid;
-    output wire [DOMAIN_W-1:0]    rob_bag_domain;
-    output wire [JSLOT_W-1:0]     rob_bag_jslot;
-    output wire [DIM_W-1:0]       rob_bag_dim;
-    output wire                   rob_line_valid;
-    input  wire                   deq_line_ready;
-    output wire [LINE_BITS-1:0]   rob_line_data;
-    output wire [RM_W-1:0]        rob_line_meta;
-    output wire                   rob_line_first;
-    output wire                   rob_line_last;
-    output wire                   rob_line_sb;
+    input wire clk;
+    input wire rst_n;
+    input wire alloc_done;
+    input wire [DOMAIN_W-1:0] alloc_domain;
+    input wire [LINE_ID_W-1:0] alloc_row_line;
+    input wire [META_RAM_W-1:0] meta_wdata;
+    input wire [ROB_LINES-1:0] arrived;
+    input wire [ROB_LINES-1:0] row_err;
+    input wire [NUM_DOMAINS-1:0] wr_d_room;
+    output wire [LINE_ID_W-1:0] walk_line;
+    input wire [LINE_ID_W-1:0] walk_next_line;
+    output wire data_re;
+    output wire [LINE_ID_W-1:0] data_raddr;
+    input wire [LINE_BITS-1:0] data_rdata;
+    output wire free_push;
+    output wire [LINE_ID_W-1:0] free_push_line;
+    output wire sel_fire;
+    output wire [DOMAIN_W-1:0] sel_domain;
+    output wire [LINE_ID_W-1:0] sel_line;
+    output reg rob_line_free_valid;
+    output reg [DOMAIN_W-1:0] rob_line_free_domain;
+    output reg rob_stop_valid;
+    output reg [JSLOT_W-1:0] rob_stop_jslot;
+    output wire rob_bag_valid;
+    output wire [DOMAIN_W-1:0] rob_bag_domain;
+    output wire [JSLOT_W-1:0] rob_bag_jslot;
+    output wire [DIM_W-1:0] rob_bag_dim;
+    output wire rob_line_valid;
+    input wire deq_line_ready;
+    output wire [LINE_BITS-1:0] rob_line_data;
+    output wire [RM_W-1:0] rob_line_meta;
+    output wire rob_line_first;
+    output wire rob_line_last;
+    output wire rob_line_sb;
 
     genvar g;
 
@@ -143,17 +143,17 @@ module emp_rob_release (
                                                    !(sel_fire && dom_grant[alloc_domain] && append_single);
 
     emp_ram_1r1w #(
-        .WIDTH  (LINE_ID_W),
-        .DEPTH  (ROB_LINES),
-        .ADDR_W (LINE_ID_W)
+        .WIDTH (LINE_ID_W),
+        .DEPTH (ROB_LINES),
+        .ADDR_W(LINE_ID_W)
     ) u_row_link_ram (
-        .clk   (clk),
-        .re    (sel_fire),
-        .raddr (sel_line),
-        .rdata (head_next),
-        .we    (append_link),
-        .waddr (append_tail),
-        .wdata (alloc_row_line)
+        .clk  (clk),
+        .re   (sel_fire),
+        .raddr(sel_line),
+        .rdata(head_next),
+        .we   (append_link),
+        .waddr(append_tail),
+        .wdata(alloc_row_line)
     );
 
     generate
@@ -181,13 +181,13 @@ module emp_rob_release (
                             list_valid[g] <= appended;
                         end
                     end else if (list_advance[g]) begin
-                        list_head[g*LINE_ID_W +: LINE_ID_W] <= head_next;
+                        list_head[g*LINE_ID_W+:LINE_ID_W] <= head_next;
                     end else if (appended && !list_valid[g]) begin
                         list_head[g*LINE_ID_W +: LINE_ID_W] <= alloc_row_line;
                         list_valid[g] <= 1'b1;
                     end
                     if (appended) begin
-                        list_tail[g*LINE_ID_W +: LINE_ID_W] <= alloc_row_line;
+                        list_tail[g*LINE_ID_W+:LINE_ID_W] <= alloc_row_line;
                     end
                 end
             end
@@ -207,30 +207,30 @@ module emp_rob_release (
                                                  ROWQ_DEPTH[ROWQ_CNT_W:0];
 
     emp_rr_arb #(
-        .N (NUM_DOMAINS)
+        .N(NUM_DOMAINS)
     ) u_release_arb (
-        .clk     (clk),
-        .rst_n   (rst_n),
-        .req     (dom_ready),
-        .advance (sel_fire),
-        .grant   (dom_grant),
-        .any     (dom_any)
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .req    (dom_ready),
+        .advance(sel_fire),
+        .grant  (dom_grant),
+        .any    (dom_any)
     );
 
     assign sel_fire = dom_any && rowq_room;
 
     emp_ram_1r1w #(
-        .WIDTH  (META_RAM_W),
-        .DEPTH  (ROB_LINES),
-        .ADDR_W (LINE_ID_W)
+        .WIDTH (META_RAM_W),
+        .DEPTH (ROB_LINES),
+        .ADDR_W(LINE_ID_W)
     ) u_meta_ram (
-        .clk   (clk),
-        .re    (sel_fire),
-        .raddr (sel_line),
-        .rdata (meta_rdata),
-        .we    (alloc_done),
-        .waddr (alloc_row_line),
-        .wdata (meta_wdata)
+        .clk  (clk),
+        .re   (sel_fire),
+        .raddr(sel_line),
+        .rdata(meta_rdata),
+        .we   (alloc_done),
+        .waddr(alloc_row_line),
+        .wdata(meta_wdata)
     );
 
     always @(posedge clk or negedge rst_n) begin
@@ -281,7 +281,7 @@ module emp_rob_release (
     assign rob_bag_dim    = pick_meta[RM_DIM_LSB +: DIM_W];
 
     // An error row leaves as a FAULT with the row address already in detail
-    reg  [RM_W-1:0]                  pick_out_meta;
+    reg [RM_W-1:0] pick_out_meta;
 
     always @(*) begin
         pick_out_meta = pick_meta;
@@ -315,20 +315,28 @@ module emp_rob_release (
     wire [ROWQ_W-1:0]                rowq_out;
 
     emp_fifo #(
-        .WIDTH (ROWQ_W),
-        .DEPTH (ROWQ_DEPTH),
-        .CNT_W (ROWQ_CNT_W)
+        .WIDTH(ROWQ_W),
+        .DEPTH(ROWQ_DEPTH),
+        .CNT_W(ROWQ_CNT_W)
     ) u_rowq (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .in_valid  (pick_valid_s1),
-        .in_ready  (rowq_in_ready),
-        .in_data   ({pick_domain_s1, pick_line_s1, pick_out_meta, pick_act, pick_lines,
-                     pick_send_row ? pick_sb_cnt : 2'd0, pick_sb0, pick_sb1}),
-        .out_valid (rowq_valid),
-        .out_ready (rowq_pop),
-        .out_data  (rowq_out),
-        .count     (rowq_count)
+        .clk(clk),
+        .rst_n(rst_n),
+        .in_valid(pick_valid_s1),
+        .in_ready(rowq_in_ready),
+        .in_data({
+            pick_domain_s1,
+            pick_line_s1,
+            pick_out_meta,
+            pick_act,
+            pick_lines,
+            pick_send_row ? pick_sb_cnt : 2'd0,
+            pick_sb0,
+            pick_sb1
+        }),
+        .out_valid(rowq_valid),
+        .out_ready(rowq_pop),
+        .out_data(rowq_out),
+        .count(rowq_count)
     );
 
     // Walk the row one line per cycle
@@ -418,19 +426,19 @@ module emp_rob_release (
     wire [OUTQ_W-1:0]                outq_out;
 
     emp_fifo #(
-        .WIDTH (OUTQ_W),
-        .DEPTH (OUTQ_DEPTH),
-        .CNT_W (OUTQ_CNT_W)
+        .WIDTH(OUTQ_W),
+        .DEPTH(OUTQ_DEPTH),
+        .CNT_W(OUTQ_CNT_W)
     ) u_outq (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .in_valid  (read_valid_s1),
-        .in_ready  (outq_in_ready),
-        .in_data   ({data_rdata, read_meta_s1, read_first_s1, read_last_s1, read_sb_s1}),
-        .out_valid (rob_line_valid),
-        .out_ready (deq_line_ready),
-        .out_data  (outq_out),
-        .count     (outq_count)
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (read_valid_s1),
+        .in_ready (outq_in_ready),
+        .in_data  ({data_rdata, read_meta_s1, read_first_s1, read_last_s1, read_sb_s1}),
+        .out_valid(rob_line_valid),
+        .out_ready(deq_line_ready),
+        .out_data (outq_out),
+        .count    (outq_count)
     );
 
     assign {rob_line_data, rob_line_meta, rob_line_first, rob_line_last, rob_line_sb} = outq_out;

@@ -54,80 +54,80 @@ module emp_sched (
     rob_line_free_domain
 );
 
-`include "emp_defs.vh"
+    `include "emp_defs.vh"
 
-    input  wire                              clk;
-    input  wire                              rst_n;
+    input wire clk;
+    input wire rst_n;
 
     // Configuration
-    input  wire [NUM_QUEUES*DOMAIN_W-1:0]    regs_q_domain;
-    input  wire [NUM_DOMAINS*WEIGHT_W-1:0]   regs_d_weight;
-    input  wire [NUM_DOMAINS*TAG_CNT_W-1:0]  regs_d_tag_rsv;
-    input  wire [NUM_DOMAINS*TAG_CNT_W-1:0]  regs_d_tag_max;
-    input  wire [NUM_DOMAINS*LINE_CNT_W-1:0] regs_d_line_rsv;
-    input  wire [NUM_DOMAINS*LINE_CNT_W-1:0] regs_d_line_max;
+    input wire [NUM_QUEUES*DOMAIN_W-1:0] regs_q_domain;
+    input wire [NUM_DOMAINS*WEIGHT_W-1:0] regs_d_weight;
+    input wire [NUM_DOMAINS*TAG_CNT_W-1:0] regs_d_tag_rsv;
+    input wire [NUM_DOMAINS*TAG_CNT_W-1:0] regs_d_tag_max;
+    input wire [NUM_DOMAINS*LINE_CNT_W-1:0] regs_d_line_rsv;
+    input wire [NUM_DOMAINS*LINE_CNT_W-1:0] regs_d_line_max;
 
     // Descriptor reads
-    input  wire                              dfetch_rd_valid;
-    output wire                              sched_dfetch_rd_ready;
-    input  wire [QUEUE_W-1:0]                dfetch_rd_queue;
-    input  wire [DOMAIN_W-1:0]               dfetch_rd_domain;
-    input  wire [ADDR_W-1:0]                 dfetch_rd_addr;
-    input  wire [DSLOT_W-1:0]                dfetch_rd_dslot;
-    output wire [NUM_DOMAINS-1:0]            sched_dfetch_room;
+    input wire dfetch_rd_valid;
+    output wire sched_dfetch_rd_ready;
+    input wire [QUEUE_W-1:0] dfetch_rd_queue;
+    input wire [DOMAIN_W-1:0] dfetch_rd_domain;
+    input wire [ADDR_W-1:0] dfetch_rd_addr;
+    input wire [DSLOT_W-1:0] dfetch_rd_dslot;
+    output wire [NUM_DOMAINS-1:0] sched_dfetch_room;
 
     // Array reads
-    input  wire                              idx_rd_valid;
-    output wire                              sched_idx_rd_ready;
-    input  wire [QUEUE_W-1:0]                idx_rd_queue;
-    input  wire [DOMAIN_W-1:0]               idx_rd_domain;
-    input  wire [ADDR_W-1:0]                 idx_rd_addr;
-    input  wire [CTL_BEATS_W-1:0]            idx_rd_beats;
-    input  wire [STAGE_ID_W-1:0]             idx_rd_sline;
-    output wire [NUM_DOMAINS-1:0]            sched_idx_room;
+    input wire idx_rd_valid;
+    output wire sched_idx_rd_ready;
+    input wire [QUEUE_W-1:0] idx_rd_queue;
+    input wire [DOMAIN_W-1:0] idx_rd_domain;
+    input wire [ADDR_W-1:0] idx_rd_addr;
+    input wire [CTL_BEATS_W-1:0] idx_rd_beats;
+    input wire [STAGE_ID_W-1:0] idx_rd_sline;
+    output wire [NUM_DOMAINS-1:0] sched_idx_room;
 
     // Row stream heads
-    input  wire [NUM_QUEUES-1:0]             idx_row_valid;
-    input  wire [NUM_QUEUES*RM_W-1:0]        idx_row_meta;
-    input  wire [NUM_QUEUES*ADDR_W-1:0]      idx_row_addr;
-    input  wire [NUM_QUEUES*ROW_LINES_W-1:0] idx_row_split;
-    output wire [NUM_QUEUES-1:0]             sched_row_pop;
+    input wire [NUM_QUEUES-1:0] idx_row_valid;
+    input wire [NUM_QUEUES*RM_W-1:0] idx_row_meta;
+    input wire [NUM_QUEUES*ADDR_W-1:0] idx_row_addr;
+    input wire [NUM_QUEUES*ROW_LINES_W-1:0] idx_row_split;
+    output wire [NUM_QUEUES-1:0] sched_row_pop;
 
     // Control read grants
-    output reg                               sched_ctl_valid;
-    input  wire                              rdq_ctl_ready;
-    output reg  [DOMAIN_W-1:0]               sched_ctl_domain;
-    output reg  [ADDR_W-1:0]                 sched_ctl_addr;
-    output reg  [CTL_BEATS_W-1:0]            sched_ctl_beats;
-    output reg  [DEST_W-1:0]                 sched_ctl_dest;
-    output reg  [STAGE_ID_W-1:0]             sched_ctl_dest_id;
+    output reg sched_ctl_valid;
+    input wire rdq_ctl_ready;
+    output reg [DOMAIN_W-1:0] sched_ctl_domain;
+    output reg [ADDR_W-1:0] sched_ctl_addr;
+    output reg [CTL_BEATS_W-1:0] sched_ctl_beats;
+    output reg [DEST_W-1:0] sched_ctl_dest;
+    output reg [STAGE_ID_W-1:0] sched_ctl_dest_id;
 
     // Row grants
-    output reg                               sched_row_valid;
-    input  wire                              rob_row_ready;
-    output reg  [RM_W-1:0]                   sched_row_meta;
-    output reg  [ADDR_W-1:0]                 sched_row_addr;
-    output reg  [ROW_LINES_W-1:0]            sched_row_split;
+    output reg sched_row_valid;
+    input wire rob_row_ready;
+    output reg [RM_W-1:0] sched_row_meta;
+    output reg [ADDR_W-1:0] sched_row_addr;
+    output reg [ROW_LINES_W-1:0] sched_row_split;
 
     // Resource returns
-    input  wire                              rdq_tag_free_valid;
-    input  wire [DOMAIN_W-1:0]               rdq_tag_free_domain;
-    input  wire                              cache_tag_free_valid;
-    input  wire [DOMAIN_W-1:0]               cache_tag_free_domain;
-    input  wire                              rob_line_free_valid;
-    input  wire [DOMAIN_W-1:0]               rob_line_free_domain;
+    input wire rdq_tag_free_valid;
+    input wire [DOMAIN_W-1:0] rdq_tag_free_domain;
+    input wire cache_tag_free_valid;
+    input wire [DOMAIN_W-1:0] cache_tag_free_domain;
+    input wire rob_line_free_valid;
+    input wire [DOMAIN_W-1:0] rob_line_free_domain;
 
-    localparam NEED_W  = ROW_LINES_W;
+    localparam NEED_W = ROW_LINES_W;
     localparam BYTES_W = ROW_LINES_W + LINE_OFS_W;
-    localparam DEF_SW  = DEFICIT_W + 2;
+    localparam DEF_SW = DEFICIT_W + 2;
     localparam QUANT_W = WEIGHT_W + 12;
     localparam LADDR_W = ADDR_W - LINE_OFS_W;
 
-    localparam [1:0]           CTL_STREAK_MAX = 2'd2;
-    localparam [DEF_SW-1:0]    DEF_FLOOR      = {2'b11, {DEFICIT_W{1'b0}}};
-    localparam [QUANT_W-1:0]   QUANTUM        = QUANTUM_BYTES;
-    localparam [DOMAIN_W-1:0]  LAST_DOMAIN    = {DOMAIN_W{1'b1}};
-    localparam [NUM_DOMAINS-1:0] ONE_DOMAIN   = 1;
+    localparam [1:0] CTL_STREAK_MAX = 2'd2;
+    localparam [DEF_SW-1:0] DEF_FLOOR = {2'b11, {DEFICIT_W{1'b0}}};
+    localparam [QUANT_W-1:0] QUANTUM = QUANTUM_BYTES;
+    localparam [DOMAIN_W-1:0] LAST_DOMAIN = {DOMAIN_W{1'b1}};
+    localparam [NUM_DOMAINS-1:0] ONE_DOMAIN = 1;
 
     // Deficit after a charge, held at the floor
     function signed [DEF_SW-1:0] floored;
@@ -215,23 +215,23 @@ module emp_sched (
         .DOMAIN_W(DOMAIN_W),
         .NEED_W  (NEED_W)
     ) u_line_acct (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .cfg_rsv     (regs_d_line_rsv),
-        .cfg_max     (regs_d_line_max),
-        .free_valid  (line_free_q),
-        .free_domain (line_free_domain_q),
-        .free2_valid (1'b0),
-        .free2_domain({DOMAIN_W{1'b0}}),
-        .row_need    (cand_lines),
-        .grant_row   (grant_row_dom),
-        .grant_ctl   (grant_ctl_dom),
-        .row_in_max  (line_in_max),
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .cfg_rsv       (regs_d_line_rsv),
+        .cfg_max       (regs_d_line_max),
+        .free_valid    (line_free_q),
+        .free_domain   (line_free_domain_q),
+        .free2_valid   (1'b0),
+        .free2_domain  ({DOMAIN_W{1'b0}}),
+        .row_need      (cand_lines),
+        .grant_row     (grant_row_dom),
+        .grant_ctl     (grant_ctl_dom),
+        .row_in_max    (line_in_max),
         .row_ctl_in_max(line_ctl_in_max),
-        .row_fit_all (line_fit_all),
-        .row_fit_rsv (line_fit_rsv),
-        .ctl_fit_all (line_ctl_all),
-        .ctl_fit_rsv (line_ctl_rsv)
+        .row_fit_all   (line_fit_all),
+        .row_fit_rsv   (line_fit_rsv),
+        .ctl_fit_all   (line_ctl_all),
+        .ctl_fit_rsv   (line_ctl_rsv)
     );
 
     emp_sched_acct #(
@@ -242,23 +242,23 @@ module emp_sched (
         .DOMAIN_W(DOMAIN_W),
         .NEED_W  (NEED_W)
     ) u_tag_acct (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .cfg_rsv     (regs_d_tag_rsv),
-        .cfg_max     (regs_d_tag_max),
-        .free_valid  (rdq_free_q),
-        .free_domain (rdq_free_domain_q),
-        .free2_valid (cache_free_q),
-        .free2_domain(cache_free_domain_q),
-        .row_need    (cand_tags),
-        .grant_row   (grant_row_dom),
-        .grant_ctl   (grant_ctl_dom),
-        .row_in_max  (tag_in_max),
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .cfg_rsv       (regs_d_tag_rsv),
+        .cfg_max       (regs_d_tag_max),
+        .free_valid    (rdq_free_q),
+        .free_domain   (rdq_free_domain_q),
+        .free2_valid   (cache_free_q),
+        .free2_domain  (cache_free_domain_q),
+        .row_need      (cand_tags),
+        .grant_row     (grant_row_dom),
+        .grant_ctl     (grant_ctl_dom),
+        .row_in_max    (tag_in_max),
         .row_ctl_in_max(tag_ctl_in_max),
-        .row_fit_all (tag_fit_all),
-        .row_fit_rsv (tag_fit_rsv),
-        .ctl_fit_all (ctl_fit_all),
-        .ctl_fit_rsv (ctl_fit_rsv)
+        .row_fit_all   (tag_fit_all),
+        .row_fit_rsv   (tag_fit_rsv),
+        .ctl_fit_all   (ctl_fit_all),
+        .ctl_fit_rsv   (ctl_fit_rsv)
     );
 
     wire [NUM_DOMAINS-1:0] row_in_max  = line_in_max & tag_in_max;
@@ -276,7 +276,7 @@ module emp_sched (
     genvar gd;
     generate
         for (gd = 0; gd < NUM_DOMAINS; gd = gd + 1) begin : g_need
-            wire [BYTES_W-1:0] bytes = {cand_lines[gd*NEED_W +: NEED_W], {LINE_OFS_W{1'b0}}};
+            wire [BYTES_W-1:0] bytes = {cand_lines[gd*NEED_W+:NEED_W], {LINE_OFS_W{1'b0}}};
 
             assign cand_bytes[gd*BYTES_W +: BYTES_W] = bytes;
             assign deficit_ok[gd] = deficit[gd] >= $signed({{(DEF_SW-BYTES_W){1'b0}}, bytes});
@@ -410,7 +410,7 @@ module emp_sched (
         row_pick = {NUM_QUEUES{1'b0}};
         for (p = 0; p < NUM_DOMAINS; p = p + 1) begin
             if (row_dom[p]) begin
-                row_pick = row_pick | cand_pick[p*NUM_QUEUES +: NUM_QUEUES];
+                row_pick = row_pick | cand_pick[p*NUM_QUEUES+:NUM_QUEUES];
             end
         end
     end
@@ -446,7 +446,7 @@ module emp_sched (
     // its quantum, and the grant is charged. Every outcome is formed from
     // flops, so the turn and the grant only select one. A control read is
     // charged its own domain's head, one beat for a descriptor.
-    localparam [DEF_SW-1:0] DESC_CHARGE = {{(DEF_SW-LINE_OFS_W-1){1'b0}}, 1'b1, {LINE_OFS_W{1'b0}}};
+    localparam [DEF_SW-1:0] DESC_CHARGE = {{(DEF_SW - LINE_OFS_W - 1) {1'b0}}, 1'b1, {LINE_OFS_W{1'b0}}};
 
     generate
         for (gd = 0; gd < NUM_DOMAINS; gd = gd + 1) begin : g_deficit
@@ -460,7 +460,7 @@ module emp_sched (
                 if (!rst_n) begin
                     quantum_q <= {QUANT_W{1'b0}};
                 end else begin
-                    quantum_q <= regs_d_weight[gd*WEIGHT_W +: WEIGHT_W] * QUANTUM;
+                    quantum_q <= regs_d_weight[gd*WEIGHT_W+:WEIGHT_W] * QUANTUM;
                 end
             end
 

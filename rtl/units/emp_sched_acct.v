@@ -36,7 +36,7 @@ module emp_sched_acct #(
     localparam SUM_W = CNT_W + 2;
 
     localparam [SUM_W-1:0] TOTAL_COUNT = TOTAL;
-    localparam [SUM_W-1:0] CTL_COUNT   = CTL_NEED;
+    localparam [SUM_W-1:0] CTL_COUNT = CTL_NEED;
 
     // Registered counts
     wire       [CNT_W-1:0]           used      [0:DOMAINS-1];

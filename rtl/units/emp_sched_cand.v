@@ -20,33 +20,33 @@ module emp_sched_cand (
     cand_tags
 );
 
-`include "emp_defs.vh"
+    `include "emp_defs.vh"
 
-    input  wire                               clk;
-    input  wire                               rst_n;
+    input wire clk;
+    input wire rst_n;
 
     // Configuration
-    input  wire [NUM_QUEUES*DOMAIN_W-1:0]     regs_q_domain;
+    input wire [NUM_QUEUES*DOMAIN_W-1:0] regs_q_domain;
 
     // Row stream heads
-    input  wire [NUM_QUEUES-1:0]              idx_row_valid;
-    input  wire [NUM_QUEUES*RM_W-1:0]         idx_row_meta;
-    input  wire [NUM_QUEUES*ROW_LINES_W-1:0]  idx_row_split;
+    input wire [NUM_QUEUES-1:0] idx_row_valid;
+    input wire [NUM_QUEUES*RM_W-1:0] idx_row_meta;
+    input wire [NUM_QUEUES*ROW_LINES_W-1:0] idx_row_split;
 
     // Row grant of this cycle, one bit per domain
-    input  wire [NUM_DOMAINS-1:0]             grant_row_dom;
+    input wire [NUM_DOMAINS-1:0] grant_row_dom;
 
     // Registered candidates, one per domain
-    output wire [NUM_DOMAINS-1:0]             cand_valid;
-    output wire [NUM_DOMAINS-1:0]             cand_wait;
-    output wire [NUM_DOMAINS*NUM_QUEUES-1:0]  cand_pick;
+    output wire [NUM_DOMAINS-1:0] cand_valid;
+    output wire [NUM_DOMAINS-1:0] cand_wait;
+    output wire [NUM_DOMAINS*NUM_QUEUES-1:0] cand_pick;
     output wire [NUM_DOMAINS*ROW_LINES_W-1:0] cand_lines;
     output wire [NUM_DOMAINS*ROW_LINES_W-1:0] cand_tags;
 
     localparam NEED_W = ROW_LINES_W;
 
     localparam [NEED_W-1:0] ONE_LINE = 1;
-    localparam [NEED_W-1:0] ONE_TAG  = 1;
+    localparam [NEED_W-1:0] ONE_TAG = 1;
     localparam [NEED_W-1:0] TWO_TAGS = 2;
 
     // Head decode per queue
@@ -82,14 +82,14 @@ module emp_sched_cand (
     always @* begin
         for (d = 0; d < NUM_DOMAINS; d = d + 1) begin
             for (q = 0; q < NUM_QUEUES; q = q + 1) begin
-                in_domain[d*NUM_QUEUES+q] = (regs_q_domain[q*DOMAIN_W +: DOMAIN_W] == d[DOMAIN_W-1:0]);
+                in_domain[d*NUM_QUEUES+q] = (regs_q_domain[q*DOMAIN_W+:DOMAIN_W] == d[DOMAIN_W-1:0]);
             end
         end
     end
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            member <= {NUM_DOMAINS*NUM_QUEUES{1'b0}};
+            member <= {NUM_DOMAINS * NUM_QUEUES{1'b0}};
         end else begin
             member <= in_domain;
         end

@@ -35,58 +35,58 @@ module emp_sched_ctl (
     idx_head_beats
 );
 
-`include "emp_defs.vh"
+    `include "emp_defs.vh"
 
-    localparam LADDR_W     = ADDR_W - LINE_OFS_W;
-    localparam HOLD_DEPTH  = 4;
-    localparam HOLD_CNT_W  = 3;
+    localparam LADDR_W = ADDR_W - LINE_OFS_W;
+    localparam HOLD_DEPTH = 4;
+    localparam HOLD_CNT_W = 3;
     localparam DESC_HOLD_W = LADDR_W + DSLOT_W;
-    localparam IDX_HOLD_W  = LADDR_W + CTL_BEATS_W + STAGE_ID_W;
+    localparam IDX_HOLD_W = LADDR_W + CTL_BEATS_W + STAGE_ID_W;
 
     // Room is reported while two entries are free, so an offer that a source
     // registers from this cycle's bit still finds one next cycle.
     localparam [HOLD_CNT_W-1:0] HOLD_FULL = HOLD_DEPTH;
-    localparam [HOLD_CNT_W-1:0] ROOM_MAX  = HOLD_DEPTH - 2;
+    localparam [HOLD_CNT_W-1:0] ROOM_MAX = HOLD_DEPTH - 2;
 
-    input  wire                         clk;
-    input  wire                         rst_n;
+    input wire clk;
+    input wire rst_n;
 
     // Descriptor reads
-    input  wire                         dfetch_rd_valid;
-    output wire                         sched_dfetch_rd_ready;
-    input  wire [DOMAIN_W-1:0]          dfetch_rd_domain;
-    input  wire [ADDR_W-1:0]            dfetch_rd_addr;
-    input  wire [DSLOT_W-1:0]           dfetch_rd_dslot;
-    output wire [NUM_DOMAINS-1:0]       sched_dfetch_room;
+    input wire dfetch_rd_valid;
+    output wire sched_dfetch_rd_ready;
+    input wire [DOMAIN_W-1:0] dfetch_rd_domain;
+    input wire [ADDR_W-1:0] dfetch_rd_addr;
+    input wire [DSLOT_W-1:0] dfetch_rd_dslot;
+    output wire [NUM_DOMAINS-1:0] sched_dfetch_room;
 
     // Array reads
-    input  wire                         idx_rd_valid;
-    output wire                         sched_idx_rd_ready;
-    input  wire [DOMAIN_W-1:0]          idx_rd_domain;
-    input  wire [ADDR_W-1:0]            idx_rd_addr;
-    input  wire [CTL_BEATS_W-1:0]       idx_rd_beats;
-    input  wire [STAGE_ID_W-1:0]        idx_rd_sline;
-    output wire [NUM_DOMAINS-1:0]       sched_idx_room;
+    input wire idx_rd_valid;
+    output wire sched_idx_rd_ready;
+    input wire [DOMAIN_W-1:0] idx_rd_domain;
+    input wire [ADDR_W-1:0] idx_rd_addr;
+    input wire [CTL_BEATS_W-1:0] idx_rd_beats;
+    input wire [STAGE_ID_W-1:0] idx_rd_sline;
+    output wire [NUM_DOMAINS-1:0] sched_idx_room;
 
     // Choice
-    input  wire [NUM_DOMAINS-1:0]       ctl_fit_pool;
-    input  wire [NUM_DOMAINS-1:0]       ctl_fit_own;
-    input  wire                         claim;
-    input  wire                         grant_ctl;
-    output wire                         ctl_any;
-    output wire [NUM_DOMAINS-1:0]       ctl_dom_pick;
-    output reg  [DOMAIN_W-1:0]          ctl_domain;
-    output wire                         ctl_is_idx;
-    output wire [CTL_BEATS_W-1:0]       ctl_beats;
-    output wire [LADDR_W-1:0]           ctl_laddr;
-    output wire [STAGE_ID_W-1:0]        ctl_dest_id;
+    input wire [NUM_DOMAINS-1:0] ctl_fit_pool;
+    input wire [NUM_DOMAINS-1:0] ctl_fit_own;
+    input wire claim;
+    input wire grant_ctl;
+    output wire ctl_any;
+    output wire [NUM_DOMAINS-1:0] ctl_dom_pick;
+    output reg [DOMAIN_W-1:0] ctl_domain;
+    output wire ctl_is_idx;
+    output wire [CTL_BEATS_W-1:0] ctl_beats;
+    output wire [LADDR_W-1:0] ctl_laddr;
+    output wire [STAGE_ID_W-1:0] ctl_dest_id;
     output wire [NUM_DOMAINS*CTL_BEATS_W-1:0] idx_head_beats;
 
     // Lowest request at or above the mask, else the lowest request
     function [NUM_DOMAINS-1:0] rr_pick;
         input [NUM_DOMAINS-1:0] request;
         input [NUM_DOMAINS-1:0] mask;
-        reg   [NUM_DOMAINS-1:0] masked;
+        reg [NUM_DOMAINS-1:0] masked;
         begin
             masked  = request & mask;
             rr_pick = (|masked) ? (masked & (~masked + 1'b1)) : (request & (~request + 1'b1));
@@ -254,7 +254,6 @@ module emp_sched_ctl (
     end
 
     // Control reads are line aligned
-    wire unused_inputs = |{dfetch_rd_addr[LINE_OFS_W-1:0], idx_rd_addr[LINE_OFS_W-1:0], desc_in_ready,
-                           idx_in_ready};
+    wire unused_inputs = |{dfetch_rd_addr[LINE_OFS_W-1:0], idx_rd_addr[LINE_OFS_W-1:0], desc_in_ready, idx_in_ready};
 
 endmodule

@@ -54,75 +54,75 @@ module emp_wr (
     wr_cpl_detail
 );
 
-`include "emp_defs.vh"
+    `include "emp_defs.vh"
 
-    localparam QUARTERS     = LINE_BYTES / OUT_ALIGN_BYTES;
+    localparam QUARTERS = LINE_BYTES / OUT_ALIGN_BYTES;
     localparam QUARTER_BITS = 8 * OUT_ALIGN_BYTES;
-    localparam OUT_ALIGN_W  = 4;
-    localparam BURST_LEN_W  = 4;
-    localparam BEATQ_W      = LINE_BITS + QUARTERS;
-    localparam BEATQ_DEPTH  = 32;
-    localparam BEATQ_PTR_W  = 5;
-    localparam TABLE_DEPTH  = 20;
-    localparam TABLE_PTR_W  = 5;
+    localparam OUT_ALIGN_W = 4;
+    localparam BURST_LEN_W = 4;
+    localparam BEATQ_W = LINE_BITS + QUARTERS;
+    localparam BEATQ_DEPTH = 32;
+    localparam BEATQ_PTR_W = 5;
+    localparam TABLE_DEPTH = 20;
+    localparam TABLE_PTR_W = 5;
 
-    input  wire                   clk;
-    input  wire                   rst_n;
+    input wire clk;
+    input wire rst_n;
 
     // Job broadcast
-    input  wire                   dfetch_job_valid;
-    input  wire                   idx_job_ready;
-    input  wire [JSLOT_W-1:0]     dfetch_job_jslot;
-    input  wire [DIM_W-1:0]       dfetch_job_dim;
-    input  wire [COUNT_W-1:0]     dfetch_job_num_bags;
-    input  wire [ADDR_W-1:0]      dfetch_job_out_addr;
-    input  wire                   dfetch_job_out_bf16;
-    input  wire [COOKIE_W-1:0]    dfetch_job_cookie;
-    input  wire [ADDR_W-1:0]      dfetch_job_cpl_addr;
-    input  wire                   dfetch_job_phase;
+    input wire dfetch_job_valid;
+    input wire idx_job_ready;
+    input wire [JSLOT_W-1:0] dfetch_job_jslot;
+    input wire [DIM_W-1:0] dfetch_job_dim;
+    input wire [COUNT_W-1:0] dfetch_job_num_bags;
+    input wire [ADDR_W-1:0] dfetch_job_out_addr;
+    input wire dfetch_job_out_bf16;
+    input wire [COOKIE_W-1:0] dfetch_job_cookie;
+    input wire [ADDR_W-1:0] dfetch_job_cpl_addr;
+    input wire dfetch_job_phase;
 
     // Bag starts released by emp_rob, and room per domain
-    input  wire                   rob_bag_valid;
-    input  wire [DOMAIN_W-1:0]    rob_bag_domain;
-    input  wire [JSLOT_W-1:0]     rob_bag_jslot;
-    input  wire [DIM_W-1:0]       rob_bag_dim;
+    input wire rob_bag_valid;
+    input wire [DOMAIN_W-1:0] rob_bag_domain;
+    input wire [JSLOT_W-1:0] rob_bag_jslot;
+    input wire [DIM_W-1:0] rob_bag_dim;
     output wire [NUM_DOMAINS-1:0] wr_d_room;
 
     // Finished groups from emp_red
-    input  wire                   red_out_valid;
-    output wire                   wr_out_ready;
-    input  wire [FIN_W-1:0]       red_out_data;
-    input  wire [FIN_GROUP_W-1:0] red_out_group;
-    input  wire                   red_out_last;
-    input  wire [RM_W-1:0]        red_out_meta;
+    input wire red_out_valid;
+    output wire wr_out_ready;
+    input wire [FIN_W-1:0] red_out_data;
+    input wire [FIN_GROUP_W-1:0] red_out_group;
+    input wire red_out_last;
+    input wire [RM_W-1:0] red_out_meta;
 
     // AXI4 write channels
-    output wire [AXI_ID_W-1:0]    axi_awid;
-    output wire [ADDR_W-1:0]      axi_awaddr;
-    output wire [AXI_LEN_W-1:0]   axi_awlen;
-    output wire [2:0]             axi_awsize;
-    output wire [1:0]             axi_awburst;
-    output wire                   axi_awlock;
-    output wire [3:0]             axi_awcache;
-    output wire [2:0]             axi_awprot;
-    output wire                   axi_awvalid;
-    input  wire                   axi_awready;
-    output wire [AXI_DATA_W-1:0]  axi_wdata;
-    output wire [AXI_STRB_W-1:0]  axi_wstrb;
-    output wire                   axi_wlast;
-    output wire                   axi_wvalid;
-    input  wire                   axi_wready;
-    input  wire [AXI_ID_W-1:0]    axi_bid;
-    input  wire [1:0]             axi_bresp;
-    input  wire                   axi_bvalid;
-    output wire                   axi_bready;
+    output wire [AXI_ID_W-1:0] axi_awid;
+    output wire [ADDR_W-1:0] axi_awaddr;
+    output wire [AXI_LEN_W-1:0] axi_awlen;
+    output wire [2:0] axi_awsize;
+    output wire [1:0] axi_awburst;
+    output wire axi_awlock;
+    output wire [3:0] axi_awcache;
+    output wire [2:0] axi_awprot;
+    output wire axi_awvalid;
+    input wire axi_awready;
+    output wire [AXI_DATA_W-1:0] axi_wdata;
+    output wire [AXI_STRB_W-1:0] axi_wstrb;
+    output wire axi_wlast;
+    output wire axi_wvalid;
+    input wire axi_wready;
+    input wire [AXI_ID_W-1:0] axi_bid;
+    input wire [1:0] axi_bresp;
+    input wire axi_bvalid;
+    output wire axi_bready;
 
     // Completions
-    output wire                   wr_cpl_valid;
-    output wire [JSLOT_W-1:0]     wr_cpl_jslot;
-    output wire [CODE_W-1:0]      wr_cpl_code;
-    output wire [COOKIE_W-1:0]    wr_cpl_cookie;
-    output wire [DETAIL_W-1:0]    wr_cpl_detail;
+    output wire wr_cpl_valid;
+    output wire [JSLOT_W-1:0] wr_cpl_jslot;
+    output wire [CODE_W-1:0] wr_cpl_code;
+    output wire [COOKIE_W-1:0] wr_cpl_cookie;
+    output wire [DETAIL_W-1:0] wr_cpl_detail;
 
     wire job_capture = dfetch_job_valid && idx_job_ready;
 
@@ -171,11 +171,11 @@ module emp_wr (
         .wr_out_ready  (wr_out_ready),
         .red_out_data  (red_out_data),
         .red_out_last  (red_out_last),
-        .red_out_kind   (red_out_meta[RM_KIND_LSB+:KIND_W]),
-        .red_out_jslot  (red_out_meta[RM_JSLOT_LSB+:JSLOT_W]),
-        .red_out_bag    (red_out_meta[RM_BAG_LSB+:BAG_W]),
-        .red_out_code   (red_out_meta[RM_CODE_LSB+:CODE_W]),
-        .red_out_detail (red_out_meta[RM_DETAIL_LSB+:DETAIL_W]),
+        .red_out_kind  (red_out_meta[RM_KIND_LSB+:KIND_W]),
+        .red_out_jslot (red_out_meta[RM_JSLOT_LSB+:JSLOT_W]),
+        .red_out_bag   (red_out_meta[RM_BAG_LSB+:BAG_W]),
+        .red_out_code  (red_out_meta[RM_CODE_LSB+:CODE_W]),
+        .red_out_detail(red_out_meta[RM_DETAIL_LSB+:DETAIL_W]),
         .beat_push     (beat_push),
         .beat_space    (beat_space),
         .beat_data     (beat_data),
@@ -203,18 +203,18 @@ module emp_wr (
     wire [BEATQ_W-1:0]     wbeat_entry;
 
     emp_wr_beatq #(
-        .WIDTH (BEATQ_W),
-        .DEPTH (BEATQ_DEPTH),
-        .PTR_W (BEATQ_PTR_W)
+        .WIDTH(BEATQ_W),
+        .DEPTH(BEATQ_DEPTH),
+        .PTR_W(BEATQ_PTR_W)
     ) u_beatq (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .in_push   (beat_push),
-        .in_space  (beat_space),
-        .in_data   ({beat_mask, beat_data}),
-        .out_valid (wbeat_valid),
-        .out_ready (wbeat_ready),
-        .out_data  (wbeat_entry)
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_push  (beat_push),
+        .in_space (beat_space),
+        .in_data  ({beat_mask, beat_data}),
+        .out_valid(wbeat_valid),
+        .out_ready(wbeat_ready),
+        .out_data (wbeat_entry)
     );
 
     // Completion records and write responses
@@ -231,110 +231,110 @@ module emp_wr (
     wire [ADDR_W-1:0]       rsp_addr;
 
     emp_wr_axi #(
-        .TABLE_DEPTH (TABLE_DEPTH),
-        .TABLE_PTR_W (TABLE_PTR_W)
+        .TABLE_DEPTH(TABLE_DEPTH),
+        .TABLE_PTR_W(TABLE_PTR_W)
     ) u_axi (
-        .clk         (clk),
-        .rst_n       (rst_n),
-        .burst_push  (burst_push),
-        .burst_space (burst_space),
-        .burst_jslot (burst_jslot),
-        .burst_line  (burst_line),
-        .burst_len   (burst_len),
-        .burst_bag   (burst_bag),
-        .cpl_valid   (cpl_valid),
-        .cpl_ready   (cpl_ready),
-        .cpl_jslot   (cpl_jslot),
-        .cpl_addr    (cpl_addr),
-        .cpl_data    (cpl_data),
-        .wbeat_valid (wbeat_valid),
-        .wbeat_ready (wbeat_ready),
-        .wbeat_data  (wbeat_entry[LINE_BITS-1:0]),
-        .wbeat_mask  (wbeat_entry[BEATQ_W-1-:QUARTERS]),
-        .axi_awid    (axi_awid),
-        .axi_awaddr  (axi_awaddr),
-        .axi_awlen   (axi_awlen),
-        .axi_awsize  (axi_awsize),
-        .axi_awburst (axi_awburst),
-        .axi_awlock  (axi_awlock),
-        .axi_awcache (axi_awcache),
-        .axi_awprot  (axi_awprot),
-        .axi_awvalid (axi_awvalid),
-        .axi_awready (axi_awready),
-        .axi_wdata   (axi_wdata),
-        .axi_wstrb   (axi_wstrb),
-        .axi_wlast   (axi_wlast),
-        .axi_wvalid  (axi_wvalid),
-        .axi_wready  (axi_wready),
-        .axi_bid     (axi_bid),
-        .axi_bresp   (axi_bresp),
-        .axi_bvalid  (axi_bvalid),
-        .axi_bready  (axi_bready),
-        .rsp_valid   (rsp_valid),
-        .rsp_jslot   (rsp_jslot),
-        .rsp_cpl     (rsp_cpl),
-        .rsp_bag     (rsp_bag),
-        .rsp_err     (rsp_err),
-        .rsp_addr    (rsp_addr)
+        .clk        (clk),
+        .rst_n      (rst_n),
+        .burst_push (burst_push),
+        .burst_space(burst_space),
+        .burst_jslot(burst_jslot),
+        .burst_line (burst_line),
+        .burst_len  (burst_len),
+        .burst_bag  (burst_bag),
+        .cpl_valid  (cpl_valid),
+        .cpl_ready  (cpl_ready),
+        .cpl_jslot  (cpl_jslot),
+        .cpl_addr   (cpl_addr),
+        .cpl_data   (cpl_data),
+        .wbeat_valid(wbeat_valid),
+        .wbeat_ready(wbeat_ready),
+        .wbeat_data (wbeat_entry[LINE_BITS-1:0]),
+        .wbeat_mask (wbeat_entry[BEATQ_W-1-:QUARTERS]),
+        .axi_awid   (axi_awid),
+        .axi_awaddr (axi_awaddr),
+        .axi_awlen  (axi_awlen),
+        .axi_awsize (axi_awsize),
+        .axi_awburst(axi_awburst),
+        .axi_awlock (axi_awlock),
+        .axi_awcache(axi_awcache),
+        .axi_awprot (axi_awprot),
+        .axi_awvalid(axi_awvalid),
+        .axi_awready(axi_awready),
+        .axi_wdata  (axi_wdata),
+        .axi_wstrb  (axi_wstrb),
+        .axi_wlast  (axi_wlast),
+        .axi_wvalid (axi_wvalid),
+        .axi_wready (axi_wready),
+        .axi_bid    (axi_bid),
+        .axi_bresp  (axi_bresp),
+        .axi_bvalid (axi_bvalid),
+        .axi_bready (axi_bready),
+        .rsp_valid  (rsp_valid),
+        .rsp_jslot  (rsp_jslot),
+        .rsp_cpl    (rsp_cpl),
+        .rsp_bag    (rsp_bag),
+        .rsp_err    (rsp_err),
+        .rsp_addr   (rsp_addr)
     );
 
     // Output room per domain
     emp_wr_room #(
-        .TABLE_DEPTH (TABLE_DEPTH)
+        .TABLE_DEPTH(TABLE_DEPTH)
     ) u_room (
-        .clk            (clk),
-        .rst_n          (rst_n),
-        .cap_valid      (job_capture),
-        .cap_jslot      (dfetch_job_jslot),
-        .cap_dim        (dfetch_job_dim),
-        .cap_bf16       (dfetch_job_out_bf16),
-        .rob_bag_valid  (rob_bag_valid),
-        .rob_bag_domain (rob_bag_domain),
-        .rob_bag_jslot  (rob_bag_jslot),
-        .pack_burst     (burst_push && burst_bag),
-        .pack_bag_end   (bag_end_push),
-        .pack_fault     (fault_push),
-        .pack_end       (end_push),
-        .pack_jslot     (burst_jslot),
-        .rsp_bag        (rsp_valid && !rsp_cpl && rsp_bag),
-        .rsp_queue      (rsp_jslot[JSLOT_W-1-:QUEUE_W]),
-        .wr_d_room      (wr_d_room)
-    );
-
-    emp_wr_jobs u_jobs (
         .clk           (clk),
         .rst_n         (rst_n),
         .cap_valid     (job_capture),
         .cap_jslot     (dfetch_job_jslot),
-        .cap_num_bags  (dfetch_job_num_bags),
-        .cap_cookie    (dfetch_job_cookie),
-        .cap_cpl_addr  (dfetch_job_cpl_addr),
-        .cap_phase     (dfetch_job_phase),
-        .burst_push    (burst_push),
-        .burst_jslot   (burst_jslot),
-        .end_push      (end_push),
-        .end_jslot     (end_jslot),
-        .fault_push    (fault_push),
-        .fault_ready   (fault_ready),
-        .fault_jslot   (fault_jslot),
-        .fault_code    (fault_code),
-        .fault_detail  (fault_detail),
-        .fault_bag     (fault_bag),
-        .rsp_valid     (rsp_valid),
-        .rsp_jslot     (rsp_jslot),
-        .rsp_cpl       (rsp_cpl),
-        .rsp_err       (rsp_err),
-        .rsp_addr      (rsp_addr),
-        .cpl_valid     (cpl_valid),
-        .cpl_ready     (cpl_ready),
-        .cpl_jslot     (cpl_jslot),
-        .cpl_addr      (cpl_addr),
-        .cpl_data      (cpl_data),
-        .wr_cpl_valid  (wr_cpl_valid),
-        .wr_cpl_jslot  (wr_cpl_jslot),
-        .wr_cpl_code   (wr_cpl_code),
-        .wr_cpl_cookie (wr_cpl_cookie),
-        .wr_cpl_detail (wr_cpl_detail)
+        .cap_dim       (dfetch_job_dim),
+        .cap_bf16      (dfetch_job_out_bf16),
+        .rob_bag_valid (rob_bag_valid),
+        .rob_bag_domain(rob_bag_domain),
+        .rob_bag_jslot (rob_bag_jslot),
+        .pack_burst    (burst_push && burst_bag),
+        .pack_bag_end  (bag_end_push),
+        .pack_fault    (fault_push),
+        .pack_end      (end_push),
+        .pack_jslot    (burst_jslot),
+        .rsp_bag       (rsp_valid && !rsp_cpl && rsp_bag),
+        .rsp_queue     (rsp_jslot[JSLOT_W-1-:QUEUE_W]),
+        .wr_d_room     (wr_d_room)
+    );
+
+    emp_wr_jobs u_jobs (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .cap_valid    (job_capture),
+        .cap_jslot    (dfetch_job_jslot),
+        .cap_num_bags (dfetch_job_num_bags),
+        .cap_cookie   (dfetch_job_cookie),
+        .cap_cpl_addr (dfetch_job_cpl_addr),
+        .cap_phase    (dfetch_job_phase),
+        .burst_push   (burst_push),
+        .burst_jslot  (burst_jslot),
+        .end_push     (end_push),
+        .end_jslot    (end_jslot),
+        .fault_push   (fault_push),
+        .fault_ready  (fault_ready),
+        .fault_jslot  (fault_jslot),
+        .fault_code   (fault_code),
+        .fault_detail (fault_detail),
+        .fault_bag    (fault_bag),
+        .rsp_valid    (rsp_valid),
+        .rsp_jslot    (rsp_jslot),
+        .rsp_cpl      (rsp_cpl),
+        .rsp_err      (rsp_err),
+        .rsp_addr     (rsp_addr),
+        .cpl_valid    (cpl_valid),
+        .cpl_ready    (cpl_ready),
+        .cpl_jslot    (cpl_jslot),
+        .cpl_addr     (cpl_addr),
+        .cpl_data     (cpl_data),
+        .wr_cpl_valid (wr_cpl_valid),
+        .wr_cpl_jslot (wr_cpl_jslot),
+        .wr_cpl_code  (wr_cpl_code),
+        .wr_cpl_cookie(wr_cpl_cookie),
+        .wr_cpl_detail(wr_cpl_detail)
     );
 
 endmodule

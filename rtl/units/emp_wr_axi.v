@@ -51,85 +51,85 @@ module emp_wr_axi #(
     rsp_addr
 );
 
-`include "emp_defs.vh"
+    `include "emp_defs.vh"
 
-    localparam QUARTERS       = LINE_BYTES / OUT_ALIGN_BYTES;
-    localparam QUARTER_BITS   = 8 * OUT_ALIGN_BYTES;
-    localparam QUARTER_W      = 2;
-    localparam OUT_ALIGN_W    = 4;
-    localparam QADDR_W        = ADDR_W - OUT_ALIGN_W;
-    localparam BURST_LEN_W    = 4;
-    localparam TABLE_CNT_W    = TABLE_PTR_W + 1;
+    localparam QUARTERS = LINE_BYTES / OUT_ALIGN_BYTES;
+    localparam QUARTER_BITS = 8 * OUT_ALIGN_BYTES;
+    localparam QUARTER_W = 2;
+    localparam OUT_ALIGN_W = 4;
+    localparam QADDR_W = ADDR_W - OUT_ALIGN_W;
+    localparam BURST_LEN_W = 4;
+    localparam TABLE_CNT_W = TABLE_PTR_W + 1;
     localparam [TABLE_PTR_W-1:0] TABLE_LAST = TABLE_DEPTH - 1;
-    localparam TABLE_WORDS    = NUM_QUEUES * TABLE_DEPTH;
-    localparam TABLE_ADDR_W   = $clog2(TABLE_WORDS);
+    localparam TABLE_WORDS = NUM_QUEUES * TABLE_DEPTH;
+    localparam TABLE_ADDR_W = $clog2(TABLE_WORDS);
     localparam [TABLE_ADDR_W-1:0] TABLE_STRIDE = TABLE_DEPTH;
-    localparam TABLE_W        = JSEQ_W + 2 + QADDR_W;
-    localparam DATAQ_W        = JSLOT_W + 1 + LINE_ADDR_W + BURST_LEN_W;
-    localparam DATAQ_DEPTH    = 4;
-    localparam DATAQ_CNT_W    = 3;
-    localparam AWQ_W          = QUEUE_W + LINE_ADDR_W + BURST_LEN_W;
-    localparam AWQ_DEPTH      = 4;
-    localparam AWQ_CNT_W      = 3;
-    localparam ORDERQ_W       = 1 + BURST_LEN_W;
-    localparam ORDERQ_DEPTH   = 8;
-    localparam ORDERQ_CNT_W   = 4;
-    localparam CPLQ_W         = QUARTER_W + QUARTER_BITS;
-    localparam CPLQ_DEPTH     = 4;
-    localparam CPLQ_CNT_W     = 3;
+    localparam TABLE_W = JSEQ_W + 2 + QADDR_W;
+    localparam DATAQ_W = JSLOT_W + 1 + LINE_ADDR_W + BURST_LEN_W;
+    localparam DATAQ_DEPTH = 4;
+    localparam DATAQ_CNT_W = 3;
+    localparam AWQ_W = QUEUE_W + LINE_ADDR_W + BURST_LEN_W;
+    localparam AWQ_DEPTH = 4;
+    localparam AWQ_CNT_W = 3;
+    localparam ORDERQ_W = 1 + BURST_LEN_W;
+    localparam ORDERQ_DEPTH = 8;
+    localparam ORDERQ_CNT_W = 4;
+    localparam CPLQ_W = QUARTER_W + QUARTER_BITS;
+    localparam CPLQ_DEPTH = 4;
+    localparam CPLQ_CNT_W = 3;
 
-    input  wire                    clk;
-    input  wire                    rst_n;
+    input wire clk;
+    input wire rst_n;
 
     // Closed data bursts
-    input  wire                    burst_push;
-    output wire                    burst_space;
-    input  wire [JSLOT_W-1:0]      burst_jslot;
-    input  wire [LINE_ADDR_W-1:0]  burst_line;
-    input  wire [BURST_LEN_W-1:0]  burst_len;
-    input  wire                    burst_bag;
+    input wire burst_push;
+    output wire burst_space;
+    input wire [JSLOT_W-1:0] burst_jslot;
+    input wire [LINE_ADDR_W-1:0] burst_line;
+    input wire [BURST_LEN_W-1:0] burst_len;
+    input wire burst_bag;
 
     // Completion records
-    input  wire                    cpl_valid;
-    output wire                    cpl_ready;
-    input  wire [JSLOT_W-1:0]      cpl_jslot;
-    input  wire [ADDR_W-1:0]       cpl_addr;
-    input  wire [QUARTER_BITS-1:0] cpl_data;
+    input wire cpl_valid;
+    output wire cpl_ready;
+    input wire [JSLOT_W-1:0] cpl_jslot;
+    input wire [ADDR_W-1:0] cpl_addr;
+    input wire [QUARTER_BITS-1:0] cpl_data;
 
     // Data beats in burst order
-    input  wire                    wbeat_valid;
-    output wire                    wbeat_ready;
-    input  wire [LINE_BITS-1:0]    wbeat_data;
-    input  wire [QUARTERS-1:0]     wbeat_mask;
+    input wire wbeat_valid;
+    output wire wbeat_ready;
+    input wire [LINE_BITS-1:0] wbeat_data;
+    input wire [QUARTERS-1:0] wbeat_mask;
 
     // AXI4 write channels
-    output wire [AXI_ID_W-1:0]     axi_awid;
-    output wire [ADDR_W-1:0]       axi_awaddr;
-    output wire [AXI_LEN_W-1:0]    axi_awlen;
-    output wire [2:0]              axi_awsize;
-    output wire [1:0]              axi_awburst;
-    output wire                    axi_awlock;
-    output wire [3:0]              axi_awcache;
-    output wire [2:0]              axi_awprot;
-    output wire                    axi_awvalid;
-    input  wire                    axi_awready;
-    output wire [AXI_DATA_W-1:0]   axi_wdata;
-    output wire [AXI_STRB_W-1:0]   axi_wstrb;
-    output wire                    axi_wlast;
-    output wire                    axi_wvalid;
-    input  wire                    axi_wready;
-    input  wire [AXI_ID_W-1:0]     axi_bid;
-    input  wire [1:0]              axi_bresp;
-    input  wire                    axi_bvalid;
-    output reg                     axi_bready;
+    output wire [AXI_ID_W-1:0] axi_awid;
+    output wire [ADDR_W-1:0] axi_awaddr;
+    output wire [AXI_LEN_W-1:0] axi_awlen;
+    output wire [2:0] axi_awsize;
+    output wire [1:0] axi_awburst;
+    output wire axi_awlock;
+    output wire [3:0] axi_awcache;
+    output wire [2:0] axi_awprot;
+    output wire axi_awvalid;
+    input wire axi_awready;
+    output wire [AXI_DATA_W-1:0] axi_wdata;
+    output wire [AXI_STRB_W-1:0] axi_wstrb;
+    output wire axi_wlast;
+    output wire axi_wvalid;
+    input wire axi_wready;
+    input wire [AXI_ID_W-1:0] axi_bid;
+    input wire [1:0] axi_bresp;
+    input wire axi_bvalid;
+    output reg axi_bready;
 
     // Write responses, one cycle after B
-    output reg                     rsp_valid;
-    output wire [JSLOT_W-1:0]      rsp_jslot;
-    output wire                    rsp_cpl;
-    output wire                    rsp_bag;
-    output reg                     rsp_err;
-    output wire [ADDR_W-1:0]       rsp_addr;
+    output reg rsp_valid;
+    output wire [JSLOT_W-1:0] rsp_jslot;
+    output wire rsp_cpl;
+    output wire rsp_bag;
+    output reg rsp_err;
+    output wire [ADDR_W-1:0] rsp_addr;
 
     // Records sit on 16-byte boundaries and every write ID has 2'b00 on top
     wire unused_inputs = &{1'b0, cpl_addr[OUT_ALIGN_W-1:0], axi_bid[AXI_ID_W-1:QUEUE_W]};
@@ -144,19 +144,19 @@ module emp_wr_axi #(
     assign burst_space = (dataq_used != DATAQ_DEPTH[DATAQ_CNT_W-1:0]);
 
     emp_fifo #(
-        .WIDTH (DATAQ_W),
-        .DEPTH (DATAQ_DEPTH),
-        .CNT_W (DATAQ_CNT_W)
+        .WIDTH(DATAQ_W),
+        .DEPTH(DATAQ_DEPTH),
+        .CNT_W(DATAQ_CNT_W)
     ) u_dataq (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .in_valid  (burst_push),
-        .in_ready  (unused_dataq_in_ready),
-        .in_data   ({burst_jslot, burst_bag, burst_line, burst_len}),
-        .out_valid (dataq_valid),
-        .out_ready (dataq_ready),
-        .out_data  (dataq_out),
-        .count     (dataq_used)
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (burst_push),
+        .in_ready (unused_dataq_in_ready),
+        .in_data  ({burst_jslot, burst_bag, burst_line, burst_len}),
+        .out_valid(dataq_valid),
+        .out_ready(dataq_ready),
+        .out_data (dataq_out),
+        .count    (dataq_used)
     );
 
     wire [JSLOT_W-1:0]     data_jslot = dataq_out[DATAQ_W-1-:JSLOT_W];
@@ -205,19 +205,19 @@ module emp_wr_axi #(
     wire               unused_awq_in_ready;
 
     emp_fifo #(
-        .WIDTH (AWQ_W),
-        .DEPTH (AWQ_DEPTH),
-        .CNT_W (AWQ_CNT_W)
+        .WIDTH(AWQ_W),
+        .DEPTH(AWQ_DEPTH),
+        .CNT_W(AWQ_CNT_W)
     ) u_awq (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .in_valid  (issue),
-        .in_ready  (unused_awq_in_ready),
-        .in_data   ({issue_queue, issue_line, issue_len}),
-        .out_valid (awq_valid),
-        .out_ready (axi_awready),
-        .out_data  (awq_out),
-        .count     (awq_used)
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (issue),
+        .in_ready (unused_awq_in_ready),
+        .in_data  ({issue_queue, issue_line, issue_len}),
+        .out_valid(awq_valid),
+        .out_ready(axi_awready),
+        .out_data (awq_out),
+        .count    (awq_used)
     );
 
     assign axi_awvalid = awq_valid;
@@ -237,19 +237,19 @@ module emp_wr_axi #(
     wire                unused_orderq_in_ready;
 
     emp_fifo #(
-        .WIDTH (ORDERQ_W),
-        .DEPTH (ORDERQ_DEPTH),
-        .CNT_W (ORDERQ_CNT_W)
+        .WIDTH(ORDERQ_W),
+        .DEPTH(ORDERQ_DEPTH),
+        .CNT_W(ORDERQ_CNT_W)
     ) u_orderq (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .in_valid  (issue),
-        .in_ready  (unused_orderq_in_ready),
-        .in_data   ({take_cpl, issue_len}),
-        .out_valid (orderq_valid),
-        .out_ready (orderq_ready),
-        .out_data  (orderq_out),
-        .count     (orderq_used)
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (issue),
+        .in_ready (unused_orderq_in_ready),
+        .in_data  ({take_cpl, issue_len}),
+        .out_valid(orderq_valid),
+        .out_ready(orderq_ready),
+        .out_data (orderq_out),
+        .count    (orderq_used)
     );
 
     wire              cplq_valid;
@@ -258,19 +258,19 @@ module emp_wr_axi #(
     wire              unused_cplq_in_ready;
 
     emp_fifo #(
-        .WIDTH (CPLQ_W),
-        .DEPTH (CPLQ_DEPTH),
-        .CNT_W (CPLQ_CNT_W)
+        .WIDTH(CPLQ_W),
+        .DEPTH(CPLQ_DEPTH),
+        .CNT_W(CPLQ_CNT_W)
     ) u_cplq (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .in_valid  (take_cpl),
-        .in_ready  (unused_cplq_in_ready),
-        .in_data   ({cpl_addr[LINE_OFS_W-1:OUT_ALIGN_W], cpl_data}),
-        .out_valid (cplq_valid),
-        .out_ready (cplq_ready),
-        .out_data  (cplq_out),
-        .count     (cplq_used)
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (take_cpl),
+        .in_ready (unused_cplq_in_ready),
+        .in_data  ({cpl_addr[LINE_OFS_W-1:OUT_ALIGN_W], cpl_data}),
+        .out_valid(cplq_valid),
+        .out_ready(cplq_ready),
+        .out_data (cplq_out),
+        .count    (cplq_used)
     );
 
     // W channel
@@ -320,17 +320,17 @@ module emp_wr_axi #(
                                           {{(TABLE_ADDR_W - TABLE_PTR_W) {1'b0}}, table_wptr[issue_queue]};
 
     emp_ram_1r1w #(
-        .WIDTH  (TABLE_W),
-        .DEPTH  (TABLE_WORDS),
-        .ADDR_W (TABLE_ADDR_W)
+        .WIDTH (TABLE_W),
+        .DEPTH (TABLE_WORDS),
+        .ADDR_W(TABLE_ADDR_W)
     ) u_table (
-        .clk   (clk),
-        .re    (b_fire),
-        .raddr (table_raddr),
-        .rdata (table_rdata),
-        .we    (issue),
-        .waddr (table_waddr),
-        .wdata ({issue_seq, take_cpl, !take_cpl && data_bag, issue_qaddr})
+        .clk  (clk),
+        .re   (b_fire),
+        .raddr(table_raddr),
+        .rdata(table_rdata),
+        .we   (issue),
+        .waddr(table_waddr),
+        .wdata({issue_seq, take_cpl, !take_cpl && data_bag, issue_qaddr})
     );
 
     assign rsp_jslot = {rsp_queue, table_rdata[TABLE_W-1-:JSEQ_W]};

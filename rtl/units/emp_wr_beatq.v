@@ -17,8 +17,8 @@ module emp_wr_beatq #(
     output wire [WIDTH-1:0] out_data
 );
 
-    localparam CNT_W      = PTR_W + 1;
-    localparam PREFETCH   = 3;
+    localparam CNT_W = PTR_W + 1;
+    localparam PREFETCH = 3;
     localparam PREFETCH_W = 2;
 
     reg  [PTR_W-1:0]        write_ptr;
@@ -37,17 +37,17 @@ module emp_wr_beatq #(
     assign in_space = (ram_used != DEPTH[CNT_W-1:0]);
 
     emp_ram_1r1w #(
-        .WIDTH  (WIDTH),
-        .DEPTH  (DEPTH),
-        .ADDR_W (PTR_W)
+        .WIDTH (WIDTH),
+        .DEPTH (DEPTH),
+        .ADDR_W(PTR_W)
     ) u_ram (
-        .clk   (clk),
-        .re    (ram_read),
-        .raddr (read_ptr),
-        .rdata (ram_rdata),
-        .we    (in_push),
-        .waddr (write_ptr),
-        .wdata (in_data)
+        .clk  (clk),
+        .re   (ram_read),
+        .raddr(read_ptr),
+        .rdata(ram_rdata),
+        .we   (in_push),
+        .waddr(write_ptr),
+        .wdata(in_data)
     );
 
     // Pointers and fill level
@@ -75,19 +75,19 @@ module emp_wr_beatq #(
 
     // Prefetch, never full when a read lands
     emp_fifo #(
-        .WIDTH (WIDTH),
-        .DEPTH (PREFETCH),
-        .CNT_W (PREFETCH_W)
+        .WIDTH(WIDTH),
+        .DEPTH(PREFETCH),
+        .CNT_W(PREFETCH_W)
     ) u_prefetch (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .in_valid  (read_pending),
-        .in_ready  (unused_prefetch_ready),
-        .in_data   (ram_rdata),
-        .out_valid (out_valid),
-        .out_ready (out_ready),
-        .out_data  (out_data),
-        .count     (prefetch_used)
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (read_pending),
+        .in_ready (unused_prefetch_ready),
+        .in_data  (ram_rdata),
+        .out_valid(out_valid),
+        .out_ready(out_ready),
+        .out_data (out_data),
+        .count    (prefetch_used)
     );
 
 endmodule

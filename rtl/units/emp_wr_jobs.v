@@ -39,59 +39,59 @@ module emp_wr_jobs (
     wr_cpl_detail
 );
 
-`include "emp_defs.vh"
+    `include "emp_defs.vh"
 
     localparam QUARTER_BITS = 8 * OUT_ALIGN_BYTES;
-    localparam JOB_CNT_W    = 6;
-    localparam PARAM_W      = COUNT_W + 1 + ADDR_W + COOKIE_W;
-    localparam STATUS_W     = BAG_W + DETAIL_W + CODE_W;
-    localparam FINAL_W      = ADDR_W + COOKIE_W + DETAIL_W + CODE_W;
+    localparam JOB_CNT_W = 6;
+    localparam PARAM_W = COUNT_W + 1 + ADDR_W + COOKIE_W;
+    localparam STATUS_W = BAG_W + DETAIL_W + CODE_W;
+    localparam FINAL_W = ADDR_W + COOKIE_W + DETAIL_W + CODE_W;
     localparam CPL_STATUS_W = 32;
-    localparam CPL_BAG_W    = 32;
+    localparam CPL_BAG_W = 32;
 
-    input  wire                    clk;
-    input  wire                    rst_n;
+    input wire clk;
+    input wire rst_n;
 
     // Job capture
-    input  wire                    cap_valid;
-    input  wire [JSLOT_W-1:0]      cap_jslot;
-    input  wire [COUNT_W-1:0]      cap_num_bags;
-    input  wire [COOKIE_W-1:0]     cap_cookie;
-    input  wire [ADDR_W-1:0]       cap_cpl_addr;
-    input  wire                    cap_phase;
+    input wire cap_valid;
+    input wire [JSLOT_W-1:0] cap_jslot;
+    input wire [COUNT_W-1:0] cap_num_bags;
+    input wire [COOKIE_W-1:0] cap_cookie;
+    input wire [ADDR_W-1:0] cap_cpl_addr;
+    input wire cap_phase;
 
     // Packer events
-    input  wire                    burst_push;
-    input  wire [JSLOT_W-1:0]      burst_jslot;
-    input  wire                    end_push;
-    input  wire [JSLOT_W-1:0]      end_jslot;
-    input  wire                    fault_push;
-    output wire                    fault_ready;
-    input  wire [JSLOT_W-1:0]      fault_jslot;
-    input  wire [CODE_W-1:0]       fault_code;
-    input  wire [DETAIL_W-1:0]     fault_detail;
-    input  wire [BAG_W-1:0]        fault_bag;
+    input wire burst_push;
+    input wire [JSLOT_W-1:0] burst_jslot;
+    input wire end_push;
+    input wire [JSLOT_W-1:0] end_jslot;
+    input wire fault_push;
+    output wire fault_ready;
+    input wire [JSLOT_W-1:0] fault_jslot;
+    input wire [CODE_W-1:0] fault_code;
+    input wire [DETAIL_W-1:0] fault_detail;
+    input wire [BAG_W-1:0] fault_bag;
 
     // Write responses
-    input  wire                    rsp_valid;
-    input  wire [JSLOT_W-1:0]      rsp_jslot;
-    input  wire                    rsp_cpl;
-    input  wire                    rsp_err;
-    input  wire [ADDR_W-1:0]       rsp_addr;
+    input wire rsp_valid;
+    input wire [JSLOT_W-1:0] rsp_jslot;
+    input wire rsp_cpl;
+    input wire rsp_err;
+    input wire [ADDR_W-1:0] rsp_addr;
 
     // Completion record to issue
-    output wire                    cpl_valid;
-    input  wire                    cpl_ready;
-    output wire [JSLOT_W-1:0]      cpl_jslot;
-    output wire [ADDR_W-1:0]       cpl_addr;
+    output wire cpl_valid;
+    input wire cpl_ready;
+    output wire [JSLOT_W-1:0] cpl_jslot;
+    output wire [ADDR_W-1:0] cpl_addr;
     output wire [QUARTER_BITS-1:0] cpl_data;
 
     // Completion reported
-    output reg                     wr_cpl_valid;
-    output reg  [JSLOT_W-1:0]      wr_cpl_jslot;
-    output reg  [CODE_W-1:0]       wr_cpl_code;
-    output reg  [COOKIE_W-1:0]     wr_cpl_cookie;
-    output reg  [DETAIL_W-1:0]     wr_cpl_detail;
+    output reg wr_cpl_valid;
+    output reg [JSLOT_W-1:0] wr_cpl_jslot;
+    output reg [CODE_W-1:0] wr_cpl_code;
+    output reg [COOKIE_W-1:0] wr_cpl_cookie;
+    output reg [DETAIL_W-1:0] wr_cpl_detail;
 
     integer                        head_queue;
     reg  [JSLOT_W-1:0]             head_slot;
@@ -148,14 +148,14 @@ module emp_wr_jobs (
     wire [JSLOT_W-1:0] jslot_c0 = {grant_queue, queue_head[grant_queue]};
 
     emp_rr_arb #(
-        .N (NUM_QUEUES)
+        .N(NUM_QUEUES)
     ) u_queue_arb (
-        .clk     (clk),
-        .rst_n   (rst_n),
-        .req     (queue_done),
-        .advance (fire_c0),
-        .grant   (queue_grant),
-        .any     (queue_any)
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .req    (queue_done),
+        .advance(fire_c0),
+        .grant  (queue_grant),
+        .any    (queue_any)
     );
 
     // Job parameters and status
@@ -163,31 +163,31 @@ module emp_wr_jobs (
     wire [STATUS_W-1:0] status_rdata;
 
     emp_ram_1r1w #(
-        .WIDTH  (PARAM_W),
-        .DEPTH  (NUM_JSLOTS),
-        .ADDR_W (JSLOT_W)
+        .WIDTH (PARAM_W),
+        .DEPTH (NUM_JSLOTS),
+        .ADDR_W(JSLOT_W)
     ) u_param_ram (
-        .clk   (clk),
-        .re    (fire_c0),
-        .raddr (jslot_c0),
-        .rdata (param_rdata),
-        .we    (cap_valid),
-        .waddr (cap_jslot),
-        .wdata ({cap_num_bags, cap_phase, cap_cpl_addr, cap_cookie})
+        .clk  (clk),
+        .re   (fire_c0),
+        .raddr(jslot_c0),
+        .rdata(param_rdata),
+        .we   (cap_valid),
+        .waddr(cap_jslot),
+        .wdata({cap_num_bags, cap_phase, cap_cpl_addr, cap_cookie})
     );
 
     emp_ram_1r1w #(
-        .WIDTH  (STATUS_W),
-        .DEPTH  (NUM_JSLOTS),
-        .ADDR_W (JSLOT_W)
+        .WIDTH (STATUS_W),
+        .DEPTH (NUM_JSLOTS),
+        .ADDR_W(JSLOT_W)
     ) u_status_ram (
-        .clk   (clk),
-        .re    (fire_c0),
-        .raddr (jslot_c0),
-        .rdata (status_rdata),
-        .we    (status_we),
-        .waddr (status_waddr),
-        .wdata (status_wdata)
+        .clk  (clk),
+        .re   (fire_c0),
+        .raddr(jslot_c0),
+        .rdata(status_rdata),
+        .we   (status_we),
+        .waddr(status_waddr),
+        .wdata(status_wdata)
     );
 
     // Record contents
@@ -213,17 +213,17 @@ module emp_wr_jobs (
     reg                err_r2;
 
     emp_ram_1r1w #(
-        .WIDTH  (FINAL_W),
-        .DEPTH  (NUM_JSLOTS),
-        .ADDR_W (JSLOT_W)
+        .WIDTH (FINAL_W),
+        .DEPTH (NUM_JSLOTS),
+        .ADDR_W(JSLOT_W)
     ) u_final_ram (
-        .clk   (clk),
-        .re    (rsp_valid && rsp_cpl),
-        .raddr (rsp_jslot),
-        .rdata (final_rdata),
-        .we    (valid_c1 && cpl_ready),
-        .waddr (jslot_c1),
-        .wdata ({cpl_addr_c1, cookie_c1, detail_c1, code_c1})
+        .clk  (clk),
+        .re   (rsp_valid && rsp_cpl),
+        .raddr(rsp_jslot),
+        .rdata(final_rdata),
+        .we   (valid_c1 && cpl_ready),
+        .waddr(jslot_c1),
+        .wdata({cpl_addr_c1, cookie_c1, detail_c1, code_c1})
     );
 
     wire [CODE_W-1:0]   final_code     = final_rdata[CODE_W-1:0];

@@ -41,71 +41,71 @@ module emp_wr_pack (
     end_jslot
 );
 
-`include "emp_defs.vh"
+    `include "emp_defs.vh"
 
-    localparam QUARTERS        = LINE_BYTES / OUT_ALIGN_BYTES;
-    localparam QUARTER_BITS    = 8 * OUT_ALIGN_BYTES;
-    localparam QUARTER_W       = 2;
-    localparam OUT_ALIGN_W     = 4;
-    localparam QADDR_W         = ADDR_W - OUT_ALIGN_W;
-    localparam PAGE_LINE_W     = PAGE_OFS_W - LINE_OFS_W;
+    localparam QUARTERS = LINE_BYTES / OUT_ALIGN_BYTES;
+    localparam QUARTER_BITS = 8 * OUT_ALIGN_BYTES;
+    localparam QUARTER_W = 2;
+    localparam OUT_ALIGN_W = 4;
+    localparam QADDR_W = ADDR_W - OUT_ALIGN_W;
+    localparam PAGE_LINE_W = PAGE_OFS_W - LINE_OFS_W;
     localparam MAX_BURST_BEATS = 16;
-    localparam BURST_LEN_W     = 4;
-    localparam BEAT_CNT_W      = 5;
-    localparam BF16_W          = 16;
-    localparam FAULT_W         = BAG_W + DETAIL_W + CODE_W;
-    localparam SKID_W          = KIND_W + JSLOT_W + 1 + FIN_W;
-    localparam SKID_DEPTH      = 2;
-    localparam SKID_CNT_W      = 2;
+    localparam BURST_LEN_W = 4;
+    localparam BEAT_CNT_W = 5;
+    localparam BF16_W = 16;
+    localparam FAULT_W = BAG_W + DETAIL_W + CODE_W;
+    localparam SKID_W = KIND_W + JSLOT_W + 1 + FIN_W;
+    localparam SKID_DEPTH = 2;
+    localparam SKID_CNT_W = 2;
 
-    input  wire                   clk;
-    input  wire                   rst_n;
+    input wire clk;
+    input wire rst_n;
 
     // Job capture
-    input  wire                   cap_valid;
-    input  wire [JSLOT_W-1:0]     cap_jslot;
-    input  wire [QADDR_W-1:0]     cap_out_qaddr;
-    input  wire                   cap_out_bf16;
+    input wire cap_valid;
+    input wire [JSLOT_W-1:0] cap_jslot;
+    input wire [QADDR_W-1:0] cap_out_qaddr;
+    input wire cap_out_bf16;
 
     // Finished groups, FAULT and END
-    input  wire                   red_out_valid;
-    output wire                   wr_out_ready;
-    input  wire [FIN_W-1:0]       red_out_data;
-    input  wire                   red_out_last;
-    input  wire [KIND_W-1:0]      red_out_kind;
-    input  wire [JSLOT_W-1:0]     red_out_jslot;
-    input  wire [BAG_W-1:0]       red_out_bag;
-    input  wire [CODE_W-1:0]      red_out_code;
-    input  wire [DETAIL_W-1:0]    red_out_detail;
+    input wire red_out_valid;
+    output wire wr_out_ready;
+    input wire [FIN_W-1:0] red_out_data;
+    input wire red_out_last;
+    input wire [KIND_W-1:0] red_out_kind;
+    input wire [JSLOT_W-1:0] red_out_jslot;
+    input wire [BAG_W-1:0] red_out_bag;
+    input wire [CODE_W-1:0] red_out_code;
+    input wire [DETAIL_W-1:0] red_out_detail;
 
     // Full or flushed beats
-    output wire                   beat_push;
-    input  wire                   beat_space;
-    output wire [LINE_BITS-1:0]   beat_data;
-    output wire [QUARTERS-1:0]    beat_mask;
+    output wire beat_push;
+    input wire beat_space;
+    output wire [LINE_BITS-1:0] beat_data;
+    output wire [QUARTERS-1:0] beat_mask;
 
     // Closed bursts, bag_burst clear for a flush
-    output wire                   burst_push;
-    input  wire                   burst_space;
-    output wire [JSLOT_W-1:0]     burst_jslot;
+    output wire burst_push;
+    input wire burst_space;
+    output wire [JSLOT_W-1:0] burst_jslot;
     output wire [LINE_ADDR_W-1:0] burst_line;
     output wire [BURST_LEN_W-1:0] burst_len;
-    output wire                   burst_bag;
+    output wire burst_bag;
 
     // Last group of a bag
-    output wire                   bag_end_push;
+    output wire bag_end_push;
 
     // Job fault record
-    output wire                   fault_push;
-    input  wire                   fault_ready;
-    output wire [JSLOT_W-1:0]     fault_jslot;
-    output wire [CODE_W-1:0]      fault_code;
-    output wire [DETAIL_W-1:0]    fault_detail;
-    output wire [BAG_W-1:0]       fault_bag;
+    output wire fault_push;
+    input wire fault_ready;
+    output wire [JSLOT_W-1:0] fault_jslot;
+    output wire [CODE_W-1:0] fault_code;
+    output wire [DETAIL_W-1:0] fault_detail;
+    output wire [BAG_W-1:0] fault_bag;
 
     // Job end, all of its bursts closed
-    output wire                   end_push;
-    output wire [JSLOT_W-1:0]     end_jslot;
+    output wire end_push;
+    output wire [JSLOT_W-1:0] end_jslot;
 
     // BF16 round to nearest even, every NaN to the canonical one
     function [BF16_W-1:0] round_bf16;
@@ -153,19 +153,19 @@ module emp_wr_pack (
     assign wr_out_ready = pack_live && (skid_used != SKID_DEPTH[SKID_CNT_W-1:0]);
 
     emp_fifo #(
-        .WIDTH (SKID_W),
-        .DEPTH (SKID_DEPTH),
-        .CNT_W (SKID_CNT_W)
+        .WIDTH(SKID_W),
+        .DEPTH(SKID_DEPTH),
+        .CNT_W(SKID_CNT_W)
     ) u_skid (
-        .clk       (clk),
-        .rst_n     (rst_n),
-        .in_valid  (red_out_valid && wr_out_ready),
-        .in_ready  (unused_skid_in_ready),
-        .in_data   ({red_out_kind, red_out_jslot, red_out_last, skid_payload}),
-        .out_valid (valid_s1),
-        .out_ready (advance_s1),
-        .out_data  (skid_out),
-        .count     (skid_used)
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (red_out_valid && wr_out_ready),
+        .in_ready (unused_skid_in_ready),
+        .in_data  ({red_out_kind, red_out_jslot, red_out_last, skid_payload}),
+        .out_valid(valid_s1),
+        .out_ready(advance_s1),
+        .out_data (skid_out),
+        .count    (skid_used)
     );
 
     wire [KIND_W-1:0]             kind_s1    = skid_out[SKID_W-1-:KIND_W];
@@ -218,17 +218,17 @@ module emp_wr_pack (
     wire                          ram_we;
 
     emp_ram_1r1w #(
-        .WIDTH  (LINE_BITS),
-        .DEPTH  (NUM_JSLOTS),
-        .ADDR_W (JSLOT_W)
+        .WIDTH (LINE_BITS),
+        .DEPTH (NUM_JSLOTS),
+        .ADDR_W(JSLOT_W)
     ) u_partial_ram (
-        .clk   (clk),
-        .re    (take_s1),
-        .raddr (jslot_s1),
-        .rdata (ram_rdata),
-        .we    (ram_we),
-        .waddr (jslot_s2),
-        .wdata (partial_new_s2)
+        .clk  (clk),
+        .re   (take_s1),
+        .raddr(jslot_s1),
+        .rdata(ram_rdata),
+        .we   (ram_we),
+        .waddr(jslot_s2),
+        .wdata(partial_new_s2)
     );
 
     // Stage 2: merge into the partial beat

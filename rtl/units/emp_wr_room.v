@@ -27,45 +27,45 @@ module emp_wr_room #(
     wr_d_room
 );
 
-`include "emp_defs.vh"
+    `include "emp_defs.vh"
 
-    localparam LOAD_W       = 6;
-    localparam BAGS_W       = 5;
-    localparam BOUND_W      = 2;
-    localparam BYTES_W      = DIM_W + 3;
-    localparam LINES_W      = BYTES_W - LINE_OFS_W;
-    localparam MAX_BOUND    = 3;
-    localparam ROOM_BAGS    = 3;
-    localparam LOAD_LIMIT   = TABLE_DEPTH - JOBS_PER_QUEUE;
-    localparam LATE_START   = LINE_BYTES - OUT_ALIGN_BYTES;
+    localparam LOAD_W = 6;
+    localparam BAGS_W = 5;
+    localparam BOUND_W = 2;
+    localparam BYTES_W = DIM_W + 3;
+    localparam LINES_W = BYTES_W - LINE_OFS_W;
+    localparam MAX_BOUND = 3;
+    localparam ROOM_BAGS = 3;
+    localparam LOAD_LIMIT = TABLE_DEPTH - JOBS_PER_QUEUE;
+    localparam LATE_START = LINE_BYTES - OUT_ALIGN_BYTES;
     localparam [LOAD_W-1:0] ROOM_LOAD = LOAD_LIMIT - ROOM_BAGS * MAX_BOUND;
 
-    input  wire                   clk;
-    input  wire                   rst_n;
+    input wire clk;
+    input wire rst_n;
 
     // Job capture
-    input  wire                   cap_valid;
-    input  wire [JSLOT_W-1:0]     cap_jslot;
-    input  wire [DIM_W-1:0]       cap_dim;
-    input  wire                   cap_bf16;
+    input wire cap_valid;
+    input wire [JSLOT_W-1:0] cap_jslot;
+    input wire [DIM_W-1:0] cap_dim;
+    input wire cap_bf16;
 
     // Bag starts released by emp_rob
-    input  wire                   rob_bag_valid;
-    input  wire [DOMAIN_W-1:0]    rob_bag_domain;
-    input  wire [JSLOT_W-1:0]     rob_bag_jslot;
+    input wire rob_bag_valid;
+    input wire [DOMAIN_W-1:0] rob_bag_domain;
+    input wire [JSLOT_W-1:0] rob_bag_jslot;
 
     // Packer events
-    input  wire                   pack_burst;
-    input  wire                   pack_bag_end;
-    input  wire                   pack_fault;
-    input  wire                   pack_end;
-    input  wire [JSLOT_W-1:0]     pack_jslot;
+    input wire pack_burst;
+    input wire pack_bag_end;
+    input wire pack_fault;
+    input wire pack_end;
+    input wire [JSLOT_W-1:0] pack_jslot;
 
     // Bag burst answered
-    input  wire                   rsp_bag;
-    input  wire [QUEUE_W-1:0]     rsp_queue;
+    input wire rsp_bag;
+    input wire [QUEUE_W-1:0] rsp_queue;
 
-    output reg  [NUM_DOMAINS-1:0] wr_d_room;
+    output reg [NUM_DOMAINS-1:0] wr_d_room;
 
     // Bag bound of each job slot. A bag starting 48 bytes into a line finishes
     // the most lines, (bytes + 48) / 64. A run of n lines splits at 16 beats
