@@ -365,6 +365,22 @@ emp_idx
 
 emp_rdq
    256 tags over 64 IDs, per-ID tag lists, AR issue and R routing by tag.
+   A request gets its tag, its ID and its place in the ID's list when it is
+   taken, and then waits in a two-entry AR stage, the AR register with a skid
+   entry behind it, which it leaves in take order. A request is taken only
+   while the skid entry is empty and a tag is ready, and the source that may
+   take is picked a cycle ahead. ``rdq_ctl_ready`` and ``rdq_burst_ready``
+   are therefore outputs of flops. They never depend on ARREADY or on a
+   valid, and they can be high in a cycle in which their valid is low.
+
+   While ARREADY stays high a take goes straight into the AR register and one
+   request leaves per cycle. When ARREADY is low for a cycle while AR holds a
+   read, the request taken in that cycle waits in the skid entry, both ready
+   outputs are low in the next cycle, and the skid entry moves into AR as
+   ARREADY returns. The pick flips after each take while both sources have a
+   request waiting. Otherwise it goes to the one source that has a request
+   waiting, or stays where it is, so a request that arrives while the other
+   source holds the pick waits one cycle.
 
 emp_rob
    512 lines in two banks of one-read, one-write RAM, a free list FIFO,
@@ -957,7 +973,10 @@ emp_rdq
    the cycle after the last beat of its burst. Every beat belongs to the
    oldest burst in flight on its ID, counted in issue order, and reaches the
    destination recorded for its tag (descriptor slot, staging line plus the
-   beat number, or the reorder buffer with the tag and RLAST).
+   beat number, or the reorder buffer with the tag and RLAST). Requests leave
+   AR in take order with their ID and length, at most two wait in the AR
+   stage, and a ready output is high only while a tag is ready and the skid
+   entry is empty.
 
    At the reduced size these properties are proved unbounded, by k-induction
    over two steps with invariants on the internal state added as assertions.
@@ -967,9 +986,12 @@ emp_rdq
    leads to the next tag in issue order, and no two tags in use share an ID
    and place. The free bitmap, the prefetched tag and the tags in use agree,
    and the memory model holds, per ID, the reads in flight that have left AR.
+   The skid entry is valid only behind a valid AR register and holds the
+   newer of the two waiting requests.
    Cover statements show a beat of the second burst on an ID routed, also when
-   that burst was issued behind the first, and a burst issued on an ID in the
-   cycle the last beat of an earlier burst on that ID arrives.
+   that burst was issued behind the first, a burst issued on an ID in the
+   cycle the last beat of an earlier burst on that ID arrives, and a request
+   moving from the skid entry into AR.
 
 emp_rob
    The lines held by items plus the free count always make 512. A line is
@@ -1017,22 +1039,24 @@ emp_abort
      - Result
    * - ``rdq_full``
      - emp_rdq, full size
-     - Tag ownership, free on the last beat, beat order per ID, destination per tag
+     - Tag ownership, free on the last beat, beat order per ID, destination
+       per tag, AR order
      - BMC, smtbmc bitwuzla
      - 10 cycles
-     - 75 s
+     - 90 s
      - Pass
    * - ``rdq_small``
      - emp_rdq, reduced size
      - As ``rdq_full``, with the list invariants
      - k-induction, smtbmc bitwuzla
      - Unbounded
-     - 74 s
+     - 116 s
      - Pass
    * - ``rdq_small_cover``
      - emp_rdq, reduced size
      - Second burst on an ID routed (step 8), also issued behind the first
-       (step 8), a burst issued at the last beat on its ID (step 5)
+       (step 8), a burst issued at the last beat on its ID (step 5), the skid
+       entry drained into AR (step 5)
      - Cover, smtbmc bitwuzla
      - 10 cycles
      - 7 s
@@ -1091,6 +1115,8 @@ emp_abort
 
 The CPU column gives the seconds of each task in one run of ``make formal
 JOBS=2``, which needed 364 CPU seconds in all and took 3 minutes 35 seconds.
+The three emp_rdq rows come from a later run of those tasks alone, with the
+two-entry AR stage.
 
 The bounded proofs stop at the deepest step that finishes in about a minute of
 CPU time, because every step costs much more than the one before. Neither

@@ -47,6 +47,8 @@ module emp_rdq_chk #(
     input logic [7:0]          free_tag,
     input logic [NUM_TAGS-1:0] tag_free,
     input logic                next_valid,
+    input logic                ar_skid_valid,
+    input logic [5:0]          ar_skid_id,
     input logic [1:0]          tag_class [NUM_TAGS],
     input logic [7:0]          tag_dest  [NUM_TAGS],
     input logic [7:0]          tag_next  [NUM_TAGS],
@@ -85,8 +87,10 @@ module emp_rdq_chk #(
       (rob_burst_valid && !rdq_burst_ready) |=> (rob_burst_valid &&
       $stable({rob_burst_domain, rob_burst_addr, rob_burst_beats})));
   a_one_take: assert property (@(posedge clk) disable iff (!rst_n) !(rdq_ctl_ready && rdq_burst_ready));
-  a_ready_valid: assert property (@(posedge clk) disable iff (!rst_n)
-      (!rdq_ctl_ready || sched_ctl_valid) && (!rdq_burst_ready || rob_burst_valid));
+
+  // Ready only with a tag in hand and the skid entry empty
+  a_ready_room: assert property (@(posedge clk) disable iff (!rst_n)
+      (rdq_ctl_ready || rdq_burst_ready) |-> (next_valid && !ar_skid_valid));
 
   // Tags
   a_tag_unused: assert property (@(posedge clk) disable iff (!rst_n) take |-> !in_use[next_tag]);
@@ -103,6 +107,44 @@ module emp_rdq_chk #(
       axi_arvalid |-> (axi_araddr[5:0] == 6'd0 && axi_arlen <= 8'd32));
   a_ar_4kb: assert property (@(posedge clk) disable iff (!rst_n)
       axi_arvalid |-> ({3'b000, axi_araddr[11:6]} + {1'b0, axi_arlen}) <= 9'd63);
+  a_skid_behind: assert property (@(posedge clk) disable iff (!rst_n) ar_skid_valid |-> axi_arvalid);
+
+  // Requests leave AR in take order. At most two wait, in AR and skid.
+  logic [1:0]  pend_count;
+  logic [5:0]  pend_id   [2];
+  logic [47:0] pend_addr [2];
+  logic [7:0]  pend_len  [2];
+  logic        ar_leave;
+  logic [1:0]  pend_slot;
+  logic [7:0]  take_len;
+
+  assign ar_leave  = axi_arvalid && axi_arready;
+  assign pend_slot = pend_count - 2'(ar_leave);
+  assign take_len  = (sched_ctl_valid && rdq_ctl_ready) ? 8'(sched_ctl_beats) - 8'd1 : 8'(rob_burst_beats) - 8'd1;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pend_count <= '0;
+    end else begin
+      if (ar_leave) begin
+        pend_id[0]   <= pend_id[1];
+        pend_addr[0] <= pend_addr[1];
+        pend_len[0]  <= pend_len[1];
+      end
+      if (take) begin
+        pend_id[pend_slot[0]]   <= take_id;
+        pend_addr[pend_slot[0]] <= (sched_ctl_valid && rdq_ctl_ready) ? {sched_ctl_addr[47:6], 6'd0} :
+                                                                        {rob_burst_addr[47:6], 6'd0};
+        pend_len[pend_slot[0]]  <= take_len;
+      end
+      pend_count <= pend_count + 2'(take) - 2'(ar_leave);
+    end
+  end
+
+  a_ar_count: assert property (@(posedge clk) disable iff (!rst_n)
+      pend_count == 2'(axi_arvalid) + 2'(ar_skid_valid));
+  a_ar_order: assert property (@(posedge clk) disable iff (!rst_n)
+      axi_arvalid |-> (axi_arid == pend_id[0] && axi_araddr == pend_addr[0] && axi_arlen == pend_len[0]));
 
   // R channel and routing
   a_r_known_id: assert property (@(posedge clk) disable iff (!rst_n)
@@ -141,7 +183,7 @@ module emp_rdq_chk #(
   assign beat       = axi_rvalid && axi_rready;
   assign beat_seq   = retire_seq[axi_rid];
   assign beat_index = beat_count[axi_rid];
-  assign take_class = !rdq_ctl_ready ? CLASS_ROB : (sched_ctl_dest == 1'b0) ? CLASS_DESC : CLASS_STAGE;
+  assign take_class = !(sched_ctl_valid && rdq_ctl_ready) ? CLASS_ROB : (sched_ctl_dest == 1'b0) ? CLASS_DESC : CLASS_STAGE;
 
   always_ff @(posedge clk) begin
     if (take) begin
@@ -201,8 +243,8 @@ module emp_rdq_chk #(
       next_valid |-> !tag_free[next_tag]);
 
   // Per-ID lists against the shadow counts. An ID's reads in flight are those
-  // accepted on AR plus the one waiting there, and the memory holds the ones
-  // accepted and not yet retired.
+  // accepted on AR plus those waiting in AR and the skid entry, and the memory
+  // holds the ones accepted and not yet retired.
   logic [NUM_IDS-1:0] id_count_bad;
   logic [NUM_IDS-1:0] id_busy_bad;
   logic [NUM_IDS-1:0] id_head_bad;
@@ -215,7 +257,7 @@ module emp_rdq_chk #(
       logic [SEQ_W-1:0] waiting;
 
       length  = issue_seq[i] - retire_seq[i];
-      waiting = SEQ_W'(axi_arvalid && axi_arid == 6'(i));
+      waiting = SEQ_W'(axi_arvalid && axi_arid == 6'(i)) + SEQ_W'(ar_skid_valid && ar_skid_id == 6'(i));
       id_count_bad[i] = length > SEQ_W'(NUM_TAGS) || issue_seq[i] != ar_seq[i] + waiting;
       id_busy_bad[i]  = id_busy[i] != (length != '0);
       id_head_bad[i]  = id_busy[i] && !(in_use[id_head[i]] && rec_id[id_head[i]] == 6'(i) &&
@@ -322,6 +364,8 @@ bind emp_rdq emp_rdq_chk #(
     .free_tag           (free_tag),
     .tag_free           (tag_free),
     .next_valid         (next_valid),
+    .ar_skid_valid      (ar_skid_valid),
+    .ar_skid_id         (ar_skid_id),
     .tag_class          (tag_class),
     .tag_dest           (tag_dest),
     .tag_next           (tag_next),

@@ -2,10 +2,12 @@
 module emp_rdq_fv (
     clk,
     rst_n,
+    sched_ctl_valid,
     sched_ctl_beats,
     sched_ctl_dest,
     sched_ctl_dest_id,
     rdq_ctl_ready,
+    rob_burst_valid,
     rob_burst_beats,
     rdq_burst_ready,
     axi_arid,
@@ -30,6 +32,9 @@ module emp_rdq_fv (
     free_tag,
     tag_free,
     next_valid,
+    ar_skid_valid,
+    ar_skid_id,
+    ar_skid_len,
     tag_class,
     tag_dest,
     tag_next,
@@ -54,10 +59,12 @@ module emp_rdq_fv (
 
     input logic                     clk;
     input logic                     rst_n;
+    input logic                     sched_ctl_valid;
     input logic [CTL_BEATS_W-1:0]   sched_ctl_beats;
     input logic [DEST_W-1:0]        sched_ctl_dest;
     input logic [STAGE_ID_W-1:0]    sched_ctl_dest_id;
     input logic                     rdq_ctl_ready;
+    input logic                     rob_burst_valid;
     input logic [BURST_BEATS_W-1:0] rob_burst_beats;
     input logic                     rdq_burst_ready;
     input logic [AXI_ID_W-1:0]      axi_arid;
@@ -82,6 +89,9 @@ module emp_rdq_fv (
     input logic [TAG_W-1:0]         free_tag;
     input logic [NUM_TAGS-1:0]      tag_free;
     input logic                     next_valid;
+    input logic                     ar_skid_valid;
+    input logic [AXI_ID_W-1:0]      ar_skid_id;
+    input logic [AXI_LEN_W-1:0]     ar_skid_len;
     input logic [1:0]               tag_class [NUM_TAGS];
     input logic [STAGE_ID_W-1:0]    tag_dest  [NUM_TAGS];
     input logic [TAG_W-1:0]         tag_next  [NUM_TAGS];
@@ -99,12 +109,15 @@ module emp_rdq_fv (
         assume (init != rst_n);
     end
 
+    wire take_ctl   = sched_ctl_valid && rdq_ctl_ready;
+    wire take_burst = rob_burst_valid && rdq_burst_ready;
+
     // Request shapes of emp_sched and emp_rob
     always_comb begin
-        if (rdq_ctl_ready) begin
+        if (take_ctl) begin
             assume (sched_ctl_beats >= 1 && sched_ctl_beats <= MAX_CTL_BEATS);
         end
-        if (rdq_burst_ready) begin
+        if (take_burst) begin
             assume (rob_burst_beats >= 1 && rob_burst_beats <= MAX_ROW_LINES);
         end
     end
@@ -122,7 +135,7 @@ module emp_rdq_fv (
     logic [SEQ_W-1:0]      retire_seq [NUM_IDS];
     logic [BURST_BEATS_W-1:0] beat_count [NUM_IDS];
 
-    wire [1:0] take_class = !rdq_ctl_ready ? CLASS_ROB :
+    wire [1:0] take_class = !take_ctl ? CLASS_ROB :
                             (sched_ctl_dest == DEST_DESC) ? CLASS_DESC : CLASS_STAGE;
 
     always_ff @(posedge clk) begin
@@ -250,6 +263,45 @@ module emp_rdq_fv (
         end
     end
 
+    // Requests waiting in AR and the skid entry, in take order
+    logic [1:0]           pend_count;
+    logic [AXI_ID_W-1:0]  pend_id_ar;
+    logic [AXI_LEN_W-1:0] pend_len_ar;
+    logic [AXI_ID_W-1:0]  pend_id_skid;
+    logic [AXI_LEN_W-1:0] pend_len_skid;
+
+    wire                 ar_leave = axi_arvalid && axi_arready;
+    wire                 take_to_ar = take && (pend_count == 2'd0 || (pend_count == 2'd1 && ar_leave));
+    wire [AXI_LEN_W-1:0] take_len = take_ctl ? {{(AXI_LEN_W-CTL_BEATS_W){1'b0}}, sched_ctl_beats} - 1'b1 :
+                                               {{(AXI_LEN_W-BURST_BEATS_W){1'b0}}, rob_burst_beats} - 1'b1;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            pend_count <= '0;
+        end else begin
+            if (take_to_ar) begin
+                pend_id_ar  <= take_id;
+                pend_len_ar <= take_len;
+            end else if (ar_leave) begin
+                pend_id_ar  <= pend_id_skid;
+                pend_len_ar <= pend_len_skid;
+            end
+            if (take && !take_to_ar) begin
+                pend_id_skid  <= take_id;
+                pend_len_skid <= take_len;
+            end
+            pend_count <= pend_count + {1'b0, take} - {1'b0, ar_leave};
+        end
+    end
+
+    // Ready comes with room, and requests leave AR in take order
+    a_ready_room: assert property (@(posedge clk) disable iff (!rst_n)
+        !(rdq_ctl_ready || rdq_burst_ready) || (next_valid && !ar_skid_valid));
+    a_ar_count: assert property (@(posedge clk) disable iff (!rst_n)
+        pend_count == {1'b0, axi_arvalid} + {1'b0, ar_skid_valid});
+    a_ar_order: assert property (@(posedge clk) disable iff (!rst_n)
+        !axi_arvalid || (axi_arid == pend_id_ar && axi_arlen == pend_len_ar));
+
     // Ownership
     a_tag_unused: assert property (@(posedge clk) disable iff (!rst_n)
         !take || !in_use[next_tag]);
@@ -282,6 +334,10 @@ module emp_rdq_fv (
         exp_valid && exp_seq != '0 && got_queued);
     c_take_at_pop: cover property (@(posedge clk) disable iff (!rst_n)
         take && beat && axi_rlast && axi_rid == take_id);
+
+    // A request that waited in the skid entry moves into AR
+    c_skid_drain: cover property (@(posedge clk) disable iff (!rst_n)
+        ar_skid_valid && axi_arready);
 
     // Invariants that make the properties inductive. Every tag in use is in
     // the list of its ID at its place in issue order, or is the one whose
@@ -342,13 +398,14 @@ module emp_rdq_fv (
                 wire [BURST_BEATS_W-1:0] beat_kept   = id_beat[i];
                 logic [SLAVE_W:0]        in_memory;
 
-                // Reads of this ID in the memory model or waiting on AR
+                // Reads of this ID in the memory model or waiting in AR and skid
                 always_comb begin
                     in_memory = {SLAVE_W+1{1'b0}};
                     for (int k = 0; k < SLAVE_CAP; k++) begin
                         in_memory = in_memory + {{SLAVE_W{1'b0}}, slave_valid[k] && slave_id[k] == i};
                     end
                     in_memory = in_memory + {{SLAVE_W{1'b0}}, axi_arvalid && axi_arid == i};
+                    in_memory = in_memory + {{SLAVE_W{1'b0}}, ar_skid_valid && ar_skid_id == i};
                 end
 
                 l_length: assert property (@(posedge clk) disable iff (!rst_n)
@@ -365,6 +422,10 @@ module emp_rdq_fv (
 
             l_next_reserved: assert property (@(posedge clk) disable iff (!rst_n)
                 !next_valid || !tag_free[next_tag]);
+            l_skid_behind: assert property (@(posedge clk) disable iff (!rst_n)
+                !ar_skid_valid || axi_arvalid);
+            l_skid_order: assert property (@(posedge clk) disable iff (!rst_n)
+                !ar_skid_valid || (ar_skid_id == pend_id_skid && ar_skid_len == pend_len_skid));
 
             // Memory entries fill from the bottom
             always_comb begin
@@ -383,10 +444,12 @@ endmodule
 bind emp_rdq emp_rdq_fv u_rdq_fv (
     .clk               (clk),
     .rst_n             (rst_n),
+    .sched_ctl_valid   (sched_ctl_valid),
     .sched_ctl_beats   (sched_ctl_beats),
     .sched_ctl_dest    (sched_ctl_dest),
     .sched_ctl_dest_id (sched_ctl_dest_id),
     .rdq_ctl_ready     (rdq_ctl_ready),
+    .rob_burst_valid   (rob_burst_valid),
     .rob_burst_beats   (rob_burst_beats),
     .rdq_burst_ready   (rdq_burst_ready),
     .axi_arid          (axi_arid),
@@ -411,6 +474,9 @@ bind emp_rdq emp_rdq_fv u_rdq_fv (
     .free_tag          (free_tag),
     .tag_free          (tag_free),
     .next_valid        (next_valid),
+    .ar_skid_valid     (ar_skid_valid),
+    .ar_skid_id        (ar_skid_id),
+    .ar_skid_len       (ar_skid_len),
     .tag_class         (tag_class),
     .tag_dest          (tag_dest),
     .tag_next          (tag_next),

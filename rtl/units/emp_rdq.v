@@ -4,6 +4,8 @@
 // control reads never queue behind long rows). Each ID keeps a linked list of
 // its tags in issue order, and an R beat belongs to the head tag of its ID.
 // Beats are routed to their destination one cycle after they are accepted.
+// A request waits in the AR register or in a skid entry behind it. Both ready
+// outputs come from flops and depend on neither ARREADY nor a valid.
 module emp_rdq (
     clk,
     rst_n,
@@ -145,16 +147,21 @@ module emp_rdq (
         end
     endgenerate
 
-    // Request choice, alternating when both wait
-    reg  ctl_turn;
-    wire ar_free    = !axi_arvalid || axi_arready;
-    wire can_take   = ar_free && next_valid;
-    wire take_ctl   = can_take && sched_ctl_valid && (ctl_turn || !rob_burst_valid);
-    wire take_burst = can_take && rob_burst_valid && !take_ctl;
-    wire take       = take_ctl || take_burst;
+    // Request choice. The side that may take next is picked a cycle ahead
+    // from the requests still waiting, alternating when both wait, so a
+    // request that arrives while the other side holds the pick waits a cycle.
+    reg  ctl_pick;
+    reg  ar_skid_valid;
+    wire can_take    = !ar_skid_valid && next_valid;
+    wire take_ctl    = sched_ctl_valid && rdq_ctl_ready;
+    wire take_burst  = rob_burst_valid && rdq_burst_ready;
+    wire take        = take_ctl || take_burst;
+    wire ctl_waits   = sched_ctl_valid && !take_ctl;
+    wire burst_waits = rob_burst_valid && !take_burst;
+    wire ctl_pick_next = (ctl_waits && burst_waits) ? (ctl_pick ^ take) : (ctl_waits || (ctl_pick && !burst_waits));
 
-    assign rdq_ctl_ready   = take_ctl;
-    assign rdq_burst_ready = take_burst;
+    assign rdq_ctl_ready   = can_take && ctl_pick;
+    assign rdq_burst_ready = can_take && !ctl_pick;
     assign rdq_burst_tag   = next_tag;
 
     wire [DOMAIN_W-1:0]  take_domain = take_ctl ? sched_ctl_domain : rob_burst_domain;
@@ -183,7 +190,7 @@ module emp_rdq (
             tag_free   <= {NUM_TAGS{1'b1}};
             next_valid <= 1'b0;
             next_tag   <= {TAG_W{1'b0}};
-            ctl_turn   <= 1'b0;
+            ctl_pick   <= 1'b1;
             row_rot    <= {NUM_DOMAINS*ROT_W{1'b0}};
             ctl_rot    <= {NUM_DOMAINS*ROT_W{1'b0}};
         end else begin
@@ -197,32 +204,50 @@ module emp_rdq (
             if (rdq_tag_free_valid) begin
                 tag_free[free_tag] <= 1'b1;
             end
+            ctl_pick <= ctl_pick_next;
             if (take_ctl) begin
-                ctl_turn             <= 1'b0;
-                ctl_rot[take_domain*ROT_W +: ROT_W] <= take_ctl_rot + 1'b1;
+                ctl_rot[take_domain*ROT_W+:ROT_W] <= take_ctl_rot + 1'b1;
             end else if (take_burst) begin
-                ctl_turn             <= 1'b1;
-                row_rot[take_domain*ROT_W +: ROT_W] <= take_row_rot + 1'b1;
+                row_rot[take_domain*ROT_W+:ROT_W] <= take_row_rot + 1'b1;
             end
         end
     end
 
-    // AR register
+    // AR register and skid entry. A take goes straight to AR when AR is empty
+    // or leaving, and into the skid entry otherwise. The skid entry is only
+    // filled while it is empty and drains into AR first, so requests leave in
+    // take order.
+    reg  [AXI_ID_W-1:0]  ar_skid_id;
+    reg  [ADDR_W-1:0]    ar_skid_addr;
+    reg  [AXI_LEN_W-1:0] ar_skid_len;
+    wire                 ar_from_skid = ar_skid_valid && axi_arready;
+    wire                 ar_from_take = take && (!axi_arvalid || axi_arready);
+    wire [ADDR_W-1:0]    take_line_addr = {take_addr[ADDR_W-1:LINE_OFS_W], {LINE_OFS_W{1'b0}}};
+
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            axi_arvalid <= 1'b0;
-        end else if (take) begin
-            axi_arvalid <= 1'b1;
-        end else if (axi_arready) begin
-            axi_arvalid <= 1'b0;
+            axi_arvalid   <= 1'b0;
+            ar_skid_valid <= 1'b0;
+        end else begin
+            axi_arvalid   <= ar_skid_valid || take || (axi_arvalid && !axi_arready);
+            ar_skid_valid <= ar_skid_valid ? !axi_arready : (take && axi_arvalid && !axi_arready);
         end
     end
 
     always @(posedge clk) begin
-        if (take) begin
+        if (ar_from_skid) begin
+            axi_arid   <= ar_skid_id;
+            axi_araddr <= ar_skid_addr;
+            axi_arlen  <= ar_skid_len;
+        end else if (ar_from_take) begin
             axi_arid   <= take_id;
-            axi_araddr <= {take_addr[ADDR_W-1:LINE_OFS_W], {LINE_OFS_W{1'b0}}};
+            axi_araddr <= take_line_addr;
             axi_arlen  <= take_len;
+        end
+        if (take) begin
+            ar_skid_id   <= take_id;
+            ar_skid_addr <= take_line_addr;
+            ar_skid_len  <= take_len;
         end
     end
 

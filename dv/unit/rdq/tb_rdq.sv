@@ -159,6 +159,8 @@ module tb_rdq;
   int n_reorder;
   int n_tag_stall;
   int n_first_cycle;
+  int n_take;
+  int n_ar;
 
   function automatic bit [31:0] mix(bit [31:0] x);
     x = x ^ (x >> 16);
@@ -270,6 +272,8 @@ module tb_rdq;
 
   // Accepted requests and the AR channel
   task automatic track_requests();
+    if ((sched_ctl_valid && rdq_ctl_ready) || (rob_burst_valid && rdq_burst_ready)) n_take++;
+    if (axi_arvalid && axi_arready) n_ar++;
     if (sched_ctl_valid && rdq_ctl_ready) begin
       ar_expect.push_back(ctl_cur);
       outstanding++;
@@ -525,6 +529,28 @@ module tb_rdq;
     generate_on = 1;
     run_cycles(20000);
     wait_drain(40000);
+
+    // Full rate: with ARREADY high and both sources valid in every cycle, a
+    // request is taken and leaves on AR in every cycle while tags last
+    arready_rate = 100;
+    rvalid_rate = 80;
+    err_rate = 3;
+    lat_min = 1;
+    lat_max = 40;
+    ctl_rate = 100;
+    burst_rate = 100;
+    generate_on = 1;
+    run_cycles(5);
+    begin
+      int takes_before;
+      int ar_before;
+      takes_before = n_take;
+      ar_before = n_ar;
+      run_cycles(100);
+      if (n_take - takes_before != 100 || n_ar - ar_before != 100)
+        $fatal(1, "full rate: %0d takes and %0d AR transfers in 100 cycles", n_take - takes_before, n_ar - ar_before);
+    end
+    wait_drain(20000);
 
     if (n_desc < 100 || n_stage < 100 || n_rob < 1000 || n_err < 50 || n_reorder < 100 || n_tag_stall < 10 ||
         n_resets < 2)
