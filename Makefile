@@ -99,5 +99,20 @@ synth:
 	$(FLOW_MAKE) run RUN_SCRIPT=$(CURDIR)/syn/synth_report.tcl RUN_LOG_NAME_STEM=synth_report \
 	  OPENROAD_EXE=$$(command -v sta)
 
+# Layout on ASAP7 with the OpenROAD flow to the final stage, one unit as its
+# own top, then one table of size, timing and routing from the flow's reports
+PNR_TOP  ?=
+PNR_DIR  := $(abspath $(BUILD)/pnr)
+PNR_MAKE  = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+            DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_DIR) \
+            DESIGN_NAME=$(PNR_TOP) NUM_CORES=$(NUM_CORES)
+
+.PHONY: pnr
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@test -n "$(PNR_TOP)" || { echo "PNR_TOP is not set, for example PNR_TOP=emp_wr"; exit 1; }
+	TMPDIR=/tmp $(PNR_MAKE) finish
+	$(PNR_MAKE) run RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=pnr_report
+
 clean:
 	rm -rf $(BUILD)

@@ -33,6 +33,25 @@ export CORNERS      = WC BC
 export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 
+# Floorplan
+# Core utilization counts the macros as well as the standard cells. At 40%
+# the largest units keep room for the hold buffers and the macro channels.
+export CORE_UTILIZATION  ?= 40
+export CORE_ASPECT_RATIO  = 1
+export CORE_MARGIN        = 2
+export PLACE_DENSITY     ?= 0.60
+
 # Macros in layout
+# The halo matches the keep-out of the platform's macro power grid.
 export MACRO_PLACE_HALO = 2 2
 export GDS_ALLOW_EMPTY  = fake.*
+
+# Timing repair
+# Hold is repaired to 10 ps above zero, so that the final extraction at the
+# BC corner, which differs from the estimate used during repair, keeps a
+# non-negative hold slack.
+export HOLD_SLACK_MARGIN  ?= 10
+export SETUP_SLACK_MARGIN ?= 0
+export TNS_END_PERCENT    ?= 100
+export PRE_CTS_TCL          = $(EMP_ROOT)/syn/pnr_repair.tcl
+export PRE_GLOBAL_ROUTE_TCL = $(EMP_ROOT)/syn/pnr_repair.tcl
