@@ -114,5 +114,13 @@ pnr:
 	TMPDIR=/tmp $(PNR_MAKE) finish
 	$(PNR_MAKE) run RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=pnr_report
 
+# Gate-level run of a unit's routed netlist under the unit's own testbench
+GLS_TOP ?=
+
+.PHONY: gls
+gls:
+	@test -n "$(GLS_TOP)" || { echo "GLS_TOP is not set, for example GLS_TOP=emp_wr"; exit 1; }
+	BUILD=$(BUILD) PNR_DIR=$(PNR_DIR) JOBS=$(JOBS) SEED=$(SEED) bash syn/gls.sh $(GLS_TOP)
+
 clean:
 	rm -rf $(BUILD)
