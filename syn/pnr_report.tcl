@@ -22,10 +22,10 @@ set design $::env(DESIGN_NAME)
 set results $::env(RESULTS_DIR)
 set logs $::env(LOG_DIR)
 
-# Version of the sources
+# Version of the RTL
 set root [file dirname [file dirname [file normalize [info script]]]]
-if {[catch {exec git -C $root rev-parse --short HEAD} commit]} {
-    fail "no git commit for $root"
+if {[catch {exec git -C $root log -1 --format=%h -- rtl} commit] || $commit eq ""} {
+    fail "no git commit for $root/rtl"
     set commit unknown
 }
 
@@ -125,7 +125,7 @@ set met [expr {$setup_wns >= 0 && $hold_wns >= 0 ? "yes" : "no"}]
 set clean [expr {$drc_count == 0 && $unrouted == 0 ? "yes" : "no"}]
 
 puts ""
-puts "| Unit | Cells | RAM macros | Core area (um2) | Utilization | Setup WNS at WC (ps) | Setup TNS at WC (ps) | Hold WNS at BC (ps) | Router DRC | Unrouted nets | Clock period (ps) | Met | Commit |"
+puts "| Unit | Cells | RAM macros | Core area (um2) | Utilization | Setup WNS at WC (ps) | Setup TNS at WC (ps) | Hold WNS at BC (ps) | Router DRC | Unrouted nets | Clock period (ps) | Met | Version |"
 puts "| --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- | --- |"
 puts [format "| %s | %d | %d | %.0f | %.1f%% | %+.1f | %.1f | %+.1f | %d | %d | %.0f | %s | %s |" \
     $design $cells $macros $core_area [expr {100.0 * $utilization}] \
