@@ -99,5 +99,28 @@ synth:
 	$(FLOW_MAKE) run RUN_SCRIPT=$(CURDIR)/syn/synth_report.tcl RUN_LOG_NAME_STEM=synth_report \
 	  OPENROAD_EXE=$$(command -v sta)
 
+# Layout on ASAP7 with the OpenROAD flow to the final stage, one unit as its
+# own top, then one table of size, timing and routing from the flow's reports
+PNR_TOP  ?=
+PNR_DIR  := $(abspath $(BUILD)/pnr)
+PNR_MAKE  = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+            DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_DIR) \
+            DESIGN_NAME=$(PNR_TOP) NUM_CORES=$(NUM_CORES)
+
+.PHONY: pnr
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	@test -n "$(PNR_TOP)" || { echo "PNR_TOP is not set, for example PNR_TOP=emp_wr"; exit 1; }
+	TMPDIR=/tmp $(PNR_MAKE) finish
+	$(PNR_MAKE) run RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=pnr_report
+
+# Gate-level run of a unit's routed netlist under the unit's own testbench
+GLS_TOP ?=
+
+.PHONY: gls
+gls:
+	@test -n "$(GLS_TOP)" || { echo "GLS_TOP is not set, for example GLS_TOP=emp_wr"; exit 1; }
+	BUILD=$(BUILD) PNR_DIR=$(PNR_DIR) JOBS=$(JOBS) SEED=$(SEED) bash syn/gls.sh $(GLS_TOP)
+
 clean:
 	rm -rf $(BUILD)
