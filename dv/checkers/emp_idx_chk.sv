@@ -241,3 +241,96 @@ bind emp_idx_walk emp_idx_walk_chk u_emp_idx_walk_chk (
     .loading   (state == W_LOAD),
     .load_valid(load_valid)
 );
+
+// Line address checks, bound into emp_idx_fill. A shadow keeps the address of
+// every staging line as it was offered, and every read must return it.
+module emp_idx_fill_chk (
+    clk,
+    rst_n,
+    alloc_valid,
+    alloc_queue,
+    alloc_pos,
+    alloc_count,
+    alloc_line,
+    pick_read,
+    pick_line,
+    addr_raddr,
+    addr_we,
+    addr_waddr,
+    s2_valid,
+    s2_line_addr
+);
+
+`include "emp_defs.vh"
+
+    localparam LADDR_W = ADDR_W - LINE_OFS_W;
+
+    input logic                   clk;
+    input logic                   rst_n;
+    input logic                   alloc_valid;
+    input logic [QUEUE_W-1:0]     alloc_queue;
+    input logic [3:0]             alloc_pos;
+    input logic [CTL_BEATS_W-1:0] alloc_count;
+    input logic [LADDR_W-1:0]     alloc_line;
+    input logic                   pick_read;
+    input logic [STAGE_ID_W-1:0]  pick_line;
+    input logic [STAGE_ID_W-1:0]  addr_raddr;
+    input logic                   addr_we;
+    input logic [STAGE_ID_W-1:0]  addr_waddr;
+    input logic                   s2_valid;
+    input logic [LADDR_W-1:0]     s2_line_addr;
+
+    logic [LADDR_W-1:0] shadow[STAGE_LINES];
+    logic [LADDR_W-1:0] expect_s1;
+    logic [LADDR_W-1:0] expect_s2;
+
+    always_ff @(posedge clk) begin
+        if (alloc_valid) begin
+            for (int k = 0; k < int'(alloc_count); k++) begin
+                shadow[{alloc_queue, alloc_pos + 4'(k)}] <= alloc_line + LADDR_W'(k);
+            end
+        end
+        if (pick_read) begin
+            expect_s1 <= shadow[pick_line];
+        end
+        expect_s2 <= expect_s1;
+    end
+
+    // A piece's word is never read in the cycle it is written
+    property p_addr_ready;
+        @(posedge clk) disable iff (!rst_n)
+        pick_read && addr_we |-> (addr_raddr != addr_waddr);
+    endproperty
+    a_addr_ready: assert property (p_addr_ready);
+
+    // Pieces stay inside a 256-byte block
+    property p_piece_block;
+        @(posedge clk) disable iff (!rst_n)
+        alloc_valid |-> ({1'b0, alloc_line[1:0]} + alloc_count <= 3'd4);
+    endproperty
+    a_piece_block: assert property (p_piece_block);
+
+    property p_line_addr;
+        @(posedge clk) disable iff (!rst_n)
+        s2_valid |-> (s2_line_addr == expect_s2);
+    endproperty
+    a_line_addr: assert property (p_line_addr);
+
+endmodule
+
+bind emp_idx_fill emp_idx_fill_chk u_emp_idx_fill_chk (
+    .clk         (clk),
+    .rst_n       (rst_n),
+    .alloc_valid (alloc_valid),
+    .alloc_queue (alloc_queue),
+    .alloc_pos   (alloc_pos),
+    .alloc_count (alloc_count),
+    .alloc_line  (alloc_line),
+    .pick_read   (pick_read),
+    .pick_line   (pick_line),
+    .addr_raddr  ({pick_queue, pick_tail_pos}),
+    .addr_we     (addr_we),
+    .addr_waddr  (addr_waddr),
+    .s2_valid    (s2_valid),
+    .s2_line_addr(s2_line_addr)
+);

@@ -86,8 +86,7 @@ module emp_idx_fill (
     output wire [NUM_QUEUES*WT_ENTRY_W-1:0] wt_head;
     output wire [NUM_QUEUES-1:0] clear;
 
-    localparam BANKS = 4;
-    localparam BANK_ADDR_W = QUEUE_W + 2;
+    localparam TAIL_W = 2;
     localparam [ENTRY_W-1:0] LAST_NARROW = 4'd15;
     localparam [ENTRY_W-1:0] LAST_WIDE = 4'd7;
     localparam [ENTRY_CNT_W+1:0] HELD_MAX = ENTRY_DEPTH - GROUP;
@@ -99,6 +98,7 @@ module emp_idx_fill (
     reg  [STAGE_LINES*ENTRY_W-1:0] line_first;
     reg  [STAGE_LINES*ENTRY_W-1:0] line_last;
     reg  [STAGE_LINES-1:0]        line_wide;
+    reg  [STAGE_LINES*TAIL_W-1:0] line_tail;
 
     // Read side of each stream
     reg  [NUM_STREAMS*RING_W-1:0]  rd_ptr;
@@ -115,7 +115,7 @@ module emp_idx_fill (
     reg                    s1_wide;
     reg                    s1_sign;
     reg                    s1_err;
-    reg  [1:0]             s1_bank;
+    reg  [TAIL_W-1:0]      s1_tail;
     reg  [ROWS_W-1:0]      s1_rows;
     reg                    s2_valid;
     reg  [QUEUE_W-1:0]     s2_queue;
@@ -129,13 +129,15 @@ module emp_idx_fill (
     reg  [ROWS_W-1:0]      s2_rows;
 
     wire [LINE_BITS-1:0]   ram_rdata;
-    wire [BANKS*LADDR_W-1:0] bank_rdata;
+    wire [LADDR_W-1:0]     addr_rdata;
 
     wire [NUM_STREAMS-1:0]             want;
     wire [NUM_STREAMS-1:0]             take;
     wire [NUM_STREAMS-1:0]             discard_all;
     wire [NUM_STREAMS-1:0]             done_all;
     wire [NUM_STREAMS*RING_W-1:0]      pos_all;
+    wire [NUM_STREAMS*RING_W-1:0]      tail_pos_all;
+    wire [NUM_STREAMS*TAIL_W-1:0]      tail_all;
     wire [NUM_STREAMS*ENTRY_W-1:0]     entry_all;
     wire [NUM_STREAMS*JSEQ_W-1:0]      seq_all;
     wire [NUM_STREAMS-1:0]             wide_all;
@@ -170,6 +172,9 @@ module emp_idx_fill (
             wire [STAGE_LINES_PER_QUEUE-1:0] queue_arrived = arrived[GQ*STAGE_LINES_PER_QUEUE+:STAGE_LINES_PER_QUEUE];
             wire [STAGE_LINES_PER_QUEUE-1:0] queue_wide = line_wide[GQ*STAGE_LINES_PER_QUEUE+:STAGE_LINES_PER_QUEUE];
             wire [STAGE_LINES_PER_QUEUE-1:0] queue_err = line_err[GQ*STAGE_LINES_PER_QUEUE+:STAGE_LINES_PER_QUEUE];
+            wire [STAGE_LINES_PER_QUEUE*TAIL_W-1:0] queue_tail =
+                line_tail[GQ*STAGE_LINES_PER_QUEUE*TAIL_W+:STAGE_LINES_PER_QUEUE*TAIL_W];
+            wire [TAIL_W-1:0] tail = queue_tail[pos*TAIL_W+:TAIL_W];
 
             wire [ENTRY_W-1:0] entry = started[g] ? entry_ptr[g*ENTRY_W+:ENTRY_W] : queue_first[pos*ENTRY_W+:ENTRY_W];
             wire [ENTRY_W-1:0] last = queue_last[pos*ENTRY_W+:ENTRY_W];
@@ -192,6 +197,8 @@ module emp_idx_fill (
 
             assign want[g] = active && queue_arrived[pos] && (discard_all[g] || (held <= HELD_MAX));
             assign pos_all[g*RING_W+:RING_W] = pos;
+            assign tail_pos_all[g*RING_W+:RING_W] = pos + {{(RING_W - TAIL_W) {1'b0}}, tail};
+            assign tail_all[g*TAIL_W+:TAIL_W] = tail;
             assign entry_all[g*ENTRY_W+:ENTRY_W] = entry;
             assign seq_all[g*JSEQ_W+:JSEQ_W] = seq;
             assign wide_all[g] = queue_wide[pos];
@@ -260,6 +267,8 @@ module emp_idx_fill (
     reg  [QUEUE_W-1:0]    pick_queue;
     reg  [STREAM_W-1:0]   pick_stream;
     reg  [RING_W-1:0]     pick_pos;
+    reg  [RING_W-1:0]     pick_tail_pos;
+    reg  [TAIL_W-1:0]     pick_tail;
     reg  [ENTRY_W-1:0]    pick_entry;
     reg  [GROUP_W-1:0]    pick_count;
     reg                   pick_done;
@@ -275,6 +284,8 @@ module emp_idx_fill (
         pick_queue = {QUEUE_W{1'b0}};
         pick_stream = S_OFF;
         pick_pos = {RING_W{1'b0}};
+        pick_tail_pos = {RING_W{1'b0}};
+        pick_tail = {TAIL_W{1'b0}};
         pick_entry = {ENTRY_W{1'b0}};
         pick_count = {GROUP_W{1'b0}};
         pick_done = 1'b0;
@@ -290,6 +301,8 @@ module emp_idx_fill (
                 pick_queue = pick_queue | ({QUEUE_W{take[i]}} & q[QUEUE_W-1:0]);
                 pick_stream = pick_stream | ({STREAM_W{take[i]}} & s[STREAM_W-1:0]);
                 pick_pos = pick_pos | ({RING_W{take[i]}} & pos_all[i*RING_W+:RING_W]);
+                pick_tail_pos = pick_tail_pos | ({RING_W{take[i]}} & tail_pos_all[i*RING_W+:RING_W]);
+                pick_tail = pick_tail | ({TAIL_W{take[i]}} & tail_all[i*TAIL_W+:TAIL_W]);
                 pick_entry = pick_entry | ({ENTRY_W{take[i]}} & entry_all[i*ENTRY_W+:ENTRY_W]);
                 pick_count = pick_count | ({GROUP_W{take[i]}} & count_all[i*GROUP_W+:GROUP_W]);
                 pick_done = pick_done | (take[i] & done_all[i]);
@@ -325,29 +338,45 @@ module emp_idx_fill (
         .wdata(rdq_r_data)
     );
 
-    // Line addresses, four banks by ring position so a piece writes each
-    // bank at most once
-    generate
-        for (g = 0; g < BANKS; g = g + 1) begin : g_bank
-            localparam [1:0] GB = g;
-            wire [1:0] offset = GB - alloc_pos[1:0];
-            wire [1:0] word = alloc_pos[3:2] + {1'b0, (({1'b0, alloc_pos[1:0]} + {1'b0, offset}) >= 3'd4)};
+    // Line addresses, one word per piece at the ring position of its last
+    // line. A piece stays inside a 256-byte block, so a line's address is the
+    // word with its low two bits less the line's distance to the tail.
+    //
+    // The word of a piece is written one cycle after the offer, to keep the
+    // RAM off the arbiter path. Its lines land many cycles later. The tail
+    // line is freed last, so a word is never rewritten while a line of its
+    // piece waits to be read.
+    reg                   addr_we;
+    reg  [STAGE_ID_W-1:0] addr_waddr;
+    reg  [LADDR_W-1:0]    addr_wdata;
+    wire [1:0]            alloc_tail_low = alloc_line[1:0] + alloc_count[1:0] - 2'd1;
 
-            emp_ram_1r1w #(
-                .WIDTH (LADDR_W),
-                .DEPTH (NUM_QUEUES * BANKS),
-                .ADDR_W(BANK_ADDR_W)
-            ) u_addr (
-                .clk  (clk),
-                .re   (pick_read && (pick_pos[1:0] == GB)),
-                .raddr({pick_queue, pick_pos[3:2]}),
-                .rdata(bank_rdata[g*LADDR_W+:LADDR_W]),
-                .we   (alloc_valid && ({1'b0, offset} < alloc_count)),
-                .waddr({alloc_queue, word}),
-                .wdata(alloc_line + {{(LADDR_W - 2) {1'b0}}, offset})
-            );
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            addr_we <= 1'b0;
+        end else begin
+            addr_we <= alloc_valid;
         end
-    endgenerate
+    end
+
+    always @(posedge clk) begin
+        addr_waddr <= {alloc_queue, alloc_pos + {1'b0, alloc_count} - 1'b1};
+        addr_wdata <= {alloc_line[LADDR_W-1:2], alloc_tail_low};
+    end
+
+    emp_ram_1r1w #(
+        .WIDTH (LADDR_W),
+        .DEPTH (STAGE_LINES),
+        .ADDR_W(STAGE_ID_W)
+    ) u_addr (
+        .clk  (clk),
+        .re   (pick_read),
+        .raddr({pick_queue, pick_tail_pos}),
+        .rdata(addr_rdata),
+        .we   (addr_we),
+        .waddr(addr_waddr),
+        .wdata(addr_wdata)
+    );
 
     // Line records, written when a piece is offered, arrival on landing
     generate
@@ -381,6 +410,7 @@ module emp_idx_fill (
                 if (alloc_here) begin
                     line_seq[g*JSEQ_W+:JSEQ_W] <= alloc_seq;
                     line_wide[g] <= alloc_wide;
+                    line_tail[g*TAIL_W+:TAIL_W] <= alloc_count[TAIL_W-1:0] - place[TAIL_W-1:0] - 1'b1;
                     line_first[g*ENTRY_W+:ENTRY_W] <= (alloc_head && piece_first) ? alloc_first : {ENTRY_W{1'b0}};
                     line_last[g*ENTRY_W+:ENTRY_W] <= (alloc_tail && piece_last) ? alloc_last :
                                                      alloc_wide ? LAST_WIDE : LAST_NARROW;
@@ -417,7 +447,7 @@ module emp_idx_fill (
         s1_wide <= pick_wide;
         s1_sign <= (pick_stream != S_WGT);
         s1_err <= pick_err;
-        s1_bank <= pick_pos[1:0];
+        s1_tail <= pick_tail;
         s1_rows <= pick_rows;
         s2_queue <= s1_queue;
         s2_stream <= s1_stream;
@@ -426,7 +456,7 @@ module emp_idx_fill (
         s2_value0 <= s1_value0;
         s2_value1 <= s1_value1;
         s2_err <= s1_err;
-        s2_line_addr <= bank_rdata[s1_bank*LADDR_W+:LADDR_W];
+        s2_line_addr <= {addr_rdata[LADDR_W-1:2], addr_rdata[1:0] - s1_tail};
         s2_rows <= s1_rows;
     end
 
