@@ -461,6 +461,14 @@ in every cycle that each copy holds the value it stands for.
      - 256 x 512
      - 1R1W
      - emp_idx
+   * - Staging line addresses
+     - 256 x 42
+     - 1R1W
+     - emp_idx
+   * - Job array fields, job walk fields
+     - 64 x 197, 64 x 185
+     - 1R1W
+     - emp_idx
    * - Descriptor slots
      - 32 x 512
      - 1R1W
@@ -813,6 +821,166 @@ emits only END, because the FAULT is already in the stream. In both cases the
 walker drains the job before its END: staging lines, entries and bag records
 of the job are dropped, and reads still in flight are waited for, so a beat
 never lands in a line that a later job owns.
+
+Storage. emp_idx keeps three RAMs that all queues share: the staging lines,
+the two job RAMs and the staging line addresses. Everything else is in flops.
+The table gives every large group with its size per queue and the reads and
+writes that the 16 queues make together in one cycle. A read here is any use
+of an entry by logic in that cycle, so a FIFO head that a walker tests in
+every cycle counts as one read per queue. The sizes are taken from the RTL.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 14 16 10 19 19
+
+   * - Array
+     - File
+     - Per queue
+     - Bits
+     - Reads per cycle
+     - Writes per cycle
+   * - Bag records, with done bit
+     - emp_idx_split
+     - 16 x 61
+     - 15,616
+     - 16 heads
+     - 16 pushes and 1 reciprocal
+   * - Row buffers
+     - emp_idx_out
+     - 4 x 201
+     - 12,864
+     - 16 heads, 1 pop
+     - 1
+   * - Index entries
+     - emp_idx_fill
+     - 6 x 68
+     - 6,528
+     - 16 heads
+     - 2 entries of one queue
+   * - Offset entries
+     - emp_idx_fill
+     - 6 x 51
+     - 4,896
+     - 16 heads, 16 pops
+     - 2 entries of one queue
+   * - Weight entries
+     - emp_idx_fill
+     - 6 x 51
+     - 4,896
+     - 16 heads
+     - 2 entries of one queue
+   * - Stream state (line count, next line, segment, ring pointers)
+     - emp_idx_fetch
+     - 3 x 86 + 1
+     - 4,144
+     - 48 streams
+     - 2 streams
+   * - Walker (job fields 113, walk state 127)
+     - emp_idx_walk
+     - 240
+     - 3,840
+     - 16
+     - 16
+   * - Staging line records (first, last, sequence, wide, error, arrived, tail distance)
+     - emp_idx_fill
+     - 16 x 15
+     - 3,840
+     - 48 streams, one line each
+     - 4 lines of a piece and 1 landing
+   * - Splitter state
+     - emp_idx_split
+     - 142
+     - 2,272
+     - 16
+     - 16
+   * - Row count and bad flag by job slot
+     - emp_idx
+     - 4 x 33
+     - 2,112
+     - 16 row counts selected ahead of the fill grant, 16 bad flags
+     - 1
+   * - Fill read pointers
+     - emp_idx_fill
+     - 3 x 9
+     - 432
+     - 48 streams
+     - 1 stream, or 2 on a ring reset
+   * - Staging line addresses (RAM)
+     - emp_idx_fill
+     - 16 x 42
+     - 10,752
+     - 1
+     - 1 piece
+   * - Staging lines (RAM)
+     - emp_idx_fill
+     - 16 x 512
+     - 131,072
+     - 1
+     - 1 beat
+   * - Array fields and walk fields (RAMs)
+     - emp_idx_setup, emp_idx
+     - 4 x 197, 4 x 185
+     - 24,448
+     - 1 each
+     - 1 each
+
+The flop groups come to 61,440 bits. A Yosys ``stat`` of emp_idx (after
+``proc`` and ``memory -nomap``, with ``EMP_ASAP7_MACROS``) counts 65,883 flop
+bits, and the other 4,443 are the shared pipelines of setup, fill and output,
+the reciprocal core, FIFO pointers, job pointers and arbiter state. Before the
+line addresses moved into a RAM the same count was 76,239, with 10,752 of
+them in the four address banks.
+
+Only an array that the 16 queues together read at most once and write at
+most once per cycle can become one RAM behind ``emp_ram_1r1w``. Among the
+arrays of emp_idx these are the job RAMs, the staging lines and the line
+addresses, and all three are RAMs. The line addresses used to sit in four
+flop banks of 64 x 42, one per ring position mod 4, because an offered piece
+writes up to four lines in one cycle. The banks were already shared by all
+queues with one read and one write each per cycle, but at 2,688 bits each
+they stayed under the wrapper's 4,096-bit limit and so in flops (10,752 bits).
+A piece never leaves its 256-byte block, so its lines differ only in the low
+two address bits. We therefore write one word per piece, at the ring position
+of its last line, and keep in each line record the line's distance to that
+line (two bits). A read takes the word at the line's position plus the
+distance and subtracts the distance from the low two bits. The RAM is mapped
+to two fakeregfile_128x64 macros.
+
+Note that the word of a piece must outlive every line of the piece. A ring
+frees its lines in order, so the last line of a piece is freed after the
+others, and its position is offered again only after that. The word is
+written from registers one cycle after the offer, which keeps the macro pins
+off the arbiter path, while the piece's lines land many cycles later. The read
+address and the read-to-use timing are those of the old banks, and the
+address is used in the cycle after the read, so the read-data hold of the
+wrapper is not needed. The bound checker keeps a shadow of every line address
+and compares each read with it, and asserts that no word is read in the cycle
+in which it is written.
+
+The other arrays stay in flops, for these reasons:
+
+* Bag records. Every walker tests its head record in every cycle, and all 16
+  splitters can push a record in the cycle in which the reciprocal core
+  writes one back.
+* Offset, index and weight entries. Every splitter and walker tests its heads
+  in every cycle, and the 16 splitters can pop offsets together. The fill
+  pipeline writes two entries of one queue per cycle, so a shared RAM for the
+  entries behind the heads would need two write ports. Split into two banks
+  by entry, the index entries would make banks of 16 x 3 x 68 = 3,264 bits,
+  under the 4,096-bit limit.
+* Staging line records, stream state and fill read pointers. Each of the 48
+  streams looks at its own counters and current line in every cycle to decide
+  whether it can offer a read or fill an entry.
+* Walker and splitter state. Every queue's walker and splitter act in every
+  cycle.
+* Row counts by job slot. One count is used per cycle and one written, but it
+  is selected per queue ahead of the fill grant to keep the arbiter out of the
+  bounds check, and at 2,048 bits a RAM would map to the same flops.
+* Row buffers. ``sched_row_pop`` pops at most one queue per cycle and the
+  address stage pushes one item, so the rings behind the heads meet the rule.
+  A RAM there would put a macro read on the ``sched_row_pop`` path and show
+  the next head one cycle later, which would lengthen a domain's gap after a
+  grant, so they stay in flops.
 
 Cache line protocol
 -------------------
