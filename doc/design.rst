@@ -932,9 +932,9 @@ line addresses moved into a RAM the same count was 76,239, with 10,752 of
 them in the four address banks.
 
 Only an array that the 16 queues together read at most once and write at
-most once per cycle can become one RAM behind ``emp_ram_1r1w``. Among the
-arrays of emp_idx these are the job RAMs, the staging lines and the line
-addresses, and all three are RAMs. The line addresses used to sit in four
+most once per cycle can become one RAM behind ``emp_ram_1r1w``. In emp_idx
+the job RAMs, the staging lines and the line addresses meet that rule, and
+all three are now RAMs. The line addresses used to sit in four
 flop banks of 64 x 42, one per ring position mod 4, because an offered piece
 writes up to four lines in one cycle. The banks were already shared by all
 queues with one read and one write each per cycle, but at 2,688 bits each
@@ -951,9 +951,9 @@ frees its lines in order, so the last line of a piece is freed after the
 others, and its position is offered again only after that. The word is
 written from registers one cycle after the offer, which keeps the macro pins
 off the arbiter path, while the piece's lines land many cycles later. The read
-address and the read-to-use timing are those of the old banks, and the
-address is used in the cycle after the read, so the read-data hold of the
-wrapper is not needed. The bound checker keeps a shadow of every line address
+is made in the same pipeline stage as before and its data is taken in the
+next cycle, so the ports see no change and the wrapper's read-data hold is not
+relied on. The bound checker keeps a shadow of every line address
 and compares each read with it, and asserts that no word is read in the cycle
 in which it is written.
 
@@ -972,15 +972,17 @@ The other arrays stay in flops, for these reasons:
   streams looks at its own counters and current line in every cycle to decide
   whether it can offer a read or fill an entry.
 * Walker and splitter state. Every queue's walker and splitter act in every
-  cycle.
+  cycle. Only the row base and stride of the walker (68 bits per queue) are
+  read once per cycle, by the output stage for the granted item, and at 1,088
+  bits they would stay in flops.
 * Row counts by job slot. One count is used per cycle and one written, but it
   is selected per queue ahead of the fill grant to keep the arbiter out of the
   bounds check, and at 2,048 bits a RAM would map to the same flops.
 * Row buffers. ``sched_row_pop`` pops at most one queue per cycle and the
   address stage pushes one item, so the rings behind the heads meet the rule.
   A RAM there would put a macro read on the ``sched_row_pop`` path and show
-  the next head one cycle later, which would lengthen a domain's gap after a
-  grant, so they stay in flops.
+  the next head one cycle later, which would lengthen the gap after each row
+  grant of a domain.
 
 Cache line protocol
 -------------------
