@@ -308,7 +308,9 @@ grant's cost, keeps that cost in a register of its own and subtracts it where
 the fit checks read them. The control-read pick is made both with and without
 a pool claim, and the claim selects one. The queue to pop is chosen from the
 turn holder or the spare pick ahead of the grant, and ``sched_row_pop`` is
-that choice gated by the grant.
+that choice gated by the grant. In emp_idx the pop only sets one flop per
+queue, and the row buffer shifts in the next cycle, so the grant logic does
+not reach the buffer entries (see `Index streams`_).
 
 A control read of a domain is held back while it would leave too few tags
 under the domain's maximum for the domain's waiting row. Without this rule a
@@ -795,7 +797,9 @@ ring order, each running ahead of the next stage. The stages per queue are:
        cycle: ROW, ZERO, EMPTY or FAULT, then END.
    * - Output
      - Computes the row address, ``nlines`` and ``split`` in two stages and
-       keeps four items per queue. The head drives ``idx_row_*``.
+       keeps four items per queue. A pop is registered and shifts the buffer
+       in the next cycle, and in that cycle ``idx_row_*`` already shows the
+       item behind the popped one.
 
 The 16 staging lines of a queue are three rings: offsets in lines 0 to 3 and
 indices in lines 4 to 15. In weighted sum the index ring is lines 4 to 11 and

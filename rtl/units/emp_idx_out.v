@@ -1,8 +1,9 @@
 // Row item output. One walker item is taken per cycle, round robin between
 // queues that have room. A ROW gets its address base + index * stride from a
 // two-stage 32 x 20 multiply, then skip, nlines and split. Every queue has a
-// four-entry buffer, enough for one item per cycle through the two stages,
-// whose head register drives idx_row_*.
+// four-entry buffer, enough for one item per cycle through the two stages.
+// A pop from emp_sched is only registered and shifts the buffer in the next
+// cycle, while idx_row_* already shows the entry behind the popped one.
 module emp_idx_out (
     clk,
     rst_n,
@@ -166,25 +167,55 @@ module emp_idx_out (
 
     wire [ROWQ_W-1:0] push_data = {s2_meta_out, s2_is_row ? s2_split : {{(ROW_LINES_W - 1) {1'b0}}, 1'b1}};
 
-    // Row buffers
+    // Row buffers. Entry 0 is the oldest. The late pop shifts every entry
+    // down and the push goes to the first entry left free.
+    genvar k;
     generate
         for (g = 0; g < NUM_QUEUES; g = g + 1) begin : g_rowq
-            wire [ROWQ_W-1:0] head;
+            wire [ROWQ_DEPTH*ROWQ_W-1:0] entries;
+            reg  [ROWQ_CNT_W-1:0]        used;
+            reg                          pop_late;
+            wire                         push = s2_valid && (s2_queue == g);
+            wire [ROWQ_CNT_W-1:0]        shown = used - {{(ROWQ_CNT_W - 1) {1'b0}}, pop_late};
+            wire                         head_valid = (shown != {ROWQ_CNT_W{1'b0}});
+            wire [ROWQ_W-1:0]            head = pop_late ? entries[ROWQ_W+:ROWQ_W] : entries[0+:ROWQ_W];
 
-            emp_idx_buf #(
-                .WIDTH(ROWQ_W),
-                .DEPTH(ROWQ_DEPTH),
-                .CNT_W(ROWQ_CNT_W)
-            ) u_rowq (
-                .clk       (clk),
-                .rst_n     (rst_n),
-                .push_count(s2_valid && (s2_queue == g)),
-                .push_data (push_data),
-                .pop       (sched_row_pop[g]),
-                .head_valid(idx_row_valid[g]),
-                .head_data (head),
-                .count     (count_all[g*ROWQ_CNT_W+:ROWQ_CNT_W])
-            );
+            always @(posedge clk or negedge rst_n) begin
+                if (!rst_n) begin
+                    used     <= {ROWQ_CNT_W{1'b0}};
+                    pop_late <= 1'b0;
+                end else begin
+                    used     <= shown + {{(ROWQ_CNT_W - 1) {1'b0}}, push};
+                    pop_late <= sched_row_pop[g] && head_valid;
+                end
+            end
+
+            for (k = 0; k < ROWQ_DEPTH; k = k + 1) begin : g_entry
+                localparam [ROWQ_CNT_W-1:0] ENTRY_ID = k;
+
+                reg  [ROWQ_W-1:0] data;
+                wire [ROWQ_W-1:0] behind;
+
+                if (k < ROWQ_DEPTH - 1) begin : g_behind
+                    assign behind = entries[(k+1)*ROWQ_W+:ROWQ_W];
+                end else begin : g_last
+                    assign behind = data;
+                end
+
+                // Storage is not reset
+                always @(posedge clk) begin
+                    if (push && (shown == ENTRY_ID)) begin
+                        data <= push_data;
+                    end else if (pop_late) begin
+                        data <= behind;
+                    end
+                end
+
+                assign entries[k*ROWQ_W+:ROWQ_W] = data;
+            end
+
+            assign count_all[g*ROWQ_CNT_W+:ROWQ_CNT_W] = shown;
+            assign idx_row_valid[g] = head_valid;
 
             // A ROW carries its address in the detail field
             assign idx_row_meta[g*RM_W+:RM_W] = head[ROWQ_W-1-:RM_W];
