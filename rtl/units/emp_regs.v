@@ -62,7 +62,6 @@ module emp_regs (
     localparam PROT_W = 3;
     localparam WAY_MASK_W = 4;
     localparam IRQ_W = 3;
-    localparam WIN_ID_W = DOMAIN_W + 1;
     localparam CPL_COUNT_W = 32;
     localparam LOG_COUNT_W = $clog2(LOG_DEPTH + 1);
     localparam OVERFLOW_W = 16;
@@ -150,6 +149,7 @@ module emp_regs (
     output reg [NUM_QUEUES-1:0] irq;
 
     integer i;
+    integer j;
 
     // Status and counters
     reg  [NUM_QUEUES*IRQ_W-1:0]       irq_status;
@@ -170,10 +170,12 @@ module emp_regs (
     always @* begin
         queue_aborting = abort_q_stop | regs_q_abort;
         queue_active   = regs_q_enable | dfetch_q_busy | queue_aborting;
-        domain_active  = {NUM_DOMAINS{1'b0}};
-        for (i = 0; i < NUM_QUEUES; i = i + 1) begin
-            if (queue_active[i]) begin
-                domain_active[regs_q_domain[i*DOMAIN_W+:DOMAIN_W]] = 1'b1;
+        for (i = 0; i < NUM_DOMAINS; i = i + 1) begin
+            domain_active[i] = 1'b0;
+            for (j = 0; j < NUM_QUEUES; j = j + 1) begin
+                if (queue_active[j] && (regs_q_domain[j*DOMAIN_W+:DOMAIN_W] == i[DOMAIN_W-1:0])) begin
+                    domain_active[i] = 1'b1;
+                end
             end
         end
     end
@@ -191,10 +193,10 @@ module emp_regs (
 
     wire                   access_s1;
     wire [SEL_W-1:0]       sel_s1;
-    wire [DOMAIN_W-1:0]    dom_s1;
-    wire [WIN_ID_W-1:0]    win_s1;
-    wire [SLOT_ID_W-1:0]   slot_s1;
-    wire [QUEUE_W-1:0]     queue_s1;
+    wire [NUM_DOMAINS-1:0] dom_hot_s1;
+    wire [NUM_WINDOWS-1:0] win_hot_s1;
+    wire [NUM_SLOTS-1:0]   slot_hot_s1;
+    wire [NUM_QUEUES-1:0]  queue_hot_s1;
     wire                   write_s1;
     wire                   priv_s1;
     wire [APB_DATA_W-1:0]  read_s1;
@@ -267,10 +269,10 @@ module emp_regs (
         .line_rsv_total       (line_rsv_total),
         .access_s1            (access_s1),
         .sel_s1               (sel_s1),
-        .dom_s1               (dom_s1),
-        .win_s1               (win_s1),
-        .slot_s1              (slot_s1),
-        .queue_s1             (queue_s1),
+        .dom_hot_s1           (dom_hot_s1),
+        .win_hot_s1           (win_hot_s1),
+        .slot_hot_s1          (slot_hot_s1),
+        .queue_hot_s1         (queue_hot_s1),
         .write_s1             (write_s1),
         .priv_s1              (priv_s1),
         .read_s1              (read_s1),
@@ -336,10 +338,24 @@ module emp_regs (
     // Quotas
     wire [TAG_CNT_W-1:0]  new_tag   = merged_s1[TAG_CNT_W-1:0];
     wire [LINE_CNT_W-1:0] new_line  = merged_s1[LINE_CNT_W-1:0];
-    wire [TAG_CNT_W-1:0]  cur_tag_rsv  = regs_d_tag_rsv[dom_s1*TAG_CNT_W +: TAG_CNT_W];
-    wire [TAG_CNT_W-1:0]  cur_tag_max  = regs_d_tag_max[dom_s1*TAG_CNT_W +: TAG_CNT_W];
-    wire [LINE_CNT_W-1:0] cur_line_rsv = regs_d_line_rsv[dom_s1*LINE_CNT_W +: LINE_CNT_W];
-    wire [LINE_CNT_W-1:0] cur_line_max = regs_d_line_max[dom_s1*LINE_CNT_W +: LINE_CNT_W];
+    reg  [TAG_CNT_W-1:0]  cur_tag_rsv;
+    reg  [TAG_CNT_W-1:0]  cur_tag_max;
+    reg  [LINE_CNT_W-1:0] cur_line_rsv;
+    reg  [LINE_CNT_W-1:0] cur_line_max;
+
+    always @* begin
+        cur_tag_rsv  = {TAG_CNT_W{1'b0}};
+        cur_tag_max  = {TAG_CNT_W{1'b0}};
+        cur_line_rsv = {LINE_CNT_W{1'b0}};
+        cur_line_max = {LINE_CNT_W{1'b0}};
+        for (i = 0; i < NUM_DOMAINS; i = i + 1) begin
+            cur_tag_rsv  = cur_tag_rsv | ({TAG_CNT_W{dom_hot_s1[i]}} & regs_d_tag_rsv[i*TAG_CNT_W+:TAG_CNT_W]);
+            cur_tag_max  = cur_tag_max | ({TAG_CNT_W{dom_hot_s1[i]}} & regs_d_tag_max[i*TAG_CNT_W+:TAG_CNT_W]);
+            cur_line_rsv = cur_line_rsv | ({LINE_CNT_W{dom_hot_s1[i]}} & regs_d_line_rsv[i*LINE_CNT_W+:LINE_CNT_W]);
+            cur_line_max = cur_line_max | ({LINE_CNT_W{dom_hot_s1[i]}} & regs_d_line_max[i*LINE_CNT_W+:LINE_CNT_W]);
+        end
+    end
+
     // Reservation sums with the new value in place of the old
     wire [TAG_SUM_W-1:0]  tag_rsv_sum  = tag_others_s1 + {{DOMAIN_W{1'b0}}, new_tag};
     wire [LINE_SUM_W-1:0] line_rsv_sum = line_others_s1 + {{DOMAIN_W{1'b0}}, new_line};
@@ -352,8 +368,7 @@ module emp_regs (
     wire [DIM_W-1:0] new_dim   = merged_s1[SLOT_CFG_DIM_LSB +: DIM_W];
     wire             dim_bad   = (new_dim[DIM_ALIGN_W-1:0] != {DIM_ALIGN_W{1'b0}}) ||
                                  (new_dim < DIM_LOW) || (new_dim > DIM_TOP);
-    wire             slot_empty = (regs_s_rows[slot_s1*ROWS_W +: ROWS_W] == {ROWS_W{1'b0}}) ||
-                                  (regs_s_stride[slot_s1*STRIDE_W +: STRIDE_W] == {STRIDE_W{1'b0}});
+    wire             slot_empty = (slot_rows_s1 == {ROWS_W{1'b0}}) || (slot_stride_s1 == {STRIDE_W{1'b0}});
 
     // Slot extent end, base + (rows - 1) * stride + row_bytes, at most 2^48.
     // Every cycle registers the two half products of rows * stride from the
@@ -412,12 +427,15 @@ module emp_regs (
     wire log2_ok      = (log2_s1 >= MIN_RING_LOG2) && (log2_s1 <= MAX_RING_LOG2);
     wire ctrl_abort   = merged_s1[QCTRL_ABORT_BIT];
     wire ctrl_enable  = merged_s1[QCTRL_ENABLE_BIT];
-    wire q_enabled    = regs_q_enable[queue_s1];
-    wire abort_req    = ctrl_abort && queue_active[queue_s1];
+    wire q_enabled    = |(queue_hot_s1 & regs_q_enable);
+    wire q_busy       = |(queue_hot_s1 & dfetch_q_busy);
+    wire q_aborting   = |(queue_hot_s1 & queue_aborting);
+    wire q_active     = |(queue_hot_s1 & queue_active);
+    wire d_active     = |(dom_hot_s1 & domain_active);
+    wire abort_req    = ctrl_abort && q_active;
     wire enable_rise  = !abort_req && ctrl_enable && !q_enabled;
-    wire enable_bad   = enable_rise && (!log2_ok || dfetch_q_busy[queue_s1] || queue_aborting[queue_s1] ||
-                                        !ring_fits || !cpl_fits);
-    wire abort_take   = abort_req && !queue_aborting[queue_s1];
+    wire enable_bad   = enable_rise && (!log2_ok || q_busy || q_aborting || !ring_fits || !cpl_fits);
+    wire abort_take   = abort_req && !q_aborting;
     wire tail_bad     = (merged_s1 >> log2_s1) != {APB_DATA_W{1'b0}};
 
     reg  rule_bad;
@@ -445,8 +463,7 @@ module emp_regs (
     end
 
     wire priv_bad   = !priv_s1 && !cls_unpriv;
-    wire frozen     = (cls_domain_frozen && domain_active[dom_s1]) ||
-                      (cls_queue_frozen && queue_active[queue_s1]);
+    wire frozen     = (cls_domain_frozen && d_active) || (cls_queue_frozen && q_active);
     wire write_bad  = write_s1 && (cls_read_only || priv_bad || frozen || rule_bad);
     wire refuse     = (sel_s1 == SEL_NONE) || write_bad;
     wire write_go   = access && write_s1 && !refuse;
@@ -455,6 +472,12 @@ module emp_regs (
 
     // ------------------------------------------------------------------
     // Domain, window and slot registers
+
+    wire                   win_sel    = (sel_s1 == SEL_WIN_BASE_LO) || (sel_s1 == SEL_WIN_BASE_HI) ||
+                                        (sel_s1 == SEL_WIN_SIZE_LO) || (sel_s1 == SEL_WIN_SIZE_HI);
+    wire [NUM_DOMAINS-1:0] dom_write  = {NUM_DOMAINS{write_go}} & dom_hot_s1;
+    wire [NUM_WINDOWS-1:0] win_write  = {NUM_WINDOWS{write_go && win_sel}} & win_hot_s1;
+    wire [NUM_SLOTS-1:0]   slot_entry_write = {NUM_SLOTS{write_go}} & slot_hot_s1;
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -476,39 +499,52 @@ module emp_regs (
             win_end          <= {NUM_WINDOWS*END_W{1'b0}};
             tag_rsv_total    <= {TAG_SUM_W{1'b0}};
             line_rsv_total   <= {LINE_SUM_W{1'b0}};
-        end else if (write_go) begin
-            case (sel_s1)
-                SEL_WEIGHT:   regs_d_weight[dom_s1*WEIGHT_W +: WEIGHT_W] <= merged_s1[WEIGHT_W-1:0];
-                SEL_TAG_RSV: begin
-                    regs_d_tag_rsv[dom_s1*TAG_CNT_W +: TAG_CNT_W] <= new_tag;
-                    tag_rsv_total                                  <= tag_rsv_sum;
+        end else begin
+            for (i = 0; i < NUM_DOMAINS; i = i + 1) begin
+                if (dom_write[i]) begin
+                    case (sel_s1)
+                        SEL_WEIGHT:   regs_d_weight[i*WEIGHT_W+:WEIGHT_W] <= merged_s1[WEIGHT_W-1:0];
+                        SEL_TAG_RSV:  regs_d_tag_rsv[i*TAG_CNT_W+:TAG_CNT_W] <= new_tag;
+                        SEL_TAG_MAX:  regs_d_tag_max[i*TAG_CNT_W+:TAG_CNT_W] <= new_tag;
+                        SEL_LINE_RSV: regs_d_line_rsv[i*LINE_CNT_W+:LINE_CNT_W] <= new_line;
+                        SEL_LINE_MAX: regs_d_line_max[i*LINE_CNT_W+:LINE_CNT_W] <= new_line;
+                        SEL_WAY_MASK: regs_d_way_mask[i*WAY_MASK_W+:WAY_MASK_W] <= merged_s1[WAY_MASK_W-1:0];
+                        default: ;
+                    endcase
                 end
-                SEL_TAG_MAX:  regs_d_tag_max[dom_s1*TAG_CNT_W +: TAG_CNT_W] <= new_tag;
-                SEL_LINE_RSV: begin
-                    regs_d_line_rsv[dom_s1*LINE_CNT_W +: LINE_CNT_W] <= new_line;
-                    line_rsv_total                                   <= line_rsv_sum;
+            end
+
+            if (write_go && (sel_s1 == SEL_TAG_RSV)) begin
+                tag_rsv_total <= tag_rsv_sum;
+            end
+            if (write_go && (sel_s1 == SEL_LINE_RSV)) begin
+                line_rsv_total <= line_rsv_sum;
+            end
+
+            for (i = 0; i < NUM_WINDOWS; i = i + 1) begin
+                if (win_write[i]) begin
+                    regs_w_base[i*ADDR_W+:ADDR_W] <= win_base_new_s1;
+                    regs_w_size[i*ADDR_W+:ADDR_W] <= win_size_new_s1;
+                    win_end[i*END_W+:END_W]       <= win_end_new;
                 end
-                SEL_LINE_MAX: regs_d_line_max[dom_s1*LINE_CNT_W +: LINE_CNT_W] <= new_line;
-                SEL_WAY_MASK: regs_d_way_mask[dom_s1*WAY_MASK_W +: WAY_MASK_W] <= merged_s1[WAY_MASK_W-1:0];
-                SEL_WIN_BASE_LO, SEL_WIN_BASE_HI, SEL_WIN_SIZE_LO, SEL_WIN_SIZE_HI: begin
-                    regs_w_base[win_s1*ADDR_W +: ADDR_W] <= win_base_new_s1;
-                    regs_w_size[win_s1*ADDR_W +: ADDR_W] <= win_size_new_s1;
-                    win_end[win_s1*END_W +: END_W]       <= win_end_new;
+            end
+
+            for (i = 0; i < NUM_SLOTS; i = i + 1) begin
+                if (slot_entry_write[i]) begin
+                    case (sel_s1)
+                        SEL_SLOT_BASE_LO, SEL_SLOT_BASE_HI: regs_s_base[i*ADDR_W+:ADDR_W] <= wide_new_s1;
+                        SEL_SLOT_ROWS:   regs_s_rows[i*ROWS_W+:ROWS_W] <= merged_s1[ROWS_W-1:0];
+                        SEL_SLOT_STRIDE: regs_s_stride[i*STRIDE_W+:STRIDE_W] <= merged_s1[STRIDE_W-1:0];
+                        SEL_SLOT_CFG: begin
+                            regs_s_dim[i*DIM_W+:DIM_W] <= new_dim;
+                            regs_s_fmt[i*FMT_W+:FMT_W] <= new_fmt;
+                            regs_s_cacheable[i]        <= merged_s1[SLOT_CFG_CACHE_BIT];
+                            regs_s_valid[i]            <= merged_s1[SLOT_CFG_VALID_BIT];
+                        end
+                        default: ;
+                    endcase
                 end
-                SEL_SLOT_BASE_LO, SEL_SLOT_BASE_HI:
-                    regs_s_base[slot_s1*ADDR_W +: ADDR_W] <= wide_new_s1;
-                SEL_SLOT_ROWS:
-                    regs_s_rows[slot_s1*ROWS_W +: ROWS_W] <= merged_s1[ROWS_W-1:0];
-                SEL_SLOT_STRIDE:
-                    regs_s_stride[slot_s1*STRIDE_W +: STRIDE_W] <= merged_s1[STRIDE_W-1:0];
-                SEL_SLOT_CFG: begin
-                    regs_s_dim[slot_s1*DIM_W +: DIM_W] <= new_dim;
-                    regs_s_fmt[slot_s1*FMT_W +: FMT_W] <= merged_s1[SLOT_CFG_FMT_LSB +: FMT_W];
-                    regs_s_cacheable[slot_s1]          <= merged_s1[SLOT_CFG_CACHE_BIT];
-                    regs_s_valid[slot_s1]              <= merged_s1[SLOT_CFG_VALID_BIT];
-                end
-                default: ;
-            endcase
+            end
         end
     end
 
@@ -528,7 +564,7 @@ module emp_regs (
             regs_s_inval <= {NUM_SLOTS{1'b0}};
         end else begin
             regs_s_inval <= (inval_write ? strobed_s1[NUM_SLOTS-1:0] : {NUM_SLOTS{1'b0}}) |
-                            (slot_write ? ({{(NUM_SLOTS-1){1'b0}}, 1'b1} << slot_s1) : {NUM_SLOTS{1'b0}});
+                            (slot_write ? slot_hot_s1 : {NUM_SLOTS{1'b0}});
         end
     end
 
@@ -536,6 +572,7 @@ module emp_regs (
     // Queue registers
 
     // A RING or CPL write moves its ring, and a CFG write resizes both
+    wire [NUM_QUEUES-1:0]  queue_write = {NUM_QUEUES{write_go}} & queue_hot_s1;
     wire                   cfg_write  = (sel_s1 == SEL_QCFG);
     wire [RING_LOG2_W-1:0] end_log2   = cfg_write ? merged_s1[QCFG_LOG2_LSB +: RING_LOG2_W] : log2_s1;
     wire [ADDR_W-1:0]      ring_start = cfg_write ? ring_s1 : wide_new_s1;
@@ -560,42 +597,42 @@ module emp_regs (
             cpl_end          <= {NUM_QUEUES{CPL_END_RESET}};
         end else begin
             regs_q_abort <= {NUM_QUEUES{1'b0}};
-            if (write_go) begin
-                case (sel_s1)
-                    SEL_RING_LO, SEL_RING_HI: begin
-                        regs_q_ring_base[queue_s1*ADDR_W +: ADDR_W] <= wide_new_s1;
-                        ring_end[queue_s1*END_W +: END_W]           <= ring_end_new;
-                    end
-                    SEL_CPL_LO, SEL_CPL_HI: begin
-                        regs_q_cpl_base[queue_s1*ADDR_W +: ADDR_W] <= wide_new_s1;
-                        cpl_end[queue_s1*END_W +: END_W]           <= cpl_end_new;
-                    end
-                    SEL_QCFG: begin
-                        ring_end[queue_s1*END_W +: END_W]                    <= ring_end_new;
-                        cpl_end[queue_s1*END_W +: END_W]                     <= cpl_end_new;
-                        regs_q_log2size[queue_s1*RING_LOG2_W +: RING_LOG2_W] <= merged_s1[QCFG_LOG2_LSB +: RING_LOG2_W];
-                        regs_q_domain[queue_s1*DOMAIN_W +: DOMAIN_W]         <= merged_s1[QCFG_DOMAIN_LSB +: DOMAIN_W];
-                        regs_q_oob_fault[queue_s1]                           <= merged_s1[QCFG_OOB_FAULT_BIT];
-                    end
-                    SEL_QCTRL: begin
-                        if (abort_req) begin
-                            if (abort_take) begin
-                                regs_q_enable[queue_s1] <= 1'b0;
-                                regs_q_abort[queue_s1]  <= 1'b1;
-                            end
-                        end else begin
-                            regs_q_enable[queue_s1] <= ctrl_enable;
-                            if (enable_rise) begin
-                                regs_q_tail[queue_s1*RING_PTR_W+:RING_PTR_W] <= {RING_PTR_W{1'b0}};
+            for (i = 0; i < NUM_QUEUES; i = i + 1) begin
+                if (queue_write[i]) begin
+                    case (sel_s1)
+                        SEL_RING_LO, SEL_RING_HI: begin
+                            regs_q_ring_base[i*ADDR_W+:ADDR_W] <= wide_new_s1;
+                            ring_end[i*END_W+:END_W]           <= ring_end_new;
+                        end
+                        SEL_CPL_LO, SEL_CPL_HI: begin
+                            regs_q_cpl_base[i*ADDR_W+:ADDR_W] <= wide_new_s1;
+                            cpl_end[i*END_W+:END_W]           <= cpl_end_new;
+                        end
+                        SEL_QCFG: begin
+                            ring_end[i*END_W+:END_W]                    <= ring_end_new;
+                            cpl_end[i*END_W+:END_W]                     <= cpl_end_new;
+                            regs_q_log2size[i*RING_LOG2_W+:RING_LOG2_W] <= merged_s1[QCFG_LOG2_LSB+:RING_LOG2_W];
+                            regs_q_domain[i*DOMAIN_W+:DOMAIN_W]         <= merged_s1[QCFG_DOMAIN_LSB+:DOMAIN_W];
+                            regs_q_oob_fault[i]                         <= merged_s1[QCFG_OOB_FAULT_BIT];
+                        end
+                        SEL_QCTRL: begin
+                            if (abort_req) begin
+                                if (abort_take) begin
+                                    regs_q_enable[i] <= 1'b0;
+                                    regs_q_abort[i]  <= 1'b1;
+                                end
+                            end else begin
+                                regs_q_enable[i] <= ctrl_enable;
+                                if (enable_rise) begin
+                                    regs_q_tail[i*RING_PTR_W+:RING_PTR_W] <= {RING_PTR_W{1'b0}};
+                                end
                             end
                         end
-                    end
-                    SEL_TAIL:
-                        regs_q_tail[queue_s1*RING_PTR_W +: RING_PTR_W] <= merged_s1[RING_PTR_W-1:0];
-                    SEL_IRQ_ENABLE:
-                        irq_enable[queue_s1*IRQ_W +: IRQ_W] <= merged_s1[IRQ_W-1:0];
-                    default: ;
-                endcase
+                        SEL_TAIL:       regs_q_tail[i*RING_PTR_W+:RING_PTR_W] <= merged_s1[RING_PTR_W-1:0];
+                        SEL_IRQ_ENABLE: irq_enable[i*IRQ_W+:IRQ_W] <= merged_s1[IRQ_W-1:0];
+                        default: ;
+                    endcase
+                end
             end
         end
     end
@@ -623,7 +660,7 @@ module emp_regs (
                 cpl_count_next[i*CPL_COUNT_W +: CPL_COUNT_W] = cpl_count[i*CPL_COUNT_W +: CPL_COUNT_W] + 1'b1;
             end
             status_event[QIRQ_ABORT_BIT] = abort_q_done[i];
-            status_clear = (w1c_write && (queue_s1 == i[QUEUE_W-1:0])) ? strobed_s1[IRQ_W-1:0] : {IRQ_W{1'b0}};
+            status_clear = (w1c_write && queue_hot_s1[i]) ? strobed_s1[IRQ_W-1:0] : {IRQ_W{1'b0}};
             irq_status_next[i*IRQ_W +: IRQ_W] = (irq_status[i*IRQ_W +: IRQ_W] & ~status_clear) | status_event;
         end
     end

@@ -53,10 +53,10 @@ module emp_regs_apb (
     line_rsv_total,
     access_s1,
     sel_s1,
-    dom_s1,
-    win_s1,
-    slot_s1,
-    queue_s1,
+    dom_hot_s1,
+    win_hot_s1,
+    slot_hot_s1,
+    queue_hot_s1,
     write_s1,
     priv_s1,
     read_s1,
@@ -174,10 +174,10 @@ module emp_regs_apb (
     // Captured access
     output reg access_s1;
     output reg [SEL_W-1:0] sel_s1;
-    output reg [DOMAIN_W-1:0] dom_s1;
-    output reg [WIN_ID_W-1:0] win_s1;
-    output reg [SLOT_ID_W-1:0] slot_s1;
-    output reg [QUEUE_W-1:0] queue_s1;
+    output reg [NUM_DOMAINS-1:0] dom_hot_s1;
+    output reg [NUM_WINDOWS-1:0] win_hot_s1;
+    output reg [NUM_SLOTS-1:0] slot_hot_s1;
+    output reg [NUM_QUEUES-1:0] queue_hot_s1;
     output reg write_s1;
     output reg priv_s1;
     output reg [APB_DATA_W-1:0] read_s1;
@@ -286,16 +286,141 @@ module emp_regs_apb (
         end
     end
 
-    // Current values of the addressed registers
-    wire [ADDR_W-1:0]      cur_win_base  = regs_w_base[win_s0*ADDR_W +: ADDR_W];
-    wire [ADDR_W-1:0]      cur_win_size  = regs_w_size[win_s0*ADDR_W +: ADDR_W];
-    wire [ADDR_W-1:0]      cur_slot_base = regs_s_base[slot_s0*ADDR_W +: ADDR_W];
-    wire [ADDR_W-1:0]      cur_ring      = regs_q_ring_base[queue_s0*ADDR_W +: ADDR_W];
-    wire [ADDR_W-1:0]      cur_cpl       = regs_q_cpl_base[queue_s0*ADDR_W +: ADDR_W];
-    wire [RING_LOG2_W-1:0] cur_log2      = regs_q_log2size[queue_s0*RING_LOG2_W +: RING_LOG2_W];
-    wire [DOMAIN_W-1:0]    cur_domain    = regs_q_domain[queue_s0*DOMAIN_W +: DOMAIN_W];
-    wire [IRQ_W-1:0]       cur_status    = irq_status[queue_s0*IRQ_W +: IRQ_W];
-    wire [IRQ_W-1:0]       cur_irq_en    = irq_enable[queue_s0*IRQ_W +: IRQ_W];
+    // Index decode
+    reg [NUM_DOMAINS-1:0] dom_hot_s0;
+    reg [NUM_WINDOWS-1:0] win_hot_s0;
+    reg [NUM_SLOTS-1:0]   slot_hot_s0;
+    reg [NUM_QUEUES-1:0]  queue_hot_s0;
+
+    always @* begin
+        for (i = 0; i < NUM_DOMAINS; i = i + 1) begin
+            dom_hot_s0[i] = dom_s0 == i[DOMAIN_W-1:0];
+        end
+        for (i = 0; i < NUM_WINDOWS; i = i + 1) begin
+            win_hot_s0[i] = win_s0 == i[WIN_ID_W-1:0];
+        end
+        for (i = 0; i < NUM_SLOTS; i = i + 1) begin
+            slot_hot_s0[i] = slot_s0 == i[SLOT_ID_W-1:0];
+        end
+        for (i = 0; i < NUM_QUEUES; i = i + 1) begin
+            queue_hot_s0[i] = queue_s0 == i[QUEUE_W-1:0];
+        end
+    end
+
+    // Current values of the addressed registers, an OR over the decoded index
+    reg [WEIGHT_W-1:0]    cur_weight;
+    reg [TAG_CNT_W-1:0]   cur_tag_rsv;
+    reg [TAG_CNT_W-1:0]   cur_tag_max;
+    reg [LINE_CNT_W-1:0]  cur_line_rsv;
+    reg [LINE_CNT_W-1:0]  cur_line_max;
+    reg [WAY_MASK_W-1:0]  cur_way_mask;
+    reg [ADDR_W-1:0]      cur_win_base;
+    reg [ADDR_W-1:0]      cur_win_size;
+    reg [ADDR_W-1:0]      cur_slot_base;
+    reg [ROWS_W-1:0]      cur_slot_rows;
+    reg [STRIDE_W-1:0]    cur_slot_stride;
+    reg [DIM_W-1:0]       cur_slot_dim;
+    reg [FMT_W-1:0]       cur_slot_fmt;
+    reg                   cur_slot_cacheable;
+    reg                   cur_slot_valid;
+    reg [ADDR_W-1:0]      cur_ring;
+    reg [ADDR_W-1:0]      cur_cpl;
+    reg [RING_LOG2_W-1:0] cur_log2;
+    reg [DOMAIN_W-1:0]    cur_domain;
+    reg                   cur_oob_fault;
+    reg                   cur_enable;
+    reg                   cur_busy;
+    reg                   cur_aborting;
+    reg [RING_PTR_W-1:0]  cur_head;
+    reg [RING_PTR_W-1:0]  cur_tail;
+    reg [CPL_COUNT_W-1:0] cur_cpl_count;
+    reg [IRQ_W-1:0]       cur_status;
+    reg [IRQ_W-1:0]       cur_irq_en;
+    reg [END_W-1:0]       cur_ring_end;
+    reg [END_W-1:0]       cur_cpl_end;
+
+    always @* begin
+        cur_weight   = {WEIGHT_W{1'b0}};
+        cur_tag_rsv  = {TAG_CNT_W{1'b0}};
+        cur_tag_max  = {TAG_CNT_W{1'b0}};
+        cur_line_rsv = {LINE_CNT_W{1'b0}};
+        cur_line_max = {LINE_CNT_W{1'b0}};
+        cur_way_mask = {WAY_MASK_W{1'b0}};
+        for (i = 0; i < NUM_DOMAINS; i = i + 1) begin
+            cur_weight   = cur_weight | ({WEIGHT_W{dom_hot_s0[i]}} & regs_d_weight[i*WEIGHT_W+:WEIGHT_W]);
+            cur_tag_rsv  = cur_tag_rsv | ({TAG_CNT_W{dom_hot_s0[i]}} & regs_d_tag_rsv[i*TAG_CNT_W+:TAG_CNT_W]);
+            cur_tag_max  = cur_tag_max | ({TAG_CNT_W{dom_hot_s0[i]}} & regs_d_tag_max[i*TAG_CNT_W+:TAG_CNT_W]);
+            cur_line_rsv = cur_line_rsv | ({LINE_CNT_W{dom_hot_s0[i]}} & regs_d_line_rsv[i*LINE_CNT_W+:LINE_CNT_W]);
+            cur_line_max = cur_line_max | ({LINE_CNT_W{dom_hot_s0[i]}} & regs_d_line_max[i*LINE_CNT_W+:LINE_CNT_W]);
+            cur_way_mask = cur_way_mask | ({WAY_MASK_W{dom_hot_s0[i]}} & regs_d_way_mask[i*WAY_MASK_W+:WAY_MASK_W]);
+        end
+
+        cur_win_base = {ADDR_W{1'b0}};
+        cur_win_size = {ADDR_W{1'b0}};
+        for (i = 0; i < NUM_WINDOWS; i = i + 1) begin
+            cur_win_base = cur_win_base | ({ADDR_W{win_hot_s0[i]}} & regs_w_base[i*ADDR_W+:ADDR_W]);
+            cur_win_size = cur_win_size | ({ADDR_W{win_hot_s0[i]}} & regs_w_size[i*ADDR_W+:ADDR_W]);
+        end
+
+        cur_slot_base      = {ADDR_W{1'b0}};
+        cur_slot_rows      = {ROWS_W{1'b0}};
+        cur_slot_stride    = {STRIDE_W{1'b0}};
+        cur_slot_dim       = {DIM_W{1'b0}};
+        cur_slot_fmt       = {FMT_W{1'b0}};
+        cur_slot_cacheable = |(slot_hot_s0 & regs_s_cacheable);
+        cur_slot_valid     = |(slot_hot_s0 & regs_s_valid);
+        for (i = 0; i < NUM_SLOTS; i = i + 1) begin
+            cur_slot_base   = cur_slot_base | ({ADDR_W{slot_hot_s0[i]}} & regs_s_base[i*ADDR_W+:ADDR_W]);
+            cur_slot_rows   = cur_slot_rows | ({ROWS_W{slot_hot_s0[i]}} & regs_s_rows[i*ROWS_W+:ROWS_W]);
+            cur_slot_stride = cur_slot_stride | ({STRIDE_W{slot_hot_s0[i]}} & regs_s_stride[i*STRIDE_W+:STRIDE_W]);
+            cur_slot_dim    = cur_slot_dim | ({DIM_W{slot_hot_s0[i]}} & regs_s_dim[i*DIM_W+:DIM_W]);
+            cur_slot_fmt    = cur_slot_fmt | ({FMT_W{slot_hot_s0[i]}} & regs_s_fmt[i*FMT_W+:FMT_W]);
+        end
+
+        cur_ring      = {ADDR_W{1'b0}};
+        cur_cpl       = {ADDR_W{1'b0}};
+        cur_log2      = {RING_LOG2_W{1'b0}};
+        cur_domain    = {DOMAIN_W{1'b0}};
+        cur_oob_fault = |(queue_hot_s0 & regs_q_oob_fault);
+        cur_enable    = |(queue_hot_s0 & regs_q_enable);
+        cur_busy      = |(queue_hot_s0 & dfetch_q_busy);
+        cur_aborting  = |(queue_hot_s0 & queue_aborting);
+        cur_head      = {RING_PTR_W{1'b0}};
+        cur_tail      = {RING_PTR_W{1'b0}};
+        cur_cpl_count = {CPL_COUNT_W{1'b0}};
+        cur_status    = {IRQ_W{1'b0}};
+        cur_irq_en    = {IRQ_W{1'b0}};
+        cur_ring_end  = {END_W{1'b0}};
+        cur_cpl_end   = {END_W{1'b0}};
+        for (i = 0; i < NUM_QUEUES; i = i + 1) begin
+            cur_ring      = cur_ring | ({ADDR_W{queue_hot_s0[i]}} & regs_q_ring_base[i*ADDR_W+:ADDR_W]);
+            cur_cpl       = cur_cpl | ({ADDR_W{queue_hot_s0[i]}} & regs_q_cpl_base[i*ADDR_W+:ADDR_W]);
+            cur_log2      = cur_log2 | ({RING_LOG2_W{queue_hot_s0[i]}} & regs_q_log2size[i*RING_LOG2_W+:RING_LOG2_W]);
+            cur_domain    = cur_domain | ({DOMAIN_W{queue_hot_s0[i]}} & regs_q_domain[i*DOMAIN_W+:DOMAIN_W]);
+            cur_head      = cur_head | ({RING_PTR_W{queue_hot_s0[i]}} & dfetch_q_head[i*RING_PTR_W+:RING_PTR_W]);
+            cur_tail      = cur_tail | ({RING_PTR_W{queue_hot_s0[i]}} & regs_q_tail[i*RING_PTR_W+:RING_PTR_W]);
+            cur_cpl_count = cur_cpl_count | ({CPL_COUNT_W{queue_hot_s0[i]}} & cpl_count[i*CPL_COUNT_W+:CPL_COUNT_W]);
+            cur_status    = cur_status | ({IRQ_W{queue_hot_s0[i]}} & irq_status[i*IRQ_W+:IRQ_W]);
+            cur_irq_en    = cur_irq_en | ({IRQ_W{queue_hot_s0[i]}} & irq_enable[i*IRQ_W+:IRQ_W]);
+            cur_ring_end  = cur_ring_end | ({END_W{queue_hot_s0[i]}} & ring_end[i*END_W+:END_W]);
+            cur_cpl_end   = cur_cpl_end | ({END_W{queue_hot_s0[i]}} & cpl_end[i*END_W+:END_W]);
+        end
+    end
+
+    // Windows of the addressed queue's domain
+    reg [2*ADDR_W-1:0] cur_qwin_base;
+    reg [2*END_W-1:0]  cur_qwin_end;
+    reg                qdom_hot;
+
+    always @* begin
+        cur_qwin_base = {2 * ADDR_W{1'b0}};
+        cur_qwin_end  = {2 * END_W{1'b0}};
+        for (i = 0; i < NUM_DOMAINS; i = i + 1) begin
+            qdom_hot      = cur_domain == i[DOMAIN_W-1:0];
+            cur_qwin_base = cur_qwin_base | ({2 * ADDR_W{qdom_hot}} & regs_w_base[i*2*ADDR_W+:2*ADDR_W]);
+            cur_qwin_end  = cur_qwin_end | ({2 * END_W{qdom_hot}} & win_end[i*2*END_W+:2*END_W]);
+        end
+    end
 
     // Read data
     reg [APB_DATA_W-1:0] read_s0;
@@ -317,25 +442,25 @@ module emp_regs_apb (
             SEL_LOG_COOKIE_HI: read_s0 = log_cookie[COOKIE_W-1:APB_DATA_W];
             SEL_LOG_DETAIL_LO: read_s0 = log_detail[APB_DATA_W-1:0];
             SEL_LOG_DETAIL_HI: read_s0 = log_detail[DETAIL_W-1:APB_DATA_W];
-            SEL_WEIGHT:        read_s0[WEIGHT_W-1:0] = regs_d_weight[dom_s0*WEIGHT_W +: WEIGHT_W];
-            SEL_TAG_RSV:       read_s0[TAG_CNT_W-1:0] = regs_d_tag_rsv[dom_s0*TAG_CNT_W +: TAG_CNT_W];
-            SEL_TAG_MAX:       read_s0[TAG_CNT_W-1:0] = regs_d_tag_max[dom_s0*TAG_CNT_W +: TAG_CNT_W];
-            SEL_LINE_RSV:      read_s0[LINE_CNT_W-1:0] = regs_d_line_rsv[dom_s0*LINE_CNT_W +: LINE_CNT_W];
-            SEL_LINE_MAX:      read_s0[LINE_CNT_W-1:0] = regs_d_line_max[dom_s0*LINE_CNT_W +: LINE_CNT_W];
-            SEL_WAY_MASK:      read_s0[WAY_MASK_W-1:0] = regs_d_way_mask[dom_s0*WAY_MASK_W +: WAY_MASK_W];
+            SEL_WEIGHT:        read_s0[WEIGHT_W-1:0] = cur_weight;
+            SEL_TAG_RSV:       read_s0[TAG_CNT_W-1:0] = cur_tag_rsv;
+            SEL_TAG_MAX:       read_s0[TAG_CNT_W-1:0] = cur_tag_max;
+            SEL_LINE_RSV:      read_s0[LINE_CNT_W-1:0] = cur_line_rsv;
+            SEL_LINE_MAX:      read_s0[LINE_CNT_W-1:0] = cur_line_max;
+            SEL_WAY_MASK:      read_s0[WAY_MASK_W-1:0] = cur_way_mask;
             SEL_WIN_BASE_LO:   read_s0 = cur_win_base[APB_DATA_W-1:0];
             SEL_WIN_BASE_HI:   read_s0[HALF_W-1:0] = cur_win_base[ADDR_W-1:APB_DATA_W];
             SEL_WIN_SIZE_LO:   read_s0 = cur_win_size[APB_DATA_W-1:0];
             SEL_WIN_SIZE_HI:   read_s0[HALF_W-1:0] = cur_win_size[ADDR_W-1:APB_DATA_W];
             SEL_SLOT_BASE_LO:  read_s0 = cur_slot_base[APB_DATA_W-1:0];
             SEL_SLOT_BASE_HI:  read_s0[HALF_W-1:0] = cur_slot_base[ADDR_W-1:APB_DATA_W];
-            SEL_SLOT_ROWS:     read_s0 = regs_s_rows[slot_s0*ROWS_W +: ROWS_W];
-            SEL_SLOT_STRIDE:   read_s0[STRIDE_W-1:0] = regs_s_stride[slot_s0*STRIDE_W +: STRIDE_W];
+            SEL_SLOT_ROWS:     read_s0 = cur_slot_rows;
+            SEL_SLOT_STRIDE:   read_s0[STRIDE_W-1:0] = cur_slot_stride;
             SEL_SLOT_CFG: begin
-                read_s0[SLOT_CFG_DIM_LSB +: DIM_W] = regs_s_dim[slot_s0*DIM_W +: DIM_W];
-                read_s0[SLOT_CFG_FMT_LSB +: FMT_W] = regs_s_fmt[slot_s0*FMT_W +: FMT_W];
-                read_s0[SLOT_CFG_CACHE_BIT]        = regs_s_cacheable[slot_s0];
-                read_s0[SLOT_CFG_VALID_BIT]        = regs_s_valid[slot_s0];
+                read_s0[SLOT_CFG_DIM_LSB +: DIM_W] = cur_slot_dim;
+                read_s0[SLOT_CFG_FMT_LSB +: FMT_W] = cur_slot_fmt;
+                read_s0[SLOT_CFG_CACHE_BIT]        = cur_slot_cacheable;
+                read_s0[SLOT_CFG_VALID_BIT]        = cur_slot_valid;
             end
             SEL_RING_LO:       read_s0 = cur_ring[APB_DATA_W-1:0];
             SEL_RING_HI:       read_s0[HALF_W-1:0] = cur_ring[ADDR_W-1:APB_DATA_W];
@@ -344,16 +469,16 @@ module emp_regs_apb (
             SEL_QCFG: begin
                 read_s0[QCFG_LOG2_LSB +: RING_LOG2_W] = cur_log2;
                 read_s0[QCFG_DOMAIN_LSB +: DOMAIN_W]  = cur_domain;
-                read_s0[QCFG_OOB_FAULT_BIT]           = regs_q_oob_fault[queue_s0];
+                read_s0[QCFG_OOB_FAULT_BIT]           = cur_oob_fault;
             end
-            SEL_QCTRL:         read_s0[QCTRL_ENABLE_BIT] = regs_q_enable[queue_s0];
+            SEL_QCTRL:         read_s0[QCTRL_ENABLE_BIT] = cur_enable;
             SEL_QSTATUS: begin
-                read_s0[QSTATUS_BUSY_BIT]     = dfetch_q_busy[queue_s0];
-                read_s0[QSTATUS_ABORTING_BIT] = queue_aborting[queue_s0];
+                read_s0[QSTATUS_BUSY_BIT]     = cur_busy;
+                read_s0[QSTATUS_ABORTING_BIT] = cur_aborting;
             end
-            SEL_HEAD:          read_s0[RING_PTR_W-1:0] = dfetch_q_head[queue_s0*RING_PTR_W +: RING_PTR_W];
-            SEL_TAIL:          read_s0[RING_PTR_W-1:0] = regs_q_tail[queue_s0*RING_PTR_W +: RING_PTR_W];
-            SEL_CPL_COUNT:     read_s0 = cpl_count[queue_s0*CPL_COUNT_W +: CPL_COUNT_W];
+            SEL_HEAD:          read_s0[RING_PTR_W-1:0] = cur_head;
+            SEL_TAIL:          read_s0[RING_PTR_W-1:0] = cur_tail;
+            SEL_CPL_COUNT:     read_s0 = cur_cpl_count;
             SEL_IRQ_STATUS:    read_s0[IRQ_W-1:0] = cur_status;
             SEL_IRQ_ENABLE:    read_s0[IRQ_W-1:0] = cur_irq_en;
             SEL_CACHE_INVAL:   read_s0[NUM_SLOTS-1:0] = cache_s_inval_pending | regs_s_inval;
@@ -397,10 +522,10 @@ module emp_regs_apb (
     always @(posedge clk) begin
         access_s1       <= apb_psel && apb_penable;
         sel_s1          <= sel_s0;
-        dom_s1          <= dom_s0;
-        win_s1          <= win_s0;
-        slot_s1         <= slot_s0;
-        queue_s1        <= queue_s0;
+        dom_hot_s1      <= dom_hot_s0;
+        win_hot_s1      <= win_hot_s0;
+        slot_hot_s1     <= slot_hot_s0;
+        queue_hot_s1    <= queue_hot_s0;
         write_s1        <= apb_pwrite;
         priv_s1         <= apb_pprot[0];
         read_s1         <= read_s0;
@@ -412,14 +537,14 @@ module emp_regs_apb (
         ring_s1         <= cur_ring;
         cpl_s1          <= cur_cpl;
         log2_s1         <= cur_log2;
-        qwin_base_s1    <= regs_w_base[cur_domain*2*ADDR_W +: 2*ADDR_W];
-        qwin_end_s1     <= win_end[cur_domain*2*END_W +: 2*END_W];
+        qwin_base_s1    <= cur_qwin_base;
+        qwin_end_s1     <= cur_qwin_end;
         slot_base_s1    <= cur_slot_base;
-        slot_rows_s1    <= regs_s_rows[slot_s0*ROWS_W +: ROWS_W];
-        slot_stride_s1  <= regs_s_stride[slot_s0*STRIDE_W +: STRIDE_W];
-        ring_end_s1     <= ring_end[queue_s0*END_W +: END_W];
-        cpl_end_s1      <= cpl_end[queue_s0*END_W +: END_W];
-        tag_others_s1   <= tag_rsv_total - {{DOMAIN_W{1'b0}}, regs_d_tag_rsv[dom_s0*TAG_CNT_W +: TAG_CNT_W]};
-        line_others_s1  <= line_rsv_total - {{DOMAIN_W{1'b0}}, regs_d_line_rsv[dom_s0*LINE_CNT_W +: LINE_CNT_W]};
+        slot_rows_s1    <= cur_slot_rows;
+        slot_stride_s1  <= cur_slot_stride;
+        ring_end_s1     <= cur_ring_end;
+        cpl_end_s1      <= cur_cpl_end;
+        tag_others_s1   <= tag_rsv_total - {{DOMAIN_W{1'b0}}, cur_tag_rsv};
+        line_others_s1  <= line_rsv_total - {{DOMAIN_W{1'b0}}, cur_line_rsv};
     end
 endmodule
