@@ -327,7 +327,11 @@ Units
 emp_regs
    APB slave and the register map of the interface specification, with all
    refusal rules, the interrupt logic and the 16-entry error log. The setup
-   phase (decode, read data, PSTRB merge) sits in emp_regs_apb. A SLOT_CFG
+   phase (decode, read data, PSTRB merge) sits in emp_regs_apb. It also
+   decodes the domain, window, slot and queue of the address into one-hot
+   vectors, which it registers for the access phase. Every per-entry field is
+   read through an AND-OR over such a vector and written under its own
+   enable, so no select shifts a whole register vector by an index. A SLOT_CFG
    write takes one wait state for its extent check. The first access cycle
    registers the two halves of rows times stride, the low half with base plus
    row bytes less one stride added in, and the second adds the two and
@@ -1151,5 +1155,9 @@ variable-index reads, 10,000 bits of variable-offset writes and 644,000 bits of
 
 Since these figures were taken, emp_idx_buf keeps its entries in a ring with
 one decoded write per entry behind a registered head, which removes most of
-the per-entry multiplexers. Decoded write enables in place of variable-offset
-selects would do the same for the register arrays of emp_regs.
+the per-entry multiplexers. emp_regs now reads its register arrays through an
+AND-OR over a decoded index and writes each entry under its own enable. With
+``make synth SYNTH_TOP=emp_regs NUM_CORES=2`` on a shared machine this took
+the unit from 93,633 to 81,737 cells (5b6c8aa and 7ece071), with 64 more
+flops for the registered one-hot indices, and the flow's Yosys step from 500 s
+to 197 s of CPU time.

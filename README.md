@@ -133,7 +133,7 @@ the commit whose RTL was synthesized.
 
 | Unit | Cells | RAM macros | Flops | WNS (ps) | Register to register (ps) | Levels | Synthesis time | Command | Version |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- | --- |
-| emp_regs | 93,633 | 0 | 13,683 | +497.5 | +1,404.4 | 26 | 8.0 min | `make synth SYNTH_TOP=emp_regs` | 1a53010 |
+| emp_regs | 81,737 | 0 | 13,747 | +442.7 | +1,441.8 | 29 | 10.0 min | `make synth SYNTH_TOP=emp_regs NUM_CORES=2` | 7ece071 |
 | emp_abort | 255 | 0 | 64 | +1,621.1 | +2,281.5 | 3 | 0.6 min | `make synth SYNTH_TOP=emp_abort` | 32518d4 |
 | emp_dfetch | 36,446 | 12 | 3,015 | +322.9 | +947.7 | 24 | 3.3 min | `make synth SYNTH_TOP=emp_dfetch` | 9062021 |
 | emp_sched | 57,097 | 0 | 5,117 | +528.0 | +1,216.6 | 28 | 3.8 min | `make synth SYNTH_TOP=emp_sched` | 1a53010 |
@@ -148,9 +148,11 @@ the commit whose RTL was synthesized.
 | emp_fp32_add | 2,244 | 0 | 211 | +1,013.4 | +1,340.2 | 29 | 0.7 min | `make synth SYNTH_TOP=emp_fp32_add` | 32518d4 |
 | emp_fp32_recip | 9,118 | 0 | 1,826 | +1,230.3 | +1,885.3 | 18 | 1.0 min | `make synth SYNTH_TOP=emp_fp32_recip` | 32518d4 |
 
-Every unit and core meets the clock on its own. emp_regs and emp_sched have
-not changed since their runs. The rows of emp_idx and emp_deq come from the
-versions before their ready outputs lost the reset gate (929bf50).
+Every unit and core meets the clock on its own. emp_sched has not changed
+since its run. emp_regs had 93,633 cells before its register arrays got
+decoded write enables and indexed reads (5b6c8aa, the same command). The rows
+of emp_idx and emp_deq come from the versions before their ready outputs lost
+the reset gate (929bf50).
 
 emp_idx and emp_deq are synthesized with `SYNTH_HIERARCHICAL=1`, because
 their flat runs did not finish. The flat emp_idx run was stopped after 50
