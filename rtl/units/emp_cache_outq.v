@@ -146,6 +146,7 @@ module emp_cache_outq (
         if (!rst_n) begin
             cache_wr_valid        <= 1'b0;
             cache_tag_free_valid  <= 1'b0;
+            cache_tag_free_domain <= {DOMAIN_W{1'b0}};
         end else begin
             if (load) begin
                 cache_wr_valid <= 1'b1;
@@ -153,6 +154,9 @@ module emp_cache_outq (
                 cache_wr_valid <= 1'b0;
             end
             cache_tag_free_valid <= take;
+            if (take) begin
+                cache_tag_free_domain <= out_domain;
+            end
         end
     end
 
@@ -160,9 +164,6 @@ module emp_cache_outq (
         if (load) begin
             out_domain <= grant_domain;
             {cache_wr_line, cache_wr_row, cache_wr_err} <= meta[rd_entry*META_W +: META_W];
-        end
-        if (take) begin
-            cache_tag_free_domain <= out_domain;
         end
     end
 

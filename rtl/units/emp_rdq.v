@@ -314,12 +314,16 @@ module emp_rdq (
             rdq_stage_valid    <= 1'b0;
             rdq_rob_valid      <= 1'b0;
             rdq_tag_free_valid <= 1'b0;
+            rdq_tag_free_domain <= {DOMAIN_W{1'b0}};
         end else begin
             axi_rready         <= 1'b1;
             rdq_desc_valid     <= beat && (beat_class == CLASS_DESC);
             rdq_stage_valid    <= beat && (beat_class == CLASS_STAGE);
             rdq_rob_valid      <= beat && (beat_class == CLASS_ROB);
             rdq_tag_free_valid <= pop;
+            if (beat) begin
+                rdq_tag_free_domain <= axi_rid[AXI_ID_W-1:AXI_SUB_W];
+            end
         end
     end
 
@@ -331,7 +335,6 @@ module emp_rdq (
             rdq_stage_line      <= beat_line;
             rdq_rob_tag         <= beat_tag;
             rdq_rob_last        <= axi_rlast;
-            rdq_tag_free_domain <= axi_rid[AXI_ID_W-1:AXI_SUB_W];
             free_tag            <= beat_tag;
         end
     end
