@@ -6,6 +6,7 @@ rtl/common/emp_ram_1rw.v
 rtl/common/emp_ram_1r1w.v
 rtl/common/emp_fp32_add.v
 rtl/common/emp_fp32_mul.v
+rtl/common/emp_i8f32_mul.v
 rtl/common/emp_fp32_recip.v
 rtl/units/emp_regs_log.v
 rtl/units/emp_regs_apb.v

@@ -1,4 +1,4 @@
-// Vector harness for the FP32 adder, multiplier and reciprocal cores
+// Vector harness for the FP32 adder, multiplier, INT8 scale multiplier and reciprocal cores
 module tb_fp_cores;
 
   parameter int RECIP_LATENCY = 28;
@@ -23,6 +23,9 @@ module tb_fp_cores;
   logic [31:0] mul_a_vec[$];
   logic [31:0] mul_b_vec[$];
   logic [31:0] mul_want_vec[$];
+  logic [7:0]  i8mul_q_vec[$];
+  logic [31:0] i8mul_b_vec[$];
+  logic [31:0] i8mul_want_vec[$];
   logic [23:0] recip_len_vec[$];
   logic [31:0] recip_want_vec[$];
 
@@ -60,6 +63,23 @@ module tb_fp_cores;
       .prod     (mul_prod)
   );
 
+  // INT8 scale multiplier
+  logic        i8mul_in_valid;
+  logic [7:0]  i8mul_q;
+  logic [31:0] i8mul_b;
+  wire         i8mul_out_valid;
+  wire  [31:0] i8mul_prod;
+
+  emp_i8f32_mul u_i8mul (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (i8mul_in_valid),
+      .q        (i8mul_q),
+      .b        (i8mul_b),
+      .out_valid(i8mul_out_valid),
+      .prod     (i8mul_prod)
+  );
+
   // Reciprocal
   logic        recip_in_valid;
   logic [23:0] recip_len;
@@ -80,15 +100,19 @@ module tb_fp_cores;
   // Scoreboard state
   int add_next;
   int mul_next;
+  int i8mul_next;
   int recip_next;
   int add_pending[$];
   int mul_pending[$];
+  int i8mul_pending[$];
   int recip_pending[$];
   logic [MAX_LATENCY-1:0] add_history;
   logic [MAX_LATENCY-1:0] mul_history;
+  logic [MAX_LATENCY-1:0] i8mul_history;
   logic [MAX_LATENCY-1:0] recip_history;
   int add_checked;
   int mul_checked;
+  int i8mul_checked;
   int recip_checked;
   int cycle;
   int reset_at[2];
@@ -118,6 +142,15 @@ module tb_fp_cores;
     end
     $fclose(fd);
 
+    fd = $fopen({dir, "/fp_i8mul.hex"}, "r");
+    if (fd == 0) $fatal(1, "cannot open %s/fp_i8mul.hex", dir);
+    while ($fscanf(fd, "%h %h %h", x, y, z) == 3) begin
+      i8mul_q_vec.push_back(x[7:0]);
+      i8mul_b_vec.push_back(y);
+      i8mul_want_vec.push_back(z);
+    end
+    $fclose(fd);
+
     fd = $fopen({dir, "/fp_recip.hex"}, "r");
     if (fd == 0) $fatal(1, "cannot open %s/fp_recip.hex", dir);
     while ($fscanf(fd, "%h %h", x, z) == 2) begin
@@ -126,7 +159,7 @@ module tb_fp_cores;
     end
     $fclose(fd);
 
-    if (add_a_vec.size() == 0 || mul_a_vec.size() == 0 || recip_len_vec.size() == 0)
+    if (add_a_vec.size() == 0 || mul_a_vec.size() == 0 || i8mul_q_vec.size() == 0 || recip_len_vec.size() == 0)
       $fatal(1, "empty vector file");
   endtask
 
@@ -145,12 +178,15 @@ module tb_fp_cores;
 
     add_next      = 0;
     mul_next      = 0;
+    i8mul_next    = 0;
     recip_next    = 0;
     add_checked   = 0;
     mul_checked   = 0;
+    i8mul_checked = 0;
     recip_checked = 0;
     add_history   = '0;
     mul_history   = '0;
+    i8mul_history = '0;
     recip_history = '0;
     cycle         = 0;
     reset_count   = 0;
@@ -159,11 +195,14 @@ module tb_fp_cores;
 
     add_in_valid   = 1'b0;
     mul_in_valid   = 1'b0;
+    i8mul_in_valid = 1'b0;
     recip_in_valid = 1'b0;
     add_a          = '0;
     add_b          = '0;
     mul_a          = '0;
     mul_b          = '0;
+    i8mul_q        = '0;
+    i8mul_b        = '0;
     recip_len      = '0;
     rst_n          = 1'b1;
 
@@ -182,19 +221,22 @@ module tb_fp_cores;
     if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: %0d cycles", cycle);
 
     if (!rst_n) begin
-      if (add_out_valid || mul_out_valid || recip_out_valid)
-        $fatal(1, "out_valid high in reset (add %b mul %b recip %b)", add_out_valid, mul_out_valid,
-               recip_out_valid);
+      if (add_out_valid || mul_out_valid || i8mul_out_valid || recip_out_valid)
+        $fatal(1, "out_valid high in reset (add %b mul %b i8mul %b recip %b)", add_out_valid, mul_out_valid,
+               i8mul_out_valid, recip_out_valid);
 
       // Rewind so the vectors lost in flight are issued again
       if (add_pending.size() != 0) add_next = add_pending[0];
       if (mul_pending.size() != 0) mul_next = mul_pending[0];
+      if (i8mul_pending.size() != 0) i8mul_next = i8mul_pending[0];
       if (recip_pending.size() != 0) recip_next = recip_pending[0];
       add_pending.delete();
       mul_pending.delete();
+      i8mul_pending.delete();
       recip_pending.delete();
       add_history   = '0;
       mul_history   = '0;
+      i8mul_history = '0;
       recip_history = '0;
     end else begin
       // Adder
@@ -227,6 +269,21 @@ module tb_fp_cores;
       mul_history = {mul_history[MAX_LATENCY-2:0], mul_in_valid};
       if (mul_in_valid) mul_pending.push_back(mul_next - 1);
 
+      // INT8 scale multiplier
+      if (i8mul_out_valid !== i8mul_history[MUL_LATENCY-1])
+        $fatal(1, "INT8 multiplier out_valid %b, expected %b at cycle %0d", i8mul_out_valid,
+               i8mul_history[MUL_LATENCY-1], cycle);
+      if (i8mul_out_valid) begin
+        int i;
+        i = i8mul_pending.pop_front();
+        if (i8mul_prod !== i8mul_want_vec[i])
+          $fatal(1, "INT8 multiplier %0d * %08h gave %08h, expected %08h", $signed(i8mul_q_vec[i]), i8mul_b_vec[i],
+                 i8mul_prod, i8mul_want_vec[i]);
+        i8mul_checked++;
+      end
+      i8mul_history = {i8mul_history[MAX_LATENCY-2:0], i8mul_in_valid};
+      if (i8mul_in_valid) i8mul_pending.push_back(i8mul_next - 1);
+
       // Reciprocal
       if (recip_out_valid !== recip_history[RECIP_LATENCY-1])
         $fatal(1, "reciprocal out_valid %b, expected %b at cycle %0d", recip_out_valid,
@@ -249,11 +306,13 @@ module tb_fp_cores;
       reset_count++;
       add_in_valid <= 1'b0;
       mul_in_valid <= 1'b0;
+      i8mul_in_valid <= 1'b0;
       recip_in_valid <= 1'b0;
     end else if (!rst_n) begin
       if ($urandom_range(RESET_CYCLES) == 0) rst_n <= 1'b1;
       add_in_valid <= 1'b0;
       mul_in_valid <= 1'b0;
+      i8mul_in_valid <= 1'b0;
       recip_in_valid <= 1'b0;
     end else begin
       // Next inputs, with idle cycles and junk operands between
@@ -261,9 +320,12 @@ module tb_fp_cores;
       add_b <= $urandom();
       mul_a <= $urandom();
       mul_b <= $urandom();
+      i8mul_q <= 8'($urandom());
+      i8mul_b <= $urandom();
       recip_len <= 24'($urandom());
       add_in_valid <= 1'b0;
       mul_in_valid <= 1'b0;
+      i8mul_in_valid <= 1'b0;
       recip_in_valid <= 1'b0;
       if (add_next < add_a_vec.size() && issue_now()) begin
         add_a <= add_a_vec[add_next];
@@ -277,6 +339,12 @@ module tb_fp_cores;
         mul_in_valid <= 1'b1;
         mul_next++;
       end
+      if (i8mul_next < i8mul_q_vec.size() && issue_now()) begin
+        i8mul_q <= i8mul_q_vec[i8mul_next];
+        i8mul_b <= i8mul_b_vec[i8mul_next];
+        i8mul_in_valid <= 1'b1;
+        i8mul_next++;
+      end
       if (recip_next < recip_len_vec.size() && issue_now()) begin
         recip_len <= recip_len_vec[recip_next];
         recip_in_valid <= 1'b1;
@@ -285,9 +353,9 @@ module tb_fp_cores;
     end
 
     if (rst_n && add_checked == add_a_vec.size() && mul_checked == mul_a_vec.size() &&
-        recip_checked == recip_len_vec.size()) begin
-      $display("checked %0d additions, %0d multiplications, %0d reciprocals, %0d resets", add_checked,
-               mul_checked, recip_checked, reset_count);
+        i8mul_checked == i8mul_q_vec.size() && recip_checked == recip_len_vec.size()) begin
+      $display("checked %0d additions, %0d multiplications, %0d INT8 scalings, %0d reciprocals, %0d resets",
+               add_checked, mul_checked, i8mul_checked, recip_checked, reset_count);
       $display("TEST PASSED");
       $finish;
     end

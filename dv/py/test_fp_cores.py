@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Checks the FP32 adder, multiplier and reciprocal cores against SoftFloat."""
+"""Checks the FP32 adder, multiplier, INT8 scale multiplier and reciprocal cores against SoftFloat."""
 
 import os
 import random
@@ -11,7 +11,7 @@ import softfloatpy as sf
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 BUILD = os.path.join(ROOT, os.environ.get("BUILD", "build"), "v1")
-CORES = ["emp_fp32_add", "emp_fp32_mul", "emp_fp32_recip"]
+CORES = ["emp_fp32_add", "emp_fp32_mul", "emp_i8f32_mul", "emp_fp32_recip"]
 HARNESS = os.path.join(ROOT, "dv", "fpcheck", "tb_fp_cores.sv")
 QNAN = 0x7FC00000
 MAX_LEN = (1 << 24) - 1
@@ -51,6 +51,11 @@ def add_ref(a, b):
 
 def mul_ref(a, b):
     return to_bits(sf.f32_mul(to_f32(a), to_f32(b)))
+
+
+def i8mul_ref(q, b):
+    signed = q - 256 if q >= 128 else q
+    return to_bits(sf.f32_mul(sf.i32_to_f32(sf.Int32.from_int(signed)), to_f32(b)))
 
 
 def recip_ref(length):
@@ -138,6 +143,22 @@ def mul_operands(rng):
     return pairs
 
 
+def i8mul_scales(rng):
+    """Scales that every q is multiplied by."""
+    scales = list(CORNERS)
+    # Every exponent, so each q meets the overflow edge and the subnormal range
+    scales += [pack(rng.getrandbits(1), exponent, rng.getrandbits(23)) for exponent in range(255)]
+    scales += [pack(rng.getrandbits(1), exponent, 0x7FFFFF) for exponent in range(244, 255)]
+    # Subnormals with the leading one at every position
+    scales += [pack(rng.getrandbits(1), 0, (1 << k) | rng.getrandbits(k)) for k in range(23)]
+    # Trailing zeros make the dropped bits of q * b a tie for some q
+    for zeros in range(8):
+        for _ in range(6):
+            mantissa = ((rng.getrandbits(23) >> zeros) | 1) << zeros
+            scales.append(pack(rng.getrandbits(1), rng.choice([1, 2, 100, 127, 200, 247, 248]), mantissa))
+    return scales
+
+
 def recip_lengths(rng):
     lengths = list(range(1, 4097))
     lengths += [1 << k for k in range(13, 24)]
@@ -161,6 +182,12 @@ def write_vectors():
         for a, b in pairs:
             handle.write("%08x %08x %08x\n" % (a, b, mul_ref(a, b)))
         counts["mul"] = len(pairs)
+    with open(os.path.join(BUILD, "fp_i8mul.hex"), "w") as handle:
+        scales = i8mul_scales(rng)
+        for b in scales:
+            for q in range(256):
+                handle.write("%02x %08x %08x\n" % (q, b, i8mul_ref(q, b)))
+        counts["i8mul"] = 256 * len(scales)
     with open(os.path.join(BUILD, "fp_recip.hex"), "w") as handle:
         lengths = recip_lengths(rng)
         for n in lengths:
@@ -184,6 +211,13 @@ def self_check():
         (mul_ref(0x80000000, 0x3F800000), 0x80000000),
         (mul_ref(0x00800000, 0x3F000000), 0x00400000),
         (mul_ref(0x40400000, 0x3EAAAAAB), 0x3F800000),
+        (i8mul_ref(0x00, 0xBF800000), 0x80000000),    # 0 times a negative scale is -0
+        (i8mul_ref(0xFF, 0x00000000), 0x80000000),
+        (i8mul_ref(0x00, 0x7F800000), QNAN),
+        (i8mul_ref(0x80, 0x7F000000), 0xFF800000),    # -128 * 2^127 overflows
+        (i8mul_ref(0x03, 0x00000001), 0x00000003),
+        (i8mul_ref(0x03, 0x3F800001), 0x40400002),    # 3 + 3 * 2^-23 ties to even
+        (i8mul_ref(0x05, 0x7FC00001), QNAN),
         (recip_ref(1), 0x3F800000),
         (recip_ref(3), 0x3EAAAAAB),
         (recip_ref(MAX_LEN), 0x33800001),
@@ -210,13 +244,13 @@ def main():
     self_check()
     counts = write_vectors()
     latency = recip_latency()
-    print("vectors: %d additions, %d multiplications, %d reciprocals; reciprocal latency %d" %
-          (counts["add"], counts["mul"], counts["recip"], latency))
+    print("vectors: %d additions, %d multiplications, %d INT8 scalings, %d reciprocals; reciprocal latency %d" %
+          (counts["add"], counts["mul"], counts["i8mul"], counts["recip"], latency))
 
     mdir = os.path.join(BUILD, "fpcheck")
     build = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",
              "-Irtl/include", "-y", "rtl/common", "--x-assign", "unique", "--x-initial", "unique",
-             "-j", str(os.cpu_count() or 1), "-CFLAGS", "-O1", "-GRECIP_LATENCY=%d" % latency,
+             "-j", os.environ.get("JOBS", str(os.cpu_count() or 1)), "-CFLAGS", "-O1", "-GRECIP_LATENCY=%d" % latency,
              "--top-module", "tb_fp_cores", "-Mdir", mdir, "-o", "Vtb", HARNESS] + \
             [os.path.join("rtl", "common", c + ".v") for c in CORES]
     result = subprocess.run(build, cwd=ROOT, capture_output=True, text=True)

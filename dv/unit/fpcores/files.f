@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/common/emp_fp32_add.v
 rtl/common/emp_fp32_mul.v
+rtl/common/emp_i8f32_mul.v
 rtl/common/emp_fp32_recip.v
 dv/unit/fpcores/tb_fpcores.sv

@@ -1,4 +1,4 @@
-// FP32 add, multiply and reciprocal cores against double-precision references.
+// FP32 add, multiply, INT8 scale and reciprocal cores against double-precision references.
 module tb_fpcores;
 
   localparam int ADD_LAT = 4;
@@ -18,9 +18,11 @@ module tb_fpcores;
   logic [23:0] op_len;
   logic        add_valid;
   logic        mul_valid;
+  logic        i8mul_valid;
   logic        recip_valid;
   logic [31:0] add_sum;
   logic [31:0] mul_prod;
+  logic [31:0] i8mul_prod;
   logic [31:0] recip_out;
 
   emp_fp32_add u_add (
@@ -41,6 +43,17 @@ module tb_fpcores;
       .b        (op_b),
       .out_valid(mul_valid),
       .prod     (mul_prod)
+  );
+
+  // The INT8 scale core takes the low byte of a as q
+  emp_i8f32_mul u_i8mul (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (in_valid),
+      .q        (op_a[7:0]),
+      .b        (op_b),
+      .out_valid(i8mul_valid),
+      .prod     (i8mul_prod)
   );
 
   emp_fp32_recip #(
@@ -119,6 +132,14 @@ module tb_fpcores;
     return to_fp32(to_real(a) * to_real(b));
   endfunction
 
+  // q times b is exact in a double, so one rounding to binary32 is RN(q * b)
+  function automatic logic [31:0] ref_i8mul(logic [7:0] q, logic [31:0] b);
+    if (is_nan(b)) return QNAN;
+    if (is_inf(b) && q == 0) return QNAN;
+    if (is_inf(b)) return {q[7] ^ b[31], 31'h7F80_0000};
+    return to_fp32(real'($signed(q)) * to_real(b));
+  endfunction
+
   function automatic logic [31:0] ref_recip(logic [23:0] n);
     return to_fp32(1.0 / real'(n));
   endfunction
@@ -171,10 +192,12 @@ module tb_fpcores;
 
   stim_t  add_expect[$];
   stim_t  mul_expect[$];
+  stim_t  i8mul_expect[$];
   stim_t  recip_expect[$];
   longint cycle = 0;
   int     checked_add = 0;
   int     checked_mul = 0;
+  int     checked_i8mul = 0;
   int     checked_recip = 0;
 
   always @(posedge clk) begin
@@ -205,6 +228,16 @@ module tb_fpcores;
         if (mul_prod !== want) $fatal(1, "mul %h * %h: got %h want %h", s.a, s.b, mul_prod, want);
         checked_mul++;
       end
+      if (i8mul_valid) begin
+        stim_t s;
+        logic [31:0] want;
+        if (i8mul_expect.size() == 0) $fatal(1, "i8mul: unexpected out_valid");
+        s = i8mul_expect.pop_front();
+        want = ref_i8mul(s.a[7:0], s.b);
+        if (cycle != s.cycle + MUL_LAT) $fatal(1, "i8mul: latency %0d", cycle - s.cycle);
+        if (i8mul_prod !== want) $fatal(1, "i8mul %0d * %h: got %h want %h", $signed(s.a[7:0]), s.b, i8mul_prod, want);
+        checked_i8mul++;
+      end
       if (recip_valid) begin
         stim_t s;
         logic [31:0] want;
@@ -231,6 +264,7 @@ module tb_fpcores;
     s.cycle = cycle;
     add_expect.push_back(s);
     mul_expect.push_back(s);
+    i8mul_expect.push_back(s);
     if (n != 0) recip_expect.push_back(s);
     @(posedge clk);
     #1 in_valid = 1'b0;
@@ -247,7 +281,8 @@ module tb_fpcores;
   endtask
 
   task automatic drain();
-    wait (add_expect.size() == 0 && mul_expect.size() == 0 && recip_expect.size() == 0);
+    wait (add_expect.size() == 0 && mul_expect.size() == 0 && i8mul_expect.size() == 0 &&
+          recip_expect.size() == 0);
   endtask
 
   initial begin
@@ -281,6 +316,14 @@ module tb_fpcores;
     idle(40);
     drain();
 
+    // Every q against every corner and against random scales
+    for (int q = 0; q < 256; q++) begin
+      foreach (corners[j]) drive(32'(q), corners[j], 24'(q + j + 1));
+      repeat (8) drive(32'(q), pick_operand($urandom), 24'(q + 1));
+    end
+    idle(40);
+    drain();
+
     // Every length from 1 to 4096
     for (int n = 1; n <= 4096; n++) begin
       drive(pick_operand($urandom), pick_operand($urandom), 24'(n));
@@ -301,6 +344,7 @@ module tb_fpcores;
         rst_n = 1'b0;
         add_expect.delete();
         mul_expect.delete();
+        i8mul_expect.delete();
         recip_expect.delete();
         idle(3);
         @(negedge clk);
@@ -310,8 +354,10 @@ module tb_fpcores;
     idle(40);
     drain();
 
-    if (checked_add < NUM_RANDOM / 2 || checked_recip < NUM_RANDOM / 2) $fatal(1, "too few results checked");
-    $display("checked add %0d mul %0d recip %0d", checked_add, checked_mul, checked_recip);
+    if (checked_add < NUM_RANDOM / 2 || checked_i8mul < NUM_RANDOM / 2 || checked_recip < NUM_RANDOM / 2)
+      $fatal(1, "too few results checked");
+    $display("checked add %0d mul %0d i8mul %0d recip %0d", checked_add, checked_mul, checked_i8mul,
+             checked_recip);
     $display("TEST PASSED");
     $finish;
   end
