@@ -13,7 +13,12 @@ module emp_deq_chk (
     buf_used,
     buf_done,
     alloc,
-    exit_valid
+    exit_valid,
+    running,
+    skid_valid,
+    skid_data,
+    skid_meta,
+    hold_free
 );
 
   `include "emp_defs.vh"
@@ -35,6 +40,11 @@ module emp_deq_chk (
   input logic [BUF_CNT_W-1:0] buf_done;
   input logic alloc;
   input logic exit_valid;
+  input logic running;
+  input logic skid_valid;
+  input logic [LINE_BITS-1:0] skid_data;
+  input logic [RM_W-1:0] skid_meta;
+  input logic hold_free;
 
   logic [KIND_W-1:0] out_kind;
   logic [DIM_W-1:0]  out_dim;
@@ -42,6 +52,17 @@ module emp_deq_chk (
 
   assign out_kind = deq_chunk_meta[RM_KIND_LSB +: KIND_W];
   assign out_dim  = deq_chunk_meta[RM_DIM_LSB +: DIM_W];
+
+  // Ready comes from the skid entry alone, and a skid line waits until the hold stage takes it
+  a_ready_skid:   assert property (@(posedge clk) disable iff (!rst_n)
+                                   deq_line_ready == (running && !skid_valid));
+  a_skid_fill:    assert property (@(posedge clk) disable iff (!rst_n)
+                                   (rob_line_valid && deq_line_ready && !hold_free) |=> skid_valid);
+  a_skid_hold:    assert property (@(posedge clk) disable iff (!rst_n)
+                                   (skid_valid && !hold_free) |=>
+                                   (skid_valid && $stable({skid_data, skid_meta})));
+  a_skid_drain:   assert property (@(posedge clk) disable iff (!rst_n)
+                                   (skid_valid && hold_free) |=> !skid_valid);
 
   // Chunks hold while waiting
   a_chunk_hold:   assert property (@(posedge clk) disable iff (!rst_n)
@@ -91,5 +112,10 @@ bind emp_deq emp_deq_chk u_deq_chk (
     .buf_used        (buf_used),
     .buf_done        (buf_done),
     .alloc           (alloc),
-    .exit_valid      (exit_valid)
+    .exit_valid      (exit_valid),
+    .running         (running),
+    .skid_valid      (skid_valid),
+    .skid_data       (skid_data),
+    .skid_meta       (skid_meta),
+    .hold_free       (hold_free)
 );

@@ -5,6 +5,7 @@
 // multiply, add and multiply pipeline that applies the INT8 scale and bias and
 // the weight, with identity operands where a step does not apply. The cores
 // cannot stall, so a chunk enters only when the output buffer has a slot.
+// Lines come in through a one-line skid entry, so deq_line_ready is a flop.
 module emp_deq (
     clk,
     rst_n,
@@ -57,7 +58,8 @@ module emp_deq (
     localparam SIDE_W = RM_W + CHUNK_ID_W + 1 + LANE_CNT_W;
     localparam MUL_LATENCY = 3;
     localparam ADD_LATENCY = 4;
-    localparam INT8_ZERO_BITS = 16;
+    localparam INT8_W = 8;
+    localparam [INT8_W-1:0] INT8_ONE = 8'd1;
 
     localparam [FP_W-1:0] FP32_ONE = 32'h3F80_0000;
     localparam [FP_W-1:0] FP32_NEG_ZERO = 32'h8000_0000;
@@ -108,32 +110,40 @@ module emp_deq (
         end
     endfunction
 
-    function [FP_W-1:0] int8_to_fp32;
-        input [7:0] q;
-        reg   [7:0]  mag;
-        reg   [2:0]  lead;
-        reg   [22:0] frac;
-        integer      k;
-        begin
-            mag = q[7] ? (~q + 8'd1) : q;
-            lead = 3'd0;
-            for (k = 0; k < 8; k = k + 1) begin
-                if (mag[k]) begin
-                    lead = k[2:0];
-                end
-            end
-            frac = {15'd0, mag} << (5'd23 - {2'd0, lead});
-            if (mag == 8'd0) begin
-                int8_to_fp32 = {FP_W{1'b0}};
-            end else begin
-                int8_to_fp32 = {q[7], 8'd127 + {5'd0, lead}, frac};
-            end
+    // Input skid entry
+    // emp_rob pops its output queue with deq_line_ready in the same cycle, so
+    // we drive it from flops. A line taken while the hold stage is busy waits
+    // in the skid entry, and ready stays low until the entry moves on.
+    reg                    running;
+    reg                    skid_valid;
+    reg  [LINE_BITS-1:0]   skid_data;
+    reg  [RM_W-1:0]        skid_meta;
+    reg                    skid_first;
+    reg                    skid_last;
+    reg                    skid_sb;
+
+    wire                   in_take = rob_line_valid && deq_line_ready;
+    wire                   line_valid = skid_valid || rob_line_valid;
+    wire [LINE_BITS-1:0]   line_data = skid_valid ? skid_data : rob_line_data;
+    wire [RM_W-1:0]        line_meta = skid_valid ? skid_meta : rob_line_meta;
+    wire                   line_first = skid_valid ? skid_first : rob_line_first;
+    wire                   line_last = skid_valid ? skid_last : rob_line_last;
+    wire                   line_sb = skid_valid ? skid_sb : rob_line_sb;
+
+    assign deq_line_ready = running && !skid_valid;
+
+    always @(posedge clk) begin
+        if (in_take) begin
+            skid_data  <= rob_line_data;
+            skid_meta  <= rob_line_meta;
+            skid_first <= rob_line_first;
+            skid_last  <= rob_line_last;
+            skid_sb    <= rob_line_sb;
         end
-    endfunction
+    end
 
     // Line hold and row context
 
-    reg                    running;
     reg                    hold_valid;
     reg  [LINE_BITS-1:0]   hold_data;
     reg  [RM_W-1:0]        hold_meta;
@@ -156,14 +166,15 @@ module emp_deq (
     reg  [FP_W-1:0]        row_bias;
     reg  [FP_W-1:0]        row_weight;
 
-    wire                   line_take = rob_line_valid && deq_line_ready;
+    wire                   hold_free;
+    wire                   line_take = line_valid && hold_free;
 
     // Row parameters from the first line's meta
-    wire [KIND_W-1:0]      in_kind = rob_line_meta[RM_KIND_LSB +: KIND_W];
-    wire [FMT_W-1:0]       in_fmt = rob_line_meta[RM_FMT_LSB +: FMT_W];
-    wire [DIM_W-1:0]       in_dim = rob_line_meta[RM_DIM_LSB +: DIM_W];
-    wire [SKIP_W-1:0]      in_skip = rob_line_meta[RM_SKIP_LSB +: SKIP_W];
-    wire                   in_wsum = (rob_line_meta[RM_MODE_LSB +: MODE_W] == MODE_WSUM);
+    wire [KIND_W-1:0]      in_kind = line_meta[RM_KIND_LSB +: KIND_W];
+    wire [FMT_W-1:0]       in_fmt = line_meta[RM_FMT_LSB +: FMT_W];
+    wire [DIM_W-1:0]       in_dim = line_meta[RM_DIM_LSB +: DIM_W];
+    wire [SKIP_W-1:0]      in_skip = line_meta[RM_SKIP_LSB +: SKIP_W];
+    wire                   in_wsum = (line_meta[RM_MODE_LSB +: MODE_W] == MODE_WSUM);
     wire [DIM_W+1:0]       in_data_bytes = (in_fmt == FMT_FP32) ? {in_dim, 2'b00} :
                                            (in_fmt == FMT_INT8) ? {2'b00, in_dim} : {1'b0, in_dim, 1'b0};
 
@@ -173,7 +184,7 @@ module emp_deq (
     wire [2*FP_W-1:0]      in_sb_word = sb_pair[{1'b0, in_sb_byte, 3'b000} +: 2*FP_W];
 
     always @(posedge clk) begin
-        if (line_take && rob_line_first && !rob_line_sb) begin
+        if (line_take && line_first && !line_sb) begin
             row_kind    <= in_kind;
             row_fmt     <= in_fmt;
             row_dim     <= in_dim;
@@ -182,20 +193,20 @@ module emp_deq (
             row_chunks  <= in_dim[DIM_W-1:CHUNK_SHIFT] + (in_dim[CHUNK_SHIFT-1:0] != 0);
             row_scale   <= in_sb_word[FP_W-1:0];
             row_bias    <= in_sb_word[2*FP_W-1:FP_W];
-            row_weight  <= in_wsum ? rob_line_meta[RM_WEIGHT_LSB +: FP_W] : FP32_ONE;
+            row_weight  <= in_wsum ? line_meta[RM_WEIGHT_LSB +: FP_W] : FP32_ONE;
         end
-        if (line_take && rob_line_sb) begin
+        if (line_take && line_sb) begin
             if (sb_seen) begin
-                sb_hi <= rob_line_data;
+                sb_hi <= line_data;
             end else begin
-                sb_lo <= rob_line_data;
+                sb_lo <= line_data;
             end
         end
         if (line_take) begin
-            hold_data <= rob_line_data;
-            hold_meta <= rob_line_meta;
-            hold_last <= rob_line_last;
-            hold_sb   <= rob_line_sb;
+            hold_data <= line_data;
+            hold_meta <= line_meta;
+            hold_last <= line_last;
+            hold_sb   <= line_sb;
         end
     end
 
@@ -256,26 +267,28 @@ module emp_deq (
     wire                   alloc = op_go && op_emits;
     wire                   hold_done = hold_valid && ((ops_total == 5'd0) || (op_go && op_final));
 
-    assign deq_line_ready = running && (!hold_valid || hold_done);
+    assign hold_free = running && (!hold_valid || hold_done);
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
             running    <= 1'b0;
+            skid_valid <= 1'b0;
             hold_valid <= 1'b0;
             sb_seen    <= 1'b0;
             line_index <= {ROW_LINES_W{1'b0}};
             op_count   <= {OPS_W{1'b0}};
         end else begin
-            running <= 1'b1;
+            running    <= 1'b1;
+            skid_valid <= (skid_valid || in_take) && !hold_free;
             if (line_take) begin
                 hold_valid <= 1'b1;
             end else if (hold_done) begin
                 hold_valid <= 1'b0;
             end
             if (line_take) begin
-                sb_seen <= rob_line_sb;
-                if (!rob_line_sb) begin
-                    line_index <= rob_line_first ? {ROW_LINES_W{1'b0}} : line_index + 1'b1;
+                sb_seen <= line_sb;
+                if (!line_sb) begin
+                    line_index <= line_first ? {ROW_LINES_W{1'b0}} : line_index + 1'b1;
                 end
             end
             if (hold_done) begin
@@ -325,7 +338,7 @@ module emp_deq (
                     case (row_fmt)
                         FMT_FP16: x_lanes[i*FP_W +: FP_W] <= widen_fp16(window[i*16 +: 16]);
                         FMT_BF16: x_lanes[i*FP_W +: FP_W] <= widen_bf16(window[i*16 +: 16]);
-                        FMT_INT8: x_lanes[i*FP_W +: FP_W] <= int8_to_fp32(window[(op_sub ? LANES * 8 : 0) + i*8 +: 8]);
+                        FMT_INT8: x_lanes[i*FP_W +: FP_W] <= {{(FP_W-INT8_W){1'b0}}, window[(op_sub ? LANES * 8 : 0) + i*8 +: 8]};
                         default: begin
                             if ((i >= HALF_LANES) == op_window[0]) begin
                                 x_lanes[i*FP_W+:FP_W] <= window[(i%HALF_LANES)*FP_W+:FP_W];
@@ -365,17 +378,15 @@ module emp_deq (
         for (g = 0; g < LANES; g = g + 1) begin : g_lane
             wire [FP_W-1:0] lane_x = x_lanes[g*FP_W +: FP_W];
 
-            // An INT8 value has at most eight significant bits. We give it to
-            // the multiplier with the low 16 fraction bits tied to zero, so
-            // synthesis trims the array, and other formats multiply 1.0 by x.
-            wire [FP_W-1:0] scale_a = x_int8 ? {lane_x[FP_W-1:INT8_ZERO_BITS], {INT8_ZERO_BITS{1'b0}}} : FP32_ONE;
-            wire [FP_W-1:0] scale_b = x_int8 ? x_scale : lane_x;
+            // Other formats multiply x by 1, which also makes every NaN canonical
+            wire [INT8_W-1:0] scale_q = x_int8 ? lane_x[INT8_W-1:0] : INT8_ONE;
+            wire [FP_W-1:0]   scale_b = x_int8 ? x_scale : lane_x;
 
-            emp_fp32_mul u_scale (
+            emp_i8f32_mul u_scale (
                 .clk      (clk),
                 .rst_n    (rst_n),
                 .in_valid (x_valid),
-                .a        (scale_a),
+                .q        (scale_q),
                 .b        (scale_b),
                 .out_valid(scaled_valid[g]),
                 .prod     (scaled[g*FP_W+:FP_W])
