@@ -1,7 +1,7 @@
 // Signed 8-bit integer times binary32 in three stages, round to nearest even,
-// subnormals kept. Stage 1 forms the exact 32-bit product of |q| and the
-// 24-bit significand, stage 2 counts its leading zeros and works out the
-// exponent, and stage 3 shifts the product into place, rounds once and packs.
+// subnormals kept. Stage 1 forms the exact 31-bit product of |q| and the
+// 24-bit significand, stage 2 finds the leading one and shifts the product
+// right by up to seven places, and stage 3 rounds once and packs.
 module emp_i8f32_mul (
     input  wire        clk,
     input  wire        rst_n,
@@ -18,14 +18,13 @@ module emp_i8f32_mul (
     localparam EXP_W = 8;
     localparam FRAC_W = 23;
     localparam MANT_W = 24;
-    localparam PROD_W = 32;
-    localparam SCALE_W = 10;
+    localparam PROD_W = 31;
+    localparam TOP_W = PROD_W - MANT_W + 1;
+    localparam OFFSET_W = 3;
     localparam SHIFT_W = 6;
-    localparam ROUND_W = PROD_W - MANT_W;
+    localparam ALIGN_W = PROD_W + TOP_W;
     localparam [EXP_W-1:0] EXP_MAX = {EXP_W{1'b1}};
     localparam [FP_W-1:0] POS_INF = {1'b0, EXP_MAX, {FRAC_W{1'b0}}};
-    // Biased exponent of the result is b_exp + EXP_OFFSET - leading zeros
-    localparam [SCALE_W-1:0] EXP_OFFSET = 10'd8;
 
     // Valid chain
     reg valid_s1;
@@ -74,52 +73,53 @@ module emp_i8f32_mul (
         zero_s1    <= b_zero || q_zero;
     end
 
-    // Leading zeros and exponent
-    reg [SHIFT_W-1:0] lead_zeros;
+    // Leading one and alignment
+    // |q| is 1 to 128, so the product of a normal b has its leading one in
+    // bits 23 to 30 and we find it among those eight bits only. A product
+    // whose leading one lies lower comes from a subnormal b, and then the
+    // result is subnormal and exact, so it is taken as it is.
+    wire [TOP_W-1:0]       product_top = product_s1[PROD_W-1:MANT_W-1];
+
+    reg [OFFSET_W-1:0] lead_offset;
     integer i;
     always @(*) begin
-        lead_zeros = PROD_W[SHIFT_W-1:0];
-        for (i = 0; i < PROD_W; i = i + 1) begin
-            if (product_s1[i]) begin
-                lead_zeros = PROD_W[SHIFT_W-1:0] - 1'b1 - i[SHIFT_W-1:0];
+        lead_offset = {OFFSET_W{1'b0}};
+        for (i = 1; i < TOP_W; i = i + 1) begin
+            if (product_top[i]) begin
+                lead_offset = i[OFFSET_W-1:0];
             end
         end
     end
 
-    wire [SCALE_W-1:0] exp_base = {{(SCALE_W-EXP_W){1'b0}}, exp_s1} + EXP_OFFSET;
-    wire [SCALE_W-1:0] exp_norm = exp_base - {{(SCALE_W-SHIFT_W){1'b0}}, lead_zeros};
-    wire               is_normal = !exp_norm[SCALE_W-1] && (exp_norm != {SCALE_W{1'b0}});
-
-    // A subnormal result is a multiple of the smallest subnormal, because q is
-    // an integer and b is a multiple of it. So it is exact, and we only shift
-    // left by exp_base - 1 to put that multiple in the fraction field.
-    wire [SHIFT_W-1:0] sub_left = exp_base[SHIFT_W-1:0] - 1'b1;
-    wire [SHIFT_W-1:0] left_amount = is_normal ? lead_zeros : sub_left;
+    wire [SHIFT_W-1:0]     align_shift = {{(SHIFT_W-OFFSET_W){1'b0}}, lead_offset};
+    wire [ALIGN_W-1:0]     align_source = {product_s1, {TOP_W{1'b0}}};
+    wire [MANT_W+TOP_W-1:0] aligned = align_source[align_shift+:MANT_W+TOP_W];
+    wire                   implicit_one = aligned[MANT_W+TOP_W-1];
+    wire [EXP_W:0]         exp_sum = {1'b0, exp_s1} + {{(EXP_W + 1 - OFFSET_W) {1'b0}}, lead_offset};
 
     reg               sign_s2;
     reg [EXP_W:0]     exp_field_s2;
-    reg [PROD_W-1:0]  product_s2;
-    reg [SHIFT_W-1:0] left_amount_s2;
+    reg [FRAC_W-1:0]  frac_s2;
+    reg               round_bit_s2;
+    reg               sticky_s2;
     reg               nan_s2;
     reg               inf_s2;
     reg               zero_s2;
 
     always @(posedge clk) begin
-        sign_s2        <= sign_s1;
-        exp_field_s2   <= is_normal ? exp_norm[EXP_W:0] : {(EXP_W + 1) {1'b0}};
-        product_s2     <= product_s1;
-        left_amount_s2 <= left_amount;
-        nan_s2         <= nan_s1;
-        inf_s2         <= inf_s1;
-        zero_s2        <= zero_s1;
+        sign_s2      <= sign_s1;
+        exp_field_s2 <= implicit_one ? exp_sum : {(EXP_W + 1) {1'b0}};
+        frac_s2      <= aligned[TOP_W +: FRAC_W];
+        round_bit_s2 <= aligned[TOP_W-1];
+        sticky_s2    <= |aligned[TOP_W-2:0];
+        nan_s2       <= nan_s1;
+        inf_s2       <= inf_s1;
+        zero_s2      <= zero_s1;
     end
 
-    // Normalize, then round to nearest even. The carry may reach the exponent or infinity.
-    wire [PROD_W-1:0] norm = product_s2 << left_amount_s2;
-    wire              round_bit = norm[ROUND_W-1];
-    wire              sticky = |norm[ROUND_W-2:0];
-    wire              round_up = round_bit && (sticky || norm[ROUND_W]);
-    wire [FP_W:0]     rounded = {exp_field_s2, norm[PROD_W-2:ROUND_W]} + {{FP_W{1'b0}}, round_up};
+    // Round to nearest even, the carry may reach the exponent or infinity
+    wire              round_up = round_bit_s2 && (sticky_s2 || frac_s2[0]);
+    wire [FP_W:0]     rounded = {exp_field_s2, frac_s2} + {{FP_W{1'b0}}, round_up};
     wire              overflow = (rounded >= {1'b0, POS_INF});
 
     reg [FP_W-1:0] prod_s3;
