@@ -1,6 +1,7 @@
 #!/usr/bin/env bash
-# Draws one-line faults for a unit and appends them to table.tsv.
+# Draws one-line faults for a unit or for one file and appends them to table.tsv.
 # Usage: draw.sh UNIT COUNT SEED TEST
+#        draw.sh FILE.v COUNT SEED TEST
 # Lines are drawn with shuf from the unit's RTL, half from control lines and
 # half from datapath lines, and each gets the first operator of the fixed list
 # that applies to it. Rows are only ever added.
@@ -17,14 +18,33 @@ operators=(
 )
 control_re='valid|ready|state|count|ptr|busy|stop|first|last|pop|push|grant|free|enable|head|tail|credit|turn|pending|done|full|empty'
 
+# A file draw skips a line whose text occurs more than once in the file,
+# because such a row could not follow its line through a later edit. It also
+# takes a net declared with an assignment (wire x = a & b;), which the unit
+# draw leaves out with the other declarations.
+if [[ "$unit" == *.v ]]; then
+  [ -f "$unit" ] || { echo "no file $unit"; exit 1; }
+  files=("$unit") one_file=1
+else
+  files=(rtl/units/emp_"$unit".v rtl/units/emp_"$unit"_*.v) one_file=0
+fi
+
 candidates() {  # class
-  for f in rtl/units/emp_"$unit".v rtl/units/emp_"$unit"_*.v; do
+  for f in "${files[@]}"; do
     [ -f "$f" ] || continue
-    awk -v f="$f" '
-      /^[ \t]*\/\// { next }
-      /assign|<=|=|if \(|case/ && !/localparam|parameter|input|output|wire |reg |`include|module|integer|for \(/ {
-        print f ":" NR ":" $0 }' "$f"
-  done | grep -E "$1"
+    awk -v f="$f" -v one_file="$one_file" '
+      { seen[$0]++; text[NR] = $0 }
+      END {
+        for (n = 1; n <= NR; n++) {
+          line = text[n]
+          if (line ~ /^[ \t]*\/\//) continue
+          if (one_file && seen[line] > 1) continue
+          declared = one_file && line ~ /^[ \t]*wire .*=/
+          if (declared || (line ~ /assign|<=|=|if \(|case/ && line !~ /localparam|parameter|input|output|wire |reg |`include|module|integer|for \(/))
+            print f ":" n ":" line
+        }
+      }' "$f"
+  done | grep -E "$1" || true
 }
 
 pick_op() {  # text -> prints "old<TAB>new" or nothing
@@ -46,12 +66,12 @@ pick_op() {  # text -> prints "old<TAB>new" or nothing
 last_id=$(cat "$table" doc/verification.rst | grep -oE '\bM[0-9]{2,}\b' | tr -d M | sort -n | tail -n 1)
 next_id=$((10#${last_id:-0} + 1))
 drawn=0
-for class in control data; do
-  [ "$class" = control ] && want=$(((count + 1) / 2)) || want=$((count / 2))
+draw_class() {  # class want -> sets got
+  local class=$1 want=$2 lines entry file rest line text op old new
   if [ "$class" = control ]; then
     lines=$(candidates "$control_re")
   else
-    lines=$(candidates '.' | grep -Ev "$control_re")
+    lines=$(candidates '.' | grep -Ev "$control_re" || true)
   fi
   got=0
   while IFS= read -r entry && [ "$got" -lt "$want" ]; do
@@ -63,5 +83,13 @@ for class in control data; do
     printf 'M%02d\t%s\t%s\t%s\t%s\t%s\t%s\n' "$next_id" "$file" "$line" "$class" "$test" "$old" "$new" >>"$table"
     next_id=$((next_id + 1)); got=$((got + 1)); drawn=$((drawn + 1))
   done < <(printf '%s\n' "$lines" | shuf --random-source=<(yes "$seed"))
-done
+}
+
+# A class with too few lines leaves its share to the other one. The second
+# control pass sees the same order and skips the lines it has drawn already.
+want=$(((count + 1) / 2))
+draw_class control "$want"
+want=$((count / 2 + want - got))
+draw_class data "$want"
+[ "$got" -lt "$want" ] && draw_class control $((want - got))
 echo "drew $drawn mutants for $unit"
