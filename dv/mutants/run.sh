@@ -32,18 +32,28 @@ text = open(path).read().split('\n')
 text[line - 1] = new
 open(path, 'w').write('\n'.join(text))
 PY
+
+  # Unit tests have a binary each, top-level tests share the top binary
+  local target
+  case $test in
+    unit-*) target=build/unit/${test#unit-}/Vtb ;;
+    top-*) target=build/top/Vtb_top ;;
+    *) echo "$id NOBUILD"; return ;;
+  esac
+  local start=$SECONDS
   mkdir -p "$dir/build/unit"
-  if ! (cd "$dir" && make -s BUILD=build "build/unit/${test#unit-}/Vtb" JOBS=1 >build.log 2>&1); then
-    echo "$id NOBUILD"; return
+  if ! (cd "$dir" && make -s BUILD=build "$target" JOBS=1 >build.log 2>&1); then
+    echo "$id NOBUILD $((SECONDS - start))"; return
   fi
-  (cd "$dir" && timeout 600 make -s BUILD=build "run-$test" JOBS=1 >run.log 2>&1)
+  (cd "$dir" && timeout 600 make -s BUILD=build RUN_ONLY=1 "run-$test" >run.log 2>&1)
   local status=$?
+  local took=$((SECONDS - start))
   if [ "$status" -eq 124 ]; then
-    echo "$id TIMEOUT"
+    echo "$id TIMEOUT $took"
   elif [ "$status" -eq 0 ] && grep -q '^TEST PASSED' "$dir/run.log"; then
-    echo "$id SURVIVED"
+    echo "$id SURVIVED $took"
   else
-    echo "$id KILLED"
+    echo "$id KILLED $took"
   fi
 }
 export -f run_one
@@ -56,9 +66,9 @@ grep '^M[0-9]' "$table" | while IFS=$'\t' read -r id file line class test old ne
 done | xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _ | sort >"$out/results.txt"
 
 killed=0; bad=0
-while read -r id verdict; do
+while read -r id verdict took; do
   case $verdict in
-    KILLED) killed=$((killed + 1)); echo "KILLED   $id" ;;
+    KILLED) killed=$((killed + 1)); echo "KILLED   $id (${took}s)" ;;
     SURVIVED)
       if grep -q "^$id"$'\t' dv/mutants/equivalent.tsv 2>/dev/null; then
         echo "EQUIV    $id (proved by prove.sh: $(grep "^$id"$'\t' dv/mutants/equivalent.tsv | cut -f2))"
