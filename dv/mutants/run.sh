@@ -19,7 +19,7 @@ run_one() {
   local id=$1 file=$2 line=$3 test=$4 old=$5 new=$6
   local dir="$out/$id"
   rm -rf "$dir"; mkdir -p "$dir"
-  cp -r rtl dv Makefile "$dir"/
+  cp -r rtl dv syn Makefile "$dir"/
   local current
   current=$(sed -n "${line}p" "$dir/$file")
   if [ "$current" != "$old" ]; then
@@ -43,11 +43,11 @@ PY
   local start=$SECONDS
   mkdir -p "$dir/build/unit"
   if ! (cd "$dir" && make -s BUILD=build "$target" JOBS=1 >build.log 2>&1); then
-    echo "$id NOBUILD $((SECONDS - start))"; return
+    echo "$id NOBUILD $((SECONDS - start)) $(cpu_seconds)"; return
   fi
   (cd "$dir" && timeout 600 make -s BUILD=build RUN_ONLY=1 "run-$test" >run.log 2>&1)
   local status=$?
-  local took=$((SECONDS - start))
+  local took="$((SECONDS - start)) $(cpu_seconds)"
   if [ "$status" -eq 124 ]; then
     echo "$id TIMEOUT $took"
   elif [ "$status" -eq 0 ] && grep -q '^TEST PASSED' "$dir/run.log"; then
@@ -56,7 +56,15 @@ PY
     echo "$id KILLED $took"
   fi
 }
-export -f run_one
+
+# User and system seconds of this shell's finished children
+cpu_seconds() {
+  times | tail -n 1 | awk '{
+    total = 0
+    for (i = 1; i <= 2; i++) { split($i, part, "m"); total += part[1] * 60 + part[2] }
+    printf "%d", total }'
+}
+export -f run_one cpu_seconds
 export out
 
 only=" $* "
@@ -66,9 +74,9 @@ grep '^M[0-9]' "$table" | while IFS=$'\t' read -r id file line class test old ne
 done | xargs -0 -n 6 -P "$jobs" bash -c 'run_one "$@"' _ | sort >"$out/results.txt"
 
 killed=0; bad=0
-while read -r id verdict took; do
+while read -r id verdict took cpu; do
   case $verdict in
-    KILLED) killed=$((killed + 1)); echo "KILLED   $id (${took}s)" ;;
+    KILLED) killed=$((killed + 1)); echo "KILLED   $id (${took}s, ${cpu}s CPU)" ;;
     SURVIVED)
       if grep -q "^$id"$'\t' dv/mutants/equivalent.tsv 2>/dev/null; then
         echo "EQUIV    $id (proved by prove.sh: $(grep "^$id"$'\t' dv/mutants/equivalent.tsv | cut -f2))"
