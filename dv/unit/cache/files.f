@@ -10,4 +10,5 @@ rtl/units/emp_cache_sweep.v
 rtl/units/emp_cache.v
 dv/checkers/emp_common_chk.sv
 dv/checkers/emp_cache_chk.sv
+dv/unit/cache/arb_hold_chk.sv
 dv/unit/cache/tb_cache.sv

@@ -1403,6 +1403,46 @@ module tb_cache;
     foreach (lines[i]) look_alone(6, 3, lines[i], OUT_FILL, "extent_end, lines swept with 20 rows again");
   endtask
 
+  // A sweep clears its own extent and nothing next to it. Two private slots
+  // are moved for the phase so that one table ends on the line below the
+  // swept extent and the other starts on the line after it.
+  task automatic phase_extent_outside();
+    longint unsigned lo;
+    longint unsigned hi;
+    longint unsigned swept[$];
+    longint unsigned none[$];
+    int sid;
+    int after_sid;
+    int before_sid;
+    begin_phase("extent_outside");
+    sid = slot_id(5, 3);
+    after_sid = slot_id(6, 1);
+    before_sid = slot_id(7, 1);
+    lo = slot_lbase(sid);
+    hi = lo + extent_lines(sid);
+    set_slot(after_sid, hi, 64, 64, 16, FMT_FP32);
+    set_slot(before_sid, lo - 16, 16, 64, 16, FMT_FP32);
+    rewrite(none, (1 << sid) | (1 << after_sid) | (1 << before_sid), -1, 0);
+    wait_done();
+
+    swept = '{lo + 1, hi - 2};
+    foreach (swept[i]) look_alone(5, 3, swept[i], OUT_FILL, "extent_outside, install inside");
+    look_alone(6, 1, hi, OUT_FILL, "extent_outside, install after");
+    look_alone(7, 1, lo - 1, OUT_FILL, "extent_outside, install before");
+    foreach (swept[i]) look_alone(5, 3, swept[i], OUT_WRITE, "extent_outside, hit inside");
+    look_alone(6, 1, hi, OUT_WRITE, "extent_outside, hit after");
+    look_alone(7, 1, lo - 1, OUT_WRITE, "extent_outside, hit before");
+
+    rewrite(swept, 1 << sid, -1, 0);
+    wait_done();
+    foreach (swept[i]) look_alone(5, 3, swept[i], OUT_FILL, "extent_outside, line inside swept");
+    look_alone(6, 1, hi, OUT_WRITE, "extent_outside, line after the extent kept");
+    look_alone(7, 1, lo - 1, OUT_WRITE, "extent_outside, line before the extent kept");
+
+    set_slot(after_sid, PRIV_LBASE + 6 * PRIV_LSTEP, 4096, 64, 16, FMT_FP32);
+    set_slot(before_sid, PRIV_LBASE + 7 * PRIV_LSTEP, 4096, 64, 16, FMT_FP32);
+  endtask
+
   // Reset in mid-traffic, a lookup right after it, and reset empties the cache
   task automatic phase_reset();
     longint unsigned x;
@@ -1690,6 +1730,7 @@ module tb_cache;
       "sweep_rerequest": phase_sweep_rerequest();
       "extent":        phase_extent();
       "extent_end":    phase_extent_end();
+      "extent_outside": phase_extent_outside();
       "reset":         phase_reset();
       default:         $fatal(1, "unknown test %s", name);
     endcase
@@ -1715,7 +1756,8 @@ module tb_cache;
     // The sweep bandwidth case runs last, so a failure there leaves the others checked
     phases = '{"mshr_full", "waiters", "mask_empty", "waymask", "lru", "hit_under_fill", "hit_fill", "merge_install",
                "inval_pending", "marked_mshr", "err_owner", "abort_alloc", "abort_waiter", "extent", "extent_end",
-               "wr_stall", "rr_domain", "tag_free", "sweep_rerequest", "random", "inval_fill", "reset", "sweep_load"};
+               "extent_outside", "wr_stall", "rr_domain", "tag_free", "sweep_rerequest", "random", "inval_fill", "reset",
+               "sweep_load"};
     if ($value$plusargs("TEST=%s", test_name)) begin
       phases = '{test_name};
     end
