@@ -76,6 +76,17 @@ mutants:
 formal:
 	BUILD=$(abspath $(BUILD)) FORMAL_JOBS=$(JOBS) bash dv/formal/run.sh
 
+# Every top-level test on eight seeds besides CI's, and the long random tests
+# on eight more (outside CI). init_states is left out, because it runs its own
+# 16 initial states whatever SEED says.
+REGRESS_SEEDS      ?= 2 3 4 5 6 7 8 9
+REGRESS_LONG_SEEDS ?= 10 11 12 13 14 15 16 17
+REGRESS_TESTS      := $(filter-out init_states,$(TOP_TESTS))
+
+.PHONY: regress
+regress:
+	BUILD=$(BUILD) JOBS=$(JOBS) bash dv/regress.sh "$(REGRESS_SEEDS)" "$(REGRESS_LONG_SEEDS)" $(REGRESS_TESTS)
+
 # Line and branch coverage of rtl/units and rtl/common over the unit and
 # top-level tests, and the cover points of dv/checkers/emp_cover.sv
 .PHONY: coverage
