@@ -380,3 +380,245 @@ bind emp_cache emp_cache_state_chk u_cache_state_chk (
     .cur_mshr    (u_mshr.cur_mshr),
     .cur_next    (u_mshr.cur_next)
 );
+
+// Answers, installs and tag returns as the formal proof states them
+module emp_cache_answer_chk (
+    clk,
+    rst_n,
+    regs_d_way_mask,
+    lookup_take,
+    rob_lookup_domain,
+    rob_lookup_laddr,
+    rob_lookup_line,
+    rob_lookup_row,
+    rd_take,
+    cache_rd_domain,
+    cache_rd_laddr,
+    cache_rd_line,
+    cache_rd_row,
+    cache_rd_fill,
+    cache_rd_mshr,
+    rob_fill_valid,
+    rob_fill_mshr,
+    rob_fill_err,
+    wr_take,
+    cache_wr_line,
+    cache_wr_row,
+    cache_tag_free_valid,
+    cache_tag_free_domain,
+    alloc_valid,
+    alloc_id,
+    s1_laddr,
+    s1_domain,
+    inst_done,
+    inst_laddr,
+    inst_we,
+    inst_mshr,
+    free_now,
+    free_mshr,
+    sweep_state,
+    walk_lo,
+    walk_hi
+);
+
+  `include "emp_defs.vh"
+
+  localparam [2:0] ST_BOUNDS = 3'd3;
+
+  input logic clk;
+  input logic rst_n;
+  input logic [NUM_DOMAINS*CACHE_WAYS-1:0] regs_d_way_mask;
+  input logic lookup_take;
+  input logic [DOMAIN_W-1:0] rob_lookup_domain;
+  input logic [LINE_ADDR_W-1:0] rob_lookup_laddr;
+  input logic [LINE_ID_W-1:0] rob_lookup_line;
+  input logic [LINE_ID_W-1:0] rob_lookup_row;
+  input logic rd_take;
+  input logic [DOMAIN_W-1:0] cache_rd_domain;
+  input logic [LINE_ADDR_W-1:0] cache_rd_laddr;
+  input logic [LINE_ID_W-1:0] cache_rd_line;
+  input logic [LINE_ID_W-1:0] cache_rd_row;
+  input logic cache_rd_fill;
+  input logic [MSHR_W-1:0] cache_rd_mshr;
+  input logic rob_fill_valid;
+  input logic [MSHR_W-1:0] rob_fill_mshr;
+  input logic rob_fill_err;
+  input logic wr_take;
+  input logic [LINE_ID_W-1:0] cache_wr_line;
+  input logic [LINE_ID_W-1:0] cache_wr_row;
+  input logic cache_tag_free_valid;
+  input logic [DOMAIN_W-1:0] cache_tag_free_domain;
+  input logic alloc_valid;
+  input logic [MSHR_W-1:0] alloc_id;
+  input logic [LINE_ADDR_W-1:0] s1_laddr;
+  input logic [DOMAIN_W-1:0] s1_domain;
+  input logic inst_done;
+  input logic [LINE_ADDR_W-1:0] inst_laddr;
+  input logic [CACHE_WAYS-1:0] inst_we;
+  input logic [MSHR_W-1:0] inst_mshr;
+  input logic free_now;
+  input logic [MSHR_W-1:0] free_mshr;
+  input logic [2:0] sweep_state;
+  input logic [LINE_ADDR_W-1:0] walk_lo;
+  input logic [ADDR_W-1:0] walk_hi;
+
+  // Open lookups per reorder line
+  logic [ROB_LINES-1:0] open;
+  logic [DOMAIN_W-1:0] line_domain[ROB_LINES];
+  logic [LINE_ADDR_W-1:0] line_laddr[ROB_LINES];
+  logic [LINE_ID_W-1:0] line_row[ROB_LINES];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      open <= '0;
+    end else begin
+      if (rd_take) open[cache_rd_line] <= 1'b0;
+      if (wr_take) open[cache_wr_line] <= 1'b0;
+      if (lookup_take) open[rob_lookup_line] <= 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (lookup_take) begin
+      line_domain[rob_lookup_line] <= rob_lookup_domain;
+      line_laddr[rob_lookup_line]  <= rob_lookup_laddr;
+      line_row[rob_lookup_line]    <= rob_lookup_row;
+    end
+  end
+
+  // Each lookup gets one read or one write, with its own line, row and domain
+  a_rd_answer:      assert property (@(posedge clk) disable iff (!rst_n)
+                                     rd_take |-> open[cache_rd_line] &&
+                                                 cache_rd_domain == line_domain[cache_rd_line] &&
+                                                 cache_rd_laddr == line_laddr[cache_rd_line] &&
+                                                 cache_rd_row == line_row[cache_rd_line]);
+  a_wr_answer:      assert property (@(posedge clk) disable iff (!rst_n)
+                                     wr_take |-> open[cache_wr_line] && cache_wr_row == line_row[cache_wr_line]);
+  a_one_answer:     assert property (@(posedge clk) disable iff (!rst_n)
+                                     !(rd_take && wr_take && cache_rd_line == cache_wr_line));
+
+  // Fill reads out and their beats
+  logic [NUM_MSHRS-1:0] fill_wait;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      fill_wait <= '0;
+    end else begin
+      if (rob_fill_valid) fill_wait[rob_fill_mshr] <= 1'b0;
+      if (rd_take && cache_rd_fill) fill_wait[cache_rd_mshr] <= 1'b1;
+    end
+  end
+
+  a_fill_read_once: assert property (@(posedge clk) disable iff (!rst_n)
+                                     (rd_take && cache_rd_fill) |-> !fill_wait[cache_rd_mshr]);
+
+  // Tag return for the domain of the line written
+  logic [DOMAIN_W-1:0] wr_taken_domain;
+
+  always_ff @(posedge clk) wr_taken_domain <= line_domain[cache_wr_line];
+
+  a_tag_owner:      assert property (@(posedge clk) disable iff (!rst_n)
+                                     cache_tag_free_valid |-> cache_tag_free_domain == wr_taken_domain);
+
+  // MSHRs held from allocation to free, and swept when the walk begins
+  logic walk_begin;
+  logic [NUM_MSHRS-1:0] held;
+  logic [NUM_MSHRS-1:0] filled;
+  logic [NUM_MSHRS-1:0] failed;
+  logic [NUM_MSHRS-1:0] swept;
+  logic [LINE_ADDR_W-1:0] held_laddr[NUM_MSHRS];
+  logic [DOMAIN_W-1:0] held_owner[NUM_MSHRS];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      walk_begin <= 1'b0;
+      held       <= '0;
+      filled     <= '0;
+      failed     <= '0;
+      swept      <= '0;
+    end else begin
+      walk_begin <= sweep_state == ST_BOUNDS;
+      for (int m = 0; m < NUM_MSHRS; m++) begin
+        if (walk_begin && held[m] && held_laddr[m] >= walk_lo &&
+            {{(ADDR_W - LINE_ADDR_W) {1'b0}}, held_laddr[m]} < walk_hi) begin
+          swept[m] <= 1'b1;
+        end
+      end
+      if (rob_fill_valid) begin
+        filled[rob_fill_mshr] <= 1'b1;
+        failed[rob_fill_mshr] <= rob_fill_err;
+      end
+      if (free_now) held[free_mshr] <= 1'b0;
+      if (alloc_valid) begin
+        held[alloc_id]   <= 1'b1;
+        filled[alloc_id] <= 1'b0;
+        failed[alloc_id] <= 1'b0;
+        swept[alloc_id]  <= 1'b0;
+      end
+    end
+  end
+
+  always_ff @(posedge clk) begin
+    if (alloc_valid) begin
+      held_laddr[alloc_id] <= s1_laddr;
+      held_owner[alloc_id] <= s1_domain;
+    end
+  end
+
+  logic [CACHE_WAYS-1:0] inst_allowed;
+
+  assign inst_allowed = regs_d_way_mask[held_owner[inst_mshr]*CACHE_WAYS+:CACHE_WAYS];
+
+  // An install is the error-free fill of a held, unswept MSHR of its line,
+  // into one way of the allocating domain's mask
+  a_alloc_unheld:   assert property (@(posedge clk) disable iff (!rst_n) alloc_valid |-> !held[alloc_id]);
+  a_install_fill:   assert property (@(posedge clk) disable iff (!rst_n)
+                                     inst_done |-> held[inst_mshr] && filled[inst_mshr] &&
+                                                   held_laddr[inst_mshr] == inst_laddr);
+  a_install_ok:     assert property (@(posedge clk) disable iff (!rst_n) inst_done |-> !failed[inst_mshr]);
+  a_install_swept:  assert property (@(posedge clk) disable iff (!rst_n) inst_done |-> !swept[inst_mshr]);
+  a_install_way:    assert property (@(posedge clk) disable iff (!rst_n)
+                                     inst_done |-> $onehot(inst_we) && (inst_we & ~inst_allowed) == '0);
+  a_free_held:      assert property (@(posedge clk) disable iff (!rst_n)
+                                     free_now |-> held[free_mshr] && filled[free_mshr]);
+
+endmodule
+
+bind emp_cache emp_cache_answer_chk u_cache_answer_chk (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .regs_d_way_mask      (regs_d_way_mask),
+    .lookup_take          (rob_lookup_valid && cache_lookup_ready),
+    .rob_lookup_domain    (rob_lookup_domain),
+    .rob_lookup_laddr     (rob_lookup_laddr),
+    .rob_lookup_line      (rob_lookup_line),
+    .rob_lookup_row       (rob_lookup_row),
+    .rd_take              (cache_rd_valid && rob_cache_rd_ready),
+    .cache_rd_domain      (cache_rd_domain),
+    .cache_rd_laddr       (cache_rd_laddr),
+    .cache_rd_line        (cache_rd_line),
+    .cache_rd_row         (cache_rd_row),
+    .cache_rd_fill        (cache_rd_fill),
+    .cache_rd_mshr        (cache_rd_mshr),
+    .rob_fill_valid       (rob_fill_valid),
+    .rob_fill_mshr        (rob_fill_mshr),
+    .rob_fill_err         (rob_fill_err),
+    .wr_take              (cache_wr_valid && rob_cache_wr_ready),
+    .cache_wr_line        (cache_wr_line),
+    .cache_wr_row         (cache_wr_row),
+    .cache_tag_free_valid (cache_tag_free_valid),
+    .cache_tag_free_domain(cache_tag_free_domain),
+    .alloc_valid          (alloc_valid),
+    .alloc_id             (alloc_id),
+    .s1_laddr             (s1_laddr),
+    .s1_domain            (s1_domain),
+    .inst_done            (inst_done),
+    .inst_laddr           (inst_laddr),
+    .inst_we              (u_lookup.inst_we),
+    .inst_mshr            (u_mshr.e1_mshr),
+    .free_now             (u_mshr.free_now),
+    .free_mshr            (u_mshr.e1_mshr),
+    .sweep_state          (u_sweep.state),
+    .walk_lo              (walk_lo),
+    .walk_hi              (walk_hi)
+);
