@@ -418,7 +418,13 @@ module emp_cache_answer_chk (
     free_mshr,
     sweep_state,
     walk_lo,
-    walk_hi
+    walk_hi,
+    s1_valid,
+    hold_valid,
+    read_count,
+    outq_reserved,
+    cache_wr_valid,
+    mshr_busy
 );
 
   `include "emp_defs.vh"
@@ -461,6 +467,12 @@ module emp_cache_answer_chk (
   input logic [2:0] sweep_state;
   input logic [LINE_ADDR_W-1:0] walk_lo;
   input logic [ADDR_W-1:0] walk_hi;
+  input logic s1_valid;
+  input logic hold_valid;
+  input logic [2:0] read_count;
+  input logic [NUM_DOMAINS*3-1:0] outq_reserved;
+  input logic cache_wr_valid;
+  input logic [NUM_MSHRS-1:0] mshr_busy;
 
   // Open lookups per reorder line
   logic [ROB_LINES-1:0] open;
@@ -496,6 +508,14 @@ module emp_cache_answer_chk (
                                      wr_take |-> open[cache_wr_line] && cache_wr_row == line_row[cache_wr_line]);
   a_one_answer:     assert property (@(posedge clk) disable iff (!rst_n)
                                      !(rd_take && wr_take && cache_rd_line == cache_wr_line));
+
+  // No lookup is left open once the cache holds none
+  logic holds_none;
+
+  assign holds_none = !s1_valid && !hold_valid && read_count == '0 && outq_reserved == '0 && !cache_wr_valid &&
+                      mshr_busy == '0;
+
+  a_none_left:      assert property (@(posedge clk) disable iff (!rst_n) holds_none |-> open == '0);
 
   // Fill reads out and their beats
   logic [NUM_MSHRS-1:0] fill_wait;
@@ -620,5 +640,11 @@ bind emp_cache emp_cache_answer_chk u_cache_answer_chk (
     .free_mshr            (u_mshr.e1_mshr),
     .sweep_state          (u_sweep.state),
     .walk_lo              (walk_lo),
-    .walk_hi              (walk_hi)
+    .walk_hi              (walk_hi),
+    .s1_valid             (u_lookup.s1_valid),
+    .hold_valid           (u_lookup.hold_valid),
+    .read_count           (rdq_count),
+    .outq_reserved        (u_outq.reserved),
+    .cache_wr_valid       (cache_wr_valid),
+    .mshr_busy            (u_mshr.busy)
 );
