@@ -129,6 +129,7 @@ module emp_sched_acct_chk #(
     input logic [ND-1:0]           grant_ctl,
     input logic [ND*6-1:0]         row_need,
     input logic [CNT_W-1:0]        used [ND],
+    input logic signed [CNT_W+1:0] room [ND],
     input logic [CNT_W-1:0]        left [ND],
     input logic [CNT_W-1:0]        free_count,
     input logic signed [CNT_W+1:0] pool
@@ -199,6 +200,29 @@ module emp_sched_acct_chk #(
       ($stable(cfg_max) && $stable(cfg_rsv)) |-> !over_max);
   a_reserved: assert property (@(posedge clk) disable iff (!rst_n)
       ($stable(cfg_rsv) && rsv_sum <= TOTAL && claim_sum > $past(claim_sum)) |-> (claim_sum <= TOTAL));
+
+  // Invariants of the unbounded proof. Room and reservation left follow the
+  // counts one cycle after a quota write, and the pool stays non-negative
+  // while the quotas do not change.
+  bit derived_ok;
+  bit fresh_ok;
+
+  always_comb begin
+    derived_ok = 1'b1;
+    fresh_ok   = (free_count == TOTAL) && (pool == '0);
+    for (int d = 0; d < ND; d++) begin
+      if (int'(room[d]) != int'(cfg_max[d*CNT_W+:CNT_W]) - int'(used[d])) derived_ok = 1'b0;
+      if (int'(left[d]) != ((cfg_rsv[d*CNT_W+:CNT_W] > used[d]) ? int'(cfg_rsv[d*CNT_W+:CNT_W]) - int'(used[d]) : 0))
+        derived_ok = 1'b0;
+      if (used[d] != '0 || left[d] != '0 || room[d] != '0) fresh_ok = 1'b0;
+    end
+  end
+
+  a_fresh: assert property (@(posedge clk) disable iff (!rst_n) !$past(rst_n) |-> fresh_ok);
+  a_derived: assert property (@(posedge clk) disable iff (!rst_n)
+      ($past(rst_n) && $stable(cfg_max) && $stable(cfg_rsv)) |-> derived_ok);
+  a_pool_min: assert property (@(posedge clk) disable iff (!rst_n)
+      ($past(rst_n) && $stable(cfg_max) && $stable(cfg_rsv) && $past(pool) >= 0) |-> pool >= 0);
 
 endmodule
 
@@ -275,6 +299,7 @@ bind emp_sched_acct emp_sched_acct_chk #(
     .grant_ctl   (grant_ctl),
     .row_need    (row_need),
     .used        (used),
+    .room        (room),
     .left        (left),
     .free_count  (free_count),
     .pool        (pool)
