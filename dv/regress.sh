@@ -34,18 +34,21 @@ run_one() {
 }
 export -f run_one
 
-# Runs, long tests first so they do not finish last alone
+# Runs seed by seed, so that a run cut short leaves whole seeds behind it. The
+# long tests of a seed go first, so they do not finish last alone.
 runs=()
-for test in "$@"; do
-  case $test in
-    stress_long_*) for seed in $seeds $long_seeds; do runs+=("$test $seed"); done ;;
-  esac
+for seed in $seeds; do
+  for test in "$@"; do
+    case $test in stress_long_*) runs+=("$test $seed") ;; esac
+  done
+  for test in "$@"; do
+    case $test in stress_long_*) ;; *) runs+=("$test $seed") ;; esac
+  done
 done
-for test in "$@"; do
-  case $test in
-    stress_long_*) ;;
-    *) for seed in $seeds; do runs+=("$test $seed"); done ;;
-  esac
+for seed in $long_seeds; do
+  for test in "$@"; do
+    case $test in stress_long_*) runs+=("$test $seed") ;; esac
+  done
 done
 printf '%s\n' "${runs[@]}" | xargs -P "$par" -L 1 bash -c 'run_one "$1" "$2" "$3" "$4"' _ "$build" "$out"
 
