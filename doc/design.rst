@@ -252,10 +252,23 @@ The cores are fixed-latency pipelines without back-pressure. ``out_valid`` is
      - ``clk``, ``rst_n``, ``in_valid``, ``a[31:0]``, ``b[31:0]``,
        ``out_valid``, ``prod[31:0]``
      - 3
+   * - ``emp_i8f32_mul``
+     - ``clk``, ``rst_n``, ``in_valid``, ``q[7:0]`` (signed), ``b[31:0]``,
+       ``out_valid``, ``prod[31:0]``
+     - 3
    * - ``emp_fp32_recip``
      - ``clk``, ``rst_n``, ``in_valid``, ``len[23:0]``, ``out_valid``,
        ``recip[31:0]``, the correctly rounded ``1 / len`` (len of 1 or more)
      - parameter ``LATENCY``, at most 28
+
+emp_i8f32_mul applies the INT8 scale. Because q has eight bits, the product
+of ``|q|`` and the 24-bit significand of ``b`` is exact in 32 bits, and the
+core rounds it once, so every result is ``RN(q * b)``, the same value that
+emp_fp32_mul gives for q widened to binary32. The special cases follow that
+rule: q = 0 times a negative scale gives -0, q = 0 times an infinity gives
+NaN, and a NaN scale gives 0x7FC00000. A subnormal result needs no rounding,
+because ``q * b`` is a whole multiple of the smallest subnormal whenever
+``b`` is finite, so the core only ever shifts left.
 
 Resource accounting
 -------------------
@@ -399,8 +412,16 @@ emp_cache
    buffer, replays, installs under the way masks, and the invalidation sweep.
 
 emp_deq
-   Realignment, widening, INT8 dequantization and the weight multiply. Chunks
-   wait for emp_red in a 16-entry output buffer whose RAM read register is the
+   Realignment, widening, INT8 dequantization and the weight multiply. Lines
+   enter through a one-line skid entry, so ``deq_line_ready`` is a flop and the
+   pop of emp_rob's output queue does not wait on the hold stage. At one line a
+   cycle the skid entry stays empty. When the hold stage keeps a line for a
+   second cycle (an INT8 window of two chunks, for example), the next line
+   waits in the skid entry and ready is low until the hold stage takes it, so
+   the hold stage never misses a cycle. Each chunk goes through an
+   emp_i8f32_mul for the scale (other formats multiply by q = 1), an
+   emp_fp32_add for the bias and an emp_fp32_mul for the weight. Chunks wait
+   for emp_red in a 16-entry output buffer whose RAM read register is the
    output stage, so an entry is read only when the output is empty or taken.
 
 emp_red
