@@ -252,8 +252,8 @@ for privilege.
 Freezing
 ~~~~~~~~
 
-A queue is *active* while its ENABLE bit is set or its BUSY bit is set. A
-domain is active while any queue assigned to it is active. These writes are
+A queue is *active* while its ENABLE, BUSY or ABORTING bit is set. A domain
+is active while any queue assigned to it is active. These writes are
 refused:
 
 * domain registers other than WEIGHT (tag and line quotas, way mask, windows
@@ -842,6 +842,8 @@ Where requests meet
      - The event wins.
    * - Log POP in the cycle a new entry arrives
      - Both take effect.
+   * - Log CLEAR in the cycle an entry is dropped
+     - The drop is counted, so OVERFLOW reads 1.
    * - Doorbell write while the queue is disabled
      - Accepted, and overwritten with zero by the next enable.
 
