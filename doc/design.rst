@@ -268,7 +268,10 @@ emp_fp32_mul gives for q widened to binary32. The special cases follow that
 rule: q = 0 times a negative scale gives -0, q = 0 times an infinity gives
 NaN, and a NaN scale gives 0x7FC00000. A subnormal result needs no rounding,
 because ``q * b`` is a whole multiple of the smallest subnormal whenever
-``b`` is finite, so the core only ever shifts left.
+``b`` is finite. The core therefore never normalizes to the left. It looks
+for the leading one in the top eight bits of the 31-bit product and shifts
+right by at most seven places. A product whose leading one lies lower, which
+only a subnormal ``b`` can give, is packed as it stands.
 
 Resource accounting
 -------------------
