@@ -138,7 +138,7 @@ Interfaces
      - One beat into one staging line, with its error flag.
    * - ``idx_row_*``, ``sched_row_pop``
      - idx, sched
-     - Head of each queue's row stream (registered). ``split`` is the line
+     - Head of each queue's row stream (from flops). ``split`` is the line
        count of the first burst (equal to ``nlines`` when the row does not
        cross 4 KB). A pop takes the head in the selection cycle.
    * - ``sched_ctl_*``
@@ -440,10 +440,13 @@ emp_wr
    or its record.
 
 Port headers. Every size and field width of the block is a localparam in
-``rtl/include/emp_defs.vh``. In Verilog-2005 a localparam is visible only after
-its declaration, so a unit whose ports use these widths lists its port names in
+``rtl/include``: ``emp_defs.vh`` for the whole block, ``emp_idx_defs.vh`` for
+the parts of emp_idx, and ``emp_regmap.vh`` and ``emp_regs_sel.vh`` for the
+register block. In Verilog-2005 a localparam is visible only after its
+declaration, so a unit whose ports use these widths lists its port names in
 the module header and declares them, with named widths, after the include. The
-common cells and emp_abort take their sizes as parameters and use ANSI headers.
+common cells, emp_abort, emp_sched_acct, emp_idx_buf, emp_regs_log and
+emp_wr_beatq take their sizes as parameters and use ANSI headers.
 
 RAMs
 ----
@@ -1384,4 +1387,7 @@ AND-OR over a decoded index and writes each entry under its own enable. With
 ``make synth SYNTH_TOP=emp_regs NUM_CORES=2`` on a shared machine this took
 the unit from 93,633 to 81,737 cells (5b6c8aa and 7ece071), with 64 more
 flops for the registered one-hot indices, and the flow's Yosys step from 500 s
-to 197 s of CPU time.
+to 197 s of CPU time. Two later changes are not in these figures. emp_deq
+applies the INT8 scale on 32 emp_i8f32_mul cores in place of 32 of its
+emp_fp32_mul cores, and the staging line addresses of emp_idx moved from flops
+into a RAM (see `Index streams`_).
