@@ -1387,7 +1387,9 @@ AND-OR over a decoded index and writes each entry under its own enable. With
 ``make synth SYNTH_TOP=emp_regs NUM_CORES=2`` on a shared machine this took
 the unit from 93,633 to 81,737 cells (5b6c8aa and 7ece071), with 64 more
 flops for the registered one-hot indices, and the flow's Yosys step from 500 s
-to 197 s of CPU time. Two later changes are not in these figures. emp_deq
+to 197 s of CPU time. Three later changes are not in these figures. emp_deq
 applies the INT8 scale on 32 emp_i8f32_mul cores in place of 32 of its
-emp_fp32_mul cores, and the staging line addresses of emp_idx moved from flops
-into a RAM (see `Index streams`_).
+emp_fp32_mul cores. The staging line addresses of emp_idx moved from flops
+into a RAM, and the row queues of emp_idx_out left emp_idx_buf for buffers of
+their own that shift a cycle after the pop (see `Index streams`_), so 48
+emp_idx_buf FIFOs remain.
