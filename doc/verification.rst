@@ -9,7 +9,9 @@ byte, completion record, register value and error log entry. Where the
 specification leaves an order free (completions and log entries of different
 queues, which bags an abort lets through), the testbench accepts any allowed
 order. NumPy with ml-dtypes cross-checks the model's numerics in the stated
-summation order, and SoftFloat checks the three arithmetic cores bit for bit.
+summation order (``dv/py/test_model_numpy.py``), and SoftFloat checks the
+adder, the multiplier, the INT8 scale multiplier and the reciprocal core bit
+for bit (``dv/py/test_fp_cores.py``).
 
 Every simulation runs on Verilator from random initial state, with the bound
 checkers in ``dv/checkers`` asserting the handshakes, FIFO rules and unit
@@ -204,7 +206,56 @@ Unit testbenches
 ----------------
 
 Every unit has its own testbench in ``dv/unit``, with expected values from a
-model inside the testbench. The scheduler and the reduction unit, the two
+model inside the testbench, and so do the shared FIFO, the arithmetic cores
+and the RAM wrappers. ``make test`` runs each bench as ``unit-<name>``.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 84
+
+   * - Bench
+     - What it checks
+   * - ``abort``
+     - emp_abort against a model of each queue that stays busy for a while
+       after its stop.
+   * - ``cache``
+     - emp_cache, with the bench in place of emp_rob, emp_rdq, emp_sched and
+       memory. Its cases are listed below.
+   * - ``deq``
+     - emp_deq against a binary32 model of every element.
+   * - ``dfetch``
+     - emp_dfetch with its rings in a memory model, a reference validator and
+       checks that jobs start in ring order.
+   * - ``fifo``
+     - emp_fifo against a queue model, with random pressure on both sides and
+       a reset in mid-traffic.
+   * - ``fpcores``
+     - emp_fp32_add, emp_fp32_mul, emp_i8f32_mul and emp_fp32_recip against
+       double-precision references.
+   * - ``idx``
+     - emp_idx with array reads answered by a reordering memory model and
+       its row streams checked against a model of the specification.
+   * - ``rammap``
+     - The RAM wrappers built from the kit's macro models against a reference
+       array, at every size the design uses and at the edges of the tiling
+       rules.
+   * - ``rdq``
+     - emp_rdq against an AXI slave model that reorders between IDs.
+   * - ``red``, ``red_domains``
+     - emp_red against a bag-level model of the pooling numerics, the second
+       with random traffic spread over all eight domains.
+   * - ``regs``
+     - emp_regs against a register model written from the interface
+       specification.
+   * - ``rob``
+     - emp_rob against a per-domain model of the row stream.
+   * - ``sched``
+     - emp_sched between models of the index heads, the read queue and the
+       reorder buffer, with tags and lines returned after random latencies.
+   * - ``wr``
+     - emp_wr with an AXI write slave and a reference memory image.
+
+The scheduler and the reduction unit, the two
 hardest units, get the most thorough ones: the scheduler bench measures the
 3:1 split, 4-line against 33-line rows, a domain with the smallest legal
 maximum against a saturating neighbour and a domain at its tag maximum, and
@@ -239,7 +290,8 @@ against the versions that were current between its lookup and its delivery,
 so stale data is caught wherever it comes from. It also checks that every
 lookup is answered exactly once, that each cache write returns its tag in the
 next cycle, and that nothing is served from the cache while the slot's
-invalidation is pending. Each of the following runs alone with ``+TEST=``.
+invalidation is pending. ``make test`` runs the following cases in turn, and
+each can be run alone with ``+TEST=``.
 
 .. list-table::
    :header-rows: 1
@@ -290,6 +342,10 @@ invalidation is pending. Each of the following runs alone with ``+TEST=``.
        extent runs past the top of the address space, and then to zero rows.
        The first sweep must clear the lines from the base up, and both sweeps
        must end within 1,056 cycles.
+   * - ``extent_outside``
+     - Two tables that end on the line below a swept extent and start on the
+       line after it. The sweep clears its own lines and both neighbours
+       stay cached.
 
 Cover points
 ------------
@@ -331,6 +387,18 @@ The cover points of this plan are cover properties in
      - A completion record write.
    * - ``c_log_overflow``
      - An error log entry dropped because the log was full.
+
+Lint and elaboration
+--------------------
+
+``make lint`` runs Verilator ``-Wall`` and slang on the shipped file list
+(``rtl/emp_top.f``) with emp_top as the top. Every Verilator waiver sits in
+``rtl/lint_waivers.vlt`` with its reason. It then checks every file of
+``rtl/units``, ``rtl/common``, ``rtl/top`` and ``rtl/include`` with
+``verible-verilog-format --verify`` under ``rtl/verible.flags`` and fails on
+any file that Verible would reformat, and also when Verible is not installed.
+``make elab`` reads the whole design into Yosys (``syn/elab.ys``) and fails on
+a latch, a combinational loop, or an undriven or multiply driven net.
 
 Coverage, proofs and mutants
 ----------------------------
