@@ -21,6 +21,7 @@
 #define EMP_REG_LOG_CTRL        0x0038u
 #define EMP_REG_CACHE_INVAL     0x0040u
 #define EMP_ID_VALUE            0x454D0100u
+#define EMP_LOG_DEPTH           16u
 
 #define EMP_LOG_STATUS_COUNT(v)     ((v) & 0x1Fu)
 #define EMP_LOG_STATUS_OVERFLOW(v)  (((v) >> 16) & 0xFFFFu)
@@ -40,6 +41,12 @@
 #define EMP_DREG_LINE_RSV(d)        (EMP_DOMAIN(d) + 0x0Cu)
 #define EMP_DREG_LINE_MAX(d)        (EMP_DOMAIN(d) + 0x10u)
 #define EMP_DREG_WAY_MASK(d)        (EMP_DOMAIN(d) + 0x14u)
+
+/* Domain registers that do not reset to zero */
+#define EMP_WEIGHT_RESET            1u
+#define EMP_TAG_MAX_RESET           256u
+#define EMP_LINE_MAX_RESET          512u
+#define EMP_WAY_MASK_RESET          0xFu
 
 /*
  * Quotas. Each maximum is 33 to the total, and the reservations of all
@@ -63,11 +70,14 @@
 #define EMP_SREG_CFG(d, s)          (EMP_DOMAIN(d) + 0x40u + (s) * 0x20u + 0x10u)
 
 /*
- * A SLOT_CFG write with VALID set is refused unless the slot's rows and
- * stride are non-zero and its extent, base + (rows - 1) * stride + row bytes,
- * ends at or below EMP_ADDR_TOP. Write base, rows and stride first.
+ * A SLOT_CFG write with VALID set is refused unless DIM is a multiple of 8
+ * from EMP_DIM_MIN to EMP_DIM_MAX, the slot's rows and stride are non-zero
+ * and its extent, base + (rows - 1) * stride + row bytes, ends at or below
+ * EMP_ADDR_TOP. Write base, rows and stride first.
  */
 #define EMP_ADDR_TOP                (1ull << 48)
+#define EMP_DIM_MIN                 8u
+#define EMP_DIM_MAX                 512u
 #define EMP_SLOT_CFG_DIM(n)         ((uint32_t)(n) & 0x3FFu)
 #define EMP_SLOT_CFG_FMT(f)         (((uint32_t)(f) & 0x3u) << 16)
 #define EMP_SLOT_CFG_CACHEABLE      (1u << 24)
@@ -88,6 +98,8 @@
 #define EMP_QREG_IRQ_STATUS(q)      (EMP_QUEUE(q) + 0x28u)
 #define EMP_QREG_IRQ_ENABLE(q)      (EMP_QUEUE(q) + 0x2Cu)
 
+#define EMP_RING_LOG2_MIN           1u
+#define EMP_RING_LOG2_MAX           12u
 #define EMP_QCFG_LOG2_SIZE(n)       ((uint32_t)(n) & 0xFu)
 #define EMP_QCFG_DOMAIN(d)          (((uint32_t)(d) & 0x7u) << 8)
 #define EMP_QCFG_OOB_FAULT          (1u << 16)
