@@ -646,8 +646,9 @@ when an install writes the data RAM of the way that a hit must read, and in a
 cycle that the invalidation walk takes. A held lookup reads its set's tags
 again, so it always decides on tags at most one install old. A lookup that
 emp_rob offers while stage 1 holds is taken into a one-entry buffer, and
-``cache_lookup_ready`` is low while that buffer is full. The ready therefore
-comes from flops and never from the stage 1 decision, which keeps the tag
+``cache_lookup_ready`` is low while that buffer is full and in the cycles
+that the invalidation walk claims for itself. The ready therefore comes from
+flops and never from the stage 1 decision, which keeps the tag
 compare out of the allocator of emp_rob and the scheduler's grant. The
 buffered lookup reads its tags in the cycle it enters stage 1.
 
