@@ -255,16 +255,17 @@ and the RAM wrappers. ``make test`` runs each bench as ``unit-<name>``.
    * - ``wr``
      - emp_wr with an AXI write slave and a reference memory image.
 
-The scheduler and the reduction unit, the two
-hardest units, get the most thorough ones: the scheduler bench measures the
-3:1 split, 4-line against 33-line rows, a domain with the smallest legal
-maximum against a saturating neighbour and a domain at its tag maximum, and
-keeps a scoreboard of every tag and line; the reduction bench computes every
-bag bit-exactly in the stated order and covers -0 rows, a bag of one after a
-bag of 32, one-chunk rows back to back with no stall, three domains
-interleaved row by row (``red_domains``) and 2,000 mean bags of one to three
-rows, for which it prints the bag rate. Mean items carry ``RN(1/len)`` in
-their meta, computed in the bench by long division.
+The scheduler and the reduction unit, the two hardest units, get the most
+thorough ones: the scheduler bench measures the 3:1 split, 4-line against
+33-line rows, a domain with the smallest legal maximum against a saturating
+neighbour and a domain at its tag maximum, and keeps a scoreboard of every tag
+and line; the reduction bench computes every bag bit-exactly in the stated
+order and covers -0 rows, a bag of one after a bag of 32, one-chunk rows back
+to back with no stall, three domains interleaved row by row and 2,000 mean
+bags of one to three rows, for which it prints the bag rate. Its random
+traffic uses two domains, and ``red_domains`` runs the same bench with random
+traffic over all eight. Mean items carry ``RN(1/len)`` in their meta, computed
+in the bench by long division.
 
 The writer bench holds every write response of one queue for 2,000 cycles
 while a queue of another domain writes short bags. The fast queue must finish
