@@ -25,7 +25,7 @@ ALL_TESTS  := $(UNIT_TESTS:%=unit-%) $(TOP_TESTS:%=top-%) $(PY_TESTS:%=py-%)
 all: lint test elab
 
 # What CI runs
-ci: lint elab test formal mutants coverage
+ci: lint elab xcheck test formal mutants coverage
 
 # Lint: Verilator -Wall and slang on the shipped build, and Verible's
 # formatting of every RTL file under rtl/verible.flags
@@ -62,6 +62,12 @@ run-unit-%:
 # Python checks: dv/py/test_NAME.py
 run-py-%:
 	python3 dv/py/$*.py
+
+# emp_top under Icarus Verilog from an all-X start, then one BF16 sum job
+# against the reference model
+.PHONY: xcheck
+xcheck:
+	BUILD=$(BUILD) bash dv/xcheck/run.sh
 
 # Murphi models of the cache line protocol (outside CI)
 model:

@@ -401,6 +401,84 @@ any file that Verible would reformat, and also when Verible is not installed.
 ``make elab`` reads the whole design into Yosys (``syn/elab.ys``) and fails on
 a latch, a combinational loop, or an undriven or multiply driven net.
 
+X-start check
+-------------
+
+``make xcheck`` runs emp_top under Icarus Verilog with the RAM macro models of
+``syn/models`` (``EMP_ASAP7_MACROS`` defined). Icarus starts every register
+and every RAM word at X, and neither the RTL nor the models give an initial
+value, so whatever the reset misses stays X. The testbench
+(``dv/xcheck/tb_xcheck.v``) is plain Verilog with its own APB master and AXI
+memory. At build time Yosys lists every flop with an asynchronous reset (the
+``$adff`` and ``$aldff`` cells of the flattened design, 2,084 of them), and
+each becomes a hierarchical check in the testbench.
+
+The testbench holds ``rst_n`` low for eight cycles with the clock running. The
+first APB access, a read of ID, is started while ``rst_n`` is low and has to
+wait until the synchronizer lets the units out, two edges after ``rst_n``
+rises. Then it plays the APB accesses and the memory image that
+``dv/xcheck/xcheck_job.c`` writes from the reference model. The job uses
+domain 0, a BF16 slot of 64 rows at dimension 32 and queue 0, and sums five
+bags of 3, 0, 1, 5 and 4 rows to FP32. Memory answers reads in order and
+stalls AR, R, AW and B at random. The checks are:
+
+.. list-table::
+   :header-rows: 1
+   :widths: 60 40
+
+   * - Check
+     - When
+   * - Every reset flop is known
+     - Every clock edge, in reset and to the end of the run
+   * - ``apb_pready``, ``axi_rready``, ``axi_bready`` and the three AXI
+       valids are low
+     - Every edge while ``rst_n`` or the synchronized reset is low
+   * - The control outputs (``apb_pready``, the AXI valids and readies,
+       ``irq``) and the fixed AXI fields are known
+     - Every edge
+   * - ``apb_prdata`` is known
+     - Eight cycles after ``rst_n`` rises
+   * - Read data and PSLVERR equal the model, including a slot write that
+       is refused because the slot is frozen
+     - Every APB access
+   * - AR and AW payloads are known, and W data under its strobes
+     - While the valid is high
+   * - HEAD, CPL_COUNT, IRQ_STATUS, STATUS, LOG_STATUS and IRQ_PENDING equal
+       the model
+     - After the completion interrupt
+   * - The whole 64 KB image equals the model's, so the output rows, the
+       completion record and every byte the job must not touch
+     - End of the run
+
+The testbench gives up after 2,000 cycles or 100 errors, because a run full of
+X is slow. A passing run takes about a minute, most of it in Yosys. It also
+works with Icarus 12, the Debian package that ``.ci/run`` installs when
+``iverilog`` is missing.
+
+What ``make xcheck`` shows today: every reset flop and control output is
+known from the first edge, the three readies stay low for all ten cycles of
+reset, the first APB access completes on the first cycle after the
+synchronized reset ends, and the job matches the model. The AR, AW and W
+payloads are X after reset until the first transfer on each channel. They come
+from datapath registers, FIFO storage and RAM read data without a reset,
+which AXI allows while the valid is low, so the run only prints a note.
+
+The check does not cover these:
+
+* A flop whose reset is missing altogether. It is no longer a reset flop, so
+  the check finds it only when its X reaches a reset flop or a port during the
+  run. For example, dropping the reset of ``ar_skid_valid`` in emp_rdq makes
+  ``axi_arvalid`` X on the third edge after reset and fails, but dropping the
+  reset of ``idx_first`` in emp_sched_ctl passes, because the first grant sets
+  it before the two request sources ever compete.
+* X hidden by Icarus itself. An ``if`` on X takes the else branch and a
+  ``case`` on X matches nothing, so an X in a condition can vanish where a
+  gate would pass it on.
+* More than one job on one queue. There are no read errors, aborts, other
+  formats or resets in mid-traffic, which the Verilator tests cover from
+  random initial state.
+* The synthesized netlist. Its X-start run belongs to the layout flow.
+
 Coverage, proofs and mutants
 ----------------------------
 

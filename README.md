@@ -50,14 +50,17 @@ the register map for software is `sw/emp_regs.h`.
 | `make formal` | SymbiYosys proofs of ownership, ordering, quota limits and abort progress |
 | `make mutants` | Applies each planted fault of `dv/mutants/table.tsv` to a copy, runs its test, and proves the survivors equivalent |
 | `make coverage` | Line and branch coverage of the RTL over every test, and the cover points |
+| `make xcheck` | emp_top in Icarus Verilog from an all-X start: reset flops and control outputs known, readies low in reset, then one BF16 sum job against the reference model |
 | `make model` | Murphi models of the cache line protocol (needs the Debian package rumur) |
 | `make synth` | Synthesis on ASAP7 with the OpenROAD flow scripts and a timing report (`SYNTH_TOP` picks a smaller top) |
-| `bash .ci/run` | What CI runs: installs the Python packages, then `make ci` |
+| `bash .ci/run` | What CI runs: installs the Python packages, and gcc, make and Icarus Verilog where missing, checks for the other tools, then runs `make ci` |
 
-The test command is `make ci` (lint, elab, test, formal, mutants and coverage),
-which took 25 minutes on 8 cores in its last run through `bash .ci/run`.
-The tools expected on the machine are Verilator 5.052, slang, Yosys with
-`read_slang`, SymbiYosys with yices and bitwuzla, gcc and Python 3 with pip.
+The test command is `make ci` (lint, elab, xcheck, test, formal, mutants and
+coverage). Before xcheck joined it, it took 25 minutes on 8 cores in its last
+run through `bash .ci/run`, and xcheck adds about a minute.
+The tools expected on the machine are Verilator 5.052, slang, Verible, Icarus
+Verilog, Yosys with `read_slang`, SymbiYosys with yices and bitwuzla, gcc and
+Python 3 with pip.
 
 ## Features
 
