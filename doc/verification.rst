@@ -446,8 +446,8 @@ stalls AR, R, AW and B at random. The checks are:
    * - HEAD, CPL_COUNT, IRQ_STATUS, STATUS, LOG_STATUS and IRQ_PENDING equal
        the model
      - After the completion interrupt
-   * - The whole 64 KB image equals the model's, so the output rows, the
-       completion record and every byte the job must not touch
+   * - The whole 64 KB image equals the model's (output rows, completion
+       record and every byte the job must not touch)
      - End of the run
 
 The testbench gives up after 2,000 cycles or 100 errors, because a run full of
@@ -455,7 +455,7 @@ X is slow. A passing run takes about a minute, most of it in Yosys. It also
 works with Icarus 12, the Debian package that ``.ci/run`` installs when
 ``iverilog`` is missing.
 
-What ``make xcheck`` shows today: every reset flop and control output is
+In the current ``make xcheck`` run every reset flop and control output is
 known from the first edge, the three readies stay low for all ten cycles of
 reset, the first APB access completes on the first cycle after the
 synchronized reset ends, and the job matches the model. The AR, AW and W
