@@ -436,7 +436,7 @@ stalls AR, R, AW and B at random. The checks are:
    * - The control outputs (``apb_pready``, the AXI valids and readies,
        ``irq``) and the fixed AXI fields are known
      - Every edge
-   * - ``apb_prdata`` is known
+   * - ``apb_prdata`` and the AR, AW and W payloads are known
      - Eight cycles after ``rst_n`` rises
    * - Read data and PSLVERR equal the model, including a slot write that
        is refused because the slot is frozen
@@ -458,10 +458,9 @@ works with Icarus 12, the Debian package that ``.ci/run`` installs when
 In the current ``make xcheck`` run every reset flop and control output is
 known from the first edge, the three readies stay low for all ten cycles of
 reset, the first APB access completes on the first cycle after the
-synchronized reset ends, and the job matches the model. The AR, AW and W
-payloads are X after reset until the first transfer on each channel. They come
-from datapath registers, FIFO storage and RAM read data without a reset,
-which AXI allows while the valid is low, so the run only prints a note.
+synchronized reset ends, and the job matches the model. The AR payload
+register is reset, and the AW and W payloads are forced to zero while their
+valid is low, because the queues behind them hold no reset.
 
 The check does not cover these:
 

@@ -379,21 +379,20 @@ module tb_xcheck;
         end
     end
 
-    // APB read data must be known after reset. The AR, AW and W payloads are
-    // only reported, because AXI leaves them free while valid is low.
+    // Data outputs must be known once reset is over
     task check_data_outputs;
         begin
             if (^apb_prdata === 1'bx) begin
                 fail("apb_prdata unknown after reset");
             end
             if (^{axi_arid, axi_araddr, axi_arlen} === 1'bx) begin
-                $display("note: AR payload unknown after reset while arvalid is low");
+                fail("AR payload unknown after reset");
             end
             if (^{axi_awid, axi_awaddr, axi_awlen} === 1'bx) begin
-                $display("note: AW payload unknown after reset while awvalid is low");
+                fail("AW payload unknown after reset");
             end
             if (^{axi_wdata, axi_wstrb, axi_wlast} === 1'bx) begin
-                $display("note: W payload unknown after reset while wvalid is low");
+                fail("W payload unknown after reset");
             end
         end
     endtask

@@ -234,8 +234,13 @@ module emp_rdq (
         end
     end
 
-    always @(posedge clk) begin
-        if (ar_from_skid) begin
+    // The AR payload is reset so that the port is known before the first request
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            axi_arid   <= {AXI_ID_W{1'b0}};
+            axi_araddr <= {ADDR_W{1'b0}};
+            axi_arlen  <= {AXI_LEN_W{1'b0}};
+        end else if (ar_from_skid) begin
             axi_arid   <= ar_skid_id;
             axi_araddr <= ar_skid_addr;
             axi_arlen  <= ar_skid_len;
@@ -244,6 +249,9 @@ module emp_rdq (
             axi_araddr <= take_line_addr;
             axi_arlen  <= take_len;
         end
+    end
+
+    always @(posedge clk) begin
         if (take) begin
             ar_skid_id   <= take_id;
             ar_skid_addr <= take_line_addr;

@@ -221,9 +221,13 @@ module emp_wr_axi #(
     );
 
     assign axi_awvalid = awq_valid;
-    assign axi_awid    = {{(AXI_ID_W - QUEUE_W) {1'b0}}, awq_out[AWQ_W-1-:QUEUE_W]};
-    assign axi_awaddr  = {awq_out[BURST_LEN_W+:LINE_ADDR_W], {LINE_OFS_W{1'b0}}};
-    assign axi_awlen   = {{(AXI_LEN_W - BURST_LEN_W) {1'b0}}, awq_out[BURST_LEN_W-1:0]};
+    // AW and W payloads are forced to zero while their valid is low, because
+    // the queues behind them hold no reset and the ports must be known after reset
+    wire [AWQ_W-1:0] aw_payload = awq_valid ? awq_out : {AWQ_W{1'b0}};
+
+    assign axi_awid    = {{(AXI_ID_W - QUEUE_W) {1'b0}}, aw_payload[AWQ_W-1-:QUEUE_W]};
+    assign axi_awaddr  = {aw_payload[BURST_LEN_W+:LINE_ADDR_W], {LINE_OFS_W{1'b0}}};
+    assign axi_awlen   = {{(AXI_LEN_W - BURST_LEN_W) {1'b0}}, aw_payload[BURST_LEN_W-1:0]};
     assign axi_awsize  = AXI_SIZE_64B;
     assign axi_awburst = AXI_BURST_INCR;
     assign axi_awlock  = 1'b0;
@@ -283,14 +287,15 @@ module emp_wr_axi #(
                                                      wbeat_mask;
 
     assign axi_wvalid = orderq_valid && (order_cpl ? cplq_valid : wbeat_valid);
-    assign axi_wdata  = order_cpl ? {QUARTERS{cplq_out[QUARTER_BITS-1:0]}} : wbeat_data;
-    assign axi_wlast  = order_cpl || (wbeat_count == order_len);
+    assign axi_wdata  = !axi_wvalid ? {(QUARTERS * QUARTER_BITS) {1'b0}} :
+                        order_cpl   ? {QUARTERS{cplq_out[QUARTER_BITS-1:0]}} : wbeat_data;
+    assign axi_wlast  = axi_wvalid && (order_cpl || (wbeat_count == order_len));
 
     genvar strobe_quarter;
     generate
         for (strobe_quarter = 0; strobe_quarter < QUARTERS; strobe_quarter = strobe_quarter + 1) begin : g_strobe
             assign axi_wstrb[strobe_quarter*OUT_ALIGN_BYTES+:OUT_ALIGN_BYTES] =
-                {OUT_ALIGN_BYTES{w_quarters[strobe_quarter]}};
+                {OUT_ALIGN_BYTES{axi_wvalid && w_quarters[strobe_quarter]}};
         end
     endgenerate
 
