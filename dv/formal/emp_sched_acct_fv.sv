@@ -13,8 +13,11 @@ module emp_sched_acct_fv (
     grant_ctl,
     row_fit_all,
     ctl_fit_all,
-    used_flat,
-    free_count
+    used,
+    room,
+    left,
+    free_count,
+    pool
 );
 
 `include "emp_defs.vh"
@@ -38,8 +41,11 @@ module emp_sched_acct_fv (
     input logic [NUM_DOMAINS-1:0]        grant_ctl;
     input logic [NUM_DOMAINS-1:0]        row_fit_all;
     input logic [NUM_DOMAINS-1:0]        ctl_fit_all;
-    input logic [NUM_DOMAINS*CNT_W-1:0]  used_flat;
+    input logic [CNT_W-1:0]              used [NUM_DOMAINS];
+    input logic signed [CNT_W+1:0]       room [NUM_DOMAINS];
+    input logic [CNT_W-1:0]              left [NUM_DOMAINS];
     input logic [CNT_W-1:0]              free_count;
+    input logic signed [CNT_W+1:0]       pool;
 
     // Reset in the first cycle only
     logic init = 1'b1;
@@ -120,9 +126,9 @@ module emp_sched_acct_fv (
         underflow = 1'b0;
         inexact   = 1'b0;
         for (int d = 0; d < NUM_DOMAINS; d++) begin
-            if (used_flat[d*CNT_W+:CNT_W] > cfg_max[d*CNT_W+:CNT_W]) over_max = 1'b1;
-            if (returns[d] > used_flat[d*CNT_W+:CNT_W]) underflow = 1'b1;
-            if (used_flat[d*CNT_W+:CNT_W] != held[d]) inexact = 1'b1;
+            if (used[d] > cfg_max[d*CNT_W+:CNT_W]) over_max = 1'b1;
+            if (returns[d] > used[d]) underflow = 1'b1;
+            if (used[d] != held[d]) inexact = 1'b1;
         end
     end
 
@@ -130,6 +136,55 @@ module emp_sched_acct_fv (
     a_within_total: assert property (@(posedge clk) disable iff (!rst_n) free_count <= TOTAL);
     a_no_underflow: assert property (@(posedge clk) disable iff (!rst_n) !underflow);
     a_exact: assert property (@(posedge clk) disable iff (!rst_n) !inexact);
+
+    // Invariants that make the counts inductive. The derived registers of
+    // each domain follow its count, and the free count and the pool follow
+    // the sums over all domains. Room, reservation left and pool come out of
+    // reset as zero and are formed from the counts from the next cycle on.
+    // They are built only at the reduced size, because the full-size BMC
+    // does not need them and slows down with them.
+    localparam LEMMAS = (NUM_DOMAINS <= 2);
+
+    generate
+        if (LEMMAS) begin : g_lemmas
+            logic settled;
+
+            always_ff @(posedge clk or negedge rst_n) begin
+                if (!rst_n) begin
+                    settled <= 1'b0;
+                end else begin
+                    settled <= 1'b1;
+                end
+            end
+
+            logic [CNT_W+3:0] used_sum;
+            logic [CNT_W+3:0] left_sum;
+            logic             derived_ok;
+            logic             room_zero;
+
+            always_comb begin
+                used_sum   = '0;
+                left_sum   = '0;
+                derived_ok = 1'b1;
+                room_zero  = 1'b1;
+                for (int d = 0; d < NUM_DOMAINS; d++) begin
+                    used_sum = used_sum + used[d];
+                    left_sum = left_sum + left[d];
+                    if (room[d] != '0) room_zero = 1'b0;
+                    if (room[d] != $signed({2'b00, cfg_max[d*CNT_W+:CNT_W]}) - $signed({2'b00, used[d]})) derived_ok = 1'b0;
+                    if (left[d] != (cfg_rsv[d*CNT_W+:CNT_W] > used[d] ? cfg_rsv[d*CNT_W+:CNT_W] - used[d] : '0)) derived_ok = 1'b0;
+                end
+            end
+
+            l_fresh: assert property (@(posedge clk) disable iff (!rst_n)
+                settled || (used_sum == '0 && left_sum == '0 && room_zero && free_count == TOTAL && pool == '0));
+            l_derived: assert property (@(posedge clk) disable iff (!rst_n) !settled || derived_ok);
+            l_total: assert property (@(posedge clk) disable iff (!rst_n) used_sum + free_count == TOTAL);
+            l_pool: assert property (@(posedge clk) disable iff (!rst_n)
+                !settled || pool == $signed({2'b00, free_count}) - $signed(left_sum[CNT_W+1:0]));
+            l_pool_min: assert property (@(posedge clk) disable iff (!rst_n) pool >= 0);
+        end
+    endgenerate
 
 endmodule
 
@@ -151,6 +206,9 @@ bind emp_sched_acct emp_sched_acct_fv #(
     .grant_ctl   (grant_ctl),
     .row_fit_all (row_fit_all),
     .ctl_fit_all (ctl_fit_all),
-    .used_flat   ({used[7], used[6], used[5], used[4], used[3], used[2], used[1], used[0]}),
-    .free_count  (free_count)
+    .used        (used),
+    .room        (room),
+    .left        (left),
+    .free_count  (free_count),
+    .pool        (pool)
 );
