@@ -1,0 +1,387 @@
+// Formal properties of emp_cache, bound into the unit.
+module emp_cache_fv (
+    clk,
+    rst_n,
+    regs_d_way_mask,
+    rob_lookup_valid,
+    cache_lookup_ready,
+    rob_lookup_domain,
+    rob_lookup_jslot,
+    rob_lookup_slot,
+    rob_lookup_laddr,
+    rob_lookup_line,
+    rob_lookup_row,
+    cache_rd_valid,
+    rob_cache_rd_ready,
+    cache_rd_domain,
+    cache_rd_laddr,
+    cache_rd_line,
+    cache_rd_row,
+    cache_rd_fill,
+    cache_rd_mshr,
+    rob_fill_valid,
+    rob_fill_mshr,
+    rob_fill_err,
+    cache_wr_valid,
+    rob_cache_wr_ready,
+    cache_wr_line,
+    cache_wr_row,
+    cache_wr_err,
+    cache_tag_free_valid,
+    cache_tag_free_domain,
+    alloc_valid,
+    alloc_id,
+    s1_laddr,
+    s1_domain,
+    inst_done,
+    inst_laddr,
+    inst_we,
+    inst_mshr,
+    free_now,
+    free_mshr,
+    sweep_state,
+    walk_lo,
+    walk_hi,
+    mshr_busy,
+    mshr_count,
+    s1_valid,
+    hold_valid,
+    read_count,
+    outq_reserved
+);
+
+`include "emp_defs.vh"
+
+    localparam WCOUNT_W  = WAITER_W + 1;
+    localparam ST_BOUNDS = 3'd3;
+
+    input logic                                clk;
+    input logic                                rst_n;
+    input logic [NUM_DOMAINS*CACHE_WAYS-1:0]   regs_d_way_mask;
+    input logic                                rob_lookup_valid;
+    input logic                                cache_lookup_ready;
+    input logic [DOMAIN_W-1:0]                 rob_lookup_domain;
+    input logic [JSLOT_W-1:0]                  rob_lookup_jslot;
+    input logic [SLOT_W-1:0]                   rob_lookup_slot;
+    input logic [LINE_ADDR_W-1:0]              rob_lookup_laddr;
+    input logic [LINE_ID_W-1:0]                rob_lookup_line;
+    input logic [LINE_ID_W-1:0]                rob_lookup_row;
+    input logic                                cache_rd_valid;
+    input logic                                rob_cache_rd_ready;
+    input logic [DOMAIN_W-1:0]                 cache_rd_domain;
+    input logic [LINE_ADDR_W-1:0]              cache_rd_laddr;
+    input logic [LINE_ID_W-1:0]                cache_rd_line;
+    input logic [LINE_ID_W-1:0]                cache_rd_row;
+    input logic                                cache_rd_fill;
+    input logic [MSHR_W-1:0]                   cache_rd_mshr;
+    input logic                                rob_fill_valid;
+    input logic [MSHR_W-1:0]                   rob_fill_mshr;
+    input logic                                rob_fill_err;
+    input logic                                cache_wr_valid;
+    input logic                                rob_cache_wr_ready;
+    input logic [LINE_ID_W-1:0]                cache_wr_line;
+    input logic [LINE_ID_W-1:0]                cache_wr_row;
+    input logic                                cache_wr_err;
+    input logic                                cache_tag_free_valid;
+    input logic [DOMAIN_W-1:0]                 cache_tag_free_domain;
+    input logic                                alloc_valid;
+    input logic [MSHR_W-1:0]                   alloc_id;
+    input logic [LINE_ADDR_W-1:0]              s1_laddr;
+    input logic [DOMAIN_W-1:0]                 s1_domain;
+    input logic                                inst_done;
+    input logic [LINE_ADDR_W-1:0]              inst_laddr;
+    input logic [CACHE_WAYS-1:0]               inst_we;
+    input logic [MSHR_W-1:0]                   inst_mshr;
+    input logic                                free_now;
+    input logic [MSHR_W-1:0]                   free_mshr;
+    input logic [2:0]                          sweep_state;
+    input logic [LINE_ADDR_W-1:0]              walk_lo;
+    input logic [ADDR_W-1:0]                   walk_hi;
+    input logic [NUM_MSHRS-1:0]                mshr_busy;
+    input logic [NUM_MSHRS*WCOUNT_W-1:0]       mshr_count;
+    input logic                                s1_valid;
+    input logic                                hold_valid;
+    input logic [2:0]                          read_count;
+    input logic [NUM_DOMAINS*3-1:0]            outq_reserved;
+
+    // Reset in the first cycle only
+    logic init = 1'b1;
+
+    always_ff @(posedge clk) init <= 1'b0;
+
+    always_comb begin
+        assume (init != rst_n);
+    end
+
+    wire lookup_take = rob_lookup_valid && cache_lookup_ready;
+    wire rd_take     = cache_rd_valid && rob_cache_rd_ready;
+    wire wr_take     = cache_wr_valid && rob_cache_wr_ready;
+
+    // Lookups of emp_rob hold until taken, and a reorder line has one lookup
+    // open at a time
+    logic                 lookup_wait;
+    logic [DOMAIN_W+JSLOT_W+SLOT_W+LINE_ADDR_W+2*LINE_ID_W-1:0] lookup_last;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            lookup_wait <= 1'b0;
+        end else begin
+            lookup_wait <= rob_lookup_valid && !cache_lookup_ready;
+        end
+    end
+
+    always_ff @(posedge clk) begin
+        lookup_last <= {rob_lookup_domain, rob_lookup_jslot, rob_lookup_slot, rob_lookup_laddr,
+                        rob_lookup_line, rob_lookup_row};
+    end
+
+    logic [ROB_LINES-1:0]   open;
+    logic [DOMAIN_W-1:0]    line_domain [ROB_LINES];
+    logic [LINE_ADDR_W-1:0] line_laddr  [ROB_LINES];
+    logic [LINE_ID_W-1:0]   line_row    [ROB_LINES];
+
+    always_comb begin
+        if (lookup_wait) begin
+            assume (rob_lookup_valid);
+            assume ({rob_lookup_domain, rob_lookup_jslot, rob_lookup_slot, rob_lookup_laddr,
+                     rob_lookup_line, rob_lookup_row} == lookup_last);
+        end
+        if (rob_lookup_valid) begin
+            assume (!open[rob_lookup_line]);
+        end
+    end
+
+    // Way masks stay fixed, because WAY_MASK is refused while the domain is active
+    a_masks_static: assume property (@(posedge clk) init || regs_d_way_mask == $past(regs_d_way_mask));
+
+    // A fill beat comes once for each fill read that emp_rob took, one cycle
+    // or more after it, with any response
+    logic [NUM_MSHRS-1:0] fill_wait;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            fill_wait <= '0;
+        end else begin
+            if (rob_fill_valid) begin
+                fill_wait[rob_fill_mshr] <= 1'b0;
+            end
+            if (rd_take && cache_rd_fill) begin
+                fill_wait[cache_rd_mshr] <= 1'b1;
+            end
+        end
+    end
+
+    always_comb begin
+        if (rob_fill_valid) begin
+            assume (fill_wait[rob_fill_mshr]);
+        end
+    end
+
+    // Open lookups and their answers
+    always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            open <= '0;
+        end else begin
+            if (rd_take) begin
+                open[cache_rd_line] <= 1'b0;
+            end
+            if (wr_take) begin
+                open[cache_wr_line] <= 1'b0;
+            end
+            if (lookup_take) begin
+                open[rob_lookup_line] <= 1'b1;
+            end
+        end
+    end
+
+    always_ff @(posedge clk) begin
+        if (lookup_take) begin
+            line_domain[rob_lookup_line] <= rob_lookup_domain;
+            line_laddr[rob_lookup_line]  <= rob_lookup_laddr;
+            line_row[rob_lookup_line]    <= rob_lookup_row;
+        end
+    end
+
+    wire [DOMAIN_W-1:0]    rd_domain = line_domain[cache_rd_line];
+    wire [LINE_ADDR_W-1:0] rd_laddr  = line_laddr[cache_rd_line];
+    wire [LINE_ID_W-1:0]   rd_row    = line_row[cache_rd_line];
+    wire [DOMAIN_W-1:0]    wr_domain = line_domain[cache_wr_line];
+    wire [LINE_ID_W-1:0]   wr_row    = line_row[cache_wr_line];
+
+    // Each lookup taken gets one read (its own fill, uncached or re-issued)
+    // or one write (hit, replay or error), with its own line, row and domain
+    a_rd_answer: assert property (@(posedge clk) disable iff (!rst_n)
+        !rd_take || (open[cache_rd_line] && cache_rd_domain == rd_domain &&
+                     cache_rd_laddr == rd_laddr && cache_rd_row == rd_row));
+    a_wr_answer: assert property (@(posedge clk) disable iff (!rst_n)
+        !wr_take || (open[cache_wr_line] && cache_wr_row == wr_row));
+    a_one_answer: assert property (@(posedge clk) disable iff (!rst_n)
+        !(rd_take && wr_take && cache_rd_line == cache_wr_line));
+    // Once the cache holds no lookup (none in stage 1 or its buffer, no read
+    // queued, no write reserved or offered, no MSHR busy), none is open
+    wire holds_none = !s1_valid && !hold_valid && read_count == '0 && outq_reserved == '0 &&
+                      !cache_wr_valid && mshr_busy == '0;
+
+    a_none_left: assert property (@(posedge clk) disable iff (!rst_n)
+        !holds_none || open == '0);
+    a_fill_read_once: assert property (@(posedge clk) disable iff (!rst_n)
+        !(rd_take && cache_rd_fill) || !fill_wait[cache_rd_mshr]);
+
+    // One tag per write taken, in the next cycle and for the write's domain
+    logic                wr_taken;
+    logic [DOMAIN_W-1:0] wr_taken_domain;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            wr_taken <= 1'b0;
+        end else begin
+            wr_taken <= wr_take;
+        end
+    end
+
+    always_ff @(posedge clk) begin
+        wr_taken_domain <= wr_domain;
+    end
+
+    a_tag_free: assert property (@(posedge clk) disable iff (!rst_n)
+        cache_tag_free_valid == wr_taken);
+    a_tag_owner: assert property (@(posedge clk) disable iff (!rst_n)
+        !cache_tag_free_valid || cache_tag_free_domain == wr_taken_domain);
+
+    // MSHRs as stage 1 allocates them and the engine frees them. An MSHR that
+    // holds a line of the extent when a walk begins is swept. The walk begins
+    // in the cycle after the sweep's bounds state, with its extent loaded.
+    logic walk_begin;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            walk_begin <= 1'b0;
+        end else begin
+            walk_begin <= sweep_state == ST_BOUNDS;
+        end
+    end
+
+    logic [NUM_MSHRS-1:0]   held;
+    logic [NUM_MSHRS-1:0]   filled;
+    logic [NUM_MSHRS-1:0]   failed;
+    logic [NUM_MSHRS-1:0]   swept;
+    logic [LINE_ADDR_W-1:0] held_laddr [NUM_MSHRS];
+    logic [DOMAIN_W-1:0]    held_owner [NUM_MSHRS];
+
+    always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            held   <= '0;
+            filled <= '0;
+            failed <= '0;
+            swept  <= '0;
+        end else begin
+            for (int m = 0; m < NUM_MSHRS; m++) begin
+                if (walk_begin && held[m] && held_laddr[m] >= walk_lo &&
+                    {{(ADDR_W-LINE_ADDR_W){1'b0}}, held_laddr[m]} < walk_hi) begin
+                    swept[m] <= 1'b1;
+                end
+            end
+            if (rob_fill_valid) begin
+                filled[rob_fill_mshr] <= 1'b1;
+                failed[rob_fill_mshr] <= rob_fill_err;
+            end
+            if (free_now) begin
+                held[free_mshr] <= 1'b0;
+            end
+            if (alloc_valid) begin
+                held[alloc_id]   <= 1'b1;
+                filled[alloc_id] <= 1'b0;
+                failed[alloc_id] <= 1'b0;
+                swept[alloc_id]  <= 1'b0;
+            end
+        end
+    end
+
+    always_ff @(posedge clk) begin
+        if (alloc_valid) begin
+            held_laddr[alloc_id] <= s1_laddr;
+            held_owner[alloc_id] <= s1_domain;
+        end
+    end
+
+    wire [LINE_ADDR_W-1:0] inst_held_laddr = held_laddr[inst_mshr];
+    wire [DOMAIN_W-1:0]    inst_owner      = held_owner[inst_mshr];
+    wire [CACHE_WAYS-1:0]  inst_allowed    = regs_d_way_mask[inst_owner*CACHE_WAYS +: CACHE_WAYS];
+
+    // An install is the fill of a held MSHR of its line, without an error and
+    // not swept, into one way that the allocating domain's mask allows
+    a_alloc_unheld: assert property (@(posedge clk) disable iff (!rst_n)
+        !alloc_valid || !held[alloc_id]);
+    a_install_fill: assert property (@(posedge clk) disable iff (!rst_n)
+        !inst_done || (held[inst_mshr] && filled[inst_mshr] && inst_held_laddr == inst_laddr));
+    a_install_ok: assert property (@(posedge clk) disable iff (!rst_n)
+        !inst_done || !failed[inst_mshr]);
+    a_install_swept: assert property (@(posedge clk) disable iff (!rst_n)
+        !inst_done || !swept[inst_mshr]);
+    a_install_way: assert property (@(posedge clk) disable iff (!rst_n)
+        !inst_done || (inst_we != '0 && (inst_we & (inst_we - 1'b1)) == '0 && (inst_we & ~inst_allowed) == '0));
+    a_free_held: assert property (@(posedge clk) disable iff (!rst_n)
+        !free_now || (held[free_mshr] && filled[free_mshr]));
+
+    // A full waiter list served by one fill, and the same after an error
+    wire [WCOUNT_W-1:0] free_count = mshr_count[free_mshr*WCOUNT_W +: WCOUNT_W];
+
+    c_full_list: cover property (@(posedge clk) disable iff (!rst_n)
+        free_now && free_count == MSHR_WAITERS && !failed[free_mshr]);
+    c_full_list_error: cover property (@(posedge clk) disable iff (!rst_n)
+        free_now && free_count == MSHR_WAITERS && failed[free_mshr]);
+    c_swept_fill: cover property (@(posedge clk) disable iff (!rst_n)
+        free_now && swept[free_mshr] && !failed[free_mshr]);
+
+endmodule
+
+bind emp_cache emp_cache_fv u_cache_fv (
+    .clk                  (clk),
+    .rst_n                (rst_n),
+    .regs_d_way_mask      (regs_d_way_mask),
+    .rob_lookup_valid     (rob_lookup_valid),
+    .cache_lookup_ready   (cache_lookup_ready),
+    .rob_lookup_domain    (rob_lookup_domain),
+    .rob_lookup_jslot     (rob_lookup_jslot),
+    .rob_lookup_slot      (rob_lookup_slot),
+    .rob_lookup_laddr     (rob_lookup_laddr),
+    .rob_lookup_line      (rob_lookup_line),
+    .rob_lookup_row       (rob_lookup_row),
+    .cache_rd_valid       (cache_rd_valid),
+    .rob_cache_rd_ready   (rob_cache_rd_ready),
+    .cache_rd_domain      (cache_rd_domain),
+    .cache_rd_laddr       (cache_rd_laddr),
+    .cache_rd_line        (cache_rd_line),
+    .cache_rd_row         (cache_rd_row),
+    .cache_rd_fill        (cache_rd_fill),
+    .cache_rd_mshr        (cache_rd_mshr),
+    .rob_fill_valid       (rob_fill_valid),
+    .rob_fill_mshr        (rob_fill_mshr),
+    .rob_fill_err         (rob_fill_err),
+    .cache_wr_valid       (cache_wr_valid),
+    .rob_cache_wr_ready   (rob_cache_wr_ready),
+    .cache_wr_line        (cache_wr_line),
+    .cache_wr_row         (cache_wr_row),
+    .cache_wr_err         (cache_wr_err),
+    .cache_tag_free_valid (cache_tag_free_valid),
+    .cache_tag_free_domain(cache_tag_free_domain),
+    .alloc_valid          (alloc_valid),
+    .alloc_id             (alloc_id),
+    .s1_laddr             (s1_laddr),
+    .s1_domain            (s1_domain),
+    .inst_done            (inst_done),
+    .inst_laddr           (inst_laddr),
+    .inst_we              (u_lookup.inst_we),
+    .inst_mshr            (u_mshr.e1_mshr),
+    .free_now             (u_mshr.free_now),
+    .free_mshr            (u_mshr.e1_mshr),
+    .sweep_state          (u_sweep.state),
+    .walk_lo              (walk_lo),
+    .walk_hi              (walk_hi),
+    .mshr_busy            (u_mshr.busy),
+    .mshr_count           (u_mshr.count),
+    .s1_valid             (u_lookup.s1_valid),
+    .hold_valid           (u_lookup.hold_valid),
+    .read_count           (rdq_count),
+    .outq_reserved        (u_outq.reserved)
+);
