@@ -41,7 +41,7 @@ module emp_rob_fv (
 
 `include "emp_defs.vh"
 
-    localparam SEQ_W      = 8;
+    localparam SEQ_W      = LINE_ID_W + 1;
     localparam BURST_CAP  = 4;
     localparam BURST_CW   = 3;
 
@@ -259,6 +259,23 @@ module emp_rob_fv (
     // Release order
     a_release_order: assert property (@(posedge clk) disable iff (!rst_n)
         !sel_fire || sel_seq == sel_expect);
+
+    // A line taken again after it was freed, and the third item of a
+    // domain released
+    logic [ROB_LINES-1:0] freed_once;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            freed_once <= '0;
+        end else if (free_push) begin
+            freed_once[free_push_line] <= 1'b1;
+        end
+    end
+
+    c_line_reused: cover property (@(posedge clk) disable iff (!rst_n)
+        alloc_step && freed_once[alloc_line]);
+    c_third_release: cover property (@(posedge clk) disable iff (!rst_n)
+        sel_fire && sel_expect == 2);
 
 endmodule
 
