@@ -4,12 +4,13 @@ cover
 
 [options]
 bmc: mode bmc
-bmc: depth 11
+bmc: depth 12
 cover: mode cover
 cover: depth 12
 
 [engines]
-smtbmc yices
+bmc: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 read_slang -I rtl/include rtl/units/emp_cache.v rtl/units/emp_cache_lookup.v rtl/units/emp_cache_mshr.v rtl/units/emp_cache_outq.v rtl/units/emp_cache_sweep.v rtl/common/emp_fifo.v rtl/common/emp_rr_arb.v rtl/common/emp_ram_1r1w.v rtl/common/emp_ram_1rw.v emp_cache_fv.sv --top emp_cache
