@@ -216,14 +216,18 @@ module emp_rob_chk (
   c_beat_bypass_written: cover property (@(posedge clk) disable iff (!rst_n)
                                          count_valid && !beat_fresh && !beat_bypass_s2 && beat_bypass_written);
 
-  // Items of a domain are released in grant order
-  logic [7:0] grant_seq [NUM_DOMAINS];
-  logic [7:0] leave_seq [NUM_DOMAINS];
-  logic [7:0] alloc_seq;
-  logic [7:0] line_seq  [ROB_LINES];
+  // Items of a domain are released in grant order. The counters are one bit
+  // wider than a line number, so a release out of order shows even with
+  // every line held.
+  localparam SEQ_W = LINE_ID_W + 1;
+
+  logic [SEQ_W-1:0] grant_seq [NUM_DOMAINS];
+  logic [SEQ_W-1:0] leave_seq [NUM_DOMAINS];
+  logic [SEQ_W-1:0] alloc_seq;
+  logic [SEQ_W-1:0] line_seq  [ROB_LINES];
   logic [DOMAIN_W-1:0] in_domain;
-  logic [7:0] sel_seq;
-  logic [7:0] sel_expect;
+  logic [SEQ_W-1:0] sel_seq;
+  logic [SEQ_W-1:0] sel_expect;
 
   assign in_domain  = sched_row_meta[RM_DOMAIN_LSB +: DOMAIN_W];
   assign sel_seq    = line_seq[sel_line];
@@ -234,8 +238,8 @@ module emp_rob_chk (
       grant_seq <= '{default: '0};
       leave_seq <= '{default: '0};
     end else begin
-      if (sched_row_valid && rob_row_ready) grant_seq[in_domain] <= grant_seq[in_domain] + 8'd1;
-      if (sel_fire) leave_seq[sel_domain] <= leave_seq[sel_domain] + 8'd1;
+      if (sched_row_valid && rob_row_ready) grant_seq[in_domain] <= grant_seq[in_domain] + 1'b1;
+      if (sel_fire) leave_seq[sel_domain] <= leave_seq[sel_domain] + 1'b1;
     end
   end
 
