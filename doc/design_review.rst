@@ -50,7 +50,10 @@ the design answers it and which test or run covers it. Tests are named as
      - high
      - Pool and headroom are registered counters updated in the selection
        cycle, so the next selection sees them.
-     - ``unit-sched`` (over-grant scoreboard)
+     - ``unit-sched`` (over-grant scoreboard), formal tasks
+       ``sched_acct_small_tags`` and ``sched_acct_small_lines`` (no count
+       passes its maximum and the pool never goes negative, unbounded at the
+       reduced size)
    * - DR-5
      - Merged cache misses: an error on another domain's fill, an abort of
        the allocating job, a merge into a fill marked by invalidation.
@@ -61,7 +64,9 @@ the design answers it and which test or run covers it. Tests are named as
      - ``unit-cache`` (``err_owner``, ``abort_alloc``, ``marked_mshr``),
        ``top-cache_slverr_merge``, ``top-cache_abort_merge``,
        ``top-cache_rewrite``. ``make model`` shows each failing case with its
-       rule switched off.
+       rule switched off. Formal task ``cache_bmc`` (a fill with an error or
+       of a swept MSHR is never installed, and every lookup is answered at
+       most once, 12 cycles at the reduced size).
    * - DR-6
      - Software moves a window while a queue runs a job in it, so later
        reads and writes leave the domain.
@@ -124,7 +129,8 @@ the design answers it and which test or run covers it. Tests are named as
        a waiter.
      - ``make model`` (with waiters removed on abort the message model loses
        a waiter), ``unit-cache`` (``abort_waiter``, ``abort_alloc``),
-       ``top-cache_abort_merge``
+       ``top-cache_abort_merge``, formal task ``cache_bmc`` (no lookup is
+       left open once the cache holds none)
    * - DR-14
      - A fault cancels a job at once, so which earlier bags are written, and
        which of two faults is reported, depend on memory latency.
@@ -133,7 +139,9 @@ the design answers it and which test or run covers it. Tests are named as
        one released is taken, earlier bags are written and later items of the
        job are dropped.
      - ``top-fault_order`` (both orders under five latency settings),
-       ``top-rowerr``, ``unit-rob``, ``unit-idx``
+       ``top-rowerr``, ``unit-rob``, ``unit-idx``, formal tasks ``rob_full``
+       and ``rob_small`` (the items of a domain leave in grant order, 10 and
+       12 cycles)
    * - DR-15
      - A malformed descriptor completes while the job before it still runs,
        and a count of one no longer means that slot 0 is done.
@@ -159,7 +167,8 @@ the design answers it and which test or run covers it. Tests are named as
      - An MSHR takes no waiter once its fill has arrived. A lookup that
        matches it goes uncached until the installed line is visible.
      - ``unit-cache`` (``merge_install``, lookups taken around the fill's
-       cycle), bound checker of emp_cache (``a_merge_open``)
+       cycle), bound checker of emp_cache (``a_merge_open``), formal task
+       ``cache_bmc`` (no lookup open once the cache holds none)
    * - DR-18
      - FP32 output at dimension 512, 16 bytes into a beat: a bag is 33 beats
        and up to four bursts, so the room rule needs more bursts than a queue
@@ -230,7 +239,8 @@ the design answers it and which test or run covers it. Tests are named as
      - low
      - A tag is returned with each write that emp_rob takes from the cache,
        so at most one per cycle.
-     - ``unit-cache`` (``tag_free``), bound checker of emp_cache
+     - ``unit-cache`` (``tag_free``), bound checker of emp_cache, formal
+       task ``cache_bmc`` (one tag per write taken, for the line's domain)
    * - DR-27
      - A slot whose extent ends past 2\ :sup:`48` wraps, so a row read goes to
        address 0 and the sweep clears nothing.

@@ -342,10 +342,11 @@ is 90% of each.
 
 ``make formal`` runs the SymbiYosys proofs described in the design document,
 section "Formal proofs", one task per job slot (``JOBS``). The same properties
-run as assertions in every simulation. The invariants that the induction of
-emp_rdq adds on the unit's internal state run there too, at full size, apart
-from the pairwise check that no two tags in use share an ID and place and the
-fill order of the proof's own memory model.
+run as assertions in every simulation. The invariants that the inductions of
+emp_rdq and emp_sched_acct add on the units' internal state run there too, at
+full size, apart from the pairwise check that no two tags in use share an ID
+and place and the fill order of the proof's own memory model. The properties
+of the emp_cache proof run at full size in ``emp_cache_answer_chk``.
 
 ``make mutants`` applies the one-line faults listed in
 ``dv/mutants/table.tsv``, at least 30 and half of them in control logic, each
@@ -355,6 +356,146 @@ from a fixed list of operators. These are deliberate test bugs and never touch
 the product. A mutant that survives must be proved equivalent
 (``dv/mutants/equivalent.tsv``, by ``dv/mutants/prove.sh``) or be one of at
 most two waivers with a reason (``dv/mutants/waivers.tsv``).
+
+Formal proofs
+~~~~~~~~~~~~~
+
+emp_rob, emp_cache and emp_sched_acct are proved at a reduced size as well,
+in the same way as emp_rdq. The job reads the unit's RTL unchanged and puts a
+smaller copy of the shared include file from ``dv/formal/small`` in its place.
+Each copy holds only the names that its unit and property module use.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 18 66
+
+   * - Unit
+     - Include file
+     - Reduced size
+   * - emp_rob
+     - ``rob_defs.vh``
+     - Two domains, two job slots, four reorder lines, four tags, rows of up
+       to three lines, one-bit data, and a row meta of only the fields
+       emp_rob reads.
+   * - emp_cache
+     - ``cache_defs.vh``
+     - Two domains with two slots each, 8 reorder lines, 16 line addresses
+       over four sets of four ways, two MSHRs of two waiters, one-bit data.
+   * - emp_sched_acct
+     - ``sched_defs.vh``
+     - Two domains and a total of 8 on four-bit counters. The unit takes its
+       sizes as parameters from the job, and the file only gives the property
+       module its names.
+
+The cache keeps its four ways, because the LRU order is written for four. A
+full waiter list at this size is the allocating lookup and one merged lookup.
+
+The emp_cache proof assumes these rules of its neighbours. A lookup holds
+until it is taken, and a reorder line has at most one lookup open. The way
+masks stay fixed, because WAY_MASK is refused while the domain is active. A
+fill beat comes only for an MSHR whose fill read emp_rob has taken, once and
+one cycle or more after the read, with any response. The read and write ports
+of emp_rob may refuse in any cycle, and the slot registers and invalidation
+requests are free.
+
+Under these rules a lookup taken is answered at most once, and only while it
+is open. The answer is one read on ``cache_rd_*`` (its own fill, an uncached
+read or a re-issue after a failed fill) or one write that emp_rob takes on
+``cache_wr_*`` (a hit, a replay or an error). It carries the lookup's own
+reorder line and row, and a read also carries its domain and line address.
+Once the cache holds no lookup (stage 1 and its buffer empty, no read queued,
+no write reserved or offered, no MSHR busy), no lookup is open, so none is
+lost. A fill read leaves at most once until its beat returns. An install
+writes exactly one way, allowed by the WAY_MASK of the domain that allocated
+the MSHR, with the line of an allocated MSHR whose fill has arrived without an
+error. An MSHR that holds a line of a slot's extent when the walk of that slot
+begins is never installed. Every write taken returns one tag in the next
+cycle, for the domain of the lookup it answers. The same assertions run at
+full size in ``emp_cache_answer_chk``.
+
+The emp_rob proof at four lines checks the properties of the full-size job.
+The emp_sched_acct proof at the reduced size is unbounded. It adds these
+invariants as assertions. In the cycle after reset every count, reservation
+left and room is zero, the free count is the total and the pool is zero. From
+the next cycle on, each domain's room is its maximum minus its count and its
+reservation left is the part of its reservation not in use. The counts and
+the free count add up to the total, the pool is the free count minus all
+reservations left, and the pool is never negative while the quotas are
+static.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 30 18 12 8 8
+
+   * - Task
+     - Properties
+     - Method
+     - Depth
+     - CPU
+     - Result
+   * - ``cache_bmc``
+     - Answers, installs and tag returns
+     - BMC, smtbmc bitwuzla
+     - 12 cycles
+     - 79 s
+     - Pass
+   * - ``cache_cover``
+     - Full waiter list freed after one fill (step 9), the same after an
+       error (step 9), a swept MSHR freed (step 10)
+     - Cover, smtbmc yices
+     - 12 cycles
+     - 7 s
+     - Pass
+   * - ``rob_small``
+     - Held plus free is four, one owner per line, release order per domain
+     - BMC, smtbmc yices
+     - 12 cycles
+     - 30 s
+     - Pass
+   * - ``rob_small_cover``
+     - A line taken again after it was freed (step 9), the third item of a
+       domain released (step 9)
+     - Cover, smtbmc yices
+     - 12 cycles
+     - 3 s
+     - Pass
+   * - ``sched_acct_small_tags``, ``sched_acct_small_lines``
+     - Maximum, total, no underflow, exact counts, with the invariants
+     - k-induction, smtbmc yices
+     - Unbounded
+     - 2 s each
+     - Pass
+
+The table lists the tasks at the reduced sizes. The CPU column gives the
+seconds of each task in one run of ``make formal JOBS=2``, which passed all
+18 tasks in 420 CPU seconds and took 6 minutes of wall time on a shared
+machine.
+
+The emp_cache and emp_rob proofs are bounded. A bound of 12 cycles checks
+steps 0 to 11. Each step costs several times the one before, and the bound is
+the deepest one that ends within a few minutes of CPU. On emp_cache step 12
+had not finished after three minutes on bitwuzla or four on yices, and on
+emp_rob at four lines step 12 had not finished after two and a half minutes
+on yices. The cover tasks show what the bounds reach. Within the 12 cycles of
+``cache_bmc`` an MSHR with a full waiter list is served by one fill and freed,
+with and without an error, and a swept MSHR is freed. Within those of
+``rob_small`` a line is freed and taken again, which ``rob_full`` never
+reaches, because the 512 lines are first handed out in order.
+
+Neither unit gets an unbounded proof from the engines alone. abc pdr proved
+none of the four assertions of emp_rob at four lines in 13 minutes, and 2 of
+the 13 of emp_cache in ten minutes (``a_alloc_unheld`` and ``a_tag_free``).
+For abc pdr the emp_cache job must also replace the undefined bits of its
+variable part-selects (``techmap`` and ``setundef -anyseq``). k-induction
+fails on both, on ``a_wr_answer`` and ``a_release_order``. It would need
+invariants that place every open lookup of the cache in exactly one of stage
+1, its buffer, a waiter list, the read queue or an output queue, and every
+reorder line in the free list or in exactly one item of its domain's list, in
+grant order. We have not written them.
+
+At full size the induction step of emp_sched_acct with the same invariants
+had not finished after seven minutes for the tag counters, so
+``sched_acct_tags`` and ``sched_acct_lines`` stay bounded.
 
 Mutant notes
 ~~~~~~~~~~~~
