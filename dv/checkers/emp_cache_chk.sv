@@ -424,12 +424,45 @@ module emp_cache_answer_chk (
     read_count,
     outq_reserved,
     cache_wr_valid,
-    mshr_busy
+    mshr_busy,
+    mshr_filled,
+    mshr_failed,
+    mshr_marked,
+    mshr_laddr,
+    mshr_owner,
+    e1_valid,
+    e1_head,
+    e1_last,
+    e1_failed,
+    e1_laddr,
+    e1_mask,
+    cur_valid,
+    cur_mshr,
+    free_any,
+    free_id,
+    fill_queue_mem,
+    fill_queue_rd_ptr,
+    fill_queue_wr_ptr,
+    fill_queue_used,
+    read_queue_mem,
+    read_queue_rd_ptr,
+    read_queue_wr_ptr,
+    lru,
+    mark_step,
+    mark_tail,
+    mark_check,
+    mark_valid,
+    mark_id,
+    mark_index_q,
+    mark_line_q
 );
 
   `include "emp_defs.vh"
 
   localparam [2:0] ST_BOUNDS = 3'd3;
+  localparam [2:0] ST_WALK = 3'd4;
+  localparam RQ_DEPTH = 4;
+  localparam RQ_W = DOMAIN_W + LINE_ADDR_W + 2 * LINE_ID_W + 1 + MSHR_W;
 
   input logic clk;
   input logic rst_n;
@@ -473,6 +506,36 @@ module emp_cache_answer_chk (
   input logic [NUM_DOMAINS*3-1:0] outq_reserved;
   input logic cache_wr_valid;
   input logic [NUM_MSHRS-1:0] mshr_busy;
+  input logic [NUM_MSHRS-1:0] mshr_filled;
+  input logic [NUM_MSHRS-1:0] mshr_failed;
+  input logic [NUM_MSHRS-1:0] mshr_marked;
+  input logic [NUM_MSHRS*LINE_ADDR_W-1:0] mshr_laddr;
+  input logic [NUM_MSHRS*DOMAIN_W-1:0] mshr_owner;
+  input logic e1_valid;
+  input logic e1_head;
+  input logic e1_last;
+  input logic e1_failed;
+  input logic [LINE_ADDR_W-1:0] e1_laddr;
+  input logic [CACHE_WAYS-1:0] e1_mask;
+  input logic cur_valid;
+  input logic [MSHR_W-1:0] cur_mshr;
+  input logic free_any;
+  input logic [MSHR_W-1:0] free_id;
+  input logic [MSHR_W-1:0] fill_queue_mem[NUM_MSHRS];
+  input logic [MSHR_W-1:0] fill_queue_rd_ptr;
+  input logic [MSHR_W-1:0] fill_queue_wr_ptr;
+  input logic [MSHR_W:0] fill_queue_used;
+  input logic [RQ_W-1:0] read_queue_mem[RQ_DEPTH];
+  input logic [1:0] read_queue_rd_ptr;
+  input logic [1:0] read_queue_wr_ptr;
+  input logic [CACHE_SETS*6-1:0] lru;
+  input logic [MSHR_W:0] mark_step;
+  input logic [1:0] mark_tail;
+  input logic mark_check;
+  input logic mark_valid;
+  input logic [MSHR_W-1:0] mark_id;
+  input logic [MSHR_W-1:0] mark_index_q;
+  input logic [LINE_ADDR_W-1:0] mark_line_q;
 
   // Open lookups per reorder line
   logic [ROB_LINES-1:0] open;
@@ -602,6 +665,100 @@ module emp_cache_answer_chk (
   a_free_held:      assert property (@(posedge clk) disable iff (!rst_n)
                                      free_now |-> held[free_mshr] && filled[free_mshr]);
 
+  // Invariants of the install proof: RTL MSHRs match the shadow, a held MSHR
+  // is in exactly one place, marks of swept MSHRs are on their way, and each
+  // set's LRU bits order its ways
+  logic [NUM_MSHRS-1:0] queued;
+  logic [NUM_MSHRS-1:0] queued_twice;
+  logic [NUM_MSHRS-1:0] read_out;
+  logic [NUM_MSHRS-1:0] read_twice;
+  logic [NUM_MSHRS-1:0] entry_ok;
+  logic [NUM_MSHRS-1:0] place_ok;
+  logic [NUM_MSHRS-1:0] mark_ok;
+  logic [NUM_MSHRS-1:0] in_engine;
+  logic [CACHE_SETS-1:0] lru_ok;
+  logic [MSHR_W-1:0] fill_slot;
+  logic [1:0] read_slot;
+  logic [RQ_W-1:0] read_entry;
+
+  function automatic int pair(int a, int b);
+    return (a == 0) ? b - 1 : (a == 1) ? b + 1 : 5;
+  endfunction
+
+  always_comb begin
+    queued       = '0;
+    queued_twice = '0;
+    read_out     = '0;
+    read_twice   = '0;
+    for (int k = 0; k < NUM_MSHRS; k++) begin
+      fill_slot = fill_queue_rd_ptr + k[MSHR_W-1:0];
+      if (k < fill_queue_used) begin
+        if (queued[fill_queue_mem[fill_slot]]) queued_twice[fill_queue_mem[fill_slot]] = 1'b1;
+        queued[fill_queue_mem[fill_slot]] = 1'b1;
+      end
+    end
+    for (int k = 0; k < RQ_DEPTH; k++) begin
+      read_slot  = read_queue_rd_ptr + k[1:0];
+      read_entry = read_queue_mem[read_slot];
+      if (k < read_count && read_entry[MSHR_W]) begin
+        if (read_out[read_entry[MSHR_W-1:0]]) read_twice[read_entry[MSHR_W-1:0]] = 1'b1;
+        read_out[read_entry[MSHR_W-1:0]] = 1'b1;
+      end
+    end
+    for (int m = 0; m < NUM_MSHRS; m++) begin
+      in_engine[m] = e1_valid && inst_mshr == m;
+      entry_ok[m]  = !held[m] || (held_laddr[m] == mshr_laddr[m*LINE_ADDR_W+:LINE_ADDR_W] &&
+                                  held_owner[m] == mshr_owner[m*DOMAIN_W+:DOMAIN_W]);
+      place_ok[m]  = !queued_twice[m] && !read_twice[m] &&
+                     (held[m] && filled[m] ? queued[m] != in_engine[m] && !read_out[m] && !fill_wait[m] :
+                      held[m]              ? !queued[m] && !in_engine[m] && read_out[m] != fill_wait[m] :
+                                             !queued[m] && !in_engine[m] && !read_out[m] && !fill_wait[m]);
+      mark_ok[m]   = !(held[m] && swept[m] && !mshr_marked[m]) ||
+                     (sweep_state == ST_WALK && held_laddr[m] >= walk_lo &&
+                      {{(ADDR_W - LINE_ADDR_W) {1'b0}}, held_laddr[m]} < walk_hi &&
+                      ((!mark_step[MSHR_W] && mark_step[MSHR_W-1:0] <= m) ||
+                       (mark_check && mark_index_q == m && mark_line_q == held_laddr[m]) ||
+                       (mark_valid && mark_id == m)));
+    end
+    for (int t = 0; t < CACHE_SETS; t++) begin
+      lru_ok[t] = 1'b1;
+      for (int a = 0; a < 2; a++) begin
+        for (int b = a + 1; b < 3; b++) begin
+          for (int c = b + 1; c < 4; c++) begin
+            if (lru[t*6+pair(a, b)] == lru[t*6+pair(b, c)] && lru[t*6+pair(a, c)] != lru[t*6+pair(a, b)]) begin
+              lru_ok[t] = 1'b0;
+            end
+          end
+        end
+      end
+    end
+  end
+
+  l_queues:     assert property (@(posedge clk) disable iff (!rst_n)
+                                 fill_queue_used <= NUM_MSHRS &&
+                                 fill_queue_wr_ptr == fill_queue_rd_ptr + fill_queue_used[MSHR_W-1:0] &&
+                                 read_count <= RQ_DEPTH && read_queue_wr_ptr == read_queue_rd_ptr + read_count[1:0]);
+  l_busy:       assert property (@(posedge clk) disable iff (!rst_n) held == mshr_busy);
+  l_filled:     assert property (@(posedge clk) disable iff (!rst_n) filled == mshr_filled && failed == mshr_failed);
+  l_entry:      assert property (@(posedge clk) disable iff (!rst_n) &entry_ok);
+  l_place:      assert property (@(posedge clk) disable iff (!rst_n) &place_ok);
+  l_free_pick:  assert property (@(posedge clk) disable iff (!rst_n) free_any |-> !held[free_id]);
+  l_engine:     assert property (@(posedge clk) disable iff (!rst_n)
+                                 e1_valid ? held[inst_mshr] && filled[inst_mshr] && cur_valid == !e1_last &&
+                                            (!cur_valid || cur_mshr == inst_mshr) :
+                                            !cur_valid);
+  l_head:       assert property (@(posedge clk) disable iff (!rst_n)
+                                 (e1_valid && e1_head) |-> e1_failed == failed[inst_mshr] &&
+                                                           e1_laddr == held_laddr[inst_mshr] && e1_mask == inst_allowed);
+  l_mark:       assert property (@(posedge clk) disable iff (!rst_n) &mark_ok);
+  l_mark_tail:  assert property (@(posedge clk) disable iff (!rst_n)
+                                 sweep_state != ST_WALK ? !mark_check && !mark_valid :
+                                 !mark_step[MSHR_W]     ? mark_tail == 2'd3 :
+                                 mark_step == NUM_MSHRS && (!mark_check || mark_tail == 2'd3) &&
+                                 (!mark_valid || mark_tail >= 2'd2));
+  l_walk_begin: assert property (@(posedge clk) disable iff (!rst_n) walk_begin |-> sweep_state == ST_WALK && mark_step == '0);
+  l_lru:        assert property (@(posedge clk) disable iff (!rst_n) &lru_ok);
+
 endmodule
 
 bind emp_cache emp_cache_answer_chk u_cache_answer_chk (
@@ -646,5 +803,35 @@ bind emp_cache emp_cache_answer_chk u_cache_answer_chk (
     .read_count           (rdq_count),
     .outq_reserved        (u_outq.reserved),
     .cache_wr_valid       (cache_wr_valid),
-    .mshr_busy            (u_mshr.busy)
+    .mshr_busy            (u_mshr.busy),
+    .mshr_filled          (u_mshr.filled),
+    .mshr_failed          (u_mshr.failed),
+    .mshr_marked          (u_mshr.marked),
+    .mshr_laddr           (u_mshr.laddr),
+    .mshr_owner           (u_mshr.owner_domain),
+    .e1_valid             (u_mshr.e1_valid),
+    .e1_head              (u_mshr.e1_head),
+    .e1_last              (u_mshr.e1_last),
+    .e1_failed            (u_mshr.e1_failed),
+    .e1_laddr             (u_mshr.e1_laddr),
+    .e1_mask              (u_mshr.e1_mask),
+    .cur_valid            (u_mshr.cur_valid),
+    .cur_mshr             (u_mshr.cur_mshr),
+    .free_any             (u_mshr.free_any),
+    .free_id              (u_mshr.free_id),
+    .fill_queue_mem       (u_mshr.u_fill_queue.mem),
+    .fill_queue_rd_ptr    (u_mshr.u_fill_queue.rd_ptr),
+    .fill_queue_wr_ptr    (u_mshr.u_fill_queue.wr_ptr),
+    .fill_queue_used      (u_mshr.u_fill_queue.used),
+    .read_queue_mem       (u_read_queue.mem),
+    .read_queue_rd_ptr    (u_read_queue.rd_ptr),
+    .read_queue_wr_ptr    (u_read_queue.wr_ptr),
+    .lru                  (u_lookup.lru_q),
+    .mark_step            (u_sweep.mark_step),
+    .mark_tail            (u_sweep.mark_tail),
+    .mark_check           (u_sweep.mark_check),
+    .mark_valid           (mark_valid),
+    .mark_id              (mark_id),
+    .mark_index_q         (u_sweep.mark_index_q),
+    .mark_line_q          (u_sweep.mark_line_q)
 );
