@@ -1,25 +1,20 @@
 [tasks]
-bmc
-install
+prove
 cover
 
 [options]
-bmc: mode bmc
-bmc: depth 12
-install: mode prove
-install: depth 3
+prove: mode prove
+prove: depth 2
 cover: mode cover
 cover: depth 12
 
 [engines]
-bmc: smtbmc bitwuzla
-install: smtbmc yices
+prove: smtbmc bitwuzla
 cover: smtbmc yices
 
 [script]
 read_slang -I rtl/include rtl/units/emp_cache.v rtl/units/emp_cache_lookup.v rtl/units/emp_cache_mshr.v rtl/units/emp_cache_outq.v rtl/units/emp_cache_sweep.v rtl/common/emp_fifo.v rtl/common/emp_rr_arb.v rtl/common/emp_ram_1r1w.v rtl/common/emp_ram_1rw.v emp_cache_fv.sv --top emp_cache
 prep -top emp_cache
-install: chformal -remove emp_cache/u_cache_fv.a_rd_answer emp_cache/u_cache_fv.a_wr_answer emp_cache/u_cache_fv.a_one_answer emp_cache/u_cache_fv.a_none_left emp_cache/u_cache_fv.a_tag_owner
 
 [files]
 rtl/units/emp_cache.v ../../rtl/units/emp_cache.v
