@@ -454,7 +454,27 @@ module emp_cache_answer_chk (
     mark_valid,
     mark_id,
     mark_index_q,
-    mark_line_q
+    mark_line_q,
+    hold_domain,
+    hold_laddr,
+    hold_line,
+    hold_row,
+    s1_line,
+    s1_row,
+    s2_write,
+    s2_domain,
+    s2_line,
+    s2_row,
+    outq_ready,
+    outq_rd_ptr,
+    outq_wr_ptr,
+    outq_meta,
+    out_domain,
+    waiter_mem,
+    waiter_rdata,
+    mshr_count,
+    cur_next,
+    cur_count
 );
 
   `include "emp_defs.vh"
@@ -463,6 +483,11 @@ module emp_cache_answer_chk (
   localparam [2:0] ST_WALK = 3'd4;
   localparam RQ_DEPTH = 4;
   localparam RQ_W = DOMAIN_W + LINE_ADDR_W + 2 * LINE_ID_W + 1 + MSHR_W;
+  localparam OQ_DEPTH = 4;
+  localparam OQ_META_W = 2 * LINE_ID_W + 1;
+  localparam OQ_ENTRY_W = DOMAIN_W + 2;
+  localparam WCOUNT_W = WAITER_W + 1;
+  localparam WAITER_REC = DOMAIN_W + JSLOT_W + 2 * LINE_ID_W;
 
   input logic clk;
   input logic rst_n;
@@ -536,6 +561,26 @@ module emp_cache_answer_chk (
   input logic [MSHR_W-1:0] mark_id;
   input logic [MSHR_W-1:0] mark_index_q;
   input logic [LINE_ADDR_W-1:0] mark_line_q;
+  input logic [DOMAIN_W-1:0] hold_domain;
+  input logic [LINE_ADDR_W-1:0] hold_laddr;
+  input logic [LINE_ID_W-1:0] hold_line;
+  input logic [LINE_ID_W-1:0] hold_row;
+  input logic [LINE_ID_W-1:0] s1_line;
+  input logic [LINE_ID_W-1:0] s1_row;
+  input logic s2_write;
+  input logic [DOMAIN_W-1:0] s2_domain;
+  input logic [LINE_ID_W-1:0] s2_line;
+  input logic [LINE_ID_W-1:0] s2_row;
+  input logic [NUM_DOMAINS*3-1:0] outq_ready;
+  input logic [NUM_DOMAINS*2-1:0] outq_rd_ptr;
+  input logic [NUM_DOMAINS*2-1:0] outq_wr_ptr;
+  input logic [NUM_DOMAINS*OQ_DEPTH*OQ_META_W-1:0] outq_meta;
+  input logic [DOMAIN_W-1:0] out_domain;
+  input logic [WAITER_REC-1:0] waiter_mem[NUM_MSHRS*MSHR_WAITERS];
+  input logic [WAITER_REC-1:0] waiter_rdata;
+  input logic [NUM_MSHRS*WCOUNT_W-1:0] mshr_count;
+  input logic [WCOUNT_W-1:0] cur_next;
+  input logic [WCOUNT_W-1:0] cur_count;
 
   // Open lookups per reorder line
   logic [ROB_LINES-1:0] open;
@@ -748,7 +793,7 @@ module emp_cache_answer_chk (
                                             (!cur_valid || cur_mshr == inst_mshr) :
                                             !cur_valid);
   l_head:       assert property (@(posedge clk) disable iff (!rst_n)
-                                 (e1_valid && e1_head) |-> e1_failed == failed[inst_mshr] &&
+                                 e1_valid |-> e1_failed == failed[inst_mshr] &&
                                                            e1_laddr == held_laddr[inst_mshr] && e1_mask == inst_allowed);
   l_mark:       assert property (@(posedge clk) disable iff (!rst_n) &mark_ok);
   l_mark_tail:  assert property (@(posedge clk) disable iff (!rst_n)
@@ -758,6 +803,107 @@ module emp_cache_answer_chk (
                                  (!mark_valid || mark_tail >= 2'd2));
   l_walk_begin: assert property (@(posedge clk) disable iff (!rst_n) walk_begin |-> sweep_state == ST_WALK && mark_step == '0);
   l_lru:        assert property (@(posedge clk) disable iff (!rst_n) &lru_ok);
+
+  // Invariants of the induction, lookups: every open lookup is in exactly one
+  // place with its own fields, and the output queues count their reservations
+  logic [3:0] line_count[ROB_LINES];
+  logic [ROB_LINES-1:0] count_ok;
+  logic fields_ok;
+  logic [NUM_DOMAINS-1:0] outq_ok;
+  logic [NUM_MSHRS-1:0] list_ok;
+  logic [OQ_ENTRY_W-1:0] oq_slot;
+  logic [OQ_META_W-1:0] oq_entry;
+  logic [RQ_W-1:0] rq_entry;
+  logic [WAITER_REC-1:0] waiter;
+  logic [LINE_ID_W-1:0] entry_line;
+  logic [WCOUNT_W-1:0] first_open;
+  logic [WCOUNT_W-1:0] list_count;
+
+  always_comb begin
+    for (int l = 0; l < ROB_LINES; l++) line_count[l] = '0;
+    fields_ok = 1'b1;
+
+    if (hold_valid) begin
+      line_count[hold_line] = line_count[hold_line] + 1'b1;
+      if (hold_domain != line_domain[hold_line] || hold_laddr != line_laddr[hold_line] ||
+          hold_row != line_row[hold_line]) fields_ok = 1'b0;
+    end
+    if (s1_valid) begin
+      line_count[s1_line] = line_count[s1_line] + 1'b1;
+      if (s1_domain != line_domain[s1_line] || s1_laddr != line_laddr[s1_line] || s1_row != line_row[s1_line]) begin
+        fields_ok = 1'b0;
+      end
+    end
+    if (s2_write) begin
+      line_count[s2_line] = line_count[s2_line] + 1'b1;
+      if (s2_domain != line_domain[s2_line] || s2_row != line_row[s2_line]) fields_ok = 1'b0;
+    end
+
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      for (int k = 0; k < OQ_DEPTH; k++) begin
+        oq_slot    = {d[DOMAIN_W-1:0], outq_rd_ptr[d*2+:2] + k[1:0]};
+        oq_entry   = outq_meta[oq_slot*OQ_META_W+:OQ_META_W];
+        entry_line = oq_entry[OQ_META_W-1-:LINE_ID_W];
+        if (k < outq_ready[d*3+:3]) begin
+          line_count[entry_line] = line_count[entry_line] + 1'b1;
+          if (d != line_domain[entry_line] || oq_entry[LINE_ID_W:1] != line_row[entry_line]) fields_ok = 1'b0;
+        end
+      end
+    end
+    if (cache_wr_valid) begin
+      line_count[cache_wr_line] = line_count[cache_wr_line] + 1'b1;
+      if (out_domain != line_domain[cache_wr_line] || cache_wr_row != line_row[cache_wr_line]) fields_ok = 1'b0;
+    end
+
+    for (int k = 0; k < RQ_DEPTH; k++) begin
+      rq_entry   = read_queue_mem[read_queue_rd_ptr+k[1:0]];
+      entry_line = rq_entry[MSHR_W+1+LINE_ID_W+:LINE_ID_W];
+      if (k < read_count) begin
+        line_count[entry_line] = line_count[entry_line] + 1'b1;
+        if (rq_entry[RQ_W-1-:DOMAIN_W] != line_domain[entry_line] ||
+            rq_entry[MSHR_W+1+2*LINE_ID_W+:LINE_ADDR_W] != line_laddr[entry_line] ||
+            rq_entry[MSHR_W+1+:LINE_ID_W] != line_row[entry_line]) fields_ok = 1'b0;
+      end
+    end
+
+    for (int m = 0; m < NUM_MSHRS; m++) begin
+      list_count = mshr_count[m*WCOUNT_W+:WCOUNT_W];
+      first_open = (cur_valid && cur_mshr == m) ? cur_next : (e1_valid && inst_mshr == m) ? list_count : 1;
+      for (int j = 1; j < MSHR_WAITERS; j++) begin
+        waiter     = waiter_mem[m*MSHR_WAITERS+j];
+        entry_line = waiter[LINE_ID_W+:LINE_ID_W];
+        if (held[m] && j < list_count && j >= first_open) begin
+          line_count[entry_line] = line_count[entry_line] + 1'b1;
+          if (waiter[WAITER_REC-1-:DOMAIN_W] != line_domain[entry_line] || waiter[LINE_ID_W-1:0] != line_row[entry_line] ||
+              held_laddr[m] != line_laddr[entry_line]) fields_ok = 1'b0;
+        end
+      end
+      list_ok[m] = !held[m] || (list_count >= 1 && list_count <= MSHR_WAITERS);
+    end
+    entry_line = waiter_rdata[LINE_ID_W+:LINE_ID_W];
+    if (e1_valid && !e1_head) begin
+      line_count[entry_line] = line_count[entry_line] + 1'b1;
+      if (waiter_rdata[WAITER_REC-1-:DOMAIN_W] != line_domain[entry_line] ||
+          waiter_rdata[LINE_ID_W-1:0] != line_row[entry_line] || held_laddr[inst_mshr] != line_laddr[entry_line]) begin
+        fields_ok = 1'b0;
+      end
+    end
+
+    for (int l = 0; l < ROB_LINES; l++) count_ok[l] = line_count[l] == {3'b000, open[l]};
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      outq_ok[d] = outq_reserved[d*3+:3] <= OQ_DEPTH && outq_ready[d*3+:3] <= OQ_DEPTH &&
+                   outq_wr_ptr[d*2+:2] == outq_rd_ptr[d*2+:2] + outq_ready[d*3+:2] &&
+                   outq_reserved[d*3+:3] == outq_ready[d*3+:3] + (s2_write && s2_domain == d);
+    end
+  end
+
+  l_open:       assert property (@(posedge clk) disable iff (!rst_n) &count_ok);
+  l_fields:     assert property (@(posedge clk) disable iff (!rst_n) fields_ok);
+  l_outq:       assert property (@(posedge clk) disable iff (!rst_n) &outq_ok);
+  l_lists:      assert property (@(posedge clk) disable iff (!rst_n) &list_ok);
+  l_cursor:     assert property (@(posedge clk) disable iff (!rst_n)
+                                 cur_valid |-> cur_count == mshr_count[cur_mshr*WCOUNT_W+:WCOUNT_W] &&
+                                               cur_next >= 1 && cur_next < cur_count);
 
 endmodule
 
@@ -833,5 +979,25 @@ bind emp_cache emp_cache_answer_chk u_cache_answer_chk (
     .mark_valid           (mark_valid),
     .mark_id              (mark_id),
     .mark_index_q         (u_sweep.mark_index_q),
-    .mark_line_q          (u_sweep.mark_line_q)
+    .mark_line_q          (u_sweep.mark_line_q),
+    .hold_domain          (u_lookup.hold_domain),
+    .hold_laddr           (u_lookup.hold_laddr),
+    .hold_line            (u_lookup.hold_line),
+    .hold_row             (u_lookup.hold_row),
+    .s1_line              (s1_line),
+    .s1_row               (s1_row),
+    .s2_write             (s2_write),
+    .s2_domain            (s2_domain),
+    .s2_line              (s2_line),
+    .s2_row               (s2_row),
+    .outq_ready           (u_outq.ready_cnt),
+    .outq_rd_ptr          (u_outq.rd_ptr),
+    .outq_wr_ptr          (u_outq.wr_ptr),
+    .outq_meta            (u_outq.meta),
+    .out_domain           (u_outq.out_domain),
+    .waiter_mem           (u_mshr.u_waiter_ram.g_flop.mem),
+    .waiter_rdata         (u_mshr.waiter_rdata),
+    .mshr_count           (u_mshr.count),
+    .cur_next             (u_mshr.cur_next),
+    .cur_count            (u_mshr.cur_count)
 );
