@@ -64,9 +64,9 @@ the design answers it and which test or run covers it. Tests are named as
      - ``unit-cache`` (``err_owner``, ``abort_alloc``, ``marked_mshr``),
        ``top-cache_slverr_merge``, ``top-cache_abort_merge``,
        ``top-cache_rewrite``. ``make model`` shows each failing case with its
-       rule switched off. Formal task ``cache_bmc`` (a fill with an error or
+       rule switched off. Formal task ``cache_prove`` (a fill with an error or
        of a swept MSHR is never installed, and every lookup is answered at
-       most once, 12 cycles at the reduced size).
+       most once, unbounded at the reduced size).
    * - DR-6
      - Software moves a window while a queue runs a job in it, so later
        reads and writes leave the domain.
@@ -129,7 +129,7 @@ the design answers it and which test or run covers it. Tests are named as
        a waiter.
      - ``make model`` (with waiters removed on abort the message model loses
        a waiter), ``unit-cache`` (``abort_waiter``, ``abort_alloc``),
-       ``top-cache_abort_merge``, formal task ``cache_bmc`` (no lookup is
+       ``top-cache_abort_merge``, formal task ``cache_prove`` (no lookup is
        left open once the cache holds none)
    * - DR-14
      - A fault cancels a job at once, so which earlier bags are written, and
@@ -168,7 +168,7 @@ the design answers it and which test or run covers it. Tests are named as
        matches it goes uncached until the installed line is visible.
      - ``unit-cache`` (``merge_install``, lookups taken around the fill's
        cycle), bound checker of emp_cache (``a_merge_open``), formal task
-       ``cache_bmc`` (no lookup open once the cache holds none)
+       ``cache_prove`` (no lookup open once the cache holds none)
    * - DR-18
      - FP32 output at dimension 512, 16 bytes into a beat: a bag is 33 beats
        and up to four bursts, so the room rule needs more bursts than a queue
@@ -240,7 +240,7 @@ the design answers it and which test or run covers it. Tests are named as
      - A tag is returned with each write that emp_rob takes from the cache,
        so at most one per cycle.
      - ``unit-cache`` (``tag_free``), bound checker of emp_cache, formal
-       task ``cache_bmc`` (one tag per write taken, for the line's domain)
+       task ``cache_prove`` (one tag per write taken, for the line's domain)
    * - DR-27
      - A slot whose extent ends past 2\ :sup:`48` wraps, so a row read goes to
        address 0 and the sweep clears nothing.

@@ -343,10 +343,9 @@ is 90% of each.
 ``make formal`` runs the SymbiYosys proofs described in the design document,
 section "Formal proofs", one task per job slot (``JOBS``). The same properties
 run as assertions in every simulation. The invariants that the inductions of
-emp_rdq and emp_sched_acct add on the units' internal state run there too, at
-full size, apart from the pairwise check that no two tags in use share an ID
-and place and the fill order of the proof's own memory model. The properties
-of the emp_cache proof run at full size in ``emp_cache_answer_chk``.
+emp_rdq, emp_sched_acct and emp_cache add on the units' internal state run
+there too, at full size, apart from the pairwise check that no two tags in use
+share an ID and place and the fill order of the proof's own memory model.
 
 ``make mutants`` applies the one-line faults listed in
 ``dv/mutants/table.tsv``, at least 30 and half of them in control logic, each
@@ -410,8 +409,23 @@ writes exactly one way, allowed by the WAY_MASK of the domain that allocated
 the MSHR, with the line of an allocated MSHR whose fill has arrived without an
 error. An MSHR that holds a line of a slot's extent when the walk of that slot
 begins is never installed. Every write taken returns one tag in the next
-cycle, for the domain of the lookup it answers. The same assertions run at
-full size in ``emp_cache_answer_chk``.
+cycle, for the domain of the lookup it answers.
+
+These properties are proved unbounded, by k-induction over two steps with
+invariants on the internal state added as assertions. Every MSHR of the RTL
+matches its shadow (held, filled, failed, line and owner). A held MSHR is in
+exactly one place on its way from allocation to free: its fill read in the
+read queue, the read taken and its beat awaited, the fill queue, or the
+engine, whose registers hold the MSHR's error, line and way mask. A swept MSHR
+that is not yet marked has its mark on the way from the walk, which holds
+installs until every mark is seen. The LRU bits of each set order its four
+ways without a cycle. Every open lookup is in exactly one place with its own
+line, row, domain and line address: the hold buffer, stage 1, stage 2, an
+output queue entry or the output register, the read queue, the part of a
+waiter list that the engine has not yet walked, or the engine. Each output
+queue holds at most four entries and its reservation count equals its entries
+plus a hit in stage 2. In simulation these checks (``emp_cache_answer_chk``)
+make ``unit-cache`` take about twice as long, 30 s in place of 14 s.
 
 The emp_rob proof at four lines checks the properties of the full-size job.
 The emp_sched_acct proof at the reduced size is unbounded. It adds these
@@ -433,65 +447,57 @@ static.
      - Depth
      - CPU
      - Result
-   * - ``cache_bmc``
-     - Answers, installs and tag returns
-     - BMC, smtbmc bitwuzla
-     - 12 cycles
-     - 79 s
+   * - ``cache_prove``
+     - Answers, installs and tag returns, with the invariants
+     - k-induction, smtbmc bitwuzla
+     - Unbounded
+     - 21 s
      - Pass
    * - ``cache_cover``
      - Full waiter list freed after one fill (step 9), the same after an
        error (step 9), a swept MSHR freed (step 10)
      - Cover, smtbmc yices
      - 12 cycles
-     - 7 s
+     - 6 s
      - Pass
    * - ``rob_small``
      - Held plus free is four, one owner per line, release order per domain
      - BMC, smtbmc yices
      - 12 cycles
-     - 30 s
+     - 29 s
      - Pass
    * - ``rob_small_cover``
      - A line taken again after it was freed (step 9), the third item of a
        domain released (step 9)
      - Cover, smtbmc yices
      - 12 cycles
-     - 3 s
+     - 4 s
      - Pass
    * - ``sched_acct_small_tags``, ``sched_acct_small_lines``
      - Maximum, total, no underflow, exact counts, with the invariants
      - k-induction, smtbmc yices
      - Unbounded
-     - 2 s each
+     - 3 s each
      - Pass
 
 The table lists the tasks at the reduced sizes. The CPU column gives the
 seconds of each task in one run of ``make formal JOBS=2``, which passed all
-18 tasks in 420 CPU seconds and took 6 minutes of wall time on a shared
+18 tasks in 370 CPU seconds and took 4 minutes of wall time on a shared
 machine.
 
-The emp_cache and emp_rob proofs are bounded. A bound of 12 cycles checks
-steps 0 to 11. Each step costs several times the one before, and the bound is
-the deepest one that ends within a few minutes of CPU. On emp_cache step 12
-had not finished after three minutes on bitwuzla or four on yices, and on
-emp_rob at four lines step 12 had not finished after two and a half minutes
-on yices. The cover tasks show what the bounds reach. Within the 12 cycles of
-``cache_bmc`` an MSHR with a full waiter list is served by one fill and freed,
-with and without an error, and a swept MSHR is freed. Within those of
-``rob_small`` a line is freed and taken again, which ``rob_full`` never
-reaches, because the 512 lines are first handed out in order.
+The emp_rob proof is bounded. A bound of 12 cycles checks steps 0 to 11. Each
+step costs several times the one before, and at four lines step 12 had not
+finished after two and a half minutes on yices. Within the bound
+``rob_small_cover`` frees a line and takes it again, which ``rob_full`` never
+reaches, because the 512 lines are first handed out in order. abc pdr proved
+none of the four assertions at four lines in 13 minutes, and k-induction fails
+on ``a_release_order``. It would need invariants that place every reorder line
+in the free list or in exactly one item of its domain's list, in grant order.
+We have not written them.
 
-Neither unit gets an unbounded proof from the engines alone. abc pdr proved
-none of the four assertions of emp_rob at four lines in 13 minutes, and 2 of
-the 13 of emp_cache in ten minutes (``a_alloc_unheld`` and ``a_tag_free``).
-For abc pdr the emp_cache job must also replace the undefined bits of its
-variable part-selects (``techmap`` and ``setundef -anyseq``). k-induction
-fails on both, on ``a_wr_answer`` and ``a_release_order``. It would need
-invariants that place every open lookup of the cache in exactly one of stage
-1, its buffer, a waiter list, the read queue or an output queue, and every
-reorder line in the free list or in exactly one item of its domain's list, in
-grant order. We have not written them.
+For emp_cache, ``cache_cover`` shows what the assumptions allow from reset.
+An MSHR with a full waiter list is served by one fill and freed, with and
+without an error, and a swept MSHR is freed, by step 10.
 
 At full size the induction step of emp_sched_acct with the same invariants
 had not finished after seven minutes for the tag counters, so
