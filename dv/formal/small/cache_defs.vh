@@ -4,8 +4,8 @@
 // Two domains with two slots each, two job slots, 8 reorder lines and 16
 // line addresses over four sets of four ways. The ways stay at four, because
 // the LRU order is written for four. Two MSHRs of two waiters each fill up
-// within a few cycles, so a full MSHR file and a full waiter list are in
-// reach of the bound. Data is one bit. Rows times stride is four bits wider
+// within a few cycles, so the cover task reaches a full MSHR file and a full
+// waiter list. Data is one bit. Rows times stride is four bits wider
 // than an address, as at full size, so the extent arithmetic keeps its
 // overflow cases.
 
