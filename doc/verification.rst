@@ -488,10 +488,10 @@ is 90% of each.
 
 ``make formal`` runs the SymbiYosys proofs described in the design document,
 section "Formal proofs", one task per job slot (``JOBS``). The same properties
-run as assertions in every simulation. The invariants that the induction of
-emp_rdq adds on the unit's internal state run there too, at full size, apart
-from the pairwise check that no two tags in use share an ID and place and the
-fill order of the proof's own memory model.
+run as assertions in every simulation. The invariants that the inductions of
+emp_rdq, emp_sched_acct and emp_cache add on the units' internal state run
+there too, at full size, apart from the pairwise check that no two tags in use
+share an ID and place and the fill order of the proof's own memory model.
 
 ``make mutants`` applies the one-line faults listed in
 ``dv/mutants/table.tsv``, at least 30 and half of them in control logic, each
@@ -501,6 +501,153 @@ from a fixed list of operators. These are deliberate test bugs and never touch
 the product. A mutant that survives must be proved equivalent
 (``dv/mutants/equivalent.tsv``, by ``dv/mutants/prove.sh``) or be one of at
 most two waivers with a reason (``dv/mutants/waivers.tsv``).
+
+Formal proofs
+~~~~~~~~~~~~~
+
+emp_rob, emp_cache and emp_sched_acct are proved at a reduced size as well,
+in the same way as emp_rdq. The job reads the unit's RTL unchanged and puts a
+smaller copy of the shared include file from ``dv/formal/small`` in its place.
+Each copy holds only the names that its unit and property module use.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 16 18 66
+
+   * - Unit
+     - Include file
+     - Reduced size
+   * - emp_rob
+     - ``rob_defs.vh``
+     - Two domains, two job slots, four reorder lines, four tags, rows of up
+       to three lines, one-bit data, and a row meta of only the fields
+       emp_rob reads.
+   * - emp_cache
+     - ``cache_defs.vh``
+     - Two domains with two slots each, 8 reorder lines, 16 line addresses
+       over four sets of four ways, two MSHRs of two waiters, one-bit data.
+   * - emp_sched_acct
+     - ``sched_defs.vh``
+     - Two domains and a total of 8 on four-bit counters. The unit takes its
+       sizes as parameters from the job, and the file only gives the property
+       module its names.
+
+The cache keeps its four ways, because the LRU order is written for four. A
+full waiter list at this size is the allocating lookup and one merged lookup.
+
+The emp_cache proof assumes these rules of its neighbours. A lookup holds
+until it is taken, and a reorder line has at most one lookup open. The way
+masks stay fixed, because WAY_MASK is refused while the domain is active. A
+fill beat comes only for an MSHR whose fill read emp_rob has taken, once and
+one cycle or more after the read, with any response. The read and write ports
+of emp_rob may refuse in any cycle, and the slot registers and invalidation
+requests are free.
+
+Under these rules a lookup taken is answered at most once, and only while it
+is open. The answer is one read on ``cache_rd_*`` (its own fill, an uncached
+read or a re-issue after a failed fill) or one write that emp_rob takes on
+``cache_wr_*`` (a hit, a replay or an error). It carries the lookup's own
+reorder line and row, and a read also carries its domain and line address.
+Once the cache holds no lookup (stage 1 and its buffer empty, no read queued,
+no write reserved or offered, no MSHR busy), no lookup is open, so none is
+lost. A fill read leaves at most once until its beat returns. An install
+writes exactly one way, allowed by the WAY_MASK of the domain that allocated
+the MSHR, with the line of an allocated MSHR whose fill has arrived without an
+error. An MSHR that holds a line of a slot's extent when the walk of that slot
+begins is never installed. Every write taken returns one tag in the next
+cycle, for the domain of the lookup it answers.
+
+These properties are proved unbounded, by k-induction over two steps with
+invariants on the internal state added as assertions. Every MSHR of the RTL
+matches its shadow (held, filled, failed, line and owner). A held MSHR is in
+exactly one place on its way from allocation to free: its fill read in the
+read queue, the read taken and its beat awaited, the fill queue, or the
+engine, whose registers hold the MSHR's error, line and way mask. A swept MSHR
+that is not yet marked has its mark on the way from the walk, which holds
+installs until every mark is seen. The LRU bits of each set order its four
+ways without a cycle. Every open lookup is in exactly one place with its own
+line, row, domain and line address: the hold buffer, stage 1, stage 2, an
+output queue entry or the output register, the read queue, the part of a
+waiter list that the engine has not yet walked, or the engine. Each output
+queue holds at most four entries and its reservation count equals its entries
+plus a hit in stage 2. In simulation these checks (``emp_cache_answer_chk``)
+make ``unit-cache`` take about twice as long, 30 s in place of 14 s.
+
+The emp_rob proof at four lines checks the properties of the full-size job.
+The emp_sched_acct proof at the reduced size is unbounded. It adds these
+invariants as assertions. In the cycle after reset every count, reservation
+left and room is zero, the free count is the total and the pool is zero. From
+the next cycle on, each domain's room is its maximum minus its count and its
+reservation left is the part of its reservation not in use. The counts and
+the free count add up to the total, the pool is the free count minus all
+reservations left, and the pool is never negative while the quotas are
+static.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 30 18 12 8 8
+
+   * - Task
+     - Properties
+     - Method
+     - Depth
+     - CPU
+     - Result
+   * - ``cache_prove``
+     - Answers, installs and tag returns, with the invariants
+     - k-induction, smtbmc bitwuzla
+     - Unbounded
+     - 21 s
+     - Pass
+   * - ``cache_cover``
+     - Full waiter list freed after one fill (step 9), the same after an
+       error (step 9), a swept MSHR freed (step 10)
+     - Cover, smtbmc yices
+     - 12 cycles
+     - 6 s
+     - Pass
+   * - ``rob_small``
+     - Held plus free is four, one owner per line, release order per domain
+     - BMC, smtbmc yices
+     - 12 cycles
+     - 29 s
+     - Pass
+   * - ``rob_small_cover``
+     - A line taken again after it was freed (step 9), the third item of a
+       domain released (step 9)
+     - Cover, smtbmc yices
+     - 12 cycles
+     - 4 s
+     - Pass
+   * - ``sched_acct_small_tags``, ``sched_acct_small_lines``
+     - Maximum, total, no underflow, exact counts, with the invariants
+     - k-induction, smtbmc yices
+     - Unbounded
+     - 3 s each
+     - Pass
+
+The table lists the tasks at the reduced sizes. The CPU column gives the
+seconds of each task in one run of ``make formal JOBS=2``, which passed all
+18 tasks in 370 CPU seconds and took 4 minutes of wall time on a shared
+machine.
+
+The emp_rob proof is bounded. A bound of 12 cycles checks steps 0 to 11. Each
+step costs several times the one before, and at four lines step 12 had not
+finished after two and a half minutes on yices. Within the bound
+``rob_small_cover`` frees a line and takes it again, which ``rob_full`` never
+reaches, because the 512 lines are first handed out in order. abc pdr proved
+none of the four assertions at four lines in 13 minutes, and k-induction fails
+on ``a_release_order``. It would need invariants that place every reorder line
+in the free list or in exactly one item of its domain's list, in grant order.
+We have not written them.
+
+For emp_cache, ``cache_cover`` shows what the assumptions allow from reset.
+An MSHR with a full waiter list is served by one fill and freed, with and
+without an error, and a swept MSHR is freed, by step 10.
+
+At full size the induction step of emp_sched_acct with the same invariants
+had not finished after seven minutes for the tag counters, so
+``sched_acct_tags`` and ``sched_acct_lines`` stay bounded.
 
 Mutant notes
 ~~~~~~~~~~~~
