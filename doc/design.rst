@@ -1128,7 +1128,8 @@ Formal proofs
 
 We prove the properties that simulation finds hardest to cover on the units
 that own them: tag and line ownership, ordering, quota limits and abort
-progress, and the FIFOs of emp_idx. Each proof is a SymbiYosys job in
+progress, the FIFOs of emp_idx, and the answers and installs of the row
+cache. Each proof is a SymbiYosys job in
 ``dv/formal`` that reads the unit's RTL together with a property module, which
 is bound into the unit or, for emp_idx_buf, instantiates it. That module holds
 the assumptions on the unit's inputs, the shadow state the properties need
@@ -1142,7 +1143,10 @@ emp_idx_buf is proved at the two sizes emp_idx builds it with. emp_rdq is also
 proved at a reduced size, for which its job reads ``dv/formal/small/emp_defs.vh``
 in place of the shared include file. That copy holds only the names emp_rdq
 uses, with two domains, four tags, two sub-IDs per class instead of four,
-bursts of up to three beats and one-bit data.
+bursts of up to three beats and one-bit data. emp_rob, emp_cache and
+emp_sched_acct are proved at reduced sizes in the same way. The verification
+document gives their sizes, the rules they assume, their properties and their
+results, in section "Formal proofs".
 
 Every proof starts from reset. The inputs are free apart from these interface
 rules of the neighbouring units:
@@ -1200,7 +1204,8 @@ emp_rdq
    moving from the skid entry into AR.
 
 emp_rob
-   The lines held by items plus the free count always make 512. A line is
+   The lines held by items plus the free count always make the number of
+   lines (512 at full size). A line is
    taken only while free and freed only while held, so no line is held by two
    items. The items of a domain are released in the order in which they were
    granted.
@@ -1267,12 +1272,12 @@ emp_abort
      - 10 cycles
      - 7 s
      - Pass
-   * - ``rob``
+   * - ``rob_full``
      - emp_rob
      - Held plus free is 512, single owner per line, release order per domain
-     - BMC, smtbmc bitwuzla
-     - 9 cycles
-     - 76 s
+     - BMC, smtbmc yices
+     - 10 cycles
+     - 56 s
      - Pass
    * - ``sched``
      - emp_sched
@@ -1326,8 +1331,9 @@ two-entry AR stage.
 
 The bounded proofs stop at the deepest step that finishes in about a minute of
 CPU time, because every step costs much more than the one before. Neither
-k-induction nor abc pdr finished on the bounded units within five minutes, even
-with the derived counter registers of emp_sched_acct asserted as invariants.
+k-induction nor abc pdr finished on the bounded units within five minutes at
+full size. emp_sched_acct and emp_cache are proved unbounded at reduced sizes,
+with invariants on their internal state asserted.
 The induction of emp_rdq needs its invariants and the reduced size. With eight
 tags its induction step did not finish in six minutes, and abc pdr, which needs
 no invariants, had not converged at the reduced size after ten minutes.
@@ -1340,7 +1346,7 @@ therefore checks the routing, ownership and free of the first burst on every
 ID. Order across bursts on one ID is proved by ``rdq_small``, for any number
 of bursts but with four tags, two domains and short bursts. The full 256 tags,
 64 IDs and 33-beat bursts are checked beyond ten cycles only in simulation. In
-emp_rob nine cycles release several items of one domain, so the order is
+emp_rob ten cycles release several items of one domain, so the order is
 exercised. In emp_sched_acct eight cycles reach a domain maximum of 33 but not
 a full table of 256 tags or 512 lines. Deeper states of these units are
 covered only by simulation.
