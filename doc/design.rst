@@ -423,7 +423,8 @@ emp_deq
    waits in the skid entry and ready is low until the hold stage takes it, so
    the hold stage never misses a cycle. Each chunk goes through an
    emp_i8f32_mul for the scale (other formats multiply by q = 1), an
-   emp_fp32_add for the bias and an emp_fp32_mul for the weight. Chunks wait
+   emp_fp32_add for the bias (other formats and zero rows add -0, which leaves
+   every value unchanged, -0 included) and an emp_fp32_mul for the weight. Chunks wait
    for emp_red in a 16-entry output buffer whose RAM read register is the
    output stage, so an entry is read only when the output is empty or taken.
 
