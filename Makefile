@@ -99,7 +99,11 @@ coverage:
 SYNTH_TOP  ?= emp_top
 SYNTH_DIR  := $(abspath $(BUILD)/synth)
 NUM_CORES  ?= 4
-FLOW_MAKE   = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+
+# The flow makes 1_2_yosys.v and 1_2_yosys.sdc in one recipe without a
+# grouped target, so under -j it runs the whole synthesis twice. We call it
+# with -j1.
+FLOW_MAKE   = $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile \
               DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYNTH_DIR) \
               DESIGN_NAME=$(SYNTH_TOP) NUM_CORES=$(NUM_CORES)
 
@@ -132,6 +136,51 @@ GLS_TOP ?=
 gls:
 	@test -n "$(GLS_TOP)" || { echo "GLS_TOP is not set, for example GLS_TOP=emp_wr"; exit 1; }
 	BUILD=$(BUILD) PNR_DIR=$(PNR_DIR) JOBS=$(JOBS) SEED=$(SEED) bash syn/gls.sh $(GLS_TOP)
+# Setup timing of the whole emp_top in OpenSTA, over one netlist per unit and
+# the top's own glue synthesized with the units as black boxes. A unit is
+# synthesized again only when its RTL is newer than its netlist. Up to two
+# units run in parallel under make -j2.
+STA_UNITS    := emp_regs emp_abort emp_dfetch emp_sched emp_idx emp_rdq emp_rob \
+                emp_cache emp_deq emp_red emp_wr
+STA_HIER     := emp_idx emp_deq
+STA_ONE_CORE := emp_red
+STA_DIR      := $(abspath $(BUILD)/sta)
+STA_GLUE     := $(SYNTH_DIR)/results/asap7/emp_top/glue/1_2_yosys.v
+STA_SYNTH    := $(STA_UNITS:%=$(SYNTH_DIR)/results/asap7/%/base/1_2_yosys.v)
+STA_NETLISTS := $(STA_UNITS:%=$(STA_DIR)/%.v) $(STA_GLUE)
+STA_FLOW      = $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile \
+                DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYNTH_DIR) \
+                DESIGN_NAME=emp_top NUM_CORES=$(NUM_CORES)
+
+.PHONY: sta-top
+sta-top: $(STA_NETLISTS)
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	mkdir -p $(STA_DIR)
+	rm -f $(STA_DIR)/sta_top.rpt $(STA_DIR)/summary.md
+	STA_NETLISTS="$(STA_NETLISTS)" STA_UNITS="$(STA_UNITS)" STA_SDC=$(CURDIR)/syn/constraints.sdc \
+	  STA_REPORT=$(STA_DIR)/sta_top.rpt $(STA_FLOW) FLOW_VARIANT=sta run \
+	  RUN_SCRIPT=$(CURDIR)/syn/sta_top.tcl RUN_LOG_NAME_STEM=sta_top OPENROAD_EXE=$$(command -v sta)
+	python3 syn/sta_summary.py $(STA_DIR)/sta_top.rpt "$(STA_UNITS)" >$(STA_DIR)/summary.md
+	cat $(STA_DIR)/summary.md
+
+$(SYNTH_DIR)/results/asap7/%/base/1_2_yosys.v: $$(wildcard rtl/units/$$*.v rtl/units/$$*_*.v) \
+    $(wildcard rtl/common/*.v rtl/include/*.vh) syn/config.mk syn/constraints.sdc
+	$(MAKE) --no-print-directory synth SYNTH_TOP=$* \
+	  $(if $(filter $*,$(STA_HIER)),SYNTH_HIERARCHICAL=1) $(if $(filter $*,$(STA_ONE_CORE)),NUM_CORES=1)
+
+# Units share submodules such as emp_fifo, so the kept modules of a
+# hierarchical netlist get the unit name as a prefix before linking.
+$(STA_UNITS:%=$(STA_DIR)/%.v): $(STA_DIR)/%.v: $(SYNTH_DIR)/results/asap7/%/base/1_2_yosys.v syn/sta_prefix.py
+	mkdir -p $(STA_DIR)
+	python3 syn/sta_prefix.py $* $< $@
+
+.PRECIOUS: $(STA_SYNTH)
+
+# The glue stops at the Yosys netlist, because the flow's next step cannot
+# load black boxes.
+$(STA_GLUE): $(RTL_SRC) syn/config.mk syn/constraints.sdc
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
+	TMPDIR=/tmp $(STA_FLOW) FLOW_VARIANT=glue SYNTH_BLACKBOXES="$(STA_UNITS)" $@
 
 clean:
 	rm -rf $(BUILD)
