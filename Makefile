@@ -147,7 +147,7 @@ STA_ONE_CORE := emp_red
 STA_DIR      := $(abspath $(BUILD)/sta)
 STA_GLUE     := $(SYNTH_DIR)/results/asap7/emp_top/glue/1_2_yosys.v
 STA_SYNTH    := $(STA_UNITS:%=$(SYNTH_DIR)/results/asap7/%/base/1_2_yosys.v)
-STA_NETLISTS := $(STA_UNITS:%=$(STA_DIR)/%.v) $(STA_GLUE)
+STA_NETLISTS := $(STA_UNITS:%=$(STA_DIR)/%.v) $(STA_DIR)/emp_top.v
 STA_FLOW      = $(MAKE) -j1 --no-print-directory -f $(FLOW_HOME)/Makefile \
                 DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(SYNTH_DIR) \
                 DESIGN_NAME=emp_top NUM_CORES=$(NUM_CORES)
@@ -173,6 +173,10 @@ $(SYNTH_DIR)/results/asap7/%/base/1_2_yosys.v: $$(wildcard rtl/units/$$*.v rtl/u
 $(STA_UNITS:%=$(STA_DIR)/%.v): $(STA_DIR)/%.v: $(SYNTH_DIR)/results/asap7/%/base/1_2_yosys.v syn/sta_prefix.py
 	mkdir -p $(STA_DIR)
 	python3 syn/sta_prefix.py $* $< $@
+
+$(STA_DIR)/emp_top.v: $(STA_GLUE) syn/sta_prefix.py
+	mkdir -p $(STA_DIR)
+	python3 syn/sta_prefix.py emp_top $< $@
 
 .PRECIOUS: $(STA_SYNTH)
 

@@ -1,11 +1,12 @@
 #!/usr/bin/env python3
-"""Prefix the submodules of a unit netlist with the unit name."""
+"""Prepare a unit or glue netlist for OpenSTA."""
 
 import re
 import sys
 
 MODULE = re.compile(r"module (\\\S+ |[A-Za-z_][\w$]*)\s*\(")
 INSTANCE = re.compile(r"(\s*)(\\\S+ |[A-Za-z_][\w$]*)(\s*\S.*)$")
+OVERRIDE = re.compile(r"^(\s*\S+) #\($")
 
 
 def prefixed(unit, name):
@@ -33,9 +34,31 @@ def main():
         sys.exit(1)
     modules.discard(unit)
 
+    # The glue names every unit with its parameters, which OpenSTA cannot
+    # read. The units are synthesized with their defaults, which emp_top does
+    # not change, so we drop the parameter lists.
+    kept = []
+    overrides = 0
+    skipping = False
+    for line in lines:
+        match = OVERRIDE.match(line)
+        if match:
+            kept.append(match.group(1) + "\n")
+            skipping = True
+            overrides += 1
+        elif skipping:
+            if line.lstrip().startswith(")"):
+                kept[-1] = kept[-1].rstrip("\n") + line.lstrip()[1:]
+                skipping = False
+        else:
+            kept.append(line)
+    if skipping:
+        print(f"sta_prefix: parameter list not closed in {source}", file=sys.stderr)
+        sys.exit(1)
+
     renamed = 0
     with open(target, "w") as output:
-        for line in lines:
+        for line in kept:
             match = MODULE.match(line)
             if match and match.group(1) in modules:
                 line = line.replace(match.group(1), prefixed(unit, match.group(1)), 1)

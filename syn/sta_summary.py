@@ -12,6 +12,8 @@ PATTERNS = {
     "path": re.compile(r"path " + PATH + "$"),
     "route": re.compile(r"route (\d+) " + PATH + "$"),
     "internal": re.compile(r"internal (\S+) " + PATH + "$"),
+    "cross": re.compile(r"cross (\S+) " + PATH + "$"),
+    "check": re.compile(r"check (clean|problems)$"),
     "end": re.compile(r"end$"),
 }
 
@@ -53,6 +55,8 @@ def main():
     for key in ("wns", "tns"):
         if key not in slacks:
             fail(f"no {key} line")
+    if len(found["check"]) != 1:
+        fail("no setup check line")
     if len(found["end"]) != 1:
         fail("report is not complete")
     if len(found["path"]) != 10:
@@ -64,6 +68,10 @@ def main():
             fail(f"no cell count for {unit}")
         if unit not in internal:
             fail(f"no internal path for {unit}")
+    cross = {m.group(1): m for m in found["cross"]}
+    for source in units + ["inputs"]:
+        if source not in cross:
+            fail(f"no path leaving {source}")
     routed = sum(int(m.group(1)) for m in found["route"])
     if routed != totals["failing"]:
         fail(f"{routed} failing endpoints in routes, {totals['failing']} in total")
@@ -72,6 +80,10 @@ def main():
           f"flops {totals['flops']:,}")
     print(f"WNS {slacks['wns']:+,.1f} ps, TNS {slacks['tns']:,.1f} ps, "
           f"{totals['failing']:,} failing endpoints")
+    if found["check"][0].group(1) == "clean":
+        print("Setup check: no unclocked flop, loop or unconstrained endpoint")
+    else:
+        print("Setup check: problems found, listed in the OpenSTA log")
 
     header = ("| Slack (ps) | Levels | Start unit | Start pin | End unit | End pin | Route |\n"
               "| ---: | ---: | --- | --- | --- | --- | --- |")
@@ -86,6 +98,12 @@ def main():
     for match in found["route"]:
         print(f"| {match.group(1)} " + path_row(match, 1))
 
+    print("\nWorst path leaving each unit, and from the top's inputs\n")
+    print("| From | " + header.split("\n")[0][2:])
+    print("| --- | " + header.split("\n")[1][2:])
+    for source in units + ["inputs"]:
+        print(f"| {source} " + path_row(cross[source], 1))
+
     print("\nUnits\n")
     print("| Unit | Cells | RAM macros | Flops | Worst internal (ps) | Levels |")
     print("| --- | ---: | ---: | ---: | ---: | ---: |")
@@ -94,6 +112,10 @@ def main():
         path = internal[unit]
         print(f"| {unit} | {int(row.group(2)):,} | {int(row.group(3)):,} | "
               f"{int(row.group(4)):,} | {float(path.group(2)):+,.1f} | {path.group(3)} |")
+    if "emp_top" in unit_rows:
+        row = unit_rows["emp_top"]
+        print(f"| emp_top (reset synchronizer) | {int(row.group(2)):,} | "
+              f"{int(row.group(3)):,} | {int(row.group(4)):,} | | |")
 
 
 if __name__ == "__main__":

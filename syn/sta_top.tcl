@@ -14,6 +14,13 @@ set sta_recovery_removal_checks_enabled 0
 
 set report [open $::env(STA_REPORT) w]
 
+# Unclocked flops, loops through the units and unconstrained endpoints
+if {[check_setup -verbose -no_clock -loops -unconstrained_endpoints]} {
+    puts $report "check clean"
+} else {
+    puts $report "check problems"
+}
+
 # Unit of each top-level instance
 set unit_of {}
 foreach cell [get_cells *] {
@@ -157,6 +164,32 @@ foreach unit $::env(STA_UNITS) {
         puts $report [path_line "internal $unit" [lindex $paths 0]]
     }
 }
+# Worst path from every unit into another unit or to a top port, and from
+# the top's inputs, so the paths between units show even where they pass
+foreach unit $::env(STA_UNITS) {
+    if {![dict exists $clock_pins $unit]} {
+        continue
+    }
+    set outside [all_outputs]
+    dict for {other pins} $data_pins {
+        if {$other ne $unit} {
+            set outside [concat $outside $pins]
+        }
+    }
+    set paths [find_timing_paths -path_delay max \
+        -from [dict get $clock_pins $unit] -to $outside]
+    if {[llength $paths] == 0} {
+        error "no path leaves unit $unit"
+    }
+    puts $report [path_line "cross $unit" [lindex $paths 0]]
+}
+set inputs [delete_from_list [all_inputs] [get_ports clk]]
+set paths [find_timing_paths -path_delay max -from $inputs]
+if {[llength $paths] == 0} {
+    error "no path starts at an input"
+}
+puts $report [path_line "cross inputs" [lindex $paths 0]]
+
 puts $report "end"
 close $report
 
