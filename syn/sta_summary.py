@@ -13,6 +13,7 @@ PATTERNS = {
     "route": re.compile(r"route (\d+) " + PATH + "$"),
     "internal": re.compile(r"internal (\S+) " + PATH + "$"),
     "cross": re.compile(r"cross (\S+) " + PATH + "$"),
+    "through": re.compile(r"through (\S+) " + PATH + "$"),
     "check": re.compile(r"check (clean|problems)$"),
     "end": re.compile(r"end$"),
 }
@@ -55,6 +56,8 @@ def main():
     for key in ("wns", "tns"):
         if key not in slacks:
             fail(f"no {key} line")
+    if not found["through"]:
+        fail("no watched handshake")
     if len(found["check"]) != 1:
         fail("no setup check line")
     if len(found["end"]) != 1:
@@ -103,6 +106,12 @@ def main():
     print("| --- | " + header.split("\n")[1][2:])
     for source in units + ["inputs"]:
         print(f"| {source} " + path_row(cross[source], 1))
+
+    print("\nWorst path through each watched handshake\n")
+    print("| Through | " + header.split("\n")[0][2:])
+    print("| --- | " + header.split("\n")[1][2:])
+    for match in found["through"]:
+        print(f"| `{match.group(1)}` " + path_row(match, 1))
 
     print("\nUnits\n")
     print("| Unit | Cells | RAM macros | Flops | Worst internal (ps) | Levels |")

@@ -190,6 +190,30 @@ if {[llength $paths] == 0} {
 }
 puts $report [path_line "cross inputs" [lindex $paths 0]]
 
+# Handshakes between units that were left untimed by the unit runs
+set watched {axi_arready u_rdq/rdq_ctl_ready u_rdq/rdq_burst_ready u_deq/deq_line_ready
+    u_sched/sched_row_pop* u_cache/cache_lookup_ready apb_pslverr apb_pready}
+foreach name $watched {
+    if {[string first "/" $name] >= 0} {
+        set points [get_pins $name]
+        set where -through
+    } elseif {[get_property [get_ports $name] direction] == "input"} {
+        set points [get_ports $name]
+        set where -from
+    } else {
+        set points [get_ports $name]
+        set where -to
+    }
+    if {[llength $points] == 0} {
+        error "no pin or port $name"
+    }
+    set paths [find_timing_paths -path_delay max $where $points]
+    if {[llength $paths] == 0} {
+        error "no path through $name"
+    }
+    puts $report [path_line "through $name" [lindex $paths 0]]
+}
+
 puts $report "end"
 close $report
 
