@@ -136,6 +136,7 @@ GLS_TOP ?=
 gls:
 	@test -n "$(GLS_TOP)" || { echo "GLS_TOP is not set, for example GLS_TOP=emp_wr"; exit 1; }
 	BUILD=$(BUILD) PNR_DIR=$(PNR_DIR) JOBS=$(JOBS) SEED=$(SEED) bash syn/gls.sh $(GLS_TOP)
+
 # Setup timing of the whole emp_top in OpenSTA, over one netlist per unit and
 # the top's own glue synthesized with the units as black boxes. A unit is
 # synthesized again only when its RTL is newer than its netlist. Up to two
