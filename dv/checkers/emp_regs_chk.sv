@@ -2,6 +2,7 @@
 module emp_regs_chk (
     input logic         clk,
     input logic         rst_n,
+    input logic         apb_rst_n,
     input logic         apb_psel,
     input logic         apb_penable,
     input logic         apb_pready,
@@ -48,6 +49,13 @@ module emp_regs_chk (
   // APB
   a_pready_reset: assert property (@(posedge clk) !rst_n |-> !apb_pready)
     else $error("regs: PREADY high in reset");
+
+  // PREADY's copy of the synchronized reset equals the reset once it has been seen
+  logic rst_copy_armed = 1'b0;
+  always @(posedge clk) if (!rst_n) rst_copy_armed <= 1'b1;
+  a_pready_reset_copy: assert property (@(posedge clk) rst_copy_armed |-> apb_rst_n == rst_n)
+    else $error("regs: PREADY reset copy differs from the synchronized reset");
+
   a_pslverr_access: assert property (@(posedge clk) disable iff (!rst_n)
       apb_pslverr |-> apb_psel && apb_penable)
     else $error("regs: PSLVERR outside an access phase");
@@ -157,6 +165,7 @@ endmodule
 bind emp_regs emp_regs_chk u_regs_chk (
     .clk              (clk),
     .rst_n            (rst_n),
+    .apb_rst_n        (apb_rst_n),
     .apb_psel         (apb_psel),
     .apb_penable      (apb_penable),
     .apb_pready       (apb_pready),

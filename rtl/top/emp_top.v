@@ -71,6 +71,7 @@ module emp_top (
     `include "emp_defs.vh"
 
     wire rst_sync_n;
+    wire apb_rst_n;
 
     // Configuration from emp_regs
     wire [NUM_QUEUES*ADDR_W-1:0]      regs_q_ring_base;
@@ -280,14 +281,16 @@ module emp_top (
 
     // Reset release
     emp_rst_sync u_rst_sync (
-        .clk      (clk),
-        .rst_in_n (rst_n),
-        .rst_out_n(rst_sync_n)
+        .clk        (clk),
+        .rst_in_n   (rst_n),
+        .rst_out_n  (rst_sync_n),
+        .rst_ready_n(apb_rst_n)
     );
 
     emp_regs u_regs (
         .clk                  (clk),
         .rst_n                (rst_sync_n),
+        .apb_rst_n            (apb_rst_n),
         .apb_psel             (apb_psel),
         .apb_penable          (apb_penable),
         .apb_pwrite           (apb_pwrite),

@@ -7,6 +7,7 @@
 module emp_regs (
     clk,
     rst_n,
+    apb_rst_n,
     apb_psel,
     apb_penable,
     apb_pwrite,
@@ -102,6 +103,7 @@ module emp_regs (
 
     input wire clk;
     input wire rst_n;
+    input wire apb_rst_n;
     input wire apb_psel;
     input wire apb_penable;
     input wire apb_pwrite;
@@ -305,7 +307,7 @@ module emp_regs (
     wire cfg_first   = apb_psel && apb_penable && !access_s1 && write_s1 && (sel_s1 == SEL_SLOT_CFG);
     wire access      = apb_psel && apb_penable && !cfg_first;
 
-    assign apb_pready = rst_n && !cfg_first;
+    assign apb_pready = apb_rst_n && !cfg_first;
     assign apb_prdata = read_s1;
 
     reg  cls_domain_frozen;

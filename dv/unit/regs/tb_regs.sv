@@ -66,6 +66,7 @@ module tb_regs;
   emp_regs dut (
     .clk              (clk),
     .rst_n            (rst_n),
+    .apb_rst_n        (rst_n),
     .apb_psel         (apb_psel),
     .apb_penable      (apb_penable),
     .apb_pwrite       (apb_pwrite),
