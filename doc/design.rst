@@ -358,7 +358,12 @@ emp_regs
    written with the registers they derive from, so the ring fit and
    reservation rules start from flops. For example, a QCFG write that sets
    LOG2_SIZE to 4 also writes RING base plus 1 KB and CPL base plus 256 bytes
-   as the queue's ring ends.
+   as the queue's ring ends. PREADY is gated by its own copy of the reset
+   synchronizer's last stage (``apb_rst_n``), because the synchronized reset
+   itself drives the clear pins of every reset flop and its tree delay would
+   otherwise reach the APB output. The copy equals the synchronized reset in
+   every cycle after the first reset, and both carry ``keep`` so synthesis
+   does not merge them.
 
 emp_abort
    Per-queue abort sequencing: holds ``abort_q_stop`` until the queue is no
