@@ -8,6 +8,7 @@ set -u
 cd "$(dirname "$0")/.."
 build=${BUILD:-build}
 par=${TEST_JOBS:-$(nproc)}
+limit=${RUN_TIMEOUT:-3600}
 seeds=$1
 long_seeds=$2
 shift 2
@@ -22,11 +23,17 @@ if ! make --no-print-directory -s BUILD="$build" JOBS="${JOBS:-2}" "$build/top/V
   exit 1
 fi
 
+# A run passes only if it exits cleanly within the limit and prints TEST PASSED.
+# timeout signals its whole process group, so the simulator under make goes too.
 run_one() {
-  local build=$1 out=$2 test=$3 seed=$4
+  local build=$1 out=$2 limit=$3 test=$4 seed=$5
   local log="$out/$test.$seed.log"
-  if make --no-print-directory -s BUILD="$build" RUN_ONLY=1 SEED="$seed" "run-top-$test" >"$log" 2>&1 &&
-     grep -q '^TEST PASSED' "$log"; then
+  timeout -k 30 "$limit" make --no-print-directory -s BUILD="$build" RUN_ONLY=1 SEED="$seed" "run-top-$test" >"$log" 2>&1
+  local status=$?
+  if [ "$status" -eq 124 ] || [ "$status" -eq 137 ]; then
+    echo "regress: timed out after $limit s" >>"$log"
+    echo timeout >"$out/$test.$seed.result"
+  elif [ "$status" -eq 0 ] && grep -q '^TEST PASSED' "$log"; then
     echo pass >"$out/$test.$seed.result"
   else
     echo fail >"$out/$test.$seed.result"
@@ -50,23 +57,30 @@ for seed in $long_seeds; do
     case $test in stress_long_*) runs+=("$test $seed") ;; esac
   done
 done
-printf '%s\n' "${runs[@]}" | xargs -P "$par" -L 1 bash -c 'run_one "$1" "$2" "$3" "$4"' _ "$build" "$out"
+printf '%s\n' "${runs[@]}" | xargs -P "$par" -L 1 bash -c 'run_one "$1" "$2" "$3" "$4" "$5"' _ "$build" "$out" "$limit"
 
-# Tally
-passed=0; failed=0; xfail=0
+# Tally, where a run with no result or no log fails
+passed=0; failed=0; xfail=0; xpass=0
 for run in "${runs[@]}"; do
   set -- $run
   name="$1.$2"
-  if [ "$(cat "$out/$name.result" 2>/dev/null)" = pass ]; then
+  result=$(cat "$out/$name.result" 2>/dev/null)
+  [ -f "$out/$name.log" ] || result="no log"
+  listed=no
+  echo "$known" | grep -Fqx "$name" && listed=yes
+  if [ "$result" = pass ] && [ $listed = yes ]; then
+    echo "XPASS $1 seed $2 passes but is listed in dv/regress_known.txt"; xpass=$((xpass + 1))
     passed=$((passed + 1))
-  elif echo "$known" | grep -qx "$name"; then
-    echo "XFAIL $1 seed $2 (listed in dv/regress_known.txt)"; xfail=$((xfail + 1))
+  elif [ "$result" = pass ]; then
+    passed=$((passed + 1))
+  elif [ $listed = yes ]; then
+    echo "XFAIL $1 seed $2 (${result:-no result}, listed in dv/regress_known.txt)"; xfail=$((xfail + 1))
   else
-    echo "FAIL  $1 seed $2 (see $out/$name.log)"
-    grep -m 3 -E 'ERROR|Error|FAIL|Assertion' "$out/$name.log" | sed 's/^/      /'
+    echo "FAIL  $1 seed $2 (${result:-no result}, see $out/$name.log)"
+    grep -m 3 -E 'ERROR|Error|FAIL|Assertion|fatal|watchdog|timed out' "$out/$name.log" 2>/dev/null | sed 's/^/      /'
     failed=$((failed + 1))
   fi
 done
-echo "known failing: $xfail"
-echo "$passed of ${#runs[@]} runs passed, $failed failed"
+echo "known failing: $xfail, listed but passing: $xpass"
+echo "$passed of ${#runs[@]} runs passed, $failed failed, in $SECONDS s"
 [ "$failed" -eq 0 ]
