@@ -8,7 +8,7 @@ set -u
 cd "$(dirname "$0")/.."
 build=${BUILD:-build}
 par=${TEST_JOBS:-$(nproc)}
-limit=${RUN_TIMEOUT:-3600}
+limit=${RUN_TIMEOUT:-1800}
 seeds=$1
 long_seeds=$2
 shift 2
