@@ -200,6 +200,18 @@ the model.
 A cache test can also be run by hand with ``+CACHE_OFF``, which clears
 CACHEABLE in every slot, to tell a cache failure from one elsewhere.
 
+CI runs each top-level test on seed 1 only. ``make regress`` runs every
+top-level test except ``init_states`` on seeds 2 to 9, and the three
+``stress_long`` tests on seeds 10 to 17 as well, which makes 360 runs. The seed
+sets both the Verilator initial state and the test's own random choices. A run
+passes only if it exits cleanly within ``RUN_TIMEOUT`` seconds (1,800 by
+default) and prints ``TEST PASSED``. A run that fails today stays in the suite
+and is listed with its reason in ``dv/regress_known.txt``. Such a run is
+reported but does not fail the target, and a listed run that passes again is
+reported too, so that it can leave the list. The runs are started seed by seed,
+so a regression cut short still leaves whole seeds. ``TEST_JOBS`` sets how many
+run side by side.
+
 Unit testbenches
 ----------------
 
