@@ -50,8 +50,8 @@ module emp_idx_buf_fv #(
     wire            pop_ok = pop && level != '0;
     wire [CNT_W:0]  pushed = {{(CNT_W + 1 - PUSH_W) {1'b0}}, push_count};
 
-    // No overflow. emp_idx_fill and emp_idx_out count room without the pop
-    // of the same cycle, but we also let a push take the entry that pop frees.
+    // No overflow. emp_idx_fill counts room without the pop of the same
+    // cycle, but we also let a push take the entry that pop frees.
     always_comb begin
         assume (pushed <= PUSH_MAX);
         assume (level + pushed - {{CNT_W{1'b0}}, pop_ok} <= DEPTH);

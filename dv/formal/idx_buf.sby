@@ -1,7 +1,5 @@
 [tasks]
-rowq prove
 fill prove
-rowq_cover rowq cover
 fill_cover fill cover
 
 [options]
@@ -14,8 +12,7 @@ prove: abc pdr
 cover: smtbmc yices
 
 [script]
-rowq: read_slang rtl/units/emp_idx_buf.v emp_idx_buf_fv.sv --top emp_idx_buf_fv -G DEPTH=4 -G CNT_W=3 -G PUSH_MAX=1 -G PUSH_W=1
-fill: read_slang rtl/units/emp_idx_buf.v emp_idx_buf_fv.sv --top emp_idx_buf_fv -G DEPTH=6 -G CNT_W=3 -G PUSH_MAX=2 -G PUSH_W=2
+read_slang rtl/units/emp_idx_buf.v emp_idx_buf_fv.sv --top emp_idx_buf_fv -G DEPTH=6 -G CNT_W=3 -G PUSH_MAX=2 -G PUSH_W=2
 prep -top emp_idx_buf_fv
 
 [files]
