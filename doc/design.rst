@@ -1131,7 +1131,7 @@ that own them: tag and line ownership, ordering, quota limits and abort
 progress, the FIFOs of emp_idx, and the answers and installs of the row
 cache. Each proof is a SymbiYosys job in
 ``dv/formal`` that reads the unit's RTL together with a property module, which
-is bound into the unit or, for emp_idx_buf, instantiates it. That module holds
+is bound into the unit or, for emp_idx_buf and emp_idx_out, instantiates it. That module holds
 the assumptions on the unit's inputs, the shadow state the properties need
 and the assertions. ``make formal`` runs every task of every job and fails
 unless all of them pass, and a cover task fails if any cover statement stays
@@ -1139,7 +1139,8 @@ unreached. The same properties are written as concurrent assertions in the
 unit's bound checker in ``dv/checkers``, so every simulation checks them too.
 
 Most units have no size parameter, so their proofs read the RTL at full size.
-emp_idx_buf is proved at the two sizes emp_idx builds it with. emp_rdq is also
+emp_idx_buf is proved at the one size emp_idx builds it with, six entries and
+two push lanes in emp_idx_fill. emp_rdq is also
 proved at a reduced size, for which its job reads ``dv/formal/small/emp_defs.vh``
 in place of the shared include file. That copy holds only the names emp_rdq
 uses, with two domains, four tags, two sub-IDs per class instead of four,
@@ -1173,8 +1174,10 @@ rules of the neighbouring units:
   holding FIFO of an arbitrary earlier state.
 * emp_abort needs no assumption.
 * emp_idx_buf sees at most ``PUSH_MAX`` entries pushed per cycle, and never
-  more than the room left after the pop of the same cycle. emp_idx_fill and
-  emp_idx_out keep a stricter rule, because they count room without that pop.
+  more than the room left after the pop of the same cycle. emp_idx_fill keeps
+  a stricter rule, because it counts room without that pop.
+* emp_idx_out needs no assumption. Walker items and the pops of emp_sched are
+  free in every cycle, so a pop may also come while no entry is shown.
 
 The properties are the following.
 
@@ -1229,6 +1232,25 @@ emp_idx_buf
    entry leaves once and in push order. The control never looks at the data,
    so entries of two bits stand for any width. Cover statements reach a full
    FIFO with the followed entry last and a refill to full during a pop.
+
+emp_idx_out
+   For each queue, the count shown equals the items pushed into the row
+   buffer minus the pops taken, and ``idx_row_valid`` is high exactly when it
+   is not zero, so a pop with nothing shown is ignored. A push always finds a
+   free entry without the late pop (shown plus push is at most four), and the
+   shown count plus the items of that queue in both address stages is at most
+   four. As for emp_idx_buf, one pushed item of free choice is followed to the
+   head of its queue, where ``idx_row_meta``, ``idx_row_split`` and
+   ``idx_row_addr`` must show it after exactly as many pops as items were
+   ahead of it. The proof runs at full size and is unbounded, by k-induction
+   over two steps. It adds two invariants as assertions: the buffer holds the
+   shown items plus the one popped in the cycle before (at most four), and the
+   followed item sits in the entry its place gives, one further back while a
+   popped item is still in entry 0. Cover statements reach the case of A, B
+   and C held with A popped and D pushed in the next cycle, D shown after B and
+   C leave, and a full buffer with the followed item last. A push in the cycle
+   after a pop never finds the buffer full, because room is counted without
+   that pop.
 
 emp_abort
    A done pulse comes only after the queue was stopped and not busy, lasts one
@@ -1301,27 +1323,35 @@ emp_abort
      - Unbounded
      - 2 s
      - Pass
-   * - ``idx_buf_rowq``
-     - emp_idx_buf, 4 entries, one push lane
-     - Count, order, no loss, no duplication
-     - abc pdr
-     - Unbounded
-     - 2 s
-     - Pass
    * - ``idx_buf_fill``
      - emp_idx_buf, 6 entries, two push lanes
-     - As ``idx_buf_rowq``
+     - Count, order, no loss, no duplication
      - abc pdr
      - Unbounded
      - 4 s
      - Pass
-   * - ``idx_buf_rowq_cover``, ``idx_buf_fill_cover``
-     - emp_idx_buf, both sizes
-     - Refill to full during a pop (steps 5 and 4), full with the followed
-       entry last (steps 6 and 5)
+   * - ``idx_buf_fill_cover``
+     - emp_idx_buf, 6 entries, two push lanes
+     - Refill to full during a pop (step 4), full with the followed entry
+       last (step 5)
      - Cover, smtbmc yices
      - 16 cycles
-     - 1 s each
+     - 1 s
+     - Pass
+   * - ``idx_out_prove``
+     - emp_idx_out, full size
+     - Count, room, order, no loss, no duplication, with the invariants
+     - k-induction, smtbmc bitwuzla
+     - Unbounded
+     - 33 s
+     - Pass
+   * - ``idx_out_cover``
+     - emp_idx_out, full size
+     - Push in the cycle after a pop (step 7), that item shown (step 7), full
+       with the followed item last (step 8)
+     - Cover, smtbmc yices
+     - 12 cycles
+     - 5 s
      - Pass
 
 The CPU column gives the seconds of each task in one run of ``make formal

@@ -489,8 +489,8 @@ is 90% of each.
 ``make formal`` runs the SymbiYosys proofs described in the design document,
 section "Formal proofs", one task per job slot (``JOBS``). The same properties
 run as assertions in every simulation. The invariants that the inductions of
-emp_rdq, emp_sched_acct and emp_cache add on the units' internal state run
-there too, at full size, apart from the pairwise check that no two tags in use
+emp_rdq, emp_sched_acct, emp_cache and emp_idx_out add on the units' internal
+state run there too, at full size, apart from the pairwise check that no two tags in use
 share an ID and place and the fill order of the proof's own memory model.
 
 ``make mutants`` applies the one-line faults listed in
@@ -531,6 +531,10 @@ Each copy holds only the names that its unit and property module use.
      - Two domains and a total of 8 on four-bit counters. The unit takes its
        sizes as parameters from the job, and the file only gives the property
        module its names.
+
+emp_idx_out needs no reduced copy. Its k-induction at full size, sixteen
+queues with the 32 x 20 address multiply, takes about half a minute, so the
+row buffers are proved as built.
 
 The cache keeps its four ways, because the LRU order is written for four. A
 full waiter list at this size is the allocating lookup and one merged lookup.
