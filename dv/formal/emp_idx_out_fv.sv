@@ -60,7 +60,6 @@ module emp_idx_out_fv (
     // Design state per queue
     logic [NUM_QUEUES-1:0]       push;
     logic [NUM_QUEUES-1:0]       inflight_s1;
-    logic [NUM_QUEUES-1:0]       inflight_s2;
     logic [NUM_QUEUES-1:0]       pop_late;
     logic [CNT_W-1:0]            used       [NUM_QUEUES];
     logic [CNT_W-1:0]            shown      [NUM_QUEUES];
@@ -72,7 +71,6 @@ module emp_idx_out_fv (
     for (genvar q = 0; q < NUM_QUEUES; q++) begin : g_state
         assign push[q]        = u_out.s2_valid && u_out.s2_queue == QUEUE_W'(q);
         assign inflight_s1[q] = u_out.s1_valid && u_out.s1_queue == QUEUE_W'(q);
-        assign inflight_s2[q] = push[q];
         assign pop_late[q]    = u_out.g_rowq[q].pop_late;
         assign used[q]        = u_out.g_rowq[q].used;
         assign shown[q]       = u_out.count_all[q*CNT_W+:CNT_W];
@@ -107,7 +105,7 @@ module emp_idx_out_fv (
         assign count_ok[q] = {1'b0, shown[q]} == level[q];
         assign valid_ok[q] = idx_row_valid[q] == (level[q] != '0);
         assign room_ok[q]  = level[q] + (CNT_W + 1)'(push[q]) <= DEPTH;
-        assign held_ok[q]  = level[q] + (CNT_W + 1)'(inflight_s1[q]) + (CNT_W + 1)'(inflight_s2[q]) <= DEPTH;
+        assign held_ok[q]  = level[q] + (CNT_W + 1)'(inflight_s1[q]) + (CNT_W + 1)'(push[q]) <= DEPTH;
         assign late_ok[q]  = used[q] == shown[q] + CNT_W'(pop_late[q]) && used[q] <= DEPTH;
     end
 
