@@ -1343,7 +1343,7 @@ emp_abort
      - Count, room, order, no loss, no duplication, with the invariants
      - k-induction, smtbmc bitwuzla
      - Unbounded
-     - 33 s
+     - 37 s
      - Pass
    * - ``idx_out_cover``
      - emp_idx_out, full size
@@ -1351,13 +1351,15 @@ emp_abort
        with the followed item last (step 8)
      - Cover, smtbmc yices
      - 12 cycles
-     - 5 s
+     - 6 s
      - Pass
 
 The CPU column gives the seconds of each task in one run of ``make formal
 JOBS=2``, which needed 364 CPU seconds in all and took 3 minutes 35 seconds.
 The three emp_rdq rows come from a later run of those tasks alone, with the
-two-entry AR stage.
+two-entry AR stage. The two emp_idx_out rows come from a run of ``make formal
+JOBS=1``, which passed all 18 tasks in 425 CPU seconds and 7 minutes 17
+seconds.
 
 The bounded proofs stop at the deepest step that finishes in about a minute of
 CPU time, because every step costs much more than the one before. Neither
