@@ -43,11 +43,13 @@ PY
   local start=$SECONDS
   mkdir -p "$dir/build/unit"
   if ! (cd "$dir" && make -s BUILD=build "$target" JOBS=1 >build.log 2>&1); then
-    echo "$id NOBUILD $((SECONDS - start)) $(cpu_seconds)"; return
+    times >"$dir/times.txt"
+    echo "$id NOBUILD $((SECONDS - start)) $(cpu_seconds "$dir/times.txt")"; return
   fi
   (cd "$dir" && timeout 600 make -s BUILD=build RUN_ONLY=1 "run-$test" >run.log 2>&1)
   local status=$?
-  local took="$((SECONDS - start)) $(cpu_seconds)"
+  times >"$dir/times.txt"
+  local took="$((SECONDS - start)) $(cpu_seconds "$dir/times.txt")"
   if [ "$status" -eq 124 ]; then
     echo "$id TIMEOUT $took"
   elif [ "$status" -eq 0 ] && grep -q '^TEST PASSED' "$dir/run.log"; then
@@ -57,9 +59,11 @@ PY
   fi
 }
 
-# User and system seconds of this shell's finished children
+# User and system seconds of the row's finished children, from the output of
+# the times builtin. It runs in run_one itself, because a command
+# substitution is a subshell of its own and sees no children.
 cpu_seconds() {
-  times | tail -n 1 | awk '{
+  tail -n 1 "$1" | awk '{
     total = 0
     for (i = 1; i <= 2; i++) { split($i, part, "m"); total += part[1] * 60 + part[2] }
     printf "%d", total }'

@@ -1,5 +1,5 @@
 // Shared FIFO against a queue model, with random pressure on both sides and
-// a reset in the middle of traffic.
+// a reset in the middle of traffic, and the reset synchronizer on the same clock.
 module tb_fifo;
 
   localparam int WIDTH = 16;
@@ -22,6 +22,10 @@ module tb_fifo;
   int               checked;
   int               cycles;
 
+  logic             sync_in_n;
+  logic             sync_out_n;
+  int               sync_rounds;
+
   emp_fifo #(
       .WIDTH(WIDTH),
       .DEPTH(DEPTH),
@@ -36,6 +40,12 @@ module tb_fifo;
       .out_ready(out_ready),
       .out_data (out_data),
       .count    (count)
+  );
+
+  emp_rst_sync sync_dut (
+      .clk      (clk),
+      .rst_in_n (sync_in_n),
+      .rst_out_n(sync_out_n)
   );
 
   initial begin
@@ -72,6 +82,33 @@ module tb_fifo;
     out_ready <= ($urandom_range(0, 2) != 0);
   end
 
+  // Reset synchronizer
+  initial begin
+    sync_rounds = 0;
+    sync_in_n   = 1'b0;
+    repeat (2) @(posedge clk);
+    for (int round = 0; round < 8; round++) begin
+      @(negedge clk);
+      if (sync_out_n !== 1'b0) $fatal(1, "synchronized reset released while its input is low");
+      sync_in_n = 1'b1;
+      @(posedge clk);
+      #1;
+      if (sync_out_n !== 1'b0) $fatal(1, "synchronized reset released on the first edge");
+      @(posedge clk);
+      #1;
+      if (sync_out_n !== 1'b1) $fatal(1, "synchronized reset still low after the second edge");
+      repeat ($urandom_range(0, 4)) @(posedge clk);
+
+      // Assert between two edges: the output must follow with no clock
+      #2;
+      sync_in_n = 1'b0;
+      #1;
+      if (sync_out_n !== 1'b0) $fatal(1, "synchronized reset did not assert asynchronously");
+      repeat ($urandom_range(0, 3)) @(posedge clk);
+      sync_rounds++;
+    end
+  end
+
   initial begin
     cycles = 0;
     accepted = 0;
@@ -89,6 +126,7 @@ module tb_fifo;
     rst_n = 1'b1;
 
     wait (accepted > ITEMS);
+    if (sync_rounds != 8) $fatal(1, "reset synchronizer checked %0d times of 8", sync_rounds);
     $display("checked %0d items", checked);
     $display("TEST PASSED");
     $finish;
