@@ -68,7 +68,7 @@ model:
 	BUILD=$(abspath $(BUILD)) bash dv/murphi/run.sh
 
 mutants:
-	MUTANT_JOBS=$(JOBS) bash dv/mutants/run.sh
+	BUILD=$(BUILD) MUTANT_JOBS=$(JOBS) bash dv/mutants/run.sh
 	BUILD=$(abspath $(BUILD)) bash dv/mutants/prove.sh
 
 # SymbiYosys proofs of dv/formal, bounded or unbounded as each .sby states

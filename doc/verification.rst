@@ -347,14 +347,24 @@ emp_rdq adds on the unit's internal state run there too, at full size, apart
 from the pairwise check that no two tags in use share an ID and place and the
 fill order of the proof's own memory model.
 
-``make mutants`` applies the one-line faults listed in
-``dv/mutants/table.tsv``, at least 30 and half of them in control logic, each
-to a copy of the tree, and runs the unit test named for it.
-``dv/mutants/draw.sh`` draws each unit's share with shuf and picks every fault
-from a fixed list of operators. These are deliberate test bugs and never touch
-the product. A mutant that survives must be proved equivalent
-(``dv/mutants/equivalent.tsv``, by ``dv/mutants/prove.sh``) or be one of at
-most two waivers with a reason (``dv/mutants/waivers.tsv``).
+``make mutants`` applies each one-line fault of ``dv/mutants/table.tsv`` to a
+copy of the tree and runs the unit test named in its row. Every RTL file with
+logic under ``rtl/units`` and ``rtl/common`` has at least two rows, and a
+little over half of the rows are in control logic. ``dv/mutants/draw.sh``
+draws the lines with shuf and picks every fault from a fixed list of
+operators. These are deliberate test bugs and never touch the product.
+
+A mutant is killed when its test fails, whether by a check, an assertion or
+the testbench's own cycle watchdog. A mutant that does not build, or whose run
+passes the 600-second wall-clock limit, is an error and fails the target. A
+mutant that survives must be proved equivalent (``dv/mutants/equivalent.tsv``,
+by ``dv/mutants/prove.sh``) or be one of at most two waivers with a reason
+(``dv/mutants/waivers.tsv``).
+
+Rows run in parallel, one per job slot (``JOBS``), and each row builds its own
+copy of its unit testbench. Nearly all of a row's time is that build, so a row
+costs about as much as the build of its testbench. We keep every row on a unit
+test for that reason, so that a row builds only its own unit.
 
 Mutant notes
 ~~~~~~~~~~~~
@@ -376,6 +386,21 @@ Three rows drawn for emp_abort and emp_sched with
 own, before the cache rows were in the table. Those ids were taken, so the rows
 joined as M41 to M43 with their text unchanged. With M38 removed the table
 holds 32 live rows, 20 of them in control logic.
+
+Later draws went one file at a time with ``bash dv/mutants/draw.sh FILE.v
+COUNT SEED TEST``. Rows M44 to M91 (seed 11) cover the cache, reorder buffer,
+reduction, write and descriptor files and the shared cells. Rows M92 to M118
+(seed 12) went to the files that still had fewer than two rows: the eight
+emp_idx files, emp_regs_apb, emp_regs_log, emp_rob_release, emp_sched,
+emp_sched_cand, emp_sched_ctl and emp_i8f32_mul. A file with one row drew one
+more. The table then holds 107 live rows, 59 of them in control logic, which is
+about one row per 115 non-blank, non-comment lines of RTL. The two-row floor
+per file is what sets that density.
+
+M48 and M49 (emp_rst_sync) first ran against the top-level test bf16_sum. The
+FIFO unit test now also checks the reset synchronizer, which must assert with
+no clock edge and release on the second rising edge after its input goes
+high, and both rows run against ``unit-fifo``.
 
 Rows moved so far:
 
