@@ -26,6 +26,7 @@ for dir in dv/mutants/proofs/M*/; do
   work=$out/$id
   rm -rf "$work"; mkdir -p "$work"
   ln -s "$root/rtl" "$work/rtl"
+  ln -s "$root/syn" "$work/syn"
   cp "$dir"/* dv/mutants/proofs/*.sv dv/mutants/proofs/*.v "$work"/
 
   # Mutated copy of the unit's file
