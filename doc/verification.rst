@@ -366,6 +366,59 @@ copy of its unit testbench. Nearly all of a row's time is that build, so a row
 costs about as much as the build of its testbench. We keep every row on a unit
 test for that reason, so that a row builds only its own unit.
 
+Every row was run on one revision in five batches of ``bash
+dv/mutants/run.sh``, at three jobs on a shared machine. All rows are killed
+apart from six. Five of them are proved equivalent by ``bash
+dv/mutants/prove.sh`` (M27, M50, M52, M59, M79), and M74 is waived with its
+reason. M50 and M52 are proved at one macro size with pad bits (130 bits by
+32 words under ``EMP_ASAP7_MACROS``).
+
+.. list-table::
+   :header-rows: 1
+   :widths: 30 15 55
+
+   * - Test
+     - Rows
+     - CPU seconds per row (mean)
+   * - ``unit-cache``
+     - 17
+     - 71
+   * - ``unit-idx``
+     - 16
+     - about 143 (from one build of the testbench)
+   * - ``unit-wr``
+     - 13
+     - 83
+   * - ``unit-red``
+     - 9
+     - 117
+   * - ``unit-rob``
+     - 8
+     - 136
+   * - ``unit-sched``
+     - 8
+     - 58
+   * - ``unit-fpcores``
+     - 8
+     - 25
+   * - ``unit-regs``
+     - 6
+     - 66
+   * - ``unit-dfetch``
+     - 6
+     - 47
+   * - ``unit-fifo``, ``unit-rammap``
+     - 4 each
+     - 9 and 35
+   * - ``unit-abort``, ``unit-deq``, ``unit-rdq``
+     - 3, 3 and 2
+     - 30, 91 and 37
+
+The rows add up to about 8,700 CPU seconds as measured there. The run was
+not timed at eight jobs. On eight otherwise idle cores we expect about 18
+minutes for the rows, plus about three minutes for the proofs, which run one
+after another.
+
 Mutant notes
 ~~~~~~~~~~~~
 
