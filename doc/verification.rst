@@ -366,7 +366,7 @@ copy of its unit testbench. Nearly all of a row's time is that build, so a row
 costs about as much as the build of its testbench. We keep every row on a unit
 test for that reason, so that a row builds only its own unit.
 
-Every row was run on one revision in five batches of ``bash
+Every row was run on one revision of the RTL in five batches of ``bash
 dv/mutants/run.sh``, at three jobs on a shared machine. All rows are killed
 apart from six. Five of them are proved equivalent by ``bash
 dv/mutants/prove.sh`` (M27, M50, M52, M59, M79), and M74 is waived with its
@@ -379,13 +379,13 @@ reason. M50 and M52 are proved at one macro size with pad bits (130 bits by
 
    * - Test
      - Rows
-     - CPU seconds per row (mean)
+     - CPU seconds per row
    * - ``unit-cache``
      - 17
      - 71
    * - ``unit-idx``
      - 16
-     - about 143 (from one build of the testbench)
+     - 158
    * - ``unit-wr``
      - 13
      - 83
@@ -414,10 +414,14 @@ reason. M50 and M52 are proved at one macro size with pad bits (130 bits by
      - 3, 3 and 2
      - 30, 91 and 37
 
-The rows add up to about 8,700 CPU seconds as measured there. The run was
-not timed at eight jobs. On eight otherwise idle cores we expect about 18
-minutes for the rows, plus about three minutes for the proofs, which run one
-after another.
+The CPU time is the mean over the rows whose time was recorded, which is 83
+of the 107. The first batch ran before ``run.sh`` recorded CPU time, and only
+3 of its 16 ``unit-idx`` rows were run again. The other 24 rows are counted
+at their test's baseline build and run time scaled by the ratio seen on the
+measured rows (1.67), and the rows then add up to about 8,700 CPU seconds.
+The run was not timed at eight jobs. On eight otherwise idle cores we expect
+about 18 minutes for the rows, plus about three minutes for the proofs, which
+run one after another.
 
 Mutant notes
 ~~~~~~~~~~~~
