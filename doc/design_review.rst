@@ -6,6 +6,12 @@ requirements and the plan. A second reading of the plan later found six more
 cases. The row cache, the output room per domain and the control-read room
 were reviewed the same way before their RTL, from the requirements and the
 changed specification, and that reading found eleven more (DR-17 to DR-27).
+The timing changes for 400 MHz (the AR register and skid entry of emp_rdq,
+the line skid entry of emp_deq, the registered row pop of emp_idx_out, the
+line address RAM of emp_idx_fill and PREADY's copy of the reset synchronizer)
+were reviewed the same way, from the specification without the RTL. That
+reading found DR-28 to DR-31 and DR-53. The other rows from DR-32 on record
+cases that were worked through and hold.
 Every finding below came with a concrete failing case, and each row says how
 the design answers it and which test or run covers it. Tests are named as
 ``make run-NAME`` runs them.
@@ -249,3 +255,288 @@ the design answers it and which test or run covers it. Tests are named as
        2\ :sup:`48`.
      - ``unit-regs`` (slot extents ending exactly at and 4 bytes past
        2\ :sup:`48`), ``unit-cache`` (``extent_end``)
+   * - DR-28
+     - Queue 3's row buffer holds A, B and C, and emp_sched pops A in
+       cycle 10. In cycle 11 ``idx_row_*`` shows B while A still sits in
+       entry 0, and the address stage pushes D. The edge at the end of cycle
+       11 must drop A and place D behind C in one step. That logic is new in
+       emp_idx_out, which no longer builds its row buffers from emp_idx_buf,
+       yet ``idx_buf_rowq`` still proved emp_idx_buf at four entries and one
+       push lane, a size that emp_idx no longer instantiates.
+     - medium
+     - A new proof covers the row buffers of emp_idx_out at full size,
+       unbounded: count, room, push order per queue, each item shown exactly
+       once, and a pop with nothing shown ignored. ``idx_buf_rowq`` is
+       removed, and emp_idx_buf stays proved at the size emp_idx_fill builds.
+     - ``idx_out_prove``, ``idx_out_cover``, the bound checker of
+       emp_idx_out in ``unit-idx`` and every top-level test
+   * - DR-29
+     - The design document says emp_i8f32_mul only ever shifts left. For
+       q = 3 and a scale of 1.5 (0x3FC00000) the product of q and the 24-bit
+       significand is 0x2400000, whose leading one is bit 25, so the core
+       must shift right by two to give 4.5 (0x40900000). With a normal scale
+       the leading one always lies in bits 23 to 30, so a right shift of up
+       to seven with one rounding is the normal case, and the RTL does this
+       since 4d84e40, which cut its leading-one search to the top eight bits.
+     - low
+     - The design document now says that the core shifts right by at most
+       seven and rounds once, and that a product in the subnormal range is
+       exact.
+     - ``unit-fpcores`` and ``py-test_fp_cores`` (every q against SoftFloat).
+   * - DR-30
+     - A max bag of four BF16 rows whose elements are all -0 (0x8000). The
+       design document sends every chunk of emp_deq through emp_fp32_add for
+       the bias but does not say what formats other than INT8 add. With +0
+       the adder returns +0 under round to nearest even, and the bag gives +0
+       where the interface requires -0. Only -0 as the other operand, or
+       skipping the add, passes every value through unchanged.
+     - low
+     - The design document now states that formats other than INT8, and zero
+       rows, add -0, as emp_deq does.
+     - ``top-negzero`` for FP32 and BF16 max bags of -0 rows. None yet for
+       FP16.
+   * - DR-31
+     - None of the three timing changes has been timed. The synthesis rows of
+       emp_rdq and emp_deq (32518d4) and of emp_idx (9062021) predate them.
+       The README still names ``deq_line_ready`` as the end of the worst
+       emp_deq path, and it lists as untimed paths between units exactly the
+       three paths the changes cut (``axi_arready`` to ``rdq_ctl_ready``,
+       ``deq_line_ready`` into emp_rob, and the grant into the row buffers
+       through ``sched_row_pop``).
+     - low
+     - The unit syntheses were run again and the whole emp_top was timed over
+       the unit netlists. Every path between two units passes, and the README
+       table and known issues follow those runs.
+     - ``make sta-top``, ``make synth SYNTH_TOP=emp_rdq``,
+       ``SYNTH_TOP=emp_deq SYNTH_HIERARCHICAL=1`` and
+       ``SYNTH_TOP=emp_idx SYNTH_HIERARCHICAL=1``
+   * - DR-32
+     - ARREADY is low in cycle 20 while AR holds R1, and R2 is taken in that
+       cycle. R2 waits in the skid entry, both ready outputs are low in cycle
+       21, R1 leaves in 21 and R2 moves into AR, and takes resume in 22. No
+       request is lost, AR keeps take order, and R1's payload holds on AR
+       until ARREADY.
+     - none
+     - None needed. A take needs an empty skid entry, so at most two wait.
+     - ``rdq_small`` (AR order, unbounded), ``rdq_small_cover`` (skid entry
+       drained), ``unit-rdq``, the AR hold check of emp_axi_chk in every top
+       test.
+   * - DR-33
+     - ``rdq_burst_ready`` is high in cycle 30 and ``rob_burst_valid`` is
+       low. Nothing is taken, the prefetched tag stays free, and a control
+       read that waits gets the pick for cycle 31.
+     - none
+     - None needed. The unit benches of emp_sched and emp_rob drive the rdq
+       ready outputs at random, independently of valid, so a consumer that
+       took ready alone as a transfer fails there.
+     - ``unit-sched``, ``unit-rob``, ``rdq_full`` (tag ownership).
+   * - DR-34
+     - Both sources are valid in every cycle and ARREADY stays high. The pick
+       alternates, one request is taken and one leaves AR per cycle, and each
+       source waits at most one take.
+     - none
+     - None needed.
+     - ``unit-rdq`` (full-rate phase, 100 takes and 100 AR transfers in 100
+       cycles).
+   * - DR-35
+     - Bursts B1 and B2 on ID 5 are taken in cycles 40 and 41 with ARREADY
+       low, so B1 waits in AR and B2 in the skid entry. Both join the list of
+       ID 5 in take order and leave AR in that order, so the first beats on
+       ID 5 are routed to B1's tag.
+     - none
+     - None needed. A request gets its ID and list place when it is taken,
+       and AR order equals take order.
+     - ``rdq_small``, ``rdq_full``.
+   * - DR-36
+     - ``rst_n`` falls while AR and the skid entry both hold reads. ARVALID
+       drops with the reset, and the tags, lists and skid entry clear
+       together with the counters of emp_sched. Every source's valid is low
+       in reset, so a ready flop that is high there takes nothing.
+     - none
+     - None needed. The interface already requires the interconnect to be
+       reset with the block.
+     - ``top-reset``, ``top-cache_reset``, ``unit-rdq`` (resets).
+   * - DR-37
+     - A domain at a TAG_MAX of 33 has two reads waiting in the AR stage.
+       Their tags were charged at grant and stay charged until
+       ``rdq_tag_free``, so the added AR cycle only holds a tag one cycle
+       longer.
+     - none
+     - None needed.
+     - ``unit-sched``, ``sched_acct_tags``.
+   * - DR-38
+     - One queue alone with BF16 rows of dimension 128, bags of 32 and
+       latency 150 to 250. Rows need one AR take every four cycles and index
+       pieces about one per two bags, so the one-cycle pick wait is rare. The
+       AR register adds one cycle per read, which needs at most one reorder
+       line more than the 350 of 512 and one tag more than the 70. A job of
+       four bags lives about 1,620 cycles plus these few, against 2,080
+       cycles of bus work in four job slots.
+     - none
+     - None needed. At one row every four cycles the row buffer, the skid
+       entry of emp_deq and the line address RAM add no cycle.
+     - ``top-util_one_queue``, ``top-util``.
+   * - DR-39
+     - INT8 lines take the hold stage of emp_deq for two cycles each. Line A
+       enters in cycle 50 and stays through 51, line B is offered in 51 and
+       waits in the skid entry, ready is low in 52 while the hold stage takes
+       B, and line C offered in 53 waits in turn. One line every two cycles
+       is the stated 32 elements per cycle, and at one BF16 line per cycle
+       the skid entry stays empty.
+     - none
+     - None needed.
+     - ``unit-deq``.
+   * - DR-40
+     - ``deq_line_ready`` is high while emp_rob offers nothing, then a row's
+       scale and bias lines, its data lines and a FAULT follow with the hold
+       stage stalling. The skid entry loads only on valid and ready, and the
+       lines leave in the order they came.
+     - none
+     - None needed.
+     - ``unit-deq`` (skid checks of emp_deq_chk), ``top-rowerr``,
+       ``top-fault_order``.
+   * - DR-41
+     - emp_i8f32_mul replaces emp_fp32_mul in the scale stage. Both take
+       three cycles, so the chunk pipeline and the room count of the 16-entry
+       output buffer are unchanged.
+     - none
+     - None needed.
+     - ``unit-deq``.
+   * - DR-42
+     - Queue 2 holds only A, and A is popped in cycle 60 with no push. In
+       cycle 61 A still sits in entry 0 but ``idx_row_valid`` is low, so
+       emp_sched_cand cannot register A again. With B pushed in cycle 60, B
+       shows in cycle 61 as it did before the change.
+     - none
+     - None needed. The ports behave as before, cycle for cycle.
+     - ``unit-idx``, emp_idx_out_chk.
+   * - DR-43
+     - One queue is popped in cycles 70 and 71. emp_sched never does this,
+       because a granted domain has no candidate in the next cycle, but the
+       pop of cycle 71 still takes the entry shown then and the buffer shifts
+       twice.
+     - none
+     - None needed.
+     - ``unit-idx`` (random pops per queue).
+   * - DR-44
+     - A pop hides one entry of room for a cycle. A queue is popped at most
+       every other cycle and the two address stages refill it within about
+       five cycles, while the target needs one pop every four cycles, so
+       three of the four entries are enough.
+     - none
+     - None needed.
+     - ``top-util_one_queue``, ``unit-idx``.
+   * - DR-45
+     - Piece X takes ring positions 8 to 11 and writes its line address word
+       at 11. Lines 8 and 9 are freed, and a new piece, which needs all its
+       lines free, cannot include position 11 until line 11 is freed, after
+       line 10 in ring order. So every line of X reads X's word.
+     - none
+     - None needed. A piece never leaves its 256-byte block or wraps the
+       ring, so the word and a two-bit distance give every line's address.
+     - ``unit-idx``, the line address shadow of emp_idx_chk.
+   * - DR-46
+     - A piece offered in cycle t has its word written in t+1. Its first beat
+       passes the holding FIFO, the grant, the control register, the AR
+       register and the memory, so it lands at least four cycles later, and
+       no line is read before its word is written. Offers of two queues in
+       cycles t and t+1 write their words in t+1 and t+2, one per cycle on
+       the one write port.
+     - none
+     - None needed.
+     - emp_idx_chk (no word read in the cycle it is written), ``unit-idx``.
+   * - DR-47
+     - A job is cut while its pieces are in flight, a queue switches between
+       weighted sum and sum, and a reset falls between an offer and its word
+       write. The walker waits for reads in flight before END, the layout
+       changes only with both rings empty, and a reset clears the line
+       records, so no line reads a word from before the reset.
+     - none
+     - None needed.
+     - ``top-abort``, ``top-reset``, ``top-init_states``, ``unit-idx`` (stops
+       from the reorder buffer).
+   * - DR-48
+     - After reset ``rdq_tag_free_domain`` and ``cache_tag_free_domain`` are
+       0 in place of X. Their valids reset low, so emp_sched counts no return
+       for domain 0 and nothing else changes.
+     - none
+     - None needed.
+     - ``top-init_states``, ``make gls``.
+   * - DR-49
+     - Queue 4 is aborted in the cycle after a pop of its row buffer. The
+       buffer is not flushed, the pending shift completes, and the items
+       already there are issued ahead of FAULT(ABORTED) under the ordinary
+       fault rules.
+     - none
+     - None needed.
+     - ``top-abort``, ``top-abort_one``.
+   * - DR-50
+     - SLVERR on the third beat of a four-beat row whose burst waited in the
+       skid entry. The beat is routed by its tag like any other, and the row
+       becomes a FAULT at the head of the reorder buffer in position order.
+     - none
+     - None needed.
+     - ``top-rowerr``, ``top-fault_order``.
+   * - DR-51
+     - Two saturating domains weighted 3:1, and an aggressor with 2,000-cycle
+       responses against a victim. The AR pick and the registered pop act
+       after the grant, so the byte charges and the pool claim are as before.
+     - none
+     - None needed.
+     - ``top-fairness``, ``top-fairness_mixed``, ``top-isolation``.
+   * - DR-52
+     - An APB write of WEIGHT whose setup cycle falls while the synchronizer
+       still holds reset. The interface requires it to complete normally, so
+       the one-hot decode that emp_regs now registers for the access phase
+       must hold this access when PREADY rises.
+     - none
+     - None needed in the documents. We did not check the RTL for this case.
+     - ``top-reset`` releases ``rst_n`` in the setup cycle of such a write
+       and compares WEIGHT afterwards, so a decode held at its reset value
+       fails there.
+   * - DR-53
+     - The PREADY proposal puts a ``keep`` on the copy only. The copy has the
+       same D, clock and clear as ``sync[1]``, so ``opt_merge`` sees two equal
+       flops. With ``(* keep *)`` on the copy's always block it removes
+       ``sync[1]`` and drives the whole reset tree from the copy, and with the
+       attribute on the copy's reg it folds the copy into ``sync[1]``. Either
+       way PREADY is back on the 34,902-pin net. Yosys 0.69 does both on a
+       module with the two flops, and with ``keep`` on both always blocks it
+       keeps them apart.
+     - medium
+     - ``keep`` is on the always blocks of both the synchronizer and its
+       copy in emp_rst_sync.
+     - ``make sta-top`` (the ``apb_pready`` path starts at the copy)
+   * - DR-54
+     - ``rst_n`` falls in mid-traffic and rises again. Both flops clear
+       together on the falling edge and load the same ``sync[0]`` at the same
+       clock edge, so the copy equals ``rst_sync_n`` in every cycle from the
+       first reset on. From a random initial state they can differ only
+       before the first edge that sees ``rst_n`` low, and emp_apb_chk arms at
+       that edge.
+     - none
+     - None needed. The bound checker of emp_regs asserts that the two agree
+       once a reset has been seen (``a_pready_reset_copy``).
+     - ``top-reset``, ``top-init_states``, ``make xcheck``
+   * - DR-55
+     - An APB write waits through reset and the copy rises at edge k. PREADY
+       is high before edge k+1, where the write completes, so the registers of
+       emp_regs must be out of reset at k+1. That is the recovery check of
+       their clear pins, the same requirement as today, because PREADY also
+       hangs on one leaf of the tree today. Recovery is timed only by a
+       layout of the whole top, since the synthesis report switches it off
+       and unit runs false-path ``rst_n``.
+     - none
+     - None needed in the RTL. The whole-top layout must keep the recovery
+       checks of the reset tree, which OpenSTA runs by default.
+     - ``top-reset``, ``unit-regs`` (an access waiting through reset). None
+       yet for recovery.
+   * - DR-56
+     - ``rst_n`` rises just before a clock edge and ``sync[0]`` goes
+       metastable. The copy and ``sync[1]`` can load different values only if
+       ``sync[0]`` is still unresolved a full cycle later, which is the event
+       that makes ``sync[1]`` itself fail, so the failure rate stays of the
+       same order. ``sync[0]`` drives two D pins in place of one.
+     - none
+     - None needed.
+     - None (analysis only).

@@ -13,4 +13,5 @@ rtl/units/emp_idx.v
 dv/checkers/emp_reset_chk.sv
 dv/checkers/emp_idx_chk.sv
 dv/checkers/emp_idx_buf_chk.sv
+dv/checkers/emp_idx_out_chk.sv
 dv/unit/idx/tb_idx.sv
