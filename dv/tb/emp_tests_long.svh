@@ -336,6 +336,11 @@
       logic [47:0] bad;
       int unsigned posted;
       int unsigned wait_gap;
+      logic [31:0] head;
+      logic [31:0] value;
+      logic [95:0] last_seen [NUM_QUEUES];
+      bit moved;
+      longint unsigned last_progress;
       mem.write_log = 1'b1;
       aborted_total = 0;
       episodes_done = 0;
@@ -424,12 +429,27 @@
                    job_serial, episodes_done);
       end
 
-      // Every episode over, every queue idle, then the logs
-      for (int waits = 0; ; waits++) begin
+      // Every episode over, every queue idle, then the logs. An episode starts only once its queue
+      // has run its whole ring, which can take over 300,000 cycles in the slow domain 3, so the wait
+      // fails only after 200,000 cycles in which no episode queue took or completed a job.
+      last_progress = vif.cycle;
+      forever begin
         pending = 1'b0;
-        for (q = 0; q < NUM_QUEUES; q++) if (episode_state[q] != EPISODE_NONE) pending = 1'b1;
+        moved = 1'b0;
+        for (q = 0; q < NUM_QUEUES; q++) begin
+          if (episode_state[q] == EPISODE_NONE) continue;
+          pending = 1'b1;
+          read_reg(qreg(q, QREG_HEAD), head);
+          read_reg(qreg(q, QREG_CPL_COUNT), value);
+          if ({episode_state[q], head, value} != last_seen[q]) moved = 1'b1;
+          last_seen[q] = {episode_state[q], head, value};
+        end
         if (!pending) break;
-        if (waits > 1000) $fatal(1, "tb: an abort episode did not finish");
+        if (moved) begin
+          last_progress = vif.cycle;
+        end else if (vif.cycle - last_progress > 200000) begin
+          $fatal(1, "tb: an abort episode made no progress for 200,000 cycles");
+        end
         wait_cycles(200);
         service_aborts();
         drain_log();
