@@ -441,7 +441,7 @@
           pending = 1'b1;
           read_reg(qreg(q, QREG_HEAD), head);
           read_reg(qreg(q, QREG_CPL_COUNT), value);
-          if ({episode_state[q], head, value} != last_seen[q]) moved = 1'b1;
+          if ({episode_state[q], head, value} !== last_seen[q]) moved = 1'b1;
           last_seen[q] = {episode_state[q], head, value};
         end
         if (!pending) break;
