@@ -24,6 +24,7 @@ module tb_fifo;
 
   logic             sync_in_n;
   logic             sync_out_n;
+  logic             sync_ready_n;
   int               sync_rounds;
 
   emp_fifo #(
@@ -44,8 +45,9 @@ module tb_fifo;
 
   emp_rst_sync sync_dut (
       .clk      (clk),
-      .rst_in_n (sync_in_n),
-      .rst_out_n(sync_out_n)
+      .rst_in_n   (sync_in_n),
+      .rst_out_n  (sync_out_n),
+      .rst_ready_n(sync_ready_n)
   );
 
   initial begin
@@ -90,13 +92,16 @@ module tb_fifo;
     for (int round = 0; round < 8; round++) begin
       @(negedge clk);
       if (sync_out_n !== 1'b0) $fatal(1, "synchronized reset released while its input is low");
+      if (sync_ready_n !== sync_out_n) $fatal(1, "PREADY reset copy differs: %b against %b", sync_ready_n, sync_out_n);
       sync_in_n = 1'b1;
       @(posedge clk);
       #1;
       if (sync_out_n !== 1'b0) $fatal(1, "synchronized reset released on the first edge");
+      if (sync_ready_n !== sync_out_n) $fatal(1, "PREADY reset copy differs: %b against %b", sync_ready_n, sync_out_n);
       @(posedge clk);
       #1;
       if (sync_out_n !== 1'b1) $fatal(1, "synchronized reset still low after the second edge");
+      if (sync_ready_n !== sync_out_n) $fatal(1, "PREADY reset copy differs: %b against %b", sync_ready_n, sync_out_n);
       repeat ($urandom_range(0, 4)) @(posedge clk);
 
       // Assert between two edges: the output must follow with no clock
@@ -104,6 +109,7 @@ module tb_fifo;
       sync_in_n = 1'b0;
       #1;
       if (sync_out_n !== 1'b0) $fatal(1, "synchronized reset did not assert asynchronously");
+      if (sync_ready_n !== sync_out_n) $fatal(1, "PREADY reset copy differs: %b against %b", sync_ready_n, sync_out_n);
       repeat ($urandom_range(0, 3)) @(posedge clk);
       sync_rounds++;
     end
