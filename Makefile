@@ -111,19 +111,27 @@ synth:
 	  OPENROAD_EXE=$$(command -v sta)
 
 # Layout on ASAP7 with the OpenROAD flow to the final stage, one unit as its
-# own top, then one table of size, timing and routing from the flow's reports
-PNR_TOP  ?=
-PNR_DIR  := $(abspath $(BUILD)/pnr)
-PNR_MAKE  = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
-            DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_DIR) \
-            DESIGN_NAME=$(PNR_TOP) NUM_CORES=$(NUM_CORES)
+# own top, then one table of size, timing and routing from the flow's reports.
+# pnr-report prints the table again from a finished layout. A copy without
+# git history names its RTL version in PNR_COMMIT.
+PNR_TOP    ?=
+PNR_DIR    := $(abspath $(BUILD)/pnr)
+PNR_COMMIT ?= $(shell git log -1 --format=%h -- rtl 2>/dev/null)
+PNR_MAKE    = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
+              DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_DIR) \
+              DESIGN_NAME=$(PNR_TOP) NUM_CORES=$(NUM_CORES)
 
-.PHONY: pnr
-pnr:
+.PHONY: pnr pnr-report pnr-check
+pnr-check:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
 	@test -n "$(PNR_TOP)" || { echo "PNR_TOP is not set, for example PNR_TOP=emp_wr"; exit 1; }
+
+pnr: pnr-check
 	TMPDIR=/tmp $(PNR_MAKE) finish
-	$(PNR_MAKE) run RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=pnr_report
+	$(MAKE) --no-print-directory pnr-report
+
+pnr-report: pnr-check
+	PNR_COMMIT=$(PNR_COMMIT) $(PNR_MAKE) run RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=pnr_report
 
 # Gate-level run of a unit's routed netlist under the unit's own testbench
 GLS_TOP ?=

@@ -7,7 +7,7 @@ top=${1:?usage: syn/gls.sh UNIT, for example emp_wr}
 unit=${top#emp_}
 build=${BUILD:-build}
 out=$build/gls/$top
-netlist=${PNR_DIR:-$build/pnr}/results/asap7/$top/base/6_final.v
+netlist=${GLS_NETLIST:-${PNR_DIR:-$build/pnr}/results/asap7/$top/base/6_final.v}
 bench=dv/unit/$unit
 
 for tool in yosys verilator; do

@@ -23,10 +23,11 @@ set results $::env(RESULTS_DIR)
 set logs $::env(LOG_DIR)
 
 # Version of the RTL
-set root [file dirname [file dirname [file normalize [info script]]]]
-if {[catch {exec git -C $root log -1 --format=%h -- rtl} commit] || $commit eq ""} {
-    fail "no git commit for $root/rtl"
+if {![info exists ::env(PNR_COMMIT)] || ![regexp {^[0-9a-f]{7,40}$} $::env(PNR_COMMIT)]} {
+    fail "no RTL commit, set PNR_COMMIT for a copy without git history"
     set commit unknown
+} else {
+    set commit $::env(PNR_COMMIT)
 }
 
 # Router violations
@@ -112,8 +113,10 @@ set clock [lindex [all_clocks] 0]
 set period [get_property $clock period]
 set setup_wns [sta::worst_slack -max -scene WC]
 set setup_tns [sta::total_negative_slack -max -scene WC]
+set setup_fast [sta::worst_slack -max -scene BC]
 set hold_wns [sta::worst_slack -min -scene BC]
-foreach name {period setup_wns setup_tns hold_wns} {
+set hold_slow [sta::worst_slack -min -scene WC]
+foreach name {period setup_wns setup_tns setup_fast hold_wns hold_slow} {
     if {![string is double -strict [set $name]]} {
         fail "no number for $name: [set $name]"
     }
@@ -121,18 +124,19 @@ foreach name {period setup_wns setup_tns hold_wns} {
 if {[llength $failures] > 0} {
     exit 1
 }
-set met [expr {$setup_wns >= 0 && $hold_wns >= 0 ? "yes" : "no"}]
+set met [expr {min($setup_wns, $setup_fast, $hold_wns, $hold_slow) >= 0 ? "yes" : "no"}]
 set clean [expr {$drc_count == 0 && $unrouted == 0 ? "yes" : "no"}]
 
 puts ""
-puts "| Unit | Cells | RAM macros | Core area (um2) | Utilization | Setup WNS at WC (ps) | Setup TNS at WC (ps) | Hold WNS at BC (ps) | Router DRC | Unrouted nets | Clock period (ps) | Met | Version |"
-puts "| --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- | --- |"
-puts [format "| %s | %d | %d | %.0f | %.1f%% | %+.1f | %.1f | %+.1f | %d | %d | %.0f | %s | %s |" \
+puts "| Unit | Cells | RAM macros | Core area (um2) | Utilization | Setup WNS at WC (ps) | Setup TNS at WC (ps) | Hold WNS at BC (ps) | Hold WNS at WC (ps) | Router DRC | Unrouted nets | Clock period (ps) | Met | Version |"
+puts "| --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- | --- |"
+puts [format "| %s | %d | %d | %.0f | %.1f%% | %+.1f | %.1f | %+.1f | %+.1f | %d | %d | %.0f | %s | %s |" \
     $design $cells $macros $core_area [expr {100.0 * $utilization}] \
-    $setup_wns $setup_tns $hold_wns $drc_count $unrouted $period $met $commit]
+    $setup_wns $setup_tns $hold_wns $hold_slow $drc_count $unrouted $period $met $commit]
 puts ""
 
-# A layout that misses the clock or the routing is a failed run.
+# A layout that misses the clock or the routing is a failed run. Setup at BC
+# is not in the table but counts towards Met.
 if {$met ne "yes" || $clean ne "yes"} {
     puts "pnr_report: $design misses its layout targets"
     exit 1
