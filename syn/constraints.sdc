@@ -17,9 +17,14 @@ set io_max 750
 set in_min 30
 set out_min -50
 
+# Input delays count from the clock arrival at one of our own register clock
+# pins, because the outside flops sit on the same clock tree and see its
+# insertion delay as well. Counted from the ideal edge instead, every input-fed
+# endpoint of a unit needs 300 to 450 ps of hold buffers at WC after CTS.
 set data_inputs [delete_from_list [all_inputs] [get_ports clk]]
-set_input_delay  -clock clk -max $io_max  $data_inputs
-set_input_delay  -clock clk -min $in_min  $data_inputs
+set clock_reference [lindex [all_registers -clock_pins] 0]
+set_input_delay  -clock clk -max $io_max -reference_pin $clock_reference $data_inputs
+set_input_delay  -clock clk -min $in_min -reference_pin $clock_reference $data_inputs
 set_output_delay -clock clk -max $io_max  [all_outputs]
 set_output_delay -clock clk -min $out_min [all_outputs]
 
