@@ -54,12 +54,27 @@ verilator --binary --timing --assert -j "${JOBS:-2}" -Wno-fatal -Wno-lint -Wno-s
     --top-module "tb_$unit" -Mdir "$out/obj" -o Vtb >"$out/build.log" 2>&1 ||
     { tail -n 40 "$out/build.log"; exit 1; }
 
+# Gate-level and RTL runs on the same seed
+# Both must pass, and their printed lines must agree apart from Verilator's
+# own summary lines, which start with "- ".
 seed=${SEED:-1}
-(cd "$out" && ./obj/Vtb +verilator+rand+reset+2 +verilator+seed+$seed +SEED=$seed) >"$out/run.log" 2>&1 || true
-tail -n 5 "$out/run.log"
-if grep -q '^TEST PASSED' "$out/run.log"; then
-    echo "gls: $top passed at gate level (seed $seed)"
-else
-    echo "gls: $top failed at gate level, see $out/run.log"
-    exit 1
+args=(+verilator+rand+reset+2 +verilator+seed+$seed +SEED=$seed)
+if [ -f "$bench/run.args" ]; then
+    read -r -a extra <"$bench/run.args"
+    args+=("${extra[@]}")
 fi
+(cd "$out" && ./obj/Vtb "${args[@]}") >"$out/run.log" 2>&1 || true
+make --no-print-directory BUILD="$build" JOBS="${JOBS:-2}" "$build/unit/$unit/Vtb" >"$out/rtl_build.log" 2>&1 ||
+    { tail -n 20 "$out/rtl_build.log"; echo "gls: RTL build of $unit failed"; exit 1; }
+(cd "$build/unit/$unit" && ./Vtb "${args[@]}") >"$out/rtl.log" 2>&1 || true
+
+tail -n 5 "$out/run.log"
+status=0
+grep -q '^TEST PASSED' "$out/run.log" || { echo "gls: $top failed at gate level, see $out/run.log"; status=1; }
+grep -q '^TEST PASSED' "$out/rtl.log" || { echo "gls: the RTL run of $unit failed, see $out/rtl.log"; status=1; }
+if ! diff <(grep -v '^- ' "$out/rtl.log") <(grep -v '^- ' "$out/run.log") >"$out/compare.diff"; then
+    echo "gls: gate-level and RTL output differ, see $out/compare.diff"
+    status=1
+fi
+[ $status -eq 0 ] && echo "gls: $top passed at gate level and matches RTL (seed $seed)"
+exit $status
