@@ -64,6 +64,7 @@ if [ -f "$bench/run.args" ]; then
     args+=("${extra[@]}")
 fi
 (cd "$out" && ./obj/Vtb "${args[@]}") >"$out/run.log" 2>&1 || true
+mkdir -p "$build/unit"
 make --no-print-directory BUILD="$build" JOBS="${JOBS:-2}" "$build/unit/$unit/Vtb" >"$out/rtl_build.log" 2>&1 ||
     { tail -n 20 "$out/rtl_build.log"; echo "gls: RTL build of $unit failed"; exit 1; }
 (cd "$build/unit/$unit" && ./Vtb "${args[@]}") >"$out/rtl.log" 2>&1 || true
