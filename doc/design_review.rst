@@ -506,7 +506,8 @@ the design answers it and which test or run covers it. Tests are named as
      - medium
      - ``keep`` is on the always blocks of both the synchronizer and its
        copy in emp_rst_sync.
-     - ``make sta-top`` (the ``apb_pready`` path starts at the copy)
+     - ``make sta-top`` (``apb_pready`` meets the clock with +878.5 ps, and
+       the top keeps three synchronizer flops)
    * - DR-54
      - ``rst_n`` falls in mid-traffic and rises again. Both flops clear
        together on the falling edge and load the same ``sync[0]`` at the same

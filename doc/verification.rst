@@ -422,8 +422,9 @@ and every RAM word at X, and neither the RTL nor the models give an initial
 value, so whatever the reset misses stays X. The testbench
 (``dv/xcheck/tb_xcheck.v``) is plain Verilog with its own APB master and AXI
 memory. At build time Yosys lists every flop with an asynchronous reset (the
-``$adff`` and ``$aldff`` cells of the flattened design, 2,084 of them), and
-each becomes a hierarchical check in the testbench.
+``$adff`` and ``$aldff`` cells of the flattened design, 2,088 of them in the
+last ``make xcheck``), and each becomes a hierarchical check in the
+testbench.
 
 The testbench holds ``rst_n`` low for eight cycles with the clock running. The
 first APB access, a read of ID, is started while ``rst_n`` is low and has to

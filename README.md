@@ -44,23 +44,27 @@ the register map for software is `sw/emp_regs.h`.
 
 | Command | What it does |
 | --- | --- |
-| `make lint` | Verilator `-Wall` and slang on the shipped build |
+| `make lint` | Verilator `-Wall` and slang on the shipped build, and `verible-verilog-format --verify` on every RTL file under `rtl/verible.flags` |
 | `make elab` | Yosys elaboration; fails on a latch, loop, undriven or multiply driven net |
+| `make xcheck` | emp_top in Icarus Verilog from an all-X start: reset flops and outputs known, readies low in reset, then one BF16 sum job against the reference model |
 | `make test` | Every self-checking unit, top-level and Python test |
-| `make formal` | SymbiYosys proofs of ownership, ordering, quota limits and abort progress |
+| `make formal` | SymbiYosys proofs of ownership, ordering, quota limits, abort progress and the row cache |
 | `make mutants` | Applies each planted fault of `dv/mutants/table.tsv` to a copy, runs its test, and proves the survivors equivalent |
 | `make coverage` | Line and branch coverage of the RTL over every test, and the cover points |
-| `make xcheck` | emp_top in Icarus Verilog from an all-X start: reset flops and control outputs known, readies low in reset, then one BF16 sum job against the reference model |
+| `make regress` | Every top-level test except `init_states` on seeds 2 to 9, and the long random tests also on seeds 10 to 17 (outside CI) |
 | `make model` | Murphi models of the cache line protocol (needs the Debian package rumur) |
-| `make synth` | Synthesis on ASAP7 with the OpenROAD flow scripts and a timing report (`SYNTH_TOP` picks a smaller top) |
+| `make synth` | Synthesis of one unit on ASAP7 with the OpenROAD flow scripts and a timing report (`SYNTH_TOP` picks the unit) |
+| `make sta-top` | Setup timing of the whole emp_top in OpenSTA over the unit netlists of `make synth` |
+| `make pnr` | Place and route of one unit with the OpenROAD flow (`PNR_TOP` picks the unit), then its table row |
+| `make gls` | The routed netlist of one unit under the unit's own testbench, against the RTL run on the same seed (`GLS_TOP`) |
 | `bash .ci/run` | What CI runs: installs the Python packages, and gcc, make and Icarus Verilog where missing, checks for the other tools, then runs `make ci` |
 
 The test command is `make ci` (lint, elab, xcheck, test, formal, mutants and
-coverage). Before xcheck joined it, it took 25 minutes on 8 cores in its last
-run through `bash .ci/run`, and xcheck adds about a minute.
-The tools expected on the machine are Verilator 5.052, slang, Verible, Icarus
-Verilog, Yosys with `read_slang`, SymbiYosys with yices and bitwuzla, gcc and
-Python 3 with pip.
+coverage), which took 38 minutes on 8 cores in its last run through
+`bash .ci/run`. The tools expected on the machine are Verilator 5.052, slang,
+Verible, Icarus Verilog, Yosys with `read_slang`, SymbiYosys with yices and
+bitwuzla, gcc and Python 3 with pip. The flow targets (`synth`, `sta-top`,
+`pnr`, `gls`) also need the OpenROAD flow scripts in `FLOW_HOME`.
 
 ## Features
 
@@ -98,28 +102,50 @@ Working and covered by the tests of `make test`:
 
 ## Measured results
 
+The figures below come from the last run of `bash .ci/run` (a01a722).
+
 | Figure | Target | Measured | Command |
 | --- | --- | --- | --- |
 | Read-bus utilization, BF16 dim 128, sum, bags of 32, 150 to 250 cycle latency, cache off | at least 90% | 100.0% | `make run-top-util` |
 | The same workload from one queue, jobs of 64 bags and jobs of 4 bags | at least 90% | 100.0% and 100.0% | `make run-top-util_one_queue` |
 | Two saturating domains weighted 3:1, share of read bytes over 200,000 cycles | 75% / 25% within 3 points | 75.00% / 25.00% | `make run-top-fairness` |
 | The same with 4-line rows against 33-line rows | 75% / 25% within 3 points | 75.01% / 24.99% | `make run-top-fairness_mixed` |
-| Victim at half the aggressor's weight, aggressor FP32 dim 512, 2,000-cycle latency, half its indices out of bounds | at least 45% | 88.42% | `make run-top-isolation` |
-| Victim's read share while an aggressor's write responses wait 2,000 cycles | at least 50%, a job every 5,000 cycles | read beats on 91.4% of cycles | `make run-top-wr_slow` |
+| Victim at half the aggressor's weight, aggressor FP32 dim 512, 2,000-cycle latency, half its indices out of bounds | at least 45% | 88.52% | `make run-top-isolation` |
+| Victim's read share while an aggressor's write responses wait 2,000 cycles | at least 50%, a job every 5,000 cycles | read beats on 91.1% of cycles | `make run-top-wr_slow` |
 | Mean bags of 1 to 3 rows, dimension 128 | no target | 61.7 bags per 1,000 cycles | `make run-top-mean_short` |
-| Table bytes read for hot rows, cache off against cache on | at most a quarter with the cache on | 294,912 against 6,464 | `make run-top-cache_hot` |
+| Table bytes read for hot rows, cache off against cache on | at most a quarter with the cache on | 294,912 against 5,632 | `make run-top-cache_hot` |
 
 | Check | Target | Result | Command |
 | --- | --- | --- | --- |
-| Line coverage of rtl/units and rtl/common | 90% | 100.0% (1,542 points) | `make coverage` |
-| Branch coverage | 90% | 100.0% (1,206 points) | `make coverage` |
+| Line coverage of rtl/units and rtl/common | 90% | 100.0% (1,638 points) | `make coverage` |
+| Branch coverage | 90% | 100.0% (1,254 points) | `make coverage` |
 | Cover points of the test plan | all hit | 29 of 29 | `make coverage` |
-| Formal proofs | all pass | 12 tasks pass, 5 unbounded, 4 bounded at 8 to 10 cycles, 3 covers reached | `make formal` |
-| Mutants (deliberate test bugs on copies) | every one killed or proved equivalent, at most 2 waived | 32 run, 31 killed, 1 proved equivalent, none waived | `make mutants` |
+| Formal proofs | all pass | 18 tasks pass: 8 unbounded, 5 bounded at 8 to 12 cycles, 5 covers reached | `make formal` |
+| Mutants (deliberate test bugs on copies) | every one killed or proved equivalent, at most 2 waived | 107 run, 101 killed, 5 proved equivalent, 1 waived (M74) | `make mutants` |
+| Reset from all-X in Icarus Verilog | every reset flop and output known, one job exact | pass (2,088 reset flops) | `make xcheck` |
 
 The cache line protocol models (`make model`) pass with 92,260 states for the
 message model and 4,768 for the pipeline model, and each of their seven rule
 variants shows its counterexample.
+
+### Seeds
+
+CI runs every test on seed 1. `make regress` runs the top-level tests on
+other seeds. It was run once on the RTL and testbench of f0d6de6, with
+`TEST_JOBS=3 make regress JOBS=2` on a shared 8-core machine:
+
+| Runs | Passed | Failed | Wall time | Command | Version |
+| ---: | ---: | ---: | ---: | --- | --- |
+| 360 | 359 | 1 | 84 min | `TEST_JOBS=3 make regress JOBS=2` | f0d6de6 |
+
+Seeds 2 to 9 ran all 42 tests, and seeds 10 to 17 ran `stress_long_s1` to
+`stress_long_s3`. The one failure, `stress_long_s2` on seed 15, was the
+testbench's end wait, which gave every abort episode a fixed time although an
+episode first waits for its queue's ring to drain. Queue 7, in the domain with
+300 to 2,000 cycle table latency, was still completing jobs when the wait ran
+out. The wait now fails only after 200,000 cycles without progress, and that
+seed passes (`make run-top-stress_long_s2 SEED=15`, 767f132). The whole
+regression has not been run again since.
 
 ## Synthesis
 
@@ -136,70 +162,181 @@ the commit whose RTL was synthesized.
 
 | Unit | Cells | RAM macros | Flops | WNS (ps) | Register to register (ps) | Levels | Synthesis time | Command | Version |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- | --- |
-| emp_regs | 81,737 | 0 | 13,747 | +442.7 | +1,441.8 | 29 | 10.0 min | `make synth SYNTH_TOP=emp_regs NUM_CORES=2` | 7ece071 |
-| emp_abort | 255 | 0 | 64 | +1,621.1 | +2,281.5 | 3 | 0.6 min | `make synth SYNTH_TOP=emp_abort` | 32518d4 |
-| emp_dfetch | 36,446 | 12 | 3,015 | +322.9 | +947.7 | 24 | 3.3 min | `make synth SYNTH_TOP=emp_dfetch` | 9062021 |
-| emp_sched | 57,097 | 0 | 5,117 | +528.0 | +1,216.6 | 28 | 3.8 min | `make synth SYNTH_TOP=emp_sched` | 1a53010 |
-| emp_idx | 521,719 | 23 | 76,013 | +195.4 | +367.7 | 38 | 22.3 min | `make synth SYNTH_TOP=emp_idx SYNTH_HIERARCHICAL=1` | 9062021 |
-| emp_rdq | 47,135 | 0 | 6,977 | +526.3 | +1,271.4 | 32 | 5.3 min | `make synth SYNTH_TOP=emp_rdq` | 32518d4 |
-| emp_rob | 82,560 | 66 | 12,182 | +456.1 | +686.8 | 11 | 3.8 min | `make synth SYNTH_TOP=emp_rob` | 32518d4 |
-| emp_cache | 66,078 | 42 | 8,497 | +809.1 | +859.0 | 15 | 5.5 min | `make synth SYNTH_TOP=emp_cache` | 32518d4 |
-| emp_deq | 504,052 | 23 | 25,616 | +585.2 | +1,143.4 | 24 | 23.5 min | `make synth SYNTH_TOP=emp_deq SYNTH_HIERARCHICAL=1` | 32518d4 |
-| emp_red | 269,407 | 160 | 26,392 | +472.9 | +911.6 | 39 | 12.6 min | `make synth SYNTH_TOP=emp_red NUM_CORES=1` | 323927d |
-| emp_wr | 53,369 | 31 | 8,415 | +914.2 | +1,153.1 | 27 | 2.6 min | `make synth SYNTH_TOP=emp_wr` | 32518d4 |
-| emp_fp32_mul | 5,454 | 0 | 187 | +720.6 | +1,211.1 | 32 | 0.8 min | `make synth SYNTH_TOP=emp_fp32_mul` | 32518d4 |
-| emp_fp32_add | 2,244 | 0 | 211 | +1,013.4 | +1,340.2 | 29 | 0.7 min | `make synth SYNTH_TOP=emp_fp32_add` | 32518d4 |
-| emp_fp32_recip | 9,118 | 0 | 1,826 | +1,230.3 | +1,885.3 | 18 | 1.0 min | `make synth SYNTH_TOP=emp_fp32_recip` | 32518d4 |
+| emp_regs | 81,737 | 0 | 13,747 | +442.7 | +1,441.8 | 29 | 2.7 min | `make synth SYNTH_TOP=emp_regs NUM_CORES=2` | 67d0530 |
+| emp_abort | 255 | 0 | 64 | +1,621.1 | +2,281.5 | 3 | 0.3 min | `make synth SYNTH_TOP=emp_abort NUM_CORES=2` | f0d6de6 |
+| emp_dfetch | 36,446 | 12 | 3,015 | +322.9 | +947.7 | 24 | 2.5 min | `make synth SYNTH_TOP=emp_dfetch NUM_CORES=2` | f0d6de6 |
+| emp_sched | 57,097 | 0 | 5,117 | +528.0 | +1,216.6 | 28 | 2.2 min | `make synth SYNTH_TOP=emp_sched NUM_CORES=2` | f0d6de6 |
+| emp_idx | 448,486 | 25 | 65,577 | +285.7 | +294.4 | 32 | 16.2 min | `make synth SYNTH_TOP=emp_idx SYNTH_HIERARCHICAL=1 NUM_CORES=2` | f0d6de6 |
+| emp_rdq | 48,031 | 0 | 7,033 | +663.4 | +1,297.5 | 34 | 1.8 min | `make synth SYNTH_TOP=emp_rdq NUM_CORES=2` | 67d0530 |
+| emp_rob | 82,560 | 66 | 12,182 | +456.1 | +686.8 | 11 | 1.9 min | `make synth SYNTH_TOP=emp_rob NUM_CORES=2` | f0d6de6 |
+| emp_cache | 65,261 | 42 | 8,497 | +799.3 | +799.3 | 14 | 2.1 min | `make synth SYNTH_TOP=emp_cache NUM_CORES=2` | f0d6de6 |
+| emp_deq | 408,265 | 23 | 24,055 | +1,069.7 | +1,179.2 | 34 | 12.7 min | `make synth SYNTH_TOP=emp_deq SYNTH_HIERARCHICAL=1 NUM_CORES=2` | f0d6de6 |
+| emp_red | 269,741 | 160 | 26,392 | +447.2 | +907.8 | 39 | 13.8 min | `make synth SYNTH_TOP=emp_red NUM_CORES=1` | f0d6de6 |
+| emp_wr | 53,834 | 31 | 8,415 | +973.7 | +1,177.8 | 29 | 1.6 min | `make synth SYNTH_TOP=emp_wr NUM_CORES=2` | 67d0530 |
+| emp_fp32_mul | 5,454 | 0 | 187 | +720.6 | +1,211.1 | 32 | 0.6 min | `make synth SYNTH_TOP=emp_fp32_mul NUM_CORES=2` | f0d6de6 |
+| emp_fp32_add | 2,244 | 0 | 211 | +1,013.4 | +1,340.2 | 29 | 0.5 min | `make synth SYNTH_TOP=emp_fp32_add NUM_CORES=2` | f0d6de6 |
+| emp_fp32_recip | 9,118 | 0 | 1,826 | +1,230.3 | +1,885.3 | 18 | 0.7 min | `make synth SYNTH_TOP=emp_fp32_recip NUM_CORES=2` | f0d6de6 |
 
-Every unit and core meets the clock on its own. emp_sched has not changed
-since its run. emp_regs had 93,633 cells before its register arrays got
-decoded write enables and indexed reads (5b6c8aa, the same command). The rows
-of emp_idx and emp_deq come from the versions before their ready outputs lost
-the reset gate (929bf50).
+Every unit and core meets the clock on its own. The RTL of every unit is
+unchanged since the version in its row. Times are wall-clock times on a
+shared machine, two units at a time. For the three rows of 67d0530 they are
+the sum of the flow's synthesis stages.
+
+Three rows changed with work that removed area the job does not need:
+
+| Unit | Before | Cells before | Flops before | Cells now | Flops now |
+| --- | --- | ---: | ---: | ---: | ---: |
+| emp_deq | 32518d4, 32 binary32 multipliers for the INT8 scale | 504,052 | 25,616 | 408,265 | 24,055 |
+| emp_regs | 1a53010, register fields through variable-offset selects | 93,633 | 13,683 | 81,737 | 13,747 |
+| emp_idx | 9062021, line addresses in four flop banks | 521,719 | 76,013 | 448,486 | 65,577 |
+
+emp_deq now applies the INT8 scale with emp_i8f32_mul, which forms the exact
+product of q and the scale and rounds once. emp_regs decodes its per-queue,
+per-domain and per-slot fields into write enables and AND-OR reads. emp_idx
+keeps its line addresses in one RAM, and the design document gives its
+storage by array with the reason for each array that stays in flops.
 
 emp_idx and emp_deq are synthesized with `SYNTH_HIERARCHICAL=1`, because
-their flat runs did not finish. The flat emp_idx run was stopped after 50
-minutes, most of them in ABC, and on emp_deq ABC was killed after 32 minutes
-with 7.4 GB in use. The hierarchical run keeps every module larger than the
-flow's minimum (the area of 1,000 NAND2 gates on ASAP7) apart and maps the
-modules one at a time in at most 1.5 GB. Constants and logic do not cross a
-kept module, so these two cell counts are higher than flat netlists would
-give. In emp_idx the worst path runs from the `sched_idx_room` input through
-the fetch stage into the line address banks of emp_idx_fill, which also end
-its worst register-to-register path. The worst path of emp_deq runs from
-`row_skip` to the `deq_line_ready` output.
+their flat runs did not finish in earlier attempts (the flat emp_idx run was
+stopped after 50 minutes in ABC, and on emp_deq ABC was killed after 32
+minutes with 7.4 GB in use). They were not tried flat again, because a flat
+ABC run next to the layout and the whole-block timing run did not fit this
+machine's memory. The hierarchical run keeps every module larger than the
+flow's minimum apart and maps the modules one at a time in at most 1.5 GB, so
+constants and logic do not cross a kept module and these two cell counts are
+higher than flat netlists would give.
 
 In emp_red every RAM bank of the accumulator and the finish buffer has its
 own address and enable flops, so no flop drives the pins of more than 16
-macros before placement (design document, RAMs). A single flop on the pins
-of all 96 finish buffer macros took about 3,100 ps before buffering. The
-worst path of emp_red runs from the `deq_chunk_meta` input to
-`red_chunk_ready`, and its worst register-to-register path from the read data
-of a finish buffer macro into a finisher adder.
+macros before placement (design document, RAMs).
 
-Run times are wall-clock times of `make synth` with two cores on a shared
-machine. We chose the area script after one comparison on emp_dfetch:
+We chose the ABC area script after one comparison on emp_dfetch:
 
 | ABC script | Cells | WNS (ps) | ABC time | ABC CPU time |
 | --- | ---: | ---: | ---: | ---: |
 | abc_speed (flow default) | 35,355 | +53.9 | 146 s | 121 s |
 | abc_area | 39,340 | +154.6 | 126 s | 58 s |
 
+### Whole block
+
+`make sta-top` times the whole emp_top in OpenSTA at the WC corner against
+the 2,500 ps clock. It links the netlist of every unit from `make synth`
+(emp_idx and emp_deq with `SYNTH_HIERARCHICAL=1`, emp_red on one core) with
+the top's own logic, which is synthesized with the units as black boxes.
+Every path between two units is therefore timed from the flop that launches
+it to the flop that captures it, and the 750 ps budgets of
+`syn/constraints.sdc` apply to the ports of emp_top only. A unit is
+synthesized again only when its RTL is newer than its netlist. The timing run
+itself takes about 8 minutes and 6 GB. As in the unit runs, only data pins are
+timed and there is no wire load.
+
+| Figure | Result |
+| --- | ---: |
+| Standard cells | 1,551,720 |
+| RAM macros | 359 |
+| Flops | 174,097 |
+| WNS | +294.4 ps |
+| TNS | 0.0 ps |
+| Failing endpoints | 0 |
+
+The figures come from `make sta-top NUM_CORES=4` on the RTL of 67d0530 (the
+unit netlists of the table above). OpenSTA's setup check finds no unclocked
+flop, no loop and no unconstrained endpoint. The ten worst paths all lie
+inside emp_idx, from the walk pointer of queue 7 to the in-use flags of the
+fetch stage:
+
+| Slack (ps) | Levels | Starts in | Ends in | Startpoint | Endpoint |
+| ---: | ---: | --- | --- | --- | --- |
+| +294.4 | 32 | emp_idx | emp_idx | `u_idx/g_queue[7].u_walk/walk_ptr[0]` | `u_idx/u_fetch/in_use_all[124]` |
+| +305.3 | 33 | emp_idx | emp_idx | `u_idx/g_queue[7].u_walk/walk_ptr[0]` | `u_idx/u_fetch/in_use_all[9]` |
+| +305.4 | 34 | emp_idx | emp_idx | `u_idx/g_queue[7].u_walk/walk_ptr[0]` | `u_idx/u_fetch/in_use_all[129]` |
+| +305.9 | 33 | emp_idx | emp_idx | `u_idx/g_queue[7].u_walk/walk_ptr[0]` | `u_idx/u_fetch/in_use_all[19]` |
+| +312.1 | 33 | emp_idx | emp_idx | `u_idx/g_queue[7].u_walk/walk_ptr[0]` | `u_idx/u_fetch/in_use_all[49]` |
+| +312.9 | 33 | emp_idx | emp_idx | `u_idx/g_queue[7].u_walk/walk_ptr[0]` | `u_idx/u_fetch/in_use_all[24]` |
+| +314.6 | 33 | emp_idx | emp_idx | `u_idx/g_queue[7].u_walk/walk_ptr[0]` | `u_idx/u_fetch/in_use_all[59]` |
+| +314.6 | 33 | emp_idx | emp_idx | `u_idx/g_queue[7].u_walk/walk_ptr[0]` | `u_idx/u_fetch/in_use_all[44]` |
+| +315.4 | 33 | emp_idx | emp_idx | `u_idx/g_queue[7].u_walk/walk_ptr[0]` | `u_idx/u_fetch/in_use_all[14]` |
+| +318.0 | 33 | emp_idx | emp_idx | `u_idx/g_queue[7].u_walk/walk_ptr[0]` | `u_idx/u_fetch/in_use_all[144]` |
+
+The handshakes between units that the unit runs could not time all meet the
+clock with room:
+
+| Path | Slack (ps) | Levels | From | To |
+| --- | ---: | ---: | --- | --- |
+| `axi_arready` into emp_rdq | +1,391.3 | 7 | `axi_arready` | `u_rdq/axi_araddr[29]` |
+| `rdq_ctl_ready` into emp_sched | +1,843.8 | 14 | `u_rdq/next_valid` | `u_sched/g_deficit[7].deficit_q[10]` |
+| `rdq_burst_ready` into emp_rob | +1,959.4 | 11 | `u_rdq/next_valid` | `u_rob/u_alloc.burst_laddr[29]` |
+| `deq_line_ready` into emp_rob | +1,886.2 | 12 | `u_deq/skid_valid` | `u_rob/u_release.u_outq.mem[3][239]` |
+| `sched_row_pop` into emp_idx | +1,223.4 | 29 | `u_sched/u_tag_acct.pool_base[3]` | `u_idx/u_out/g_rowq[4].pop_late` |
+| `cache_lookup_ready` through emp_rob into emp_sched | +1,491.1 | 24 | `u_cache/u_sweep.state[1]` | `u_sched/g_deficit[7].deficit_q[10]` |
+| Refusal rules to `apb_pslverr` (from emp_abort) | +1,081.0 | 19 | `u_abort/abort_q_stop[5]` | `apb_pslverr` |
+| Refusal rules to `apb_pslverr` (from emp_dfetch) | +974.8 | 19 | `u_dfetch/ds_busy[20]` | `apb_pslverr` |
+| `apb_pready` | +878.5 | 4 | `apb_penable` | `apb_pready` |
+
+The tightest path between two units runs from emp_sched's control-read
+holding FIFO (`u_ctl.accept_en`) into the stream state of emp_idx_fill, at
++816.9 ps over 41 levels.
+
+The first run (RTL f0d6de6) failed at one endpoint, `apb_pready`, by
+61,216.4 ps. PREADY was gated by the synchronized reset, which before
+placement is one unbuffered net to the 34,902 reset pins of the block, and
+after placement would have put the insertion delay of the whole reset tree in
+front of the APB output. PREADY now takes its own copy of the synchronizer's
+last stage (design document, emp_regs), and the path meets the clock.
+
+## Place and route
+
+Units are placed and routed one at a time, each as its own top, with the
+OpenROAD flow scripts on ASAP7. Every unit uses the same `syn/config.mk` and
+`syn/constraints.sdc`, with the 2,500 ps clock and the WC and BC corners.
+`make pnr PNR_TOP=<unit>` runs the flow to the final stage and prints one row
+of the table below from the routed database, with propagated clocks and
+extracted parasitics. The report fails unless every signal net is routed, the
+detailed router ends with no violation, and setup and hold slack are
+non-negative at both corners. `make pnr-report PNR_TOP=<unit>` prints the row
+again from a finished run. A copy of the repository without git history gives
+its RTL version in `PNR_COMMIT`.
+
+Input delays are measured from the clock arrival at one of the unit's own
+register clock pins, because the blocks that drive a unit sit on the same
+clock tree. Measured from the ideal edge, every input-fed endpoint needed 300
+to 450 ps of hold buffers at WC after CTS, and the first emp_wr layout never
+got through hold repair.
+
+| Unit | Cells | RAM macros | Core area (um2) | Utilization | Setup WNS at WC (ps) | Setup TNS at WC (ps) | Hold WNS at BC (ps) | Hold WNS at WC (ps) | Router DRC | Met | Command | Version |
+| --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- | --- | --- |
+| emp_rdq | 48,626 | 0 | 15,871 | 42.2% | +50.6 | 0.0 | +36.6 | +57.4 | 0 | yes | `make pnr PNR_TOP=emp_rdq NUM_CORES=4` | a7bb6d3 |
+
+The emp_rdq layout took about two hours, 1 h 28 min of it in detailed
+routing at a peak of 14.8 GB. Its RTL is one change behind main: c790e1d added
+a reset to the AR payload register afterwards.
+
+`make gls GLS_TOP=<unit>` runs the routed netlist and the RTL under the unit's
+own testbench on the same seed, and both must pass and print the same lines.
+The standard cells are built from their Liberty functions and the RAM macros
+use the models in `syn/models`. The gate-level run has no delays and leaves
+out the bound checkers. The routed emp_rdq passes and matches the RTL run
+(`make gls GLS_TOP=emp_rdq`, seed 1), and so does the synthesized emp_wr
+(`make gls GLS_TOP=emp_wr GLS_NETLIST=<its 1_2_yosys.v>`, RTL c790e1d).
+
+emp_wr and emp_cache have not been laid out yet. Two emp_wr runs were
+stopped before routing (the first on the old input delays in hold repair, the
+second in global placement for memory, beside the emp_rdq route). The whole
+emp_top, 1.55 million cells in the whole-block timing run, is far past what
+these machines can place and route (about 60,000 ASAP7 cells take 18 GB), so
+it is laid out unit by unit and no reduced or side-by-side copy of it is laid
+out.
+
 ## Known issues
 
-- emp_top as a whole has not finished synthesis in two attempts. The second
-  spent about 105 minutes in the Yosys passes and was killed when the machine
-  ran out of memory as it handed the network to ABC, so the figures above are
-  per unit. emp_idx and emp_deq finished only with their modules kept apart,
-  and layout has not been run. Timing at 400 MHz is therefore known only for
-  the units in the table and only before placement. The design document
-  explains why mapping the whole top runs so long.
-- The unit port budgets do not add up between units. Every unit port leaves
-  750 ps to the outside, so logic on both sides of a port between two units
-  can take 1,750 ps each. Paths between units stay untimed until the top
-  synthesizes, for example `axi_arready` through emp_rdq to `rdq_ctl_ready`
-  and on into emp_sched, emp_deq's `deq_line_ready` into emp_rob, and
-  emp_sched's grant driving `sched_row_pop` into emp_idx's row buffers.
+- emp_wr and emp_cache have not been placed and routed, so the layout
+  requirement is met for emp_rdq only, and its layout is of the RTL before
+  c790e1d. The whole emp_top is timed only before placement, as unit netlists
+  joined by the top's own logic (`make sta-top`), with setup checked at WC and
+  no wire load.
+- `make gls` builds the standard cells from their Liberty functions. With the
+  kit's own UDP cell models, which Verilator 5.052 compiles, the synthesized
+  emp_rdq fails its testbench at cycle 5, and the cause has not been found.
 - Domains whose slots share cached table memory also share its fill latency:
   a request that merges into another domain's fill waits for that fill (review
   finding DR-21). A cache write waits while R beats are written into the same
@@ -214,10 +351,26 @@ machine. We chose the area script after one comparison on emp_dfetch:
   size (four tags, two domains, bursts of up to three beats). At full size it
   is bounded at 10 cycles, one short of a second burst on one ID, which there
   only simulation checks.
-- Every test of `make test` starts from the initial state of one seed, except
-  `init_states`, which runs bf16_sum from 16. The top-level tests were also
-  run by hand on seeds 2 to 6 and the cache tests on seeds 2 to 10, and all
-  passed, but CI does not repeat that.
+- emp_rob is proved only by bounded checks: 12 cycles at a reduced size (four
+  lines, four tags, two domains) and 10 cycles at full size. Neither abc pdr
+  nor k-induction decided it without invariants on the free list and the
+  per-domain lists, which are not written. emp_sched_acct is unbounded at a
+  reduced size and bounded at 8 cycles at full size.
+- Mutant M74 (the reset value of `through_valid` in emp_red_lanes) is waived
+  on an argument from the RTL, without a proof. The equivalence proofs of M50
+  and M52 (pad bits of the macro-mapped RAM wrappers) hold for the 130-bit by
+  32-word tile only.
+- `make xcheck` finds a flop with no reset at all only when its X reaches a
+  reset flop or a port during its one job, and Icarus takes the else branch of
+  an `if` on X, so some X that a netlist would show can vanish. Dropping the
+  reset of `idx_first` in emp_sched_ctl, for example, is not caught.
+- In the long random test `stress_long_s2`, the domain with 300 to 2,000
+  cycle table latency reads about 0.045 beats a cycle, about half of what its
+  tag and line quotas should allow at that latency. It is not one of the
+  stated targets and has not been traced.
+- `make elab` crashed once (a Yosys segmentation fault in `opt_clean` after
+  `flatten`) in seven runs here on the same tree. A crash fails the target, so
+  CI can fail on it; the cause has not been found.
 - `cpl_response` allows 16 cycles between a record's write response and its
   IRQ_STATUS bit. The interface gives no bound, so the figure is the test's
   own choice.
