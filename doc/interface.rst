@@ -646,9 +646,10 @@ A record is 16 bytes at ``CPL + 16 * i`` for descriptor slot ``i``.
      - [7:0] CODE. [31] PHASE. Other bits zero.
    * - 12-15
      - BAG
-     - NUM_BAGS when the job succeeded. For a job fault, the bag at which the
-       fault was taken: bags below it were written with correct values and no
-       byte of bags at or above it was written. Zero for descriptor errors.
+     - NUM_BAGS when the job succeeded. For a job fault or an ABORTED
+       completion, the bag at which the job stopped: bags below it were written
+       with correct values and no byte of bags at or above it was written. Zero
+       for descriptor errors.
 
 PHASE is 1 on the first pass through the ring after the queue is enabled and
 flips each time the ring index wraps to zero, so software polling a ring that

@@ -105,7 +105,7 @@ the model.
        least half of the read bus and finish a job in every 5,000 cycles.
    * - ``ctl_blocked``
      - One domain held at its tag maximum by slow reads, with twelve queues
-       waiting for descriptor and array reads. Jobs of three other domains
+       waiting for descriptor and array reads. Jobs of two other domains
        must finish within the shortest latency of the blocked domain.
    * - ``mean_short``
      - Mean bags of one to three rows back to back in every format, printing
@@ -240,7 +240,8 @@ and the RAM wrappers. ``make test`` runs each bench as ``unit-<name>``.
        checks that jobs start in ring order.
    * - ``fifo``
      - emp_fifo against a queue model, with random pressure on both sides and
-       a reset in mid-traffic.
+       a reset in mid-traffic, and emp_rst_sync with the PREADY copy of its
+       last stage on the same clock.
    * - ``fpcores``
      - emp_fp32_add, emp_fp32_mul, emp_i8f32_mul and emp_fp32_recip against
        double-precision references.
@@ -248,9 +249,9 @@ and the RAM wrappers. ``make test`` runs each bench as ``unit-<name>``.
      - emp_idx with array reads answered by a reordering memory model and
        its row streams checked against a model of the specification.
    * - ``rammap``
-     - The RAM wrappers built from the kit's macro models against a reference
-       array, at every size the design uses and at the edges of the tiling
-       rules.
+     - The RAM wrappers built from the macro models of ``syn/models`` against
+       a reference array, at every size the design uses and at the edges of
+       the tiling rules.
    * - ``rdq``
      - emp_rdq against an AXI slave model that reorders between IDs.
    * - ``red``, ``red_domains``
@@ -288,8 +289,8 @@ a bag start every cycle into one domain, so the room bit falls with two pulses
 still in flight, and the checker asserts that no queue's load passes 16 and
 that no burst or record waits for a free entry. The phase is repeated with
 emp_rob's own timing, where the pulse follows the pick by a cycle and can
-arrive after the bit has fallen. In a third phase every job of
-one queue is cut by a FAULT or an abort after its faulting bag was released.
+arrive after the bit has fallen. An earlier phase cuts every job of one
+queue by a FAULT or an abort after its faulting bag was released.
 After every phase the bench checks that each room bit is set and each queue's
 load has come back to zero. At the AXI ports it checks that a completion
 record is issued only after every data burst of its job has had its B
@@ -526,11 +527,11 @@ costs about as much as the build of its testbench. We keep every row on a unit
 test for that reason, so that a row builds only its own unit.
 
 Every row was run on one revision of the RTL in five batches of ``bash
-dv/mutants/run.sh``, at three jobs on a shared machine. All rows are killed
-apart from six. Five of them are proved equivalent by ``bash
-dv/mutants/prove.sh`` (M27, M50, M52, M59, M79), and M74 is waived with its
-reason. M50 and M52 are proved at one macro size with pad bits (130 bits by
-32 words under ``EMP_ASAP7_MACROS``).
+dv/mutants/run.sh`` (the row runs of ``make mutants``), at three jobs on a
+shared machine. All rows are killed apart from six. Five of them are proved
+equivalent by ``bash dv/mutants/prove.sh`` (M27, M50, M52, M59, M79), and M74
+is waived with its reason. M50 and M52 are proved at one macro size with pad
+bits (130 bits by 32 words under ``EMP_ASAP7_MACROS``).
 
 .. list-table::
    :header-rows: 1
@@ -655,7 +656,9 @@ output queue entry or the output register, the read queue, the part of a
 waiter list that the engine has not yet walked, or the engine. Each output
 queue holds at most four entries and its reservation count equals its entries
 plus a hit in stage 2. In simulation these checks (``emp_cache_answer_chk``)
-make ``unit-cache`` take about twice as long, 30 s in place of 14 s.
+make the ``unit-cache`` run of ``make test`` take about twice as long, 30 s in
+place of 14 s. The 14 s comes from one run by hand without the checker, which
+no make target repeats.
 
 The emp_rob proof at four lines checks the properties of the full-size job.
 The emp_sched_acct proof at the reduced size is unbounded. It adds these
@@ -716,14 +719,16 @@ seconds of each task in one run of ``make formal JOBS=2``, which passed all
 machine.
 
 The emp_rob proof is bounded. A bound of 12 cycles checks steps 0 to 11. Each
-step costs several times the one before, and at four lines step 12 had not
-finished after two and a half minutes on yices. Within the bound
-``rob_small_cover`` frees a line and takes it again, which ``rob_full`` never
-reaches, because the 512 lines are first handed out in order. abc pdr proved
-none of the four assertions at four lines in 13 minutes, and k-induction fails
-on ``a_release_order``. It would need invariants that place every reorder line
-in the free list or in exactly one item of its domain's list, in grant order.
-We have not written them.
+step costs several times the one before. The figures in the rest of this
+paragraph and in the emp_sched_acct note below come from runs by hand with the
+depth, engine or mode of a task changed, which no make target repeats. At four
+lines step 12 had not finished after two and a half minutes on yices. Within
+the bound ``rob_small_cover`` frees a line and takes it again, which
+``rob_full`` never reaches, because the 512 lines are first handed out in
+order. abc pdr proved none of the four assertions at four lines in 13 minutes,
+and k-induction fails on ``a_release_order``. It would need invariants that
+place every reorder line in the free list or in exactly one item of its
+domain's list, in grant order. We have not written them.
 
 For emp_cache, ``cache_cover`` shows what the assumptions allow from reset.
 An MSHR with a full waiter list is served by one fill and freed, with and
@@ -802,6 +807,9 @@ Rows moved so far:
 - M37 re-pointed from emp_cache_lookup.v:160 to emp_cache_lookup.v:161, the line moved in an edit.
 - M39 re-pointed from emp_cache_lookup.v:171 to emp_cache_lookup.v:172, the line moved in an edit.
 - M40 re-pointed from emp_cache_lookup.v:173 to emp_cache_lookup.v:174, the line moved in an edit.
+
+Later moves are kept in ``dv/mutants/repointed.tsv``, each with the line and
+text the row had before and the reason.
 
 Rows removed, with the proofs and the waivers that went with them:
 
