@@ -103,12 +103,14 @@ Interfaces
    * - ``regs_*``
      - regs, all
      - Configuration, flat per queue (``q``), domain (``d``), window
-       (``2d + w``) and slot (``4d + s``). Static while the owner is active.
+       (``2d + w``) and slot (``4d + s``). Slots, windows, quotas, way masks
+       and the RING, CPL and QCFG fields are static while their owner is
+       active. WEIGHT, TAIL and the queue enable are not frozen.
    * - ``regs_q_abort``
      - regs, abort
      - One-cycle pulse per queue on an accepted ABORT write.
    * - ``abort_q_stop``
-     - abort, dfetch idx
+     - abort, dfetch idx regs
      - Level per queue from the abort until the queue is idle. emp_dfetch takes
        no new job and drops prefetched descriptors; emp_idx cuts every job of
        the queue that has not emitted END.
@@ -259,7 +261,7 @@ The cores are fixed-latency pipelines without back-pressure. ``out_valid`` is
    * - ``emp_fp32_recip``
      - ``clk``, ``rst_n``, ``in_valid``, ``len[23:0]``, ``out_valid``,
        ``recip[31:0]``, the correctly rounded ``1 / len`` (len of 1 or more)
-     - parameter ``LATENCY``, at most 28
+     - parameter ``LATENCY``, 27 or 28
 
 emp_i8f32_mul applies the INT8 scale. Because q has eight bits, the product
 of ``|q|`` and the 24-bit significand of ``b`` is exact in 32 bits, and the
@@ -459,23 +461,26 @@ RAMs
 
 Every RAM sits behind ``emp_ram_1rw`` or ``emp_ram_1r1w``. Read data appears
 the cycle after the read and must hold until the next read, because several
-units read a word once and use it over later cycles. With
-``EMP_ASAP7_MACROS`` defined, arrays over 4,096 bits map to the kit's
-register-file macros, tiled in width and depth, and smaller ones stay in
-flops. The behavioural macro models in ``syn/models`` hold their output
-between reads. That must be checked against the real macros before tape-out.
+units read a word once and use it over later cycles. With ``EMP_ASAP7_MACROS``
+defined, arrays over 4,096 bits map to the kit's macros, tiled in width and
+depth (one-read, one-write arrays to its register files, one-port arrays to
+its SRAMs), and smaller ones stay in flops. The behavioural macro models in
+``syn/models`` hold their output between reads. That must be checked against
+the real macros before tape-out.
 
-A macro input pin loads a net about ten times as much as a flop input, and
-synthesis buffers no net that runs straight from a flop to macro pins. A
-single set of address flops would drive all 96 finish buffer macros or all 64
-accumulator macros of emp_red, and one gate on such a net takes about
-3,100 ps. emp_red therefore gives every bank of both RAMs its own address and
-enable flops, so that no flop drives more than 16 macro pins. The copies, and
-the registers whose value some of them repeat (``addr_s``, ``group`` and
-``free_ptr``), carry a ``keep`` attribute on their always blocks, because
-Yosys ``opt_merge`` folds identical flops into one and a ``keep`` on the reg
-alone does not stop it. The bound checkers of emp_red and emp_red_fin assert
-in every cycle that each copy holds the value it stands for.
+A macro input pin is 5 fF in the kit's Liberty files, about ten times the D
+input of a flop (0.52 fF), and synthesis buffers no net that runs straight
+from a flop to macro pins. A single set of address flops would drive all 96
+finish buffer macros or all 64 accumulator macros of emp_red. That is how
+emp_red was first written, and ``make synth SYNTH_TOP=emp_red`` on the RTL of
+1a53010 timed one gate on such a net at up to 3,100 ps. emp_red therefore
+gives every bank of both RAMs its own address and enable flops, so that no
+flop drives more than 16 macro pins. The copies, and the registers whose value
+some of them repeat (``addr_s``, ``group`` and ``free_ptr``), carry a ``keep``
+attribute on their always blocks, because Yosys ``opt_merge`` folds identical
+flops into one and a ``keep`` on the reg alone does not stop it. The bound
+checkers of emp_red and emp_red_fin assert in every cycle that each copy holds
+the value it stands for.
 
 .. list-table::
    :header-rows: 1
@@ -640,23 +645,26 @@ one of four outcomes:
        tag until the fill resolves. A merge in the cycle the fill arrives
        joins that fill.
    * - Uncached
-     - No MSHR is free, the matching MSHR is full, marked or already has its
-       fill, the domain's way mask is empty, or the slot has an invalidation
-       pending.
-       A one-beat read goes out on the requester's tag into its own line and
-       is never installed.
+     - Every lookup while its slot has an invalidation pending, and a miss
+       for which no MSHR is free, the matching MSHR is full, marked or
+       already has its fill, or the domain's way mask is empty. A hit is
+       taken whatever the way mask says, because the mask limits installs
+       only. A one-beat read goes out on the requester's tag into its own
+       line and is never installed.
 
 The lookup pipeline never waits for memory. Stage 1 holds its lookup only
 while the buffers of hits, replays and outgoing reads are full, for one cycle
-when an install writes the data RAM of the way that a hit must read, and in a
-cycle that the invalidation walk takes. A held lookup reads its set's tags
-again, so it always decides on tags at most one install old. A lookup that
-emp_rob offers while stage 1 holds is taken into a one-entry buffer, and
-``cache_lookup_ready`` is low while that buffer is full and in the cycles
-that the invalidation walk claims for itself. The ready therefore comes from
-flops and never from the stage 1 decision, which keeps the tag
-compare out of the allocator of emp_rob and the scheduler's grant. The
-buffered lookup reads its tags in the cycle it enters stage 1.
+when an install writes the data RAM of the way that a hit must read, in a
+cycle that the invalidation walk takes, and for one cycle after a hit or read
+of stage 1 took the output queue or the read queue from a fill engine that was
+waiting for it, so the engine is never starved. A held lookup reads its set's
+tags again, so it always decides on tags at most one install old. A lookup
+that emp_rob offers while stage 1 holds is taken into a one-entry buffer, and
+``cache_lookup_ready`` is low while that buffer is full and in the cycles that
+the invalidation walk claims for itself. The ready therefore comes from flops
+and never from the stage 1 decision, which keeps the tag compare out of the
+allocator of emp_rob and the scheduler's grant. The buffered lookup reads its
+tags in the cycle it enters stage 1.
 
 Fills. The fill's R beat lands in the first waiter's reorder line through the
 ordinary R path, and emp_rob copies it to the cache one cycle later
@@ -982,12 +990,12 @@ every cycle counts as one read per queue. The sizes are taken from the RTL.
      - 1 each
      - 1 each
 
-The flop groups come to 61,440 bits. A Yosys ``stat`` of emp_idx (after
-``proc`` and ``memory -nomap``, with ``EMP_ASAP7_MACROS``) counts 65,883 flop
-bits, and the other 4,443 are the shared pipelines of setup, fill and output,
-the reciprocal core, FIFO pointers, job pointers and arbiter state. Before the
-line addresses moved into a RAM the same count was 76,239, with 10,752 of
-them in the four address banks.
+The flop groups come to 61,440 bits, the sum of the Bits column above the
+three RAMs. The synthesized unit has 65,577 flops (``make synth
+SYNTH_TOP=emp_idx SYNTH_HIERARCHICAL=1 NUM_CORES=2`` on the RTL of f0d6de6,
+which emp_idx still matches), about 4,100 more than the groups. The rest are the shared
+pipelines of setup, fill and output, the reciprocal core, FIFO pointers, job
+pointers and arbiter state.
 
 Only an array that the 16 queues together read at most once and write at
 most once per cycle can become one RAM behind ``emp_ram_1r1w``. In emp_idx
@@ -1282,14 +1290,14 @@ emp_abort
        per tag, AR order
      - BMC, smtbmc bitwuzla
      - 10 cycles
-     - 90 s
+     - 94 s
      - Pass
    * - ``rdq_small``
      - emp_rdq, reduced size
      - As ``rdq_full``, with the list invariants
      - k-induction, smtbmc bitwuzla
      - Unbounded
-     - 116 s
+     - 101 s
      - Pass
    * - ``rdq_small_cover``
      - emp_rdq, reduced size
@@ -1298,14 +1306,14 @@ emp_abort
        entry drained into AR (step 5)
      - Cover, smtbmc bitwuzla
      - 10 cycles
-     - 7 s
+     - 8 s
      - Pass
    * - ``rob_full``
      - emp_rob
      - Held plus free is 512, single owner per line, release order per domain
      - BMC, smtbmc yices
      - 10 cycles
-     - 56 s
+     - 81 s
      - Pass
    * - ``sched``
      - emp_sched
@@ -1320,7 +1328,7 @@ emp_abort
      - Maximum, total, no underflow, exact counts
      - BMC, smtbmc bitwuzla
      - 8 cycles
-     - 62 s, 50 s
+     - 74 s, 70 s
      - Pass
    * - ``abort``
      - emp_abort
@@ -1334,7 +1342,7 @@ emp_abort
      - Count, order, no loss, no duplication
      - abc pdr
      - Unbounded
-     - 4 s
+     - 6 s
      - Pass
    * - ``idx_buf_fill_cover``
      - emp_idx_buf, 6 entries, two push lanes
@@ -1349,7 +1357,7 @@ emp_abort
      - Count, room, order, no loss, no duplication, with the invariants
      - k-induction, smtbmc bitwuzla
      - Unbounded
-     - 37 s
+     - 52 s
      - Pass
    * - ``idx_out_cover``
      - emp_idx_out, full size
@@ -1357,24 +1365,24 @@ emp_abort
        with the followed item last (step 8)
      - Cover, smtbmc yices
      - 12 cycles
-     - 6 s
+     - 8 s
      - Pass
 
 The CPU column gives the seconds of each task in one run of ``make formal
-JOBS=2``, which needed 364 CPU seconds in all and took 3 minutes 35 seconds.
-The three emp_rdq rows come from a later run of those tasks alone, with the
-two-entry AR stage. The two emp_idx_out rows come from a run of ``make formal
-JOBS=1``, which passed all 18 tasks in 425 CPU seconds and 7 minutes 17
-seconds.
+JOBS=2`` on b8c4a52, which passed all 18 tasks in 608 CPU seconds and about
+10 minutes of wall time on a busy shared machine. The cover steps in the table
+are the ones that run reported.
 
 The bounded proofs stop at the deepest step that finishes in about a minute of
-CPU time, because every step costs much more than the one before. Neither
-k-induction nor abc pdr finished on the bounded units within five minutes at
-full size. emp_sched_acct and emp_cache are proved unbounded at reduced sizes,
-with invariants on their internal state asserted.
-The induction of emp_rdq needs its invariants and the reduced size. With eight
-tags its induction step did not finish in six minutes, and abc pdr, which needs
-no invariants, had not converged at the reduced size after ten minutes.
+CPU time, because every step costs much more than the one before. At full
+size neither k-induction nor abc pdr finished on the bounded units.
+emp_sched_acct and emp_cache are proved unbounded at reduced sizes, with
+invariants on their internal state asserted. The induction of emp_rdq needs
+its invariants and the reduced size. With eight tags its induction step did
+not finish, and abc pdr, which needs no invariants, did not converge at the
+reduced size. These attempts were runs of the same jobs with the engine or
+the include file changed by hand, outside ``make formal``, and were stopped
+after several minutes each.
 
 Note what the depths leave out. At full size an ID of emp_rdq comes back only
 with the fifth request of a domain and class, because the sub-ID rotates over
@@ -1392,49 +1400,33 @@ covered only by simulation.
 Synthesis
 ---------
 
-We synthesize and time the block unit by unit (``make synth SYNTH_TOP=emp_wr``
-and so on), because emp_top as a whole does not get through the flow's
-synthesis in useful time. The flow flattens its top into one module and hands
-that module to ABC as a single network. ABC maps most units of 40,000 to
-83,000 cells in 86 to 184 s and emp_red, at 270,000 cells, in 557 s. It needs
-382 s for emp_regs, however, and had not finished emp_idx after 26 minutes, so
-the structure of the logic matters more than its size. A run of the whole
-emp_top with the same settings, on an earlier version of emp_idx, spent about
-105 minutes in the coarse passes. It was killed when the machine ran out of
-memory, with Yosys at 9.3 GB, as it handed the network to ABC.
+We synthesize the block unit by unit (``make synth SYNTH_TOP=emp_wr`` and so
+on) and time the whole of emp_top in OpenSTA over the unit netlists, joined by
+the top's own logic (``make sta-top``). The flow flattens its top into one
+module and hands that module to ABC as a single network, and a flat run of the
+whole emp_top ran out of memory as it handed the network to ABC. emp_idx and
+emp_deq are synthesized with ``SYNTH_HIERARCHICAL=1``, which maps their kept
+modules one at a time.
 
-After elaboration emp_top holds about 184,000 flop bits, 84,000 input bits of
-variable-index reads, 10,000 bits of variable-offset writes and 644,000 bits of
-2:1 multiplexers. Three parts of the RTL make most of this:
+Most of the area is replicated arithmetic. emp_deq has one emp_i8f32_mul, one
+emp_fp32_add and one emp_fp32_mul per lane, 32 of each, and emp_red has 56
+emp_fp32_add (32 in the lanes and 24 in the finisher) and 8 emp_fp32_mul.
+Synthesized on its own, an adder takes 2,244 cells and a multiplier 5,454
+(``make synth SYNTH_TOP=emp_fp32_add NUM_CORES=2`` and the same for
+emp_fp32_mul, on the RTL of f0d6de6). At that size the cores of emp_red come
+to 56 x 2,244 + 8 x 5,454 = 169,296 cells, of the 269,741 cells of the unit
+(``make synth SYNTH_TOP=emp_red NUM_CORES=1``, same version). To save area
+emp_deq applies the INT8 scale with emp_i8f32_mul rather than a full
+multiplier, because a signed 8-bit q needs only an 8 by 24 bit product.
 
-* Flop arrays in emp_idx. The unit has 76,000 of the 184,000 flop bits. Its 64
-  emp_idx_buf FIFOs (the offset, index and weight streams and the row queue
-  of every queue) keep 29,000 bits as shift registers, where every entry has
-  a multiplexer over hold, shift and each push lane. The bag FIFOs of the 16
-  emp_idx_split instances add 15,000 bits.
-* Wide multiplexers on per-queue and per-slot state. These fields live in
-  flat vectors read and written with ``[index*WIDTH +: WIDTH]`` selects, which
-  elaborate into shifters over the whole vector that ABC must fold back into
-  decoded multiplexers. emp_regs reads from 21,000 bits and writes into
-  7,700 bits of such vectors, which is why ABC takes three times as long on it
-  as on emp_rob, a unit of the same size.
-* Replicated arithmetic, which adds size more than difficulty. emp_deq has
-  64 emp_fp32_mul and 32 emp_fp32_add cores, and emp_red 56 adders and 8
-  multipliers. At about 4,950 cells per multiplier and 2,084 per adder the
-  cores alone come to roughly 380,000 cells in emp_deq and 160,000 in
-  emp_red. With the measured units, the flattened emp_top is over a million
-  cells.
-
-Since these figures were taken, emp_idx_buf keeps its entries in a ring with
-one decoded write per entry behind a registered head, which removes most of
-the per-entry multiplexers. emp_regs now reads its register arrays through an
-AND-OR over a decoded index and writes each entry under its own enable. With
-``make synth SYNTH_TOP=emp_regs NUM_CORES=2`` on a shared machine this took
-the unit from 93,633 to 81,737 cells (5b6c8aa and 7ece071), with 64 more
-flops for the registered one-hot indices, and the flow's Yosys step from 500 s
-to 197 s of CPU time. Three later changes are not in these figures. emp_deq
-applies the INT8 scale on 32 emp_i8f32_mul cores in place of 32 of its
-emp_fp32_mul cores. The staging line addresses of emp_idx moved from flops
-into a RAM, and the row queues of emp_idx_out left emp_idx_buf for buffers of
-their own that shift a cycle after the pop (see `Index streams`_), so 48
-emp_idx_buf FIFOs remain.
+The structure of the logic matters as much as its size. A field of a flat
+per-queue or per-slot vector that is read or written with an
+``[index*WIDTH +: WIDTH]`` select elaborates into a shifter over the whole
+vector, which ABC must fold back into decoded multiplexers. emp_regs
+therefore reads its register arrays through an AND-OR over a decoded index and
+writes each entry under its own enable, and emp_idx_buf keeps its entries in a
+ring with one decoded write per entry behind a registered head. In emp_regs
+this took the unit from 93,633 to 81,737 cells, with 64 more flops for the
+registered one-hot indices, and the flow's Yosys step from 500 s to 197 s of
+CPU time (``make synth SYNTH_TOP=emp_regs NUM_CORES=2`` on 5b6c8aa and
+7ece071).
