@@ -95,8 +95,10 @@ module emp_cache_chk (
   // Nothing is offered or accepted in reset or in the cycle it ends. The
   // state before the first reset is random, so the check starts with it.
   logic reset_seen;
-  initial reset_seen = 1'b0;
-  always_ff @(posedge clk) if (!rst_n) reset_seen <= 1'b1;
+  initial begin
+    reset_seen = 1'b0;
+    forever @(posedge clk) if (!rst_n) reset_seen = 1'b1;
+  end
 
   a_reset_quiet: assert property (@(posedge clk)
                                   (reset_seen && (!rst_n || $rose(rst_n))) |->
