@@ -577,6 +577,66 @@ in every cycle that each copy holds the value it stands for.
      - 1R1W
      - emp_wr
 
+Reset
+-----
+
+Every unit clears its state on the synchronized reset through asynchronous
+clear pins. Valid and busy bits, states, counters, pointers and credits are
+reset, and so are the counts and modes that end or steer an operation even
+where they are loaded together with its busy bit (``alloc_lines`` of
+emp_rob_alloc, ``job_num_bags`` of emp_idx_walk, the row shape of emp_deq,
+the stride count of the emp_cache_sweep multiplier). The flops in the table
+below have no reset. None of them is used before it has been written, so no
+behaviour depends on its value at power-up. ``make xcheck`` prints how many
+flop bits under ``rtl/`` have no reset (111,314 in the last run, RAM arrays
+not counted). When that number grows, the new flops should fit one of these
+rows or get a reset.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 28 34 38
+
+   * - Unit
+     - Registers
+     - Why no reset
+   * - emp_fp32_add, emp_fp32_mul, emp_fp32_recip, emp_i8f32_mul
+     - Stage registers
+     - Each stage has a reset valid bit beside it, and results are used only
+       under ``out_valid``.
+   * - emp_ram_1r1w, emp_ram_1rw, the macro models, emp_rob_lines
+     - Contents, read row and read hold registers, ``read_bank``
+     - A RAM holds no reset. The read row is loaded with every read, and read
+       data are used only after a read.
+   * - emp_fifo, emp_idx_buf, emp_idx_out, emp_idx_split, emp_cache_outq,
+       emp_deq
+     - Queue and buffer entries
+     - Read only below the reset fill count.
+   * - Every unit
+     - Stage, skid, hold and output registers (for example
+       ``dfetch_job_*``, ``sched_ctl_*``, ``rdq_r_*``, ``expand_meta`` and
+       ``meta_s`` of emp_red, ``open_line`` of emp_wr_pack)
+     - Loaded in the cycle their reset valid bit is set, or on every edge
+       beside a reset valid pipe, and used only while that bit is set.
+   * - emp_cache_mshr, emp_idx_fill, emp_rob_lines, emp_rdq, emp_red, emp_idx
+     - Per-entry records: MSHR line and owner, staging line records, row
+       arrival counts and error flags, tag class, destination and link, finish
+       slot domain and written bits, row count per job slot
+     - Written when the entry is taken and read only while its reset busy bit
+       is set.
+   * - emp_rob_alloc, emp_cache_sweep, emp_idx_walk, emp_deq
+     - Addresses, line numbers and data of the operation in progress (burst
+       addresses, sweep extent, job base and stride, row scale, bias and
+       weight)
+     - Loaded when the operation starts and used only while its reset busy
+       bit or state says it runs.
+   * - emp_regs_apb, emp_regs
+     - APB access stage (``access_s1``, ``write_s1``, ``sel_s1``, the one-hot
+       selects, register copies and the extent sums)
+     - Loaded on every edge, including the edges while the synchronized reset
+       is low. An access held through reset is therefore decoded when reset
+       ends and completes in the first cycle after it. A cleared decode would
+       complete it as the wrong access.
+
 Reorder lines
 -------------
 

@@ -422,7 +422,7 @@ and every RAM word at X, and neither the RTL nor the models give an initial
 value, so whatever the reset misses stays X. The testbench
 (``dv/xcheck/tb_xcheck.v``) is plain Verilog with its own APB master and AXI
 memory. At build time Yosys lists every flop with an asynchronous reset (the
-``$adff`` and ``$aldff`` cells of the flattened design, 2,088 of them in the
+``$adff`` and ``$aldff`` cells of the flattened design, 2,149 of them in the
 last ``make xcheck``), and each becomes a hierarchical check in the
 testbench.
 
@@ -482,7 +482,9 @@ The check does not cover these:
   run. For example, dropping the reset of ``ar_skid_valid`` in emp_rdq makes
   ``axi_arvalid`` X on the third edge after reset and fails, but dropping the
   reset of ``idx_first`` in emp_sched_ctl passes, because the first grant sets
-  it before the two request sources ever compete.
+  it before the two request sources ever compete. The run therefore also
+  prints the number of flop bits without reset, and the design document,
+  section "Reset", gives the reason for each group of them.
 * X hidden by Icarus itself. An ``if`` on X takes the else branch and a
   ``case`` on X matches nothing, so an X in a condition can vanish where a
   gate would pass it on.
@@ -802,6 +804,8 @@ Rows moved so far:
 - M37 re-pointed from emp_cache_lookup.v:160 to emp_cache_lookup.v:161, the line moved in an edit.
 - M39 re-pointed from emp_cache_lookup.v:171 to emp_cache_lookup.v:172, the line moved in an edit.
 - M40 re-pointed from emp_cache_lookup.v:173 to emp_cache_lookup.v:174, the line moved in an edit.
+- M22 re-pointed from emp_deq.v:447 to emp_deq.v:462, M24 from emp_deq.v:273 to emp_deq.v:288 and M69 from emp_rob_alloc.v:332 to emp_rob_alloc.v:338, the lines moved when the row shape and allocation registers got a reset.
+- M23 re-pointed from emp_deq.v:187 to emp_deq.v:171. The capture condition it breaks became the ``row_start`` wire, which both row register blocks use, and the row's old and new text follow it with the same fault.
 
 Rows removed, with the proofs and the waivers that went with them:
 

@@ -28,7 +28,9 @@ TMPDIR=/tmp yosys -q -l "$out/yosys.log" -p "
   flatten
   opt_clean
   select t:\$adff t:\$aldff %u
-  tee -q -o $out/reset_flops.txt select -list % %x:+[Q] % %d" >"$out/yosys.out" 2>&1 ||
+  tee -q -o $out/reset_flops.txt select -list % %x:+[Q] % %d
+  select -clear
+  tee -q -o $out/unreset_stat.txt stat -width t:\$dff a:src=rtl/* %i" >"$out/yosys.out" 2>&1 ||
   { tail -n 20 "$out/yosys.out"; exit 1; }
 
 # A flop kept apart by a keep attribute is listed under its frontend name. A
@@ -43,6 +45,12 @@ if grep -v '^emp_top/[A-Za-z_][][A-Za-z0-9_.]*$' "$out/reset_flops.list"; then
 fi
 sed 's|^emp_top/\(.*\)$|            check_flop("\1", ^dut.\1);|' "$out/reset_flops.list" >"$out/reset_flops.vh"
 echo "xcheck: $count reset flops"
+
+# Flop bits of rtl/ without any reset, for comparison with the list in the
+# design document. RAM arrays are not counted. Information only.
+unreset=$(awk '$2 ~ /^\$dff_[0-9]+$/ { sub(/^\$dff_/, "", $2); bits += $1 * $2 } END { print bits + 0 }' \
+  "$out/unreset_stat.txt")
+echo "xcheck: $unreset flop bits without reset"
 
 iverilog -g2005 -DEMP_ASAP7_MACROS -Irtl/include -I"$out" -s tb_xcheck -o "$out/tb_xcheck.vvp" \
   $rtl $models dv/xcheck/tb_xcheck.v

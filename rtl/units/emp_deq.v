@@ -168,6 +168,7 @@ module emp_deq (
 
     wire                   hold_free;
     wire                   line_take = line_valid && hold_free;
+    wire                   row_start = line_take && line_first && !line_sb;
 
     // Row parameters from the first line's meta
     wire [KIND_W-1:0]      in_kind = line_meta[RM_KIND_LSB +: KIND_W];
@@ -183,14 +184,28 @@ module emp_deq (
     wire [2*LINE_BITS-1:0] sb_pair = {sb_hi, sb_lo};
     wire [2*FP_W-1:0]      in_sb_word = sb_pair[{1'b0, in_sb_byte, 3'b000} +: 2*FP_W];
 
-    always @(posedge clk) begin
-        if (line_take && line_first && !line_sb) begin
+    // Row shape
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            row_kind    <= {KIND_W{1'b0}};
+            row_fmt     <= {FMT_W{1'b0}};
+            row_dim     <= {DIM_W{1'b0}};
+            row_skip    <= {SKIP_W{1'b0}};
+            row_windows <= {WIN_W{1'b0}};
+            row_chunks  <= {OPS_W{1'b0}};
+        end else if (row_start) begin
             row_kind    <= in_kind;
             row_fmt     <= in_fmt;
             row_dim     <= in_dim;
             row_skip    <= in_skip;
             row_windows <= in_data_bytes[DIM_W+1:LINE_OFS_W] + (in_data_bytes[LINE_OFS_W-1:0] != 0);
             row_chunks  <= in_dim[DIM_W-1:CHUNK_SHIFT] + (in_dim[CHUNK_SHIFT-1:0] != 0);
+        end
+    end
+
+    // Row factors and line data
+    always @(posedge clk) begin
+        if (row_start) begin
             row_scale   <= in_sb_word[FP_W-1:0];
             row_bias    <= in_sb_word[2*FP_W-1:FP_W];
             row_weight  <= in_wsum ? line_meta[RM_WEIGHT_LSB +: FP_W] : FP32_ONE;

@@ -214,7 +214,20 @@ module emp_idx_walk #(
         end
     end
 
-    // Job capture
+    // Job counts and modes
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            job_mode <= {MODE_W{1'b0}};
+            job_oob_fault <= 1'b0;
+            job_num_bags <= {COUNT_W{1'b0}};
+        end else if (load_valid) begin
+            job_mode <= load_job[WALK_MODE_LSB+:MODE_W];
+            job_oob_fault <= load_job[WALK_OOB_BIT];
+            job_num_bags <= load_job[WALK_BAGS_LSB+:COUNT_W];
+        end
+    end
+
+    // Job fields for the item meta and row address
     always @(posedge clk) begin
         if (load_valid) begin
             job_domain <= load_job[WALK_DOMAIN_LSB+:DOMAIN_W];
@@ -222,9 +235,6 @@ module emp_idx_walk #(
             job_step <= load_job[WALK_STRIDE_LSB+:STRIDE_W];
             job_dim <= load_job[WALK_DIM_LSB+:DIM_W];
             job_fmt <= load_job[WALK_FMT_LSB+:FMT_W];
-            job_mode <= load_job[WALK_MODE_LSB+:MODE_W];
-            job_oob_fault <= load_job[WALK_OOB_BIT];
-            job_num_bags <= load_job[WALK_BAGS_LSB+:COUNT_W];
             job_slot <= load_job[WALK_SLOT_LSB+:SLOT_W];
             job_cacheable <= load_job[WALK_CACHE_BIT];
         end

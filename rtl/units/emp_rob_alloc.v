@@ -158,11 +158,23 @@ module emp_rob_alloc (
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            alloc_busy  <= 1'b0;
-            alloc_count <= {ROW_LINES_W{1'b0}};
+            alloc_busy     <= 1'b0;
+            alloc_count    <= {ROW_LINES_W{1'b0}};
+            alloc_lines    <= {ROW_LINES_W{1'b0}};
+            alloc_split    <= {ROW_LINES_W{1'b0}};
+            alloc_is_row   <= 1'b0;
+            alloc_cache    <= 1'b0;
+            alloc_sb_index <= {ROW_LINES_W{1'b0}};
+            alloc_sb_cnt   <= {SB_CNT_W{1'b0}};
         end else begin
             if (accept) begin
-                alloc_busy <= 1'b1;
+                alloc_busy     <= 1'b1;
+                alloc_lines    <= in_is_row ? in_nlines : {{(ROW_LINES_W-1){1'b0}}, 1'b1};
+                alloc_split    <= sched_row_split;
+                alloc_is_row   <= in_is_row;
+                alloc_cache    <= in_is_row && sched_row_meta[RM_CACHE_BIT];
+                alloc_sb_index <= in_sb_index;
+                alloc_sb_cnt   <= !in_int8 ? 2'd0 : (in_sb_two ? 2'd2 : 2'd1);
             end else if (alloc_done) begin
                 alloc_busy <= 1'b0;
             end
@@ -180,12 +192,6 @@ module emp_rob_alloc (
             alloc_laddr0   <= in_laddr0;
             alloc_laddr1   <= in_laddr0 + {{(LINE_ADDR_W-ROW_LINES_W){1'b0}}, sched_row_split};
             alloc_laddr    <= in_laddr0;
-            alloc_lines    <= in_is_row ? in_nlines : {{(ROW_LINES_W-1){1'b0}}, 1'b1};
-            alloc_split    <= sched_row_split;
-            alloc_is_row   <= in_is_row;
-            alloc_cache    <= in_is_row && sched_row_meta[RM_CACHE_BIT];
-            alloc_sb_index <= in_sb_index;
-            alloc_sb_cnt   <= !in_int8 ? 2'd0 : (in_sb_two ? 2'd2 : 2'd1);
         end else if (alloc_step) begin
             alloc_laddr <= alloc_laddr + 1'b1;
         end
