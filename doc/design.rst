@@ -584,11 +584,13 @@ Every unit clears its state on the synchronized reset through asynchronous
 clear pins. Valid and busy bits, states, counters, pointers and credits are
 reset, and so are the counts and modes that end or steer an operation even
 where they are loaded together with its busy bit (``alloc_lines`` of
-emp_rob_alloc, ``job_num_bags`` of emp_idx_walk, the row shape of emp_deq,
-the stride count of the emp_cache_sweep multiplier). The flops in the table
+emp_rob_alloc, ``job_num_bags`` of emp_idx_walk, the row shape of emp_deq).
+The stride count ``mplier`` of the emp_cache_sweep multiplier is the one
+exception: it is loaded by ``start`` and read only in the multiply state, so
+it keeps no reset and the emp_cache layout stays of the shipped RTL. The flops in the table
 below have no reset. None of them is used before it has been written, so no
 behaviour depends on its value at power-up. ``make xcheck`` prints how many
-flop bits under ``rtl/`` have no reset (111,314 in the last run, RAM arrays
+flop bits under ``rtl/`` have no reset (111,334 in the last run, RAM arrays
 not counted). When that number grows, the new flops should fit one of these
 rows or get a reset.
 
@@ -625,8 +627,8 @@ rows or get a reset.
        is set.
    * - emp_rob_alloc, emp_cache_sweep, emp_idx_walk, emp_deq
      - Addresses, line numbers and data of the operation in progress (burst
-       addresses, sweep extent, job base and stride, row scale, bias and
-       weight)
+       addresses, sweep extent and stride count, job base and stride, row
+       scale, bias and weight)
      - Loaded when the operation starts and used only while its reset busy
        bit or state says it runs.
    * - emp_regs_apb, emp_regs

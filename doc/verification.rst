@@ -422,7 +422,7 @@ and every RAM word at X, and neither the RTL nor the models give an initial
 value, so whatever the reset misses stays X. The testbench
 (``dv/xcheck/tb_xcheck.v``) is plain Verilog with its own APB master and AXI
 memory. At build time Yosys lists every flop with an asynchronous reset (the
-``$adff`` and ``$aldff`` cells of the flattened design, 2,149 of them in the
+``$adff`` and ``$aldff`` cells of the flattened design, 2,148 of them in the
 last ``make xcheck``), and each becomes a hierarchical check in the
 testbench.
 

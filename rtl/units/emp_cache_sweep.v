@@ -212,17 +212,6 @@ module emp_cache_sweep (
         end
     end
 
-    // Stride bits still to multiply
-    always @(posedge clk or negedge rst_n) begin
-        if (!rst_n) begin
-            mplier <= {STRIDE_W{1'b0}};
-        end else if (start) begin
-            mplier <= pick_stride;
-        end else if (state == ST_MUL) begin
-            mplier <= {2'b00, mplier[STRIDE_W-1:2]};
-        end
-    end
-
     // Extent
     // Lines [base / 64, (base + (rows - 1) * stride + row_bytes + 63) / 64).
     always @(posedge clk) begin
@@ -231,11 +220,13 @@ module emp_cache_sweep (
             row_bytes <= pick_row_bytes;
             empty     <= (pick_rows == {ROWS_W{1'b0}});
             mcand     <= {{STRIDE_W{1'b0}}, pick_rows - 1'b1};
+            mplier    <= pick_stride;
             product   <= {PROD_W{1'b0}};
         end else if (state == ST_MUL) begin
             product <= product + (mplier[0] ? mcand : {PROD_W{1'b0}}) +
                                  (mplier[1] ? {mcand[PROD_W-2:0], 1'b0} : {PROD_W{1'b0}});
             mcand   <= {mcand[PROD_W-3:0], 2'b00};
+            mplier  <= {2'b00, mplier[STRIDE_W-1:2]};
         end
         if (state == ST_END) begin
             end_bytes <= {{(END_W-ADDR_W){1'b0}}, base} + {2'b00, product} +
