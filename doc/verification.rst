@@ -81,6 +81,19 @@ the model.
        another domain runs.
    * - ``abort_one``, ``abort_idle``
      - ABORT of a single job and of an idle queue, ENABLE with ABORT.
+   * - ``abort_grant``
+     - ABORT written at each cycle from two cycles before to 40 cycles after
+       the doorbell of three fresh jobs, one run per offset, while three other
+       queues (one of them in the same domain) fetch and run jobs. Offsets -1
+       to 1 are left out, because one APB port needs two cycles per access.
+       The aborted queue's descriptors answer in 4 to 16 cycles, so job starts
+       and the third descriptor fetch also fall in the window. Every run checks
+       that none of the queue's reads or writes is in flight at ABORT_DONE and
+       none follows it, the records, outputs, log entries and registers by the
+       abort rules, and the whole memory image against the model once the
+       other queues are idle. The test fails unless some offset puts the ABORT
+       pulse in the cycle in which the queue holds the descriptor fetch grant
+       (``c_abort_desc_grant``). On seed 1 that happens at offsets 2 and 15.
    * - ``fault_order``
      - Two faults in one job under five latency settings: the earlier position
        always wins.
@@ -376,6 +389,9 @@ The cover points of this plan are cover properties in
      - A job with each descriptor error code.
    * - ``c_abort_four_jobs``
      - An abort while the queue has four jobs started.
+   * - ``c_abort_desc_grant``
+     - An ABORT pulse in the cycle in which its queue holds the descriptor
+       fetch grant.
    * - ``c_domain_line_max``
      - A domain with work held at its line maximum.
    * - ``c_pool_short_claim``

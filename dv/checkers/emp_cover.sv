@@ -7,6 +7,7 @@ module emp_cover (
     dfetch_job_code,
     regs_q_abort,
     dfetch_job_busy,
+    dfetch_fetch_grant,
     sched_claim,
     sched_dom_any,
     sched_line_in_max,
@@ -49,6 +50,7 @@ module emp_cover (
   input logic [CODE_W-1:0] dfetch_job_code;
   input logic [NUM_QUEUES-1:0] regs_q_abort;
   input logic [NUM_JSLOTS-1:0] dfetch_job_busy;
+  input logic [NUM_QUEUES-1:0] dfetch_fetch_grant;
   input logic sched_claim;
   input logic [NUM_DOMAINS-1:0] sched_dom_any;
   input logic [NUM_DOMAINS-1:0] sched_line_in_max;
@@ -106,6 +108,16 @@ module emp_cover (
     end
   end
 
+  // Abort in the cycle in which the queue holds the descriptor fetch grant
+  wire abort_desc_grant = |(regs_q_abort & dfetch_fetch_grant);
+
+  // The abort_grant test reads this count and fails if its sweep never reached the grant cycle
+  longint unsigned abort_desc_grant_count;
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) abort_desc_grant_count <= 0;
+    else if (abort_desc_grant) abort_desc_grant_count <= abort_desc_grant_count + 1;
+  end
+
   // Descriptor errors
   c_desc_read:    cover property (@(posedge clk) disable iff (!rst_n) job_take && (dfetch_job_code == CODE_DESC_READ));
   c_bad_slot:     cover property (@(posedge clk) disable iff (!rst_n) job_take && (dfetch_job_code == CODE_BAD_SLOT));
@@ -116,6 +128,7 @@ module emp_cover (
 
   // Abort and scheduling
   c_abort_four_jobs: cover property (@(posedge clk) disable iff (!rst_n) |(regs_q_abort & queue_full));
+  c_abort_desc_grant: cover property (@(posedge clk) disable iff (!rst_n) abort_desc_grant);
   c_domain_line_max: cover property (@(posedge clk) disable iff (!rst_n) |(sched_dom_any & ~sched_line_in_max));
   c_pool_short_claim: cover property (@(posedge clk) disable iff (!rst_n) sched_claim);
 
@@ -158,6 +171,7 @@ bind emp_top emp_cover u_cover (
     .dfetch_job_code  (dfetch_job_code),
     .regs_q_abort     (regs_q_abort),
     .dfetch_job_busy  (u_dfetch.job_busy),
+    .dfetch_fetch_grant(u_dfetch.fetch_grant),
     .sched_claim      (u_sched.claim),
     .sched_dom_any    (u_sched.cand_valid),
     .sched_line_in_max(u_sched.line_in_max),

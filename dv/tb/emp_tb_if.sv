@@ -14,4 +14,5 @@ interface emp_tb_if;
   logic            apb_pslverr;
   logic [15:0]     irq;
   longint unsigned cycle = 0;
+  longint unsigned abort_grant_count;
 endinterface

@@ -2736,6 +2736,7 @@ package emp_tb_pkg;
     `include "emp_tests_cache.svh"
     `include "emp_tests_long.svh"
     `include "emp_tests_rules.svh"
+    `include "emp_tests_abort.svh"
 
     // Test selection and the first reset
     task run();
@@ -2784,6 +2785,7 @@ package emp_tb_pkg;
         "abort":      test_abort();
         "abort_one":  test_abort_one();
         "abort_idle": test_abort_idle();
+        "abort_grant": test_abort_grant();
         "fault_order": test_fault_order();
         "cpl_order":  test_cpl_order();
         "fairness":   test_fairness(1'b0);

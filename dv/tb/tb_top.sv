@@ -19,6 +19,9 @@ module tb_top;
     if (tb_if.cycle > max_cycles) $fatal(1, "watchdog: no end of test after %0d cycles", tb_if.cycle);
   end
 
+  // Cover count of an abort in its queue's descriptor fetch grant cycle
+  assign tb_if.abort_grant_count = u_dut.u_cover.abort_desc_grant_count;
+
   // AXI
   logic [5:0]   axi_arid;
   logic [47:0]  axi_araddr;
