@@ -81,6 +81,19 @@ the model.
        another domain runs.
    * - ``abort_one``, ``abort_idle``
      - ABORT of a single job and of an idle queue, ENABLE with ABORT.
+   * - ``abort_grant``
+     - ABORT written at each cycle from two cycles before to 40 cycles after
+       the doorbell of three fresh jobs, one run per offset, while three other
+       queues (one of them in the same domain) fetch and run jobs. Offsets -1
+       to 1 are left out, because one APB port needs two cycles per access.
+       The aborted queue's descriptors answer in 4 to 16 cycles, so job starts
+       and the third descriptor fetch also fall in the window. Every run checks
+       that none of the queue's reads or writes is in flight at ABORT_DONE and
+       none follows it, the records, outputs, log entries and registers by the
+       abort rules, and the whole memory image against the model once the
+       other queues are idle. The test fails unless some offset puts the ABORT
+       pulse in the cycle in which the queue holds the descriptor fetch grant
+       (``c_abort_desc_grant``). On seed 1 that happens at offsets 2 and 15.
    * - ``fault_order``
      - Two faults in one job under five latency settings: the earlier position
        always wins.
@@ -377,6 +390,9 @@ The cover points of this plan are cover properties in
      - A job with each descriptor error code.
    * - ``c_abort_four_jobs``
      - An abort while the queue has four jobs started.
+   * - ``c_abort_desc_grant``
+     - An ABORT pulse in the cycle in which its queue holds the descriptor
+       fetch grant.
    * - ``c_domain_line_max``
      - A domain with work held at its line maximum.
    * - ``c_pool_short_claim``
@@ -423,7 +439,7 @@ and every RAM word at X, and neither the RTL nor the models give an initial
 value, so whatever the reset misses stays X. The testbench
 (``dv/xcheck/tb_xcheck.v``) is plain Verilog with its own APB master and AXI
 memory. At build time Yosys lists every flop with an asynchronous reset (the
-``$adff`` and ``$aldff`` cells of the flattened design, 2,088 of them in the
+``$adff`` and ``$aldff`` cells of the flattened design, 2,148 of them in the
 last ``make xcheck``), and each becomes a hierarchical check in the
 testbench.
 
@@ -483,7 +499,9 @@ The check does not cover these:
   run. For example, dropping the reset of ``ar_skid_valid`` in emp_rdq makes
   ``axi_arvalid`` X on the third edge after reset and fails, but dropping the
   reset of ``idx_first`` in emp_sched_ctl passes, because the first grant sets
-  it before the two request sources ever compete.
+  it before the two request sources ever compete. The run therefore also
+  prints the number of flop bits without reset, and the design document,
+  section "Reset", gives the reason for each group of them.
 * X hidden by Icarus itself. An ``if`` on X takes the else branch and a
   ``case`` on X matches nothing, so an X in a condition can vanish where a
   gate would pass it on.
@@ -807,6 +825,8 @@ Rows moved so far:
 - M37 re-pointed from emp_cache_lookup.v:160 to emp_cache_lookup.v:161, the line moved in an edit.
 - M39 re-pointed from emp_cache_lookup.v:171 to emp_cache_lookup.v:172, the line moved in an edit.
 - M40 re-pointed from emp_cache_lookup.v:173 to emp_cache_lookup.v:174, the line moved in an edit.
+- M22 re-pointed from emp_deq.v:447 to emp_deq.v:462, M24 from emp_deq.v:273 to emp_deq.v:288 and M69 from emp_rob_alloc.v:332 to emp_rob_alloc.v:338, the lines moved when the row shape and allocation registers got a reset.
+- M23 re-pointed from emp_deq.v:187 to emp_deq.v:171. The capture condition it breaks became the ``row_start`` wire, which both row register blocks use, and the row's old and new text follow it with the same fault.
 
 Later moves are kept in ``dv/mutants/repointed.tsv``, each with the line and
 text the row had before and the reason.
