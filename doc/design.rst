@@ -592,7 +592,7 @@ where they are loaded together with its busy bit (``alloc_lines`` of
 emp_rob_alloc, ``job_num_bags`` of emp_idx_walk, the row shape of emp_deq).
 The stride count ``mplier`` of the emp_cache_sweep multiplier is the one
 exception: it is loaded by ``start`` and read only in the multiply state, so
-it keeps no reset and the emp_cache layout stays of the shipped RTL. The flops in the table
+it keeps no reset. The flops in the table
 below have no reset. None of them is used before it has been written, so no
 behaviour depends on its value at power-up. ``make xcheck`` prints how many
 flop bits under ``rtl/`` have no reset (111,334 in the last run, RAM arrays

@@ -117,8 +117,9 @@ the design answers it and which test or run covers it. Tests are named as
        ABORTED completion, prefetched descriptors are dropped after their reads
        land, and ABORT_DONE waits until the queue has nothing in flight.
      - ``top-abort`` (four jobs started and a fifth prefetched),
-       ``top-abort_one``, ``top-abort_idle``, ``unit-dfetch``, ``unit-idx``,
-       ``unit-abort``
+       ``top-abort_one``, ``top-abort_idle``, ``top-abort_grant`` (ABORT
+       swept from 2 cycles before to 40 after the doorbell, cover point
+       ``c_abort_desc_grant``), ``unit-dfetch``, ``unit-idx``, ``unit-abort``
    * - DR-12
      - An INT8 row's scale and bias fall in two lines (stride 76, dimension 64,
        index 5), so the first elements are dequantized with half the pair.
