@@ -39,9 +39,12 @@ lint:
 	@echo "lint clean"
 
 # Yosys elaboration: no latch, loop, undriven or multiply driven net
+# Yosys 0.69 splits opt_clean of a large module over worker threads, and on
+# the flattened emp_top that now and then removes a different set of cells or
+# crashes. YOSYS_MAX_THREADS=1 keeps it on one thread.
 elab:
 	mkdir -p $(BUILD)/elab
-	TMPDIR=/tmp yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
+	TMPDIR=/tmp YOSYS_MAX_THREADS=1 yosys -q -l $(BUILD)/elab/yosys.log -s syn/elab.ys
 	@echo "elab clean"
 
 test:

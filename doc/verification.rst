@@ -413,6 +413,27 @@ any file that Verible would reformat, and also when Verible is not installed.
 ``make elab`` reads the whole design into Yosys (``syn/elab.ys``) and fails on
 a latch, a combinational loop, or an undriven or multiply driven net.
 
+Yosys runs on one thread there (``YOSYS_MAX_THREADS=1``). Yosys 0.69 splits
+``opt_clean`` of a large module over worker threads, and on the flattened
+emp_top the result was not repeatable. Of 69 threaded runs of ``opt_clean`` on
+one tree, 66 removed 4,620 cells and 83,713 wires, two removed more (4,636 and
+4,679 cells) and one ended in a segmentation fault. In that crash something in
+the threaded part wrote to the log. The logger asserts that no threads are
+active and reports the failed assertion through itself, so it recursed until
+the stack overflowed, and the log stops at the ``OPT_CLEAN`` header with no
+message. The 42 single-threaded runs on the same tree all removed the same
+4,620 cells, and ``make elab`` still takes about a minute. ``opt_clean``
+cannot simply be dropped, because the ``$buf`` cells that read_slang leaves on
+module-level ``integer`` loop variables then show up as 160 multiply driven
+bits.
+
+To show that the script still fails, each of four faults was planted in a copy
+of the RTL and the script was run on it with one thread: a latch in emp_rdq, a
+loop through two instances of a buffer in emp_top, emp_rdq's ``axi_arlock``
+left undriven, and a second driver on ``axi_arvalid`` in emp_top. Every run
+failed on its fault (a latch found, a logic loop, a wire used with no driver,
+and conflicting drivers).
+
 X-start check
 -------------
 

@@ -368,9 +368,11 @@ out.
   cycle table latency reads about 0.045 beats a cycle, about half of what its
   tag and line quotas should allow at that latency. It is not one of the
   stated targets and has not been traced.
-- `make elab` crashed once (a Yosys segmentation fault in `opt_clean` after
-  `flatten`) in seven runs here on the same tree. A crash fails the target, so
-  CI can fail on it; the cause has not been found.
+- Yosys 0.69 runs `opt_clean` of a large module on worker threads, and on the
+  flattened emp_top that now and then removes a different set of cells or
+  crashes. `make elab` runs Yosys on one thread for this reason, but
+  `make xcheck` (whose reset flop list comes from a threaded `opt_clean` of
+  the flattened emp_top) and the flow's synthesis still run it threaded.
 - `cpl_response` allows 16 cycles between a record's write response and its
   IRQ_STATUS bit. The interface gives no bound, so the figure is the test's
   own choice.
