@@ -21,7 +21,9 @@ gcc -O2 -std=c11 -ffp-contract=off -fno-fast-math -Wall -Isw -o "$out/xcheck_job
 # Verilog frontend splits a reset array into registers named as Icarus names
 # its words, and opt_clean gives each flop output a public name.
 rm -f "$out/reset_flops.txt"
-TMPDIR=/tmp yosys -q -l "$out/yosys.log" -p "
+# One Yosys thread, because the threaded opt_clean of the flattened top is not
+# repeatable (see make elab).
+TMPDIR=/tmp YOSYS_MAX_THREADS=1 yosys -q -l "$out/yosys.log" -p "
   read_verilog -DEMP_ASAP7_MACROS -Irtl/include $rtl $models
   hierarchy -check -top emp_top
   proc

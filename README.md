@@ -370,14 +370,11 @@ out.
   stated targets and has not been traced.
 - Yosys 0.69 runs `opt_clean` of a large module on worker threads, and on the
   flattened emp_top that now and then removes a different set of cells or
-  crashes. `make elab` runs Yosys on one thread for this reason, but
-  `make xcheck` (whose reset flop list comes from a threaded `opt_clean` of
-  the flattened emp_top) and the flow's synthesis still run it threaded.
+  crashes. `make elab` and `make xcheck` run Yosys on one thread for this
+  reason. The flow's synthesis still runs it threaded, and whether it is
+  affected there has not been tested.
 - `cpl_response` allows 16 cycles between a record's write response and its
   IRQ_STATUS bit. The interface gives no bound, so the figure is the test's
   own choice.
-- Only the unit testbench of emp_dfetch stops a queue in the cycle in which it
-  holds an arbiter grant (the grant is then cancelled). No top-level test
-  reaches that cycle.
 - Verilator counts line coverage only in procedural blocks, so continuous
   assignments are not part of the line figure.
