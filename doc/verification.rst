@@ -214,6 +214,94 @@ reported too, so that it can leave the list. The runs are started seed by seed,
 so a regression cut short still leaves whole seeds. ``TEST_JOBS`` sets how many
 run side by side.
 
+Slow domain in the long random test
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+In the ``stress_long`` tests the tables of domain 3 answer after 300 to 2,000
+cycles (uniform, mean 1,150), while every other read takes 20 to 120. At the
+end the test prints the weight, quotas and R beats of every domain, the slots
+of domain 3, and the R beats of domain 3's tables twice: while the rounds post
+jobs, and from the end of the rounds until every queue is idle, when domain 3
+is nearly alone with its backlog. Domain 3 reads well below its maximums over
+the mean latency, and we expect that for three reasons.
+
+* The shared pool can bind before the maximum. While the other domains stay
+  within their reservations, domain 3 can hold at most 512 lines less their
+  line reservations, and 256 tags less their tag reservations.
+* A line is held until every older row of its domain has arrived, because
+  emp_rob releases a domain's rows in issue order. A tag is held until every
+  older burst on its ARID has returned, because AXI returns one ID in order
+  and a domain's rows share four IDs. So the hold time is close to the latest
+  of the samples in flight rather than the mean. On seed 1, with about 13 rows
+  in flight, a line is held for about the expected maximum of 13 samples,
+  300 + 1,700 x 13/14, or 1,880 cycles.
+* A cacheable row looks up every line on a tag of its own, and a line that
+  misses is read on that tag as a one-beat burst. Rows of such slots need one
+  tag per line, also when the way mask is empty.
+
+By Little's law the rate is what the domain holds over the hold time. On seed
+1 the pool gives domain 3 at most 227 lines and 135 tags (its maximums are 277
+and 160). With the hold times of the model below, that is 227 / 1,879 = 0.121
+lines a cycle and 135 / 1,731 = 0.078 tags a cycle. Slot 0 is cacheable and
+its rows are 29 one-beat reads, so jobs on it run at the tag figure, and jobs
+on the other three slots at the line figure. Jobs pick a slot at random, so
+over rows of 29, 12, 14 and about 1.1 beats the mean is about 0.094 beats a
+cycle. The model below, which also counts marker lines and the room left while
+a large row waits, gives 0.090. On seed 15 the maximums bind (102 tags and 170
+lines), three of the four slots are cacheable, and nearly every read is one
+beat on its own tag. The tag maximum over the mean latency, 102 / 1,150 =
+0.089, is what a plain quota estimate gives, about twice what domain 3 reads
+over the whole run. The model holds 90.6 tags on average (a 33-tag row
+waits until 33 are free) for 1,708 cycles each, which is 0.053.
+
+``dv/py/slow_domain_rate.py`` gives the expected figures. It builds the row
+stream that the test builds for domain 3 (one to six bags of zero to twelve
+rows, 2% out-of-bounds indices, marker lines) from the slots the test prints,
+and runs it for 2,000,000 cycles against the caps. It allocates one line a
+cycle, rotates the reads over four IDs, returns a tag with its last beat and
+releases rows in grant order one line a cycle. It assumes that the domain
+may always draw on the pool and that no lookup hits. The measured figures are
+the slow table beats that ``make run-top-stress_long_s2`` prints, on its
+default seed and with ``SEED=15``. Over the whole run, with its descriptor and
+array reads, domain 3 reads 0.086 beats a cycle on seed 1 and 0.044 on seed 15.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 22 14 14 14 28
+
+   * - Seed
+     - Binding caps (lines, tags)
+     - Expected (beats a cycle)
+     - While rounds run
+     - After the rounds
+     - Held on average in the model
+   * - 1
+     - 227, 135 (pool)
+     - 0.090
+     - 0.083
+     - 0.090
+     - 171 lines for 1,879 cycles, 90 tags for 1,731 cycles
+   * - 15
+     - 170, 102 (maximums)
+     - 0.053
+     - 0.040
+     - 0.051
+     - 106 lines for 1,974 cycles, 91 tags for 1,708 cycles
+
+When domain 3 runs nearly alone after the rounds it reads at the expected
+rate, less the other domains' last jobs and the drain at the end, which that
+window still includes. While the rounds run, the DWRR rules take about 8% more
+on seed 1 and 26% on seed 15. Only the turn holder may draw on the pool, so
+domain 3 gets pool lines and tags back only in its own turns, and the other
+domains hold pool lines beyond their reservations in theirs. A domain at its
+maximum also loses its turn and waits through the other domains' turns, and on
+seed 15 domain 3 reaches its tag maximum often. We found no defect behind the
+figures. A line or tag that was never returned would keep domain 3 below its
+caps for the rest of the run, and its rate after the rounds would fall short
+of the model as well. A domain that must keep its own rate under load needs a
+reservation that covers its latency window, as the victim in ``isolation``
+has.
+
 Unit testbenches
 ----------------
 

@@ -341,17 +341,31 @@
       logic [95:0] last_seen [NUM_QUEUES];
       bit moved;
       longint unsigned last_progress;
+      int unsigned weight [NUM_DOMAINS];
+      int unsigned tag_max [NUM_DOMAINS];
+      int unsigned line_max [NUM_DOMAINS];
+      int unsigned tag_rsv [NUM_DOMAINS];
+      int unsigned line_rsv [NUM_DOMAINS];
+      int slow_rows;
+      longint unsigned rounds_end;
+      longint unsigned idle_end;
+      int unsigned rounds_beats;
       mem.write_log = 1'b1;
       aborted_total = 0;
       episodes_done = 0;
 
       // Domains with random weights, quotas and way masks
       for (d = 0; d < NUM_DOMAINS; d++) begin
-        setup_domain(d, urange(1, 8));
-        apb_write(dreg(d, DREG_TAG_MAX), urange(33, 256));
-        apb_write(dreg(d, DREG_LINE_MAX), urange(33, 512));
-        apb_write(dreg(d, DREG_TAG_RSV), urand(28));
-        apb_write(dreg(d, DREG_LINE_RSV), urand(60));
+        weight[d] = urange(1, 8);
+        setup_domain(d, weight[d]);
+        tag_max[d] = urange(33, 256);
+        apb_write(dreg(d, DREG_TAG_MAX), tag_max[d]);
+        line_max[d] = urange(33, 512);
+        apb_write(dreg(d, DREG_LINE_MAX), line_max[d]);
+        tag_rsv[d] = urand(28);
+        apb_write(dreg(d, DREG_TAG_RSV), tag_rsv[d]);
+        line_rsv[d] = urand(60);
+        apb_write(dreg(d, DREG_LINE_RSV), line_rsv[d]);
         apb_write(dreg(d, DREG_WAY_MASK), urand(5) == 0 ? 0 : urange(1, 15));
         for (int s = 0; s < SLOTS_PER_DOMAIN; s++) stress_slot(d, s);
       end
@@ -376,6 +390,7 @@
         inject_read_error(bad & ~48'd63, 64, urand(2) ? AXI_RESP_SLVERR : AXI_RESP_DECERR);
       end
       mem.add_latency_region(table_base(3, 0), 49'(TABLE_DOMAIN_SPAN), 300, 2000);
+      slow_rows = mem.watch_reads(table_base(3, 0), 49'(TABLE_DOMAIN_SPAN));
 
       // Two queues per domain. Queue 1 gets descriptor read errors and failed record writes and
       // is never aborted. Rings in window 1 stay below the outputs placed there.
@@ -429,6 +444,9 @@
                    job_serial, episodes_done);
       end
 
+      rounds_end = vif.cycle;
+      rounds_beats = mem.ar_watch_beats[slow_rows];
+
       // Every episode over, every queue idle, then the logs. An episode starts only once its queue
       // has run its whole ring, which can take over 300,000 cycles in the slow domain 3, so the wait
       // fails only after 200,000 cycles in which no episode queue took or completed a job.
@@ -455,6 +473,7 @@
         drain_log();
       end
       wait_idle_draining();
+      idle_end = vif.cycle;
       compare_logs();
       while (emp_model_log_count() > 0)
         void'(emp_model_apb_write(32'(REG_LOG_CTRL), 32'd1 << LOG_CTRL_POP_BIT, 32'hF, 32'(USER)));
@@ -462,4 +481,18 @@
       check_all();
       $display("stress_long: %0d jobs in %0d cycles, %0d log entries, %0d abort episodes with %0d jobs aborted, %0d read error beats",
                job_serial, vif.cycle, emp_model_history_count(), episodes_done, aborted_total, mem.rd_error_beats);
+
+      // Read figures per domain, then the slow tables of domain 3 while the rounds ran and after
+      for (d = 0; d < NUM_DOMAINS; d++)
+        $display("stress_long: domain %0d weight %0d tags %0d to %0d lines %0d to %0d, %0d R beats, %.4f a cycle",
+                 d, weight[d], tag_rsv[d], tag_max[d], line_rsv[d], line_max[d], mem.r_beats_dom[d],
+                 real'(mem.r_beats_dom[d]) / real'(vif.cycle));
+      for (int s = 0; s < SLOTS_PER_DOMAIN; s++)
+        $display("stress_long: domain 3 slot %0d rows %0d stride %0d dim %0d format %0d cacheable %0d",
+                 s, slots[3][s].rows, slots[3][s].stride, slots[3][s].dim, slots[3][s].fmt,
+                 sh(sreg(3, s, SREG_CFG)) >> SLOT_CFG_CACHE_BIT & 1);
+      $display("stress_long: domain 3 way mask %h, slow table beats %0d in %0d cycles of rounds (%.4f a cycle), %0d in %0d cycles after (%.4f a cycle)",
+               sh(dreg(3, DREG_WAY_MASK)), rounds_beats, rounds_end, real'(rounds_beats) / real'(rounds_end),
+               mem.ar_watch_beats[slow_rows] - rounds_beats, idle_end - rounds_end,
+               real'(mem.ar_watch_beats[slow_rows] - rounds_beats) / real'(idle_end - rounds_end));
     endtask

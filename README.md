@@ -364,10 +364,14 @@ out.
   reset flop or a port during its one job, and Icarus takes the else branch of
   an `if` on X, so some X that a netlist would show can vanish. Dropping the
   reset of `idx_first` in emp_sched_ctl, for example, is not caught.
-- In the long random test `stress_long_s2`, the domain with 300 to 2,000
-  cycle table latency reads about 0.045 beats a cycle, about half of what its
-  tag and line quotas should allow at that latency. It is not one of the
-  stated targets and has not been traced.
+- In the long random tests, the domain with 300 to 2,000 cycle table latency
+  reads far less than its maximums over the mean latency (0.083 beats a cycle
+  on seed 1 and 0.040 on seed 15 while the rounds run). In-order release and
+  per-ID read order hold its lines and tags for close to the longest latency,
+  and it draws on the shared pool only while it holds the DWRR turn. The
+  expected figures are derived in the verification document (Slow domain in
+  the long random test). It is not one of the stated targets, and no defect
+  was found behind it.
 - `make elab` crashed once (a Yosys segmentation fault in `opt_clean` after
   `flatten`) in seven runs here on the same tree. A crash fails the target, so
   CI can fail on it; the cause has not been found.
