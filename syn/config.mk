@@ -53,5 +53,12 @@ export GDS_ALLOW_EMPTY  = fake.*
 export HOLD_SLACK_MARGIN  ?= 10
 export SETUP_SLACK_MARGIN ?= 0
 export TNS_END_PERCENT    ?= 100
+
+# Clock tree
+# No dummy loads for balance, because CTS can put one beside a macro at the
+# core edge where detailed placement then finds no site for it (emp_cache,
+# an inverter load under the MSHR fill RAM).
+export CTS_ARGS = -sink_clustering_enable -repair_clock_nets -dont_use_dummy_load
+
 export PRE_CTS_TCL          = $(EMP_ROOT)/syn/pnr_repair.tcl
 export PRE_GLOBAL_ROUTE_TCL = $(EMP_ROOT)/syn/pnr_repair.tcl
