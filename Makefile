@@ -178,6 +178,12 @@ sta-top: $(STA_NETLISTS)
 	python3 syn/sta_summary.py $(STA_DIR)/sta_top.rpt "$(STA_UNITS)" >$(STA_DIR)/summary.md
 	cat $(STA_DIR)/summary.md
 
+# The same netlists linked into emp_top under Icarus Verilog from an all-X
+# start, then one BF16 sum job against the reference model (outside CI)
+.PHONY: xcheck-gl
+xcheck-gl: $(STA_NETLISTS)
+	BUILD=$(BUILD) bash dv/xcheck/run.sh $(STA_NETLISTS)
+
 $(SYNTH_DIR)/results/asap7/%/base/1_2_yosys.v: $$(wildcard rtl/units/$$*.v rtl/units/$$*_*.v) \
     $(wildcard rtl/common/*.v rtl/include/*.vh) syn/config.mk syn/constraints.sdc
 	$(MAKE) --no-print-directory synth SYNTH_TOP=$* \

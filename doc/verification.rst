@@ -489,7 +489,66 @@ The check does not cover these:
 * More than one job on one queue. There are no read errors, aborts, other
   formats or resets in mid-traffic, which the Verilator tests cover from
   random initial state.
-* The synthesized netlist. Its X-start run belongs to the layout flow.
+* The synthesized netlist, which ``make xcheck-gl`` runs (next section).
+
+Gate-level X-start check
+------------------------
+
+``make xcheck-gl`` runs the same testbench and job on the synthesized emp_top.
+It links the netlist exactly as ``make sta-top`` does, from the eleven unit
+netlists of ``make synth`` (emp_idx and emp_deq hierarchical, their kept
+modules prefixed by ``syn/sta_prefix.py``) and the top's glue synthesized with
+the units as black boxes, and adds the RAM macro models of ``syn/models``.
+Icarus starts every cell output and every RAM word at X and nothing gives an
+initial value. The target is outside CI because it needs the unit netlists,
+about 70 minutes of synthesis at ``make -j2``. Once they exist the target
+takes about six minutes.
+
+The standard cells are the kit's own Verilog models (the RVT files of the
+ASAP7 platform's ``verilog/stdcell``), but inlined by ``syn/gls_inline.py``
+rather than instantiated. Icarus keeps several kilobytes for every module
+instance, so the 1.55 million instances would need about 20 GB to compile.
+Each combinational cell becomes one UDP whose table is the kit model's gates
+evaluated on every input combination of 0, 1 and X, so X passes through it as
+through the kit's model. Each flop keeps the kit's own flop UDPs, with the
+timing checks left out (a ``delayed_`` pin is the pin itself and the notifier
+stays X). We did not use the cells that Yosys builds from the Liberty
+functions, as ``make gls`` does, because they turn every flop into an
+``always`` block and every cell into several gates, and Icarus did not finish
+compiling even emp_regs (82,000 cells) that way in ten minutes. Before the
+main build, a generated testbench compares every cell type of the netlist with
+the kit's model on random 0, 1 and X inputs and stops the run on any
+difference.
+
+Note that the run has no delays, so the order of events within a time step
+decides what a flop samples. The inliner therefore puts exactly three buffers
+between the clock and every flop, so that no flop output changes before every
+flop, RAM model and testbench process has seen the clock edge. It also splits
+every other net with more than 64 loads into a buffer tree, because the
+compile time of Icarus grows with the square of a net's fanout, and the
+synthesized clock and reset nets each reach all 174,097 flops.
+
+The checks are those of ``make xcheck`` without the per-flop check, because a
+netlist has no register names to list. At gate level a condition is one more
+gate input, and an X on it passes on unless the other inputs decide the
+output, so the X that Icarus hides in an RTL ``if`` shows here. To trace an X
+back to its register, ``build/xcheck-gl/flops.txt`` names the output net of
+every flop by its instance name, which carries the RTL register name.
+
+The last run, on the netlists of RTL 531bb55, passes. It has 1,551,720 cells
+of 68 types with 174,097 flops. Every control output is known from the first
+edge, the readies stay low through the ten cycles of reset, the completion
+interrupt comes at cycle 229 as in the RTL run, and the memory image equals
+the model's. The Icarus compile took 2 min 5 s at a peak of about 5 GB and the
+run 2 min 35 s at 1.4 GB. Both are capped at 8 GB of address space
+(``XCHECK_MEMORY``), so that a run beside a layout fails instead of taking its
+memory.
+
+We checked the target against two netlist edits of our own. With the reset of
+the ``axi_arvalid`` flop in emp_rdq tied off, ``axi_arvalid`` is X from the
+first edge and the run fails. With the reset of ``idx_first`` in
+emp_sched_ctl tied off, the run passes, as the RTL run does, because the first
+grant sets that flop before the two request sources compete.
 
 Coverage, proofs and mutants
 ----------------------------

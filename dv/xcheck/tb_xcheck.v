@@ -397,7 +397,9 @@ module tb_xcheck;
         end
     endtask
 
-    // Flops with a reset, listed from the elaborated design at build time
+`ifndef EMP_GATE_LEVEL
+    // Flops with a reset, listed from the elaborated design at build time.
+    // A netlist has no such names, so the gate-level run checks the ports only.
     integer flop_errors;
 
     task check_flop;
@@ -419,6 +421,18 @@ module tb_xcheck;
 `include "reset_flops.vh"
         end
     endtask
+
+    // Every reset flop on every edge, in reset and after it. An X that leaks
+    // in can wash out again within a cycle or two, so one look is not enough.
+    initial begin
+        flop_errors = 0;
+    end
+
+    always @(posedge clk) begin
+        #1;
+        check_reset_flops;
+    end
+`endif
 
     // ------------------------------------------------------------------
     // APB
@@ -465,7 +479,6 @@ module tb_xcheck;
 
     initial begin
         errors       = 0;
-        flop_errors  = 0;
         reset_cycles = 0;
         cycle        = 0;
         rst_n        = 1'b0;
@@ -490,13 +503,6 @@ module tb_xcheck;
         #1;
         check_data_outputs;
         $display("reset ends at cycle 8, %0d cycles in reset, %0d errors at cycle %0d", reset_cycles, errors, cycle);
-    end
-
-    // Every reset flop on every edge, in reset and after it. An X that leaks
-    // in can wash out again within a cycle or two, so one look is not enough.
-    always @(posedge clk) begin
-        #1;
-        check_reset_flops;
     end
 
     // Watchdog for every wait below

@@ -57,6 +57,7 @@ the register map for software is `sw/emp_regs.h`.
 | `make sta-top` | Setup timing of the whole emp_top in OpenSTA over the unit netlists of `make synth` |
 | `make pnr` | Place and route of one unit with the OpenROAD flow (`PNR_TOP` picks the unit), then its table row |
 | `make gls` | The routed netlist of one unit under the unit's own testbench, against the RTL run on the same seed (`GLS_TOP`) |
+| `make xcheck-gl` | The synthesized emp_top, linked from the unit netlists as `make sta-top` links them, in Icarus Verilog from an all-X start: control outputs known, readies low in reset, then the job of `make xcheck` (outside CI) |
 | `bash .ci/run` | What CI runs: installs the Python packages, and gcc, make and Icarus Verilog where missing, checks for the other tools, then runs `make ci` |
 
 The test command is `make ci` (lint, elab, xcheck, test, formal, mutants and
@@ -64,7 +65,7 @@ coverage), which took 38 minutes on 8 cores in its last run through
 `bash .ci/run`. The tools expected on the machine are Verilator 5.052, slang,
 Verible, Icarus Verilog, Yosys with `read_slang`, SymbiYosys with yices and
 bitwuzla, gcc and Python 3 with pip. The flow targets (`synth`, `sta-top`,
-`pnr`, `gls`) also need the OpenROAD flow scripts in `FLOW_HOME`.
+`pnr`, `gls`, `xcheck-gl`) also need the OpenROAD flow scripts in `FLOW_HOME`.
 
 ## Features
 
@@ -123,6 +124,9 @@ The figures below come from the last run of `bash .ci/run` (a01a722).
 | Formal proofs | all pass | 18 tasks pass: 8 unbounded, 5 bounded at 8 to 12 cycles, 5 covers reached | `make formal` |
 | Mutants (deliberate test bugs on copies) | every one killed or proved equivalent, at most 2 waived | 107 run, 101 killed, 5 proved equivalent, 1 waived (M74) | `make mutants` |
 | Reset from all-X in Icarus Verilog | every reset flop and output known, one job exact | pass (2,088 reset flops) | `make xcheck` |
+
+Outside CI, the synthesized emp_top (1,551,720 cells, the unit netlists of RTL
+531bb55) passes the same reset and job check from all-X in `make xcheck-gl`.
 
 The cache line protocol models (`make model`) pass with 92,260 states for the
 message model and 4,768 for the pipeline model, and each of their seven rule
@@ -362,8 +366,9 @@ out.
   32-word tile only.
 - `make xcheck` finds a flop with no reset at all only when its X reaches a
   reset flop or a port during its one job, and Icarus takes the else branch of
-  an `if` on X, so some X that a netlist would show can vanish. Dropping the
-  reset of `idx_first` in emp_sched_ctl, for example, is not caught.
+  an `if` on X, so some X that a netlist would show can vanish. The netlist
+  run of `make xcheck-gl` has the same one job. Dropping the reset of
+  `idx_first` in emp_sched_ctl, for example, is caught by neither.
 - In the long random test `stress_long_s2`, the domain with 300 to 2,000
   cycle table latency reads about 0.045 beats a cycle, about half of what its
   tag and line quotas should allow at that latency. It is not one of the
