@@ -539,8 +539,8 @@ The last run, on the netlists of RTL 531bb55, passes. It has 1,551,720 cells
 of 68 types with 174,097 flops. Every control output is known from the first
 edge, the readies stay low through the ten cycles of reset, the completion
 interrupt comes at cycle 229 as in the RTL run, and the memory image equals
-the model's. The Icarus compile took 2 min 5 s at a peak of about 5 GB and the
-run 2 min 35 s at 1.4 GB. Both are capped at 8 GB of address space
+the model's. The Icarus compile took 1 min 59 s at a peak of about 5 GB and the
+run 2 min 28 s at 1.4 GB. Both are capped at 8 GB of address space
 (``XCHECK_MEMORY``), so that a run beside a layout fails instead of taking its
 memory.
 
