@@ -519,7 +519,8 @@ the design answers it and which test or run covers it. Tests are named as
      - none
      - None needed. The bound checker of emp_regs asserts that the two agree
        once a reset has been seen (``a_pready_reset_copy``).
-     - ``top-reset``, ``top-init_states``, ``make xcheck``
+     - ``top-reset``, ``top-init_states``, ``make xcheck``, ``make xcheck-gl``
+       (the synthesized top from all-X, PREADY known from the first edge)
    * - DR-55
      - An APB write waits through reset and the copy rises at edge k. PREADY
        is high before edge k+1, where the write completes, so the registers of
