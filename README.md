@@ -170,11 +170,11 @@ the commit whose RTL was synthesized.
 | emp_abort | 255 | 0 | 64 | +1,621.1 | +2,281.5 | 3 | 0.3 min | `make synth SYNTH_TOP=emp_abort NUM_CORES=2` | f0d6de6 |
 | emp_dfetch | 36,446 | 12 | 3,015 | +322.9 | +947.7 | 24 | 2.5 min | `make synth SYNTH_TOP=emp_dfetch NUM_CORES=2` | f0d6de6 |
 | emp_sched | 57,097 | 0 | 5,117 | +528.0 | +1,216.6 | 28 | 2.2 min | `make synth SYNTH_TOP=emp_sched NUM_CORES=2` | f0d6de6 |
-| emp_idx | 448,486 | 25 | 65,577 | +285.7 | +294.4 | 32 | 16.2 min | `make synth SYNTH_TOP=emp_idx SYNTH_HIERARCHICAL=1 NUM_CORES=2` | f0d6de6 |
+| emp_idx | 448,447 | 25 | 65,577 | +285.7 | +300.1 | 29 | 28.8 min | `make synth SYNTH_TOP=emp_idx SYNTH_HIERARCHICAL=1 NUM_CORES=2` | cc8177b |
 | emp_rdq | 48,031 | 0 | 7,033 | +663.4 | +1,297.5 | 34 | 1.8 min | `make synth SYNTH_TOP=emp_rdq NUM_CORES=2` | 67d0530 |
-| emp_rob | 82,560 | 66 | 12,182 | +456.1 | +686.8 | 11 | 1.9 min | `make synth SYNTH_TOP=emp_rob NUM_CORES=2` | f0d6de6 |
+| emp_rob | 82,308 | 66 | 12,182 | +448.8 | +448.8 | 11 | 8.8 min | `make synth SYNTH_TOP=emp_rob NUM_CORES=2` | cc8177b |
 | emp_cache | 65,261 | 42 | 8,497 | +799.3 | +799.3 | 14 | 2.1 min | `make synth SYNTH_TOP=emp_cache NUM_CORES=2` | f0d6de6 |
-| emp_deq | 408,265 | 23 | 24,055 | +1,069.7 | +1,179.2 | 34 | 12.7 min | `make synth SYNTH_TOP=emp_deq SYNTH_HIERARCHICAL=1 NUM_CORES=2` | f0d6de6 |
+| emp_deq | 409,371 | 23 | 24,055 | +999.1 | +1,220.6 | 34 | 19.8 min | `make synth SYNTH_TOP=emp_deq SYNTH_HIERARCHICAL=1 NUM_CORES=2` | cc8177b |
 | emp_red | 269,741 | 160 | 26,392 | +447.2 | +907.8 | 39 | 13.8 min | `make synth SYNTH_TOP=emp_red NUM_CORES=1` | f0d6de6 |
 | emp_wr | 53,834 | 31 | 8,415 | +973.7 | +1,177.8 | 29 | 1.6 min | `make synth SYNTH_TOP=emp_wr NUM_CORES=2` | 67d0530 |
 | emp_fp32_mul | 5,454 | 0 | 187 | +720.6 | +1,211.1 | 32 | 0.6 min | `make synth SYNTH_TOP=emp_fp32_mul NUM_CORES=2` | f0d6de6 |
@@ -182,17 +182,21 @@ the commit whose RTL was synthesized.
 | emp_fp32_recip | 9,118 | 0 | 1,826 | +1,230.3 | +1,885.3 | 18 | 0.7 min | `make synth SYNTH_TOP=emp_fp32_recip NUM_CORES=2` | f0d6de6 |
 
 Every unit and core meets the clock on its own. The RTL of every unit is
-unchanged since the version in its row. Times are wall-clock times on a
-shared machine, two units at a time. For the three rows of 67d0530 they are
-the sum of the flow's synthesis stages.
+unchanged in logic since the version in its row: the synthesis of the other
+eight units at 531bb55 for the whole-block runs gave the same cells, flops
+and slacks as their rows. Times are wall-clock times on a shared
+machine, two units at a time. For the rows of 67d0530 and cc8177b they are
+the sum of the flow's synthesis stages, and the cc8177b rows ran beside a
+layout and a CI run. At cc8177b emp_idx, emp_rob and emp_deq reset some
+control registers that had none before (design document, Reset).
 
 Three rows changed with work that removed area the job does not need:
 
 | Unit | Before | Cells before | Flops before | Cells now | Flops now |
 | --- | --- | ---: | ---: | ---: | ---: |
-| emp_deq | 32518d4, 32 binary32 multipliers for the INT8 scale | 504,052 | 25,616 | 408,265 | 24,055 |
+| emp_deq | 32518d4, 32 binary32 multipliers for the INT8 scale | 504,052 | 25,616 | 409,371 | 24,055 |
 | emp_regs | 1a53010, register fields through variable-offset selects | 93,633 | 13,683 | 81,737 | 13,747 |
-| emp_idx | 9062021, line addresses in four flop banks | 521,719 | 76,013 | 448,486 | 65,577 |
+| emp_idx | 9062021, line addresses in four flop banks | 521,719 | 76,013 | 448,447 | 65,577 |
 
 emp_deq now applies the INT8 scale with emp_i8f32_mul, which forms the exact
 product of q and the scale and rounds once. emp_regs decodes its per-queue,
