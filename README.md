@@ -316,8 +316,10 @@ got through hold repair.
 | emp_rdq | 48,626 | 0 | 15,871 | 42.2% | +50.6 | 0.0 | +36.6 | +57.4 | 0 | yes | `make pnr PNR_TOP=emp_rdq NUM_CORES=4` | a7bb6d3 |
 
 The emp_rdq layout took about two hours, 1 h 28 min of it in detailed
-routing at a peak of 14.8 GB. Its RTL is one change behind main: c790e1d added
-a reset to the AR payload register afterwards.
+routing at a peak of 14.8 GB. Its RTL is behind main by the reset of the AR
+payload register (c790e1d). A layout of the current emp_rdq (RTL 531bb55, the
+same as cc8177b for this unit) reached detailed routing and had not finished
+when this README was written, so it has no row yet.
 
 `make gls GLS_TOP=<unit>` runs the routed netlist and the RTL under the unit's
 own testbench on the same seed, and both must pass and print the same lines.
@@ -327,21 +329,44 @@ out the bound checkers. The routed emp_rdq passes and matches the RTL run
 (`make gls GLS_TOP=emp_rdq`, seed 1), and so does the synthesized emp_wr
 (`make gls GLS_TOP=emp_wr GLS_NETLIST=<its 1_2_yosys.v>`, RTL c790e1d).
 
-emp_wr and emp_cache have not been laid out yet. Two emp_wr runs were
-stopped before routing (the first on the old input delays in hold repair, the
-second in global placement for memory, beside the emp_rdq route). The whole
-emp_top, 1.55 million cells in the whole-block timing run, is far past what
-these machines can place and route (about 60,000 ASAP7 cells take 18 GB), so
-it is laid out unit by unit and no reduced or side-by-side copy of it is laid
-out.
+emp_cache has been tried once, on RTL 531bb55 with
+`make pnr PNR_TOP=emp_cache NUM_CORES=6`. Clock tree synthesis first stopped
+because detailed placement found no site for one of the dummy loads that CTS
+adds for balance, an inverter beside the MSHR fill RAM at the core edge, so
+CTS now runs without dummy loads (`CTS_ARGS` in `syn/config.mk`). With that,
+the placed design had 76,027 cells at 42% utilization and a worst setup slack
+of +199.6 ps at WC after CTS. Global routing did not converge: after 10 of its
+30 congestion iterations 4,496 routing cells still overflowed (7,763 after
+5), in horizontal layers along the left edge, where the tag RAMs sit and the
+wide per-slot configuration inputs (`regs_s_rows`, `regs_s_stride`,
+`regs_s_base`, `regs_s_dim`) enter. The run was stopped there, after about
+40 minutes of global routing, because the detailed route of emp_rdq needed
+the memory and the emp_cache route could not have finished in the time left.
+
+emp_wr has had its two attempts, both stopped before routing (the first in
+hold repair on the old input delays, the second in global placement for
+memory, beside the emp_rdq route), and is listed as a miss under Known
+issues. Its best figure is the synthesized netlist (53,834 cells, WNS
++973.7 ps at WC), which passes the gate-level run above.
+
+The whole emp_top, 1.55 million cells in the whole-block timing run, is far
+past what these machines can place and route (about 60,000 ASAP7 cells take
+18 GB), so it is laid out unit by unit and no reduced or side-by-side copy of
+it is laid out.
 
 ## Known issues
 
-- emp_wr and emp_cache have not been placed and routed, so the layout
-  requirement is met for emp_rdq only, and its layout is of the RTL before
-  c790e1d. The whole emp_top is timed only before placement, as unit netlists
-  joined by the top's own logic (`make sta-top`), with setup checked at WC and
-  no wire load.
+- Layout is met for emp_rdq only, and its routed layout is of the RTL
+  before c790e1d. emp_wr is a miss after two attempts that stopped before
+  routing (best figure: the synthesized netlist, WNS +973.7 ps at WC).
+  emp_cache's first attempt stopped in global routing with 4,496 overflowing
+  routing cells after 10 congestion iterations, around the per-slot
+  configuration inputs and the tag RAMs, and has had no second attempt.
+- The whole emp_top is timed only before placement, as unit netlists joined
+  by the top's own logic (`make sta-top`), with setup checked at WC and no
+  wire load. Its last run is of 67d0530, before the resets that cc8177b added
+  to emp_idx, emp_rob and emp_deq. A run on cc8177b was started and stopped
+  for memory beside the emp_rdq route.
 - `make gls` builds the standard cells from their Liberty functions. With the
   kit's own UDP cell models, which Verilator 5.052 compiles, the synthesized
   emp_rdq fails its testbench at cycle 5, and the cause has not been found.
