@@ -143,13 +143,15 @@ pnr: pnr-check
 pnr-report: pnr-check
 	PNR_COMMIT=$(PNR_COMMIT) $(PNR_MAKE) run RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=pnr_report
 
-# Gate-level run of a unit's routed netlist under the unit's own testbench
-GLS_TOP ?=
+# Gate-level run of a unit's routed netlist under the unit's own testbench,
+# on cells built from their Liberty functions or on the kit's UDP models
+GLS_TOP   ?=
+GLS_CELLS ?= liberty
 
 .PHONY: gls
 gls:
 	@test -n "$(GLS_TOP)" || { echo "GLS_TOP is not set, for example GLS_TOP=emp_wr"; exit 1; }
-	BUILD=$(BUILD) PNR_DIR=$(PNR_DIR) JOBS=$(JOBS) SEED=$(SEED) bash syn/gls.sh $(GLS_TOP)
+	BUILD=$(BUILD) PNR_DIR=$(PNR_DIR) JOBS=$(JOBS) SEED=$(SEED) GLS_CELLS=$(GLS_CELLS) bash syn/gls.sh $(GLS_TOP)
 
 # Setup timing of the whole emp_top in OpenSTA, over one netlist per unit and
 # the top's own glue synthesized with the units as black boxes. A unit is

@@ -1438,3 +1438,114 @@ emp_fp32_mul cores. The staging line addresses of emp_idx moved from flops
 into a RAM, and the row queues of emp_idx_out left emp_idx_buf for buffers of
 their own that shift a cycle after the pop (see `Index streams`_), so 48
 emp_idx_buf FIFOs remain.
+
+Gate-level simulation
+---------------------
+
+``make gls GLS_TOP=emp_rdq`` runs a unit's netlist under the unit's own
+testbench in Verilator and then the RTL under the same testbench on the same
+seed. Both runs must pass and print the same lines. The netlist is the routed
+one unless ``GLS_NETLIST`` names another, such as the synthesized
+``1_2_yosys.v``. The run has no delays, and it leaves out the bound checkers
+and every read of DUT internals in the testbench, because the netlist no
+longer has those signals. The RAM macros use the models in ``syn/models``.
+
+``GLS_CELLS`` picks where the standard cells come from:
+
+.. list-table::
+   :header-rows: 1
+
+   * - ``GLS_CELLS``
+     - Standard cells
+     - emp_rdq build and run
+   * - ``liberty`` (default)
+     - Built by Yosys from each cell's Liberty function
+     - 7 min in all
+   * - ``kit``
+     - The kit's Verilog models, with a 1 ps delay on every flop and latch
+       output
+     - 21 min build, 42 min run
+
+We keep the Liberty functions as the default for speed. The kit's models are
+the ones the PDK ships, written with UDP tables, and Verilator 5.052 compiles
+them, but it gets the sequential ones wrong. It turns each edge row of a
+sequential UDP into its own ``always`` block with a blocking assignment to
+the output. When a flop changes at a clock edge, a flop that it feeds and that
+samples on the same edge may then see the new value, depending on the order
+in which Verilator evaluates the two. On the unchanged models the synthesized
+emp_rdq sent its first AR request, in cycle 5, with the reset values of ARID,
+ARADDR and ARLEN. The defect sits in the simulator and not in the design or
+the cell tables. ``syn/gls_flop_chain.v`` shows it on two DFFASRHQNx1 flops
+with an inverter between them, where a one-cycle pulse must reach the second
+flop one edge after the first:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Simulator
+     - Sequential cell models
+     - Two-flop chain
+   * - Icarus Verilog 13.0
+     - Unchanged
+     - Passes
+   * - Verilator 5.052
+     - Unchanged
+     - Fails, the pulse is in both flops after one edge
+   * - Verilator 5.052
+     - 1 ps delay on each flop output
+     - Passes
+
+The same lowering applies to every kit flop. A chain of two DFFHQx4 flops
+happened to come out right in Verilator, so a netlist can pass on the
+unchanged models by luck. With ``GLS_CELLS=kit``, ``syn/gls.sh`` therefore
+compiles a copy of the kit's sequential models in which every flop and latch
+output has a 1 ps delay, well inside the testbench's clock period, so that
+every flop samples before any of them changes. It checks the copy on the
+two-flop chain before it builds the unit. The clock gates keep their models
+unchanged, since a delay there would skew the clock, and our netlists contain
+none. The delays and Verilator's translation of the tables make the run
+hundreds of times slower than on the Liberty functions. The build compiles
+each generated file on its own, which keeps it near 2 GB.
+
+Verilator has two states only, so neither choice shows X propagation. To
+check the synthesized emp_rdq on the unchanged kit models in a simulator that
+runs UDPs as written and starts from X, we recorded the unit's ports in every
+cycle of the RTL run of ``tb_rdq`` (seed 1), replayed the inputs into the
+netlist in Icarus Verilog, and compared in each cycle every output that the
+testbench checks in that cycle. All 94,617 cycles matched, with no X on a
+compared output, in 2 h 16 min. That recorder and replay bench were a one-off
+and are not part of the repository.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Netlist
+     - ``GLS_CELLS``
+     - Seed
+     - Result
+     - Build and run
+   * - emp_rdq
+     - Synthesized, RTL 531bb55
+     - ``liberty``
+     - 1
+     - Passes and matches RTL
+     - 7 min in all
+   * - emp_rdq
+     - Synthesized, RTL 531bb55
+     - ``kit``
+     - 1
+     - Passes
+     - 21 min and 42 min
+   * - emp_wr
+     - Synthesized, RTL 531bb55
+     - ``kit``
+     - 1
+     - Passes
+     - 29 min and 78 min
+
+The synthesized netlists are the ``1_2_yosys.v`` of ``make synth SYNTH_TOP=<unit>
+NUM_CORES=2``, named in ``GLS_NETLIST``. The emp_wr kit run used
+``JOBS=1``. The emp_rdq kit run was built by hand with the same cell models,
+two build jobs and Verilator's default file grouping, and it checked the
+testbench result only, without the comparison against the RTL run.

@@ -56,7 +56,7 @@ the register map for software is `sw/emp_regs.h`.
 | `make synth` | Synthesis of one unit on ASAP7 with the OpenROAD flow scripts and a timing report (`SYNTH_TOP` picks the unit) |
 | `make sta-top` | Setup timing of the whole emp_top in OpenSTA over the unit netlists of `make synth` |
 | `make pnr` | Place and route of one unit with the OpenROAD flow (`PNR_TOP` picks the unit), then its table row |
-| `make gls` | The routed netlist of one unit under the unit's own testbench, against the RTL run on the same seed (`GLS_TOP`) |
+| `make gls` | The routed netlist of one unit under the unit's own testbench, against the RTL run on the same seed (`GLS_TOP`, and `GLS_CELLS=kit` for the kit's cell models) |
 | `bash .ci/run` | What CI runs: installs the Python packages, and gcc, make and Icarus Verilog where missing, checks for the other tools, then runs `make ci` |
 
 The test command is `make ci` (lint, elab, xcheck, test, formal, mutants and
@@ -318,6 +318,12 @@ use the models in `syn/models`. The gate-level run has no delays and leaves
 out the bound checkers. The routed emp_rdq passes and matches the RTL run
 (`make gls GLS_TOP=emp_rdq`, seed 1), and so does the synthesized emp_wr
 (`make gls GLS_TOP=emp_wr GLS_NETLIST=<its 1_2_yosys.v>`, RTL c790e1d).
+With `GLS_CELLS=kit` the cells are the kit's own UDP models, with a 1 ps delay
+on each flop output, because Verilator 5.052 updates a sequential UDP with a
+blocking assignment and a flop could otherwise pass its new value on within
+the same clock edge. The synthesized emp_rdq and emp_wr (RTL 531bb55, seed 1)
+pass on them. Such a run takes one to two hours per unit. Gate-level
+simulation in the Emplectite-EGR design document gives the details.
 
 emp_wr and emp_cache have not been laid out yet. Two emp_wr runs were
 stopped before routing (the first on the old input delays in hold repair, the
@@ -334,9 +340,6 @@ out.
   c790e1d. The whole emp_top is timed only before placement, as unit netlists
   joined by the top's own logic (`make sta-top`), with setup checked at WC and
   no wire load.
-- `make gls` builds the standard cells from their Liberty functions. With the
-  kit's own UDP cell models, which Verilator 5.052 compiles, the synthesized
-  emp_rdq fails its testbench at cycle 5, and the cause has not been found.
 - Domains whose slots share cached table memory also share its fill latency:
   a request that merges into another domain's fill waits for that fill (review
   finding DR-21). A cache write waits while R beats are written into the same
