@@ -1541,7 +1541,7 @@ and are not part of the repository.
      - Synthesized, RTL 531bb55
      - ``kit``
      - 1
-     - Passes
+     - Passes and matches RTL
      - 29 min and 78 min
 
 The synthesized netlists are the ``1_2_yosys.v`` of ``make synth SYNTH_TOP=<unit>
