@@ -56,7 +56,7 @@ the register map for software is `sw/emp_regs.h`.
 | `make synth` | Synthesis of one unit on ASAP7 with the OpenROAD flow scripts and a timing report (`SYNTH_TOP` picks the unit) |
 | `make sta-top` | Setup timing of the whole emp_top in OpenSTA over the unit netlists of `make synth` |
 | `make pnr` | Place and route of one unit with the OpenROAD flow (`PNR_TOP` picks the unit), then its table row |
-| `make gls` | The routed netlist of one unit under the unit's own testbench, against the RTL run on the same seed (`GLS_TOP`) |
+| `make gls` | The routed netlist of one unit under the unit's own testbench, against the RTL run on the same seed (`GLS_TOP`, and `GLS_CELLS=kit` for the kit's cell models) |
 | `make xcheck-gl` | The synthesized emp_top, linked from the unit netlists as `make sta-top` links them, in Icarus Verilog from an all-X start: control outputs known, readies low in reset, then the job of `make xcheck` (outside CI) |
 | `bash .ci/run` | What CI runs: installs the Python packages, and gcc, make and Icarus Verilog where missing, checks for the other tools, then runs `make ci` |
 
@@ -328,6 +328,15 @@ use the models in `syn/models`. The gate-level run has no delays and leaves
 out the bound checkers. The routed emp_rdq passes and matches the RTL run
 (`make gls GLS_TOP=emp_rdq`, seed 1), and so does the synthesized emp_wr
 (`make gls GLS_TOP=emp_wr GLS_NETLIST=<its 1_2_yosys.v>`, RTL c790e1d).
+With `GLS_CELLS=kit` the cells are the kit's own UDP models, with a 1 ps delay
+on each flop output, because Verilator 5.052 updates a sequential UDP with a
+blocking assignment and a flop could otherwise pass its new value on within
+the same clock edge. On them the synthesized emp_wr (RTL 531bb55, seed 1)
+passes and matches the RTL run (`make gls GLS_TOP=emp_wr GLS_CELLS=kit
+JOBS=1`), and the synthesized emp_rdq passes in a run built by hand with the
+same models, which did not compare against the RTL run. Such a run takes one
+to two hours per unit. The design document (Gate-level simulation) gives the
+cause and a two-flop case that shows it.
 
 emp_cache has been tried once, on RTL 531bb55 with
 `make pnr PNR_TOP=emp_cache NUM_CORES=6`. Clock tree synthesis first stopped
@@ -362,14 +371,14 @@ it is laid out.
   emp_cache's first attempt stopped in global routing with 4,496 overflowing
   routing cells after 10 congestion iterations, around the per-slot
   configuration inputs and the tag RAMs, and has had no second attempt.
+- No routed netlist has been run on the kit's cell models (`GLS_CELLS=kit`),
+  and the make target's own run of the synthesized emp_rdq on them had not
+  finished when this README was written.
 - The whole emp_top is timed only before placement, as unit netlists joined
   by the top's own logic (`make sta-top`), with setup checked at WC and no
   wire load. Its last run is of 67d0530, before the resets that cc8177b added
   to emp_idx, emp_rob and emp_deq. A run on cc8177b was started and stopped
   for memory beside the emp_rdq route.
-- `make gls` builds the standard cells from their Liberty functions. With the
-  kit's own UDP cell models, which Verilator 5.052 compiles, the synthesized
-  emp_rdq fails its testbench at cycle 5, and the cause has not been found.
 - Domains whose slots share cached table memory also share its fill latency:
   a request that merges into another domain's fill waits for that fill (review
   finding DR-21). A cache write waits while R beats are written into the same
