@@ -313,13 +313,15 @@ got through hold repair.
 
 | Unit | Cells | RAM macros | Core area (um2) | Utilization | Setup WNS at WC (ps) | Setup TNS at WC (ps) | Hold WNS at BC (ps) | Hold WNS at WC (ps) | Router DRC | Met | Command | Version |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- | --- | --- |
-| emp_rdq | 48,626 | 0 | 15,871 | 42.2% | +50.6 | 0.0 | +36.6 | +57.4 | 0 | yes | `make pnr PNR_TOP=emp_rdq NUM_CORES=4` | a7bb6d3 |
+| emp_rdq | 49,203 | 0 | 15,926 | 41.9% | +61.6 | 0.0 | +36.7 | +69.5 | 0 | yes | `make pnr PNR_TOP=emp_rdq NUM_CORES=6` | cc8177b |
 
-The emp_rdq layout took about two hours, 1 h 28 min of it in detailed
-routing at a peak of 14.8 GB. Its RTL is behind main by the reset of the AR
-payload register (c790e1d). A layout of the current emp_rdq (RTL 531bb55, the
-same as cc8177b for this unit) reached detailed routing and had not finished
-when this README was written, so it has no row yet.
+The emp_rdq row is of the shipped RTL (this unit's files are unchanged since
+531bb55) with dummy-free CTS, and every net is routed. It ran in three parts
+on a copy of the repository: the flow's stages to CTS and to global routing
+with `NUM_CORES=2` beside other work, then `make pnr PNR_TOP=emp_rdq
+NUM_CORES=6` for the rest. Detailed routing took 1 h 28 min at a peak of
+15.1 GB. The earlier layout of a7bb6d3 (48,626 cells, WNS +50.6 ps, hold
++36.6 ps at BC) is replaced by this one.
 
 `make gls GLS_TOP=<unit>` runs the routed netlist and the RTL under the unit's
 own testbench on the same seed, and both must pass and print the same lines.
@@ -365,8 +367,7 @@ it is laid out.
 
 ## Known issues
 
-- Layout is met for emp_rdq only, and its routed layout is of the RTL
-  before c790e1d. emp_wr is a miss after two attempts that stopped before
+- Layout is met for emp_rdq only. emp_wr is a miss after two attempts that stopped before
   routing (best figure: the synthesized netlist, WNS +973.7 ps at WC).
   emp_cache's first attempt stopped in global routing with 4,496 overflowing
   routing cells after 10 congestion iterations, around the per-slot
