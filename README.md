@@ -61,8 +61,9 @@ the register map for software is `sw/emp_regs.h`.
 | `bash .ci/run` | What CI runs: installs the Python packages, and gcc, make and Icarus Verilog where missing, checks for the other tools, then runs `make ci` |
 
 The test command is `make ci` (lint, elab, xcheck, test, formal, mutants and
-coverage), which took 38 minutes on 8 cores in its last run through
-`bash .ci/run`. The tools expected on the machine are Verilator 5.052, slang,
+coverage), which took 38 minutes on 8 cores in a run through
+`bash .ci/run` on a01a722 with the machine to itself, and 117 minutes on four
+cores beside a layout on 820e529. The tools expected on the machine are Verilator 5.052, slang,
 Verible, Icarus Verilog, Yosys with `read_slang`, SymbiYosys with yices and
 bitwuzla, gcc and Python 3 with pip. The flow targets (`synth`, `sta-top`,
 `pnr`, `gls`, `xcheck-gl`) also need the OpenROAD flow scripts in `FLOW_HOME`.
@@ -103,7 +104,7 @@ Working and covered by the tests of `make test`:
 
 ## Measured results
 
-The figures below come from the last run of `bash .ci/run` (a01a722).
+The performance figures below come from the run of `bash .ci/run` on a01a722.
 
 | Figure | Target | Measured | Command |
 | --- | --- | --- | --- |
@@ -116,14 +117,18 @@ The figures below come from the last run of `bash .ci/run` (a01a722).
 | Mean bags of 1 to 3 rows, dimension 128 | no target | 61.7 bags per 1,000 cycles | `make run-top-mean_short` |
 | Table bytes read for hot rows, cache off against cache on | at most a quarter with the cache on | 294,912 against 5,632 | `make run-top-cache_hot` |
 
+The checks come from a run of `bash .ci/run` on a clean clone of 820e529
+with an empty HOME, limited to four cores beside a layout, which passed in
+117 minutes. Later commits change documents and the gate-level script only.
+
 | Check | Target | Result | Command |
 | --- | --- | --- | --- |
-| Line coverage of rtl/units and rtl/common | 90% | 100.0% (1,638 points) | `make coverage` |
-| Branch coverage | 90% | 100.0% (1,254 points) | `make coverage` |
-| Cover points of the test plan | all hit | 29 of 29 | `make coverage` |
+| Line coverage of rtl/units and rtl/common | 90% | 100.0% (1,651 points) | `make coverage` |
+| Branch coverage | 90% | 100.0% (1,258 points) | `make coverage` |
+| Cover points of the test plan | all hit | 30 of 30 | `make coverage` |
 | Formal proofs | all pass | 18 tasks pass: 8 unbounded, 5 bounded at 8 to 12 cycles, 5 covers reached | `make formal` |
 | Mutants (deliberate test bugs on copies) | every one killed or proved equivalent, at most 2 waived | 107 run, 101 killed, 5 proved equivalent, 1 waived (M74) | `make mutants` |
-| Reset from all-X in Icarus Verilog | every reset flop and output known, one job exact | pass (2,088 reset flops) | `make xcheck` |
+| Reset from all-X in Icarus Verilog | every reset flop and output known, one job exact | pass (2,148 reset flops) | `make xcheck` |
 
 Outside CI, the synthesized emp_top (1,551,720 cells, the unit netlists of RTL
 531bb55) passes the same reset and job check from all-X in `make xcheck-gl`.
