@@ -332,8 +332,9 @@ NUM_CORES=6` for the rest. Detailed routing took 1 h 28 min at a peak of
 own testbench on the same seed, and both must pass and print the same lines.
 The standard cells are built from their Liberty functions and the RAM macros
 use the models in `syn/models`. The gate-level run has no delays and leaves
-out the bound checkers. The routed emp_rdq passes and matches the RTL run
-(`make gls GLS_TOP=emp_rdq`, seed 1), and so does the synthesized emp_wr
+out the bound checkers. The routed emp_rdq of the table passes and matches
+the RTL run (`make gls GLS_TOP=emp_rdq JOBS=4`, seed 1, RTL cc8177b), and so
+does the synthesized emp_wr
 (`make gls GLS_TOP=emp_wr GLS_NETLIST=<its 1_2_yosys.v>`, RTL c790e1d).
 With `GLS_CELLS=kit` the cells are the kit's own UDP models, with a 1 ps delay
 on each flop output, because Verilator 5.052 updates a sequential UDP with a
