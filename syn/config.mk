@@ -36,6 +36,16 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan
 # Core utilization counts the macros as well as the standard cells. At 40%
 # the largest units keep room for the hold buffers and the macro channels.
+# emp_cache stacks its tag and MSHR RAMs in columns at the core edge where
+# its several thousand per-slot configuration inputs enter. With a 2 um halo
+# those columns touch, the RAMs block M1 to M4, and the only horizontal layer
+# left over them is M6, which the power straps share, so global routing
+# overflowed there at 40%. It gets the platform's 10 um halo, which leaves
+# channels between the columns, and a larger core.
+ifeq ($(DESIGN_NAME),emp_cache)
+export CORE_UTILIZATION  ?= 30
+export MACRO_PLACE_HALO   = 10 10
+endif
 export CORE_UTILIZATION  ?= 40
 export CORE_ASPECT_RATIO  = 1
 export CORE_MARGIN        = 2
@@ -43,7 +53,7 @@ export PLACE_DENSITY     ?= 0.60
 
 # Macros in layout
 # The halo matches the keep-out of the platform's macro power grid.
-export MACRO_PLACE_HALO = 2 2
+export MACRO_PLACE_HALO ?= 2 2
 export GDS_ALLOW_EMPTY  = fake.*
 
 # Timing repair
