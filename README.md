@@ -140,21 +140,19 @@ variants shows its counterexample.
 ### Seeds
 
 CI runs every test on seed 1. `make regress` runs the top-level tests on
-other seeds. It was run once on the RTL and testbench of f0d6de6, with
-`TEST_JOBS=3 make regress JOBS=2` on a shared 8-core machine:
+other seeds. It was last run on the RTL and testbench of 4eaf3b2, with
+`TEST_JOBS=2 make regress JOBS=2` on a shared 8-core machine beside a layout:
 
 | Runs | Passed | Failed | Wall time | Command | Version |
 | ---: | ---: | ---: | ---: | --- | --- |
-| 360 | 359 | 1 | 84 min | `TEST_JOBS=3 make regress JOBS=2` | f0d6de6 |
+| 368 | 368 | 0 | 120 min | `TEST_JOBS=2 make regress JOBS=2` | 4eaf3b2 |
 
-Seeds 2 to 9 ran all 42 tests, and seeds 10 to 17 ran `stress_long_s1` to
-`stress_long_s3`. The one failure, `stress_long_s2` on seed 15, was the
-testbench's end wait, which gave every abort episode a fixed time although an
-episode first waits for its queue's ring to drain. Queue 7, in the domain with
-300 to 2,000 cycle table latency, was still completing jobs when the wait ran
-out. The wait now fails only after 200,000 cycles without progress, and that
-seed passes (`make run-top-stress_long_s2 SEED=15`, 767f132). The whole
-regression has not been run again since.
+Seeds 2 to 9 ran the 43 top-level tests of that testbench (all but
+`init_states`), and seeds 10 to 17 ran `stress_long_s1` to `stress_long_s3`.
+The wall time includes about 7 minutes to build the test binary. The tests
+added after 4eaf3b2 (`axi_reads`, `axi_writes`, `quota_caps`, `array_unused`,
+`freeze_abort`, `write_err` and `long_bags`) and the later version of `dims`
+were not part of this run.
 
 ## Synthesis
 
