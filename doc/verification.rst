@@ -663,12 +663,13 @@ output, so the X that Icarus hides in an RTL ``if`` shows here. To trace an X
 back to its register, ``build/xcheck-gl/flops.txt`` names the output net of
 every flop by its instance name, which carries the RTL register name.
 
-The last run, on the netlists of RTL 531bb55, passes. It has 1,551,720 cells
-of 68 types with 174,097 flops. Every control output is known from the first
-edge, the readies stay low through the ten cycles of reset, the completion
-interrupt comes at cycle 229 as in the RTL run, and the memory image equals
-the model's. The Icarus compile took 1 min 59 s at a peak of about 5 GB and the
-run 2 min 28 s at 1.4 GB. Both are capped at 8 GB of address space
+The last run, on the netlists of RTL cc8177b that the whole-block timing run
+used, passes. It has 1,552,535 cells of 69 types with 174,097 flops. Every
+control output is known from the first edge, the readies stay low through the
+ten cycles of reset, the completion interrupt comes at cycle 229 as in the RTL
+run, and the memory image equals the model's. The Icarus compile took 2 min
+36 s at a peak of about 5 GB and the run 2 min 54 s at 1.4 GB, on a machine
+shared with other jobs. Both are capped at 8 GB of address space
 (``XCHECK_MEMORY``), so that a run beside a layout fails instead of taking its
 memory.
 

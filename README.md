@@ -130,8 +130,9 @@ with an empty HOME, limited to four cores beside a layout, which passed in
 | Mutants (deliberate test bugs on copies) | every one killed or proved equivalent, at most 2 waived | 107 run, 101 killed, 5 proved equivalent, 1 waived (M74) | `make mutants` |
 | Reset from all-X in Icarus Verilog | every reset flop and output known, one job exact | pass (2,148 reset flops) | `make xcheck` |
 
-Outside CI, the synthesized emp_top (1,551,720 cells, the unit netlists of RTL
-531bb55) passes the same reset and job check from all-X in `make xcheck-gl`.
+Outside CI, the synthesized emp_top (1,552,535 cells, the unit netlists of the
+whole-block timing run of cc8177b) passes the same reset and job check from
+all-X in `make xcheck-gl`.
 
 The cache line protocol models (`make model`) pass with 92,260 states for the
 message model and 4,768 for the pipeline model, and each of their seven rule
@@ -240,36 +241,40 @@ Every path between two units is therefore timed from the flop that launches
 it to the flop that captures it, and the 750 ps budgets of
 `syn/constraints.sdc` apply to the ports of emp_top only. A unit is
 synthesized again only when its RTL is newer than its netlist. The timing run
-itself takes about 8 minutes and 6 GB. As in the unit runs, only data pins are
-timed and there is no wire load.
+itself needs about 6 GB of memory, and the run below took 17 minutes on two
+threads on a machine shared with other jobs. As in the unit runs, only data
+pins are timed and there is no wire load.
 
 | Figure | Result |
 | --- | ---: |
-| Standard cells | 1,551,720 |
+| Standard cells | 1,552,535 |
 | RAM macros | 359 |
 | Flops | 174,097 |
-| WNS | +294.4 ps |
+| WNS | +300.1 ps |
 | TNS | 0.0 ps |
 | Failing endpoints | 0 |
 
-The figures come from `make sta-top NUM_CORES=4` on the RTL of 67d0530 (the
-unit netlists of the table above). OpenSTA's setup check finds no unclocked
-flop, no loop and no unconstrained endpoint. The ten worst paths all lie
-inside emp_idx, from the walk pointer of queue 7 to the in-use flags of the
-fetch stage:
+The figures come from `make sta-top NUM_CORES=2` on the RTL of cc8177b. The
+netlists of emp_idx, emp_rob, emp_deq and the top's glue were synthesized from
+cc8177b, and those of the other eight units from 531bb55, whose files for
+those units are the same. The cells, macros and flops of every unit equal its
+row in the table above. OpenSTA's setup check finds no unclocked flop, no loop
+and no unconstrained endpoint. The ten worst paths all lie inside emp_idx.
+Nine run from the walk pointer of queue 11 to the in-use flags of the fetch
+stage, and the tenth is a short path within emp_idx_fill:
 
 | Slack (ps) | Levels | Starts in | Ends in | Startpoint | Endpoint |
 | ---: | ---: | --- | --- | --- | --- |
-| +294.4 | 32 | emp_idx | emp_idx | `u_idx/g_queue[7].u_walk/walk_ptr[0]` | `u_idx/u_fetch/in_use_all[124]` |
-| +305.3 | 33 | emp_idx | emp_idx | `u_idx/g_queue[7].u_walk/walk_ptr[0]` | `u_idx/u_fetch/in_use_all[9]` |
-| +305.4 | 34 | emp_idx | emp_idx | `u_idx/g_queue[7].u_walk/walk_ptr[0]` | `u_idx/u_fetch/in_use_all[129]` |
-| +305.9 | 33 | emp_idx | emp_idx | `u_idx/g_queue[7].u_walk/walk_ptr[0]` | `u_idx/u_fetch/in_use_all[19]` |
-| +312.1 | 33 | emp_idx | emp_idx | `u_idx/g_queue[7].u_walk/walk_ptr[0]` | `u_idx/u_fetch/in_use_all[49]` |
-| +312.9 | 33 | emp_idx | emp_idx | `u_idx/g_queue[7].u_walk/walk_ptr[0]` | `u_idx/u_fetch/in_use_all[24]` |
-| +314.6 | 33 | emp_idx | emp_idx | `u_idx/g_queue[7].u_walk/walk_ptr[0]` | `u_idx/u_fetch/in_use_all[59]` |
-| +314.6 | 33 | emp_idx | emp_idx | `u_idx/g_queue[7].u_walk/walk_ptr[0]` | `u_idx/u_fetch/in_use_all[44]` |
-| +315.4 | 33 | emp_idx | emp_idx | `u_idx/g_queue[7].u_walk/walk_ptr[0]` | `u_idx/u_fetch/in_use_all[14]` |
-| +318.0 | 33 | emp_idx | emp_idx | `u_idx/g_queue[7].u_walk/walk_ptr[0]` | `u_idx/u_fetch/in_use_all[144]` |
+| +300.1 | 29 | emp_idx | emp_idx | `u_idx/g_queue[11].u_walk/walk_ptr[0]` | `u_idx/u_fetch/in_use_all[124]` |
+| +311.0 | 30 | emp_idx | emp_idx | `u_idx/g_queue[11].u_walk/walk_ptr[0]` | `u_idx/u_fetch/in_use_all[9]` |
+| +311.1 | 31 | emp_idx | emp_idx | `u_idx/g_queue[11].u_walk/walk_ptr[0]` | `u_idx/u_fetch/in_use_all[129]` |
+| +311.6 | 30 | emp_idx | emp_idx | `u_idx/g_queue[11].u_walk/walk_ptr[0]` | `u_idx/u_fetch/in_use_all[19]` |
+| +317.8 | 30 | emp_idx | emp_idx | `u_idx/g_queue[11].u_walk/walk_ptr[0]` | `u_idx/u_fetch/in_use_all[49]` |
+| +318.5 | 30 | emp_idx | emp_idx | `u_idx/g_queue[11].u_walk/walk_ptr[0]` | `u_idx/u_fetch/in_use_all[24]` |
+| +320.2 | 30 | emp_idx | emp_idx | `u_idx/g_queue[11].u_walk/walk_ptr[0]` | `u_idx/u_fetch/in_use_all[59]` |
+| +320.3 | 30 | emp_idx | emp_idx | `u_idx/g_queue[11].u_walk/walk_ptr[0]` | `u_idx/u_fetch/in_use_all[44]` |
+| +321.1 | 30 | emp_idx | emp_idx | `u_idx/g_queue[11].u_walk/walk_ptr[0]` | `u_idx/u_fetch/in_use_all[14]` |
+| +322.0 | 6 | emp_idx | emp_idx | `u_idx/u_fill/s2_err` | `u_idx/u_fill/g_buf[0].u_off/head_data[4]` |
 
 The handshakes between units that the unit runs could not time all meet the
 clock with room:
@@ -278,17 +283,17 @@ clock with room:
 | --- | ---: | ---: | --- | --- |
 | `axi_arready` into emp_rdq | +1,391.3 | 7 | `axi_arready` | `u_rdq/axi_araddr[29]` |
 | `rdq_ctl_ready` into emp_sched | +1,843.8 | 14 | `u_rdq/next_valid` | `u_sched/g_deficit[7].deficit_q[10]` |
-| `rdq_burst_ready` into emp_rob | +1,959.4 | 11 | `u_rdq/next_valid` | `u_rob/u_alloc.burst_laddr[29]` |
-| `deq_line_ready` into emp_rob | +1,886.2 | 12 | `u_deq/skid_valid` | `u_rob/u_release.u_outq.mem[3][239]` |
+| `rdq_burst_ready` into emp_rob | +1,938.5 | 11 | `u_rdq/next_valid` | `u_rob/u_alloc.burst_laddr[16]` |
+| `deq_line_ready` into emp_rob | +1,678.7 | 16 | `u_deq/skid_valid` | `u_rob/u_release.u_outq.mem[3][239]` |
 | `sched_row_pop` into emp_idx | +1,223.4 | 29 | `u_sched/u_tag_acct.pool_base[3]` | `u_idx/u_out/g_rowq[4].pop_late` |
-| `cache_lookup_ready` through emp_rob into emp_sched | +1,491.1 | 24 | `u_cache/u_sweep.state[1]` | `u_sched/g_deficit[7].deficit_q[10]` |
+| `cache_lookup_ready` through emp_rob into emp_sched | +1,466.6 | 24 | `u_cache/u_sweep.state[1]` | `u_sched/g_deficit[7].deficit_q[10]` |
 | Refusal rules to `apb_pslverr` (from emp_abort) | +1,081.0 | 19 | `u_abort/abort_q_stop[5]` | `apb_pslverr` |
 | Refusal rules to `apb_pslverr` (from emp_dfetch) | +974.8 | 19 | `u_dfetch/ds_busy[20]` | `apb_pslverr` |
 | `apb_pready` | +878.5 | 4 | `apb_penable` | `apb_pready` |
 
-The tightest path between two units runs from emp_sched's control-read
-holding FIFO (`u_ctl.accept_en`) into the stream state of emp_idx_fill, at
-+816.9 ps over 41 levels.
+The tightest path between two units in the same run goes from emp_sched's
+control-read holding FIFO (`u_ctl.accept_en`) into the stream state of
+emp_idx_fill, at +816.9 ps over 41 levels.
 
 The first run (RTL f0d6de6) failed at one endpoint, `apb_pready`, by
 61,216.4 ps. PREADY was gated by the synchronized reset, which before
@@ -383,9 +388,7 @@ it is laid out.
   finished when this README was written.
 - The whole emp_top is timed only before placement, as unit netlists joined
   by the top's own logic (`make sta-top`), with setup checked at WC and no
-  wire load. Its last run is of 67d0530, before the resets that cc8177b added
-  to emp_idx, emp_rob and emp_deq. A run on cc8177b was started and stopped
-  for memory beside the emp_rdq route.
+  wire load.
 - Domains whose slots share cached table memory also share its fill latency:
   a request that merges into another domain's fill waits for that fill (review
   finding DR-21). A cache write waits while R beats are written into the same
