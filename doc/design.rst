@@ -594,10 +594,11 @@ The stride count ``mplier`` of the emp_cache_sweep multiplier is the one
 exception: it is loaded by ``start`` and read only in the multiply state, so
 it keeps no reset. The flops in the table
 below have no reset. None of them is used before it has been written, so no
-behaviour depends on its value at power-up. ``make xcheck`` prints how many
-flop bits under ``rtl/`` have no reset (111,334 in the last run, RAM arrays
-not counted). When that number grows, the new flops should fit one of these
-rows or get a reset.
+behaviour depends on its value at power-up. ``dv/xcheck/unreset.txt`` lists
+them by module and register name in these groups, and ``make xcheck`` fails
+when a register or array under ``rtl/`` has no reset and is not on that list,
+or when a listed one has a reset or is gone. A new register without reset
+must fit one of these rows and join the list, or get a reset.
 
 .. list-table::
    :header-rows: 1

@@ -552,6 +552,26 @@ memory. At build time Yosys lists every flop with an asynchronous reset (the
 last ``make xcheck``), and each becomes a hierarchical check in the
 testbench.
 
+Before the simulation, the registers without reset are compared with the list
+of those meant to have none, ``dv/xcheck/unreset.txt``. Yosys reads the RTL
+unflattened, and every ``$dff`` cell under ``rtl/`` (a flop with no reset) and
+every array that stays a memory gives its module and register name. Array and
+generate indices are left out and parameter sets of one module are merged, so
+a change of width or count leaves the list as it is. The list holds 456
+registers and 7 arrays in 33 modules, in the groups of the design document,
+section "Reset", each with its reason in a few words. One more group holds the
+loop variable ``step`` of emp_red, which Yosys keeps as a flop because its
+always block carries a keep attribute, although it holds no state.
+``make xcheck`` fails when:
+
+* a register or array without reset is not on the list, for example
+  ``idx_first`` of emp_sched_ctl with its reset dropped (mutant M119)
+* a listed one has gained a reset or is gone
+* a line of the list is malformed or a register is listed twice
+* Yosys finds a flop type other than ``$dff``, ``$adff`` and ``$aldff``, finds
+  no register without reset at all, or gives a name that is not a plain
+  module and register name.
+
 The testbench holds ``rst_n`` low for eight cycles with the clock running. The
 first APB access, a read of ID, is started while ``rst_n`` is low and has to
 wait until the synchronizer lets the units out, two edges after ``rst_n``
@@ -603,14 +623,15 @@ valid is low, because the queues behind them hold no reset.
 
 The check does not cover these:
 
-* A flop whose reset is missing altogether. It is no longer a reset flop, so
-  the check finds it only when its X reaches a reset flop or a port during the
-  run. For example, dropping the reset of ``ar_skid_valid`` in emp_rdq makes
-  ``axi_arvalid`` X on the third edge after reset and fails, but dropping the
-  reset of ``idx_first`` in emp_sched_ctl passes, because the first grant sets
-  it before the two request sources ever compete. The run therefore also
-  prints the number of flop bits without reset, and the design document,
-  section "Reset", gives the reason for each group of them.
+* A register on the list that is read before it is written. Its X is seen
+  only when it reaches a reset flop or a port during the run. The list is
+  compared by name, so bits of a listed register that lose their reset, in any
+  instance or array word, also pass. For example, with the reset of
+  ``idx_first`` in emp_sched_ctl dropped the simulation passes, because the
+  first grant sets it before the two request sources ever compete, and only
+  the list catches it. With the reset of ``ar_skid_valid`` in emp_rdq dropped,
+  ``axi_arvalid`` is X on the third edge after reset and the simulation fails
+  as well.
 * X hidden by Icarus itself. An ``if`` on X takes the else branch and a
   ``case`` on X matches nothing, so an X in a condition can vanish where a
   gate would pass it on.
@@ -694,7 +715,7 @@ state run there too, at full size, apart from the pairwise check that no two tag
 share an ID and place and the fill order of the proof's own memory model.
 
 ``make mutants`` applies each one-line fault of ``dv/mutants/table.tsv`` to a
-copy of the tree and runs the unit test named in its row. Every RTL file with
+copy of the tree and runs the test named in its row. Every RTL file with
 logic under ``rtl/units`` and ``rtl/common`` has at least two rows, and a
 little over half of the rows are in control logic. ``dv/mutants/draw.sh``
 draws the lines with shuf and picks every fault from a fixed list of
@@ -710,7 +731,10 @@ by ``dv/mutants/prove.sh``) or be one of at most two waivers with a reason
 Rows run in parallel, one per job slot (``JOBS``), and each row builds its own
 copy of its unit testbench. Nearly all of a row's time is that build, so a row
 costs about as much as the build of its testbench. We keep every row on a unit
-test for that reason, so that a row builds only its own unit.
+test for that reason, so that a row builds only its own unit. The one
+exception is M119, which runs ``make xcheck``. Its kill must come from a check
+of that target (a line starting ``xcheck: FAILED``), and any other failure of
+the target counts as a row that does not build.
 
 Every row was run on one revision of the RTL in five batches of ``bash
 dv/mutants/run.sh`` (the row runs of ``make mutants``), at three jobs on a
@@ -954,6 +978,10 @@ emp_sched_cand, emp_sched_ctl and emp_i8f32_mul. A file with one row drew one
 more. The table then holds 107 live rows, 59 of them in control logic, which is
 about one row per 115 non-blank, non-comment lines of RTL. The two-row floor
 per file is what sets that density.
+
+M119 was not drawn. It was written for the list of registers without reset of
+``make xcheck`` and drops the reset of ``idx_first`` in emp_sched_ctl, which
+the simulation alone does not catch (see "X-start check").
 
 M48 and M49 (emp_rst_sync) first ran against the top-level test bf16_sum. The
 FIFO unit test now also checks the reset synchronizer, which must assert with

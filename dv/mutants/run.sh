@@ -19,7 +19,7 @@ run_one() {
   local id=$1 file=$2 line=$3 test=$4 old=$5 new=$6
   local dir="$out/$id"
   rm -rf "$dir"; mkdir -p "$dir"
-  cp -r rtl dv syn Makefile "$dir"/
+  cp -r rtl dv syn sw Makefile "$dir"/
   local current
   current=$(sed -n "${line}p" "$dir/$file")
   if [ "$current" != "$old" ]; then
@@ -33,20 +33,26 @@ text[line - 1] = new
 open(path, 'w').write('\n'.join(text))
 PY
 
-  # Unit tests have a binary each, top-level tests share the top binary
+  # Unit tests have a binary each, top-level tests share the top binary, and
+  # make xcheck builds and runs in one step
   local target
   case $test in
     unit-*) target=build/unit/${test#unit-}/Vtb ;;
     top-*) target=build/top/Vtb_top ;;
+    xcheck) target= ;;
     *) echo "$id NOBUILD"; return ;;
   esac
   local start=$SECONDS
   mkdir -p "$dir/build/unit"
-  if ! (cd "$dir" && make -s BUILD=build "$target" JOBS=1 >build.log 2>&1); then
+  if [ -n "$target" ] && ! (cd "$dir" && make -s BUILD=build "$target" JOBS=1 >build.log 2>&1); then
     times >"$dir/times.txt"
     echo "$id NOBUILD $((SECONDS - start)) $(cpu_seconds "$dir/times.txt")"; return
   fi
-  (cd "$dir" && timeout 600 make -s BUILD=build RUN_ONLY=1 "run-$test" >run.log 2>&1)
+  if [ -n "$target" ]; then
+    (cd "$dir" && timeout 600 make -s BUILD=build RUN_ONLY=1 "run-$test" >run.log 2>&1)
+  else
+    (cd "$dir" && timeout 600 make -s BUILD=build xcheck >run.log 2>&1)
+  fi
   local status=$?
   times >"$dir/times.txt"
   local took="$((SECONDS - start)) $(cpu_seconds "$dir/times.txt")"
@@ -54,6 +60,9 @@ PY
     echo "$id TIMEOUT $took"
   elif [ "$status" -eq 0 ] && grep -q '^TEST PASSED' "$dir/run.log"; then
     echo "$id SURVIVED $took"
+  elif [ -z "$target" ] && ! grep -q '^xcheck: FAILED' "$dir/run.log"; then
+    # A build or tool error of make xcheck is no kill
+    echo "$id NOBUILD $took"
   else
     echo "$id KILLED $took"
   fi

@@ -28,23 +28,66 @@ gcc -O2 -std=c11 -ffp-contract=off -fno-fast-math -Wall -Isw -o "$out/xcheck_job
 if [ ${#netlists[@]} -eq 0 ]; then
   rtl=$(grep -v '^+' rtl/emp_top.f | tr '\n' ' ')
 
-  # Every flop with an asynchronous reset, by hierarchical name. The built-in
-  # Verilog frontend splits a reset array into registers named as Icarus names
-  # its words, and opt_clean gives each flop output a public name. Yosys runs
-  # on one thread, because the threaded opt_clean of the flattened top is not
-  # repeatable (see make elab).
-  rm -f "$out/reset_flops.txt"
+  # Registers and arrays of rtl/ without reset, by module, before flattening,
+  # then every flop with an asynchronous reset, by hierarchical name. The
+  # built-in Verilog frontend splits a reset array into registers named as
+  # Icarus names its words. opt_clean gives each flop output a public name and
+  # drops the flops that proc makes for loop variables and for function and
+  # memory write temporaries. proc runs with -norom, because a case table turned
+  # into a ROM would be listed as an array. Yosys runs on one thread, because
+  # the threaded opt_clean of the flattened top is not repeatable (see make
+  # elab).
+  rm -f "$out/reset_flops.txt" "$out/unreset_regs.txt" "$out/unreset_arrays.txt"
   TMPDIR=/tmp YOSYS_MAX_THREADS=1 yosys -q -l "$out/yosys.log" -p "
     read_verilog -DEMP_ASAP7_MACROS -Irtl/include $rtl $models
     hierarchy -check -top emp_top
-    proc
+    proc -norom
+    opt_clean
+    select -assert-none t:\$*ff* t:\$paramod* t:\$dff t:\$adff t:\$aldff %u %u %u %d
+    select t:\$dff a:src=rtl/* %i
+    tee -q -o $out/unreset_regs.txt select -list % %x:+[Q] % %d
+    select -clear
+    tee -q -o $out/unreset_arrays.txt select -list m:* a:src=rtl/* %i
     flatten
     opt_clean
     select t:\$adff t:\$aldff %u
     tee -q -o $out/reset_flops.txt select -list % %x:+[Q] % %d
-    select -clear
-    tee -q -o $out/unreset_stat.txt stat -width t:\$dff a:src=rtl/* %i" >"$out/yosys.out" 2>&1 ||
+    select -clear" >"$out/yosys.out" 2>&1 ||
     { tail -n 20 "$out/yosys.out"; exit 1; }
+
+  # Registers without reset against the list of those meant to have none, by
+  # module and register name without indices
+  sed -E -e 's/^\$paramod\$[0-9a-f]+\\//' -e 's/^\$paramod\\([A-Za-z_][A-Za-z0-9_]*)\\[^/]*\//\1\//' \
+    -e 's/\[[0-9]+\]//g' "$out/unreset_regs.txt" "$out/unreset_arrays.txt" | LC_ALL=C sort -u >"$out/unreset.found"
+  name='[A-Za-z_][A-Za-z0-9_]*'
+  if grep -v -E "^$name/$name(\.$name)*\$" "$out/unreset.found"; then
+    echo "xcheck: unexpected name in the list of registers without reset"; exit 1
+  fi
+  grep -q . "$out/unreset.found" || { echo "xcheck: no registers without reset found"; exit 1; }
+  tr '/' ' ' <"$out/unreset.found" | LC_ALL=C sort >"$out/unreset.found.pairs"
+  awk -v name="^$name(\\\\.$name)*\$" '
+    /^#/ || /^[ \t]*$/ { next }
+    /^\[[a-z]+\] [^ ]/ { group = 1; next }
+    {
+      if (!group || NF < 2 || $1 !~ name) { bad = 1; print "xcheck: bad line " NR " of the unreset list" >"/dev/stderr"; next }
+      for (i = 2; i <= NF; i++) {
+        if ($i !~ name) { bad = 1; print "xcheck: bad name " $i " in the unreset list" >"/dev/stderr" }
+        print $1, $i
+      }
+    }
+    END { exit bad }' dv/xcheck/unreset.txt | LC_ALL=C sort >"$out/unreset.listed" || exit 1
+  if uniq -d "$out/unreset.listed" | grep .; then
+    echo "xcheck: listed twice in the unreset list"; exit 1
+  fi
+  unlisted=$(LC_ALL=C comm -23 "$out/unreset.found.pairs" "$out/unreset.listed")
+  stale=$(LC_ALL=C comm -13 "$out/unreset.found.pairs" "$out/unreset.listed")
+  if [ -n "$unlisted" ] || [ -n "$stale" ]; then
+    [ -z "$unlisted" ] || printf 'xcheck: no reset, not in dv/xcheck/unreset.txt: %s\n' $(echo "$unlisted" | tr ' ' '.')
+    [ -z "$stale" ] || printf 'xcheck: in dv/xcheck/unreset.txt, but reset or gone: %s\n' $(echo "$stale" | tr ' ' '.')
+    echo "xcheck: FAILED, registers without reset differ from the list"
+    exit 1
+  fi
+  echo "xcheck: $(wc -l <"$out/unreset.listed") registers and arrays without reset, all on the list"
 
   # A flop kept apart by a keep attribute is listed under its frontend name. A
   # lookahead copy stands for its register, and a bit-select position copy for
@@ -58,12 +101,6 @@ if [ ${#netlists[@]} -eq 0 ]; then
   fi
   sed 's|^emp_top/\(.*\)$|            check_flop("\1", ^dut.\1);|' "$out/reset_flops.list" >"$out/reset_flops.vh"
   echo "xcheck: $count reset flops"
-
-  # Flop bits of rtl/ without any reset, for comparison with the list in the
-  # design document. RAM arrays are not counted. Information only.
-  unreset=$(awk '$2 ~ /^\$dff_[0-9]+$/ { sub(/^\$dff_/, "", $2); bits += $1 * $2 } END { print bits + 0 }' \
-    "$out/unreset_stat.txt")
-  echo "xcheck: $unreset flop bits without reset"
 
   iverilog -g2005 -DEMP_ASAP7_MACROS -Irtl/include -I"$out" -s tb_xcheck -o "$out/tb_xcheck.vvp" \
     $rtl $models dv/xcheck/tb_xcheck.v

@@ -46,7 +46,7 @@ the register map for software is `sw/emp_regs.h`.
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the shipped build, and `verible-verilog-format --verify` on every RTL file under `rtl/verible.flags` |
 | `make elab` | Yosys elaboration; fails on a latch, loop, undriven or multiply driven net |
-| `make xcheck` | emp_top in Icarus Verilog from an all-X start: reset flops and outputs known, readies low in reset, then one BF16 sum job against the reference model |
+| `make xcheck` | Registers and arrays without reset exactly those listed in `dv/xcheck/unreset.txt`, then emp_top in Icarus Verilog from an all-X start: reset flops and outputs known, readies low in reset, then one BF16 sum job against the reference model |
 | `make test` | Every self-checking unit, top-level and Python test |
 | `make formal` | SymbiYosys proofs of ownership, ordering, quota limits, abort progress and the row cache |
 | `make mutants` | Applies each planted fault of `dv/mutants/table.tsv` to a copy, runs its test, and proves the survivors equivalent |
@@ -119,7 +119,10 @@ The performance figures below come from the run of `bash .ci/run` on a01a722.
 
 The checks come from a run of `bash .ci/run` on a clean clone of 820e529
 with an empty HOME, limited to four cores beside a layout, which passed in
-117 minutes. Later commits change documents and the gate-level script only.
+117 minutes. Later commits change documents and the gate-level script. They
+also add the list of registers without reset to `make xcheck` and its mutant
+M119, which were run on their own (xcheck passes, M119 is killed) and are not
+in the mutant count below.
 
 | Check | Target | Result | Command |
 | --- | --- | --- | --- |
@@ -128,7 +131,7 @@ with an empty HOME, limited to four cores beside a layout, which passed in
 | Cover points of the test plan | all hit | 30 of 30 | `make coverage` |
 | Formal proofs | all pass | 18 tasks pass: 8 unbounded, 5 bounded at 8 to 12 cycles, 5 covers reached | `make formal` |
 | Mutants (deliberate test bugs on copies) | every one killed or proved equivalent, at most 2 waived | 107 run, 101 killed, 5 proved equivalent, 1 waived (M74) | `make mutants` |
-| Reset from all-X in Icarus Verilog | every reset flop and output known, one job exact | pass (2,148 reset flops) | `make xcheck` |
+| Reset from all-X in Icarus Verilog | registers and arrays without reset exactly as listed, every reset flop and output known, one job exact | pass (463 registers and arrays without reset, 2,148 reset flops) | `make xcheck` |
 
 Outside CI, the synthesized emp_top (1,551,720 cells, the unit netlists of RTL
 531bb55) passes the same reset and job check from all-X in `make xcheck-gl`.
@@ -409,13 +412,14 @@ it is laid out.
   on an argument from the RTL, without a proof. The equivalence proofs of M50
   and M52 (pad bits of the macro-mapped RAM wrappers) hold for the 130-bit by
   32-word tile only.
-- `make xcheck` finds a flop with no reset at all only when its X reaches a
-  reset flop or a port during its one job, and Icarus takes the else branch of
-  an `if` on X, so some X that a netlist would show can vanish. The netlist
-  run of `make xcheck-gl` has the same one job. Dropping the reset of
-  `idx_first` in emp_sched_ctl, for example, is caught by neither. The RTL run
-  prints how many flop bits have no reset, and the design document (Reset)
-  gives the reason for each group of them.
+- `make xcheck` compares the registers and arrays without reset with its list
+  by module and register name only. Bits of a listed register that lose their
+  reset, in any instance or array word, pass. That a listed register is never
+  read before it is written is argued in the design document (Reset) and not
+  checked. An X from such a register is seen only if it reaches a reset flop or
+  a port during the one job, in the RTL run and in the netlist run of
+  `make xcheck-gl` alike, and Icarus takes the else branch of an `if` on X, so
+  some X that a netlist would show can vanish in the RTL run.
 - In the long random tests, the domain with 300 to 2,000 cycle table latency
   reads far less than its maximums over the mean latency (0.083 beats a cycle
   on seed 1 and 0.040 on seed 15 while the rounds run). In-order release and
