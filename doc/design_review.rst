@@ -294,8 +294,8 @@ the design answers it and which test or run covers it. Tests are named as
      - low
      - The design document now states that formats other than INT8, and zero
        rows, add -0, as emp_deq does.
-     - ``top-negzero`` for FP32 and BF16 max bags of -0 rows. None yet for
-       FP16.
+     - ``top-negzero`` for FP32 and BF16 max bags of -0 rows, ``top-dims``
+       for such bags in all four formats.
    * - DR-31
      - None of the three timing changes has been timed. The synthesis rows of
        emp_rdq and emp_deq (32518d4) and of emp_idx (9062021) predate them.

@@ -55,7 +55,22 @@ the model.
    * - ``multi``
      - Seven queues in four domains with random jobs and ring wrap.
    * - ``dims``
-     - Dimensions 8 and 512 in every format and mode.
+     - Dimensions 8 and 512 in every format, each run in every mode with FP32
+       and BF16 outputs. There is one job for each of the 64 combinations, in
+       random order over two queues per domain, with bags of up to nine rows.
+       Rows hold edge values of their format: signed zeros, the smallest and
+       largest subnormals, the smallest normal and largest finite values,
+       infinities, quiet and signaling NaNs, and FP32 values halfway between
+       two BF16 values (one of them rounds to infinity). INT8 rows hold -128,
+       127, 0, -1 and 1 under scale and bias pairs that give -0, subnormals,
+       overflow, infinities and NaN, and under one pair that a fused
+       multiply-add would round differently. Weights include both zeros,
+       negative values, subnormals, the largest finite value, infinities and
+       NaN. Every job starts with a bag of four -0 rows and a bag that sums to
+       the negative smallest subnormal (a mean of three gives -0), and every
+       mean and max job has an empty bag. The test fails unless every job
+       completes with OK and the outputs of each format hold -0, NaN,
+       infinite and subnormal elements.
    * - ``empty_one``
      - Empty bags, bags of one, offsets not starting at zero, a job with no
        indices.

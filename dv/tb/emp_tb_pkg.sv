@@ -1652,36 +1652,256 @@ package emp_tb_pkg;
       check_all();
     endtask
 
-    // Dimensions 8 and 512 in every format and mode
+    // Edge values of the dims test
+
+    // FP32, FP16 and BF16 elements as stored. The first EDGE_FINITE are finite.
+    localparam int unsigned EDGE_COUNT = 20;
+    localparam int unsigned EDGE_FINITE = 15;
+
+    function logic [31:0] edge_value(input int unsigned fmt, input int unsigned k);
+      logic [31:0] fp32 [EDGE_COUNT];
+      logic [15:0] fp16 [EDGE_COUNT];
+      logic [15:0] bf16 [EDGE_COUNT];
+      // The four FP32 values after -max lie halfway between two BF16 values, so a BF16 output
+      // takes the even one. 0x7F7F8000 rounds up to infinity.
+      fp32 = '{32'h0000_0000, 32'h8000_0000, 32'h0000_0001, 32'h8000_0001, 32'h807F_FFFF,
+               32'h0080_0000, 32'h3F80_0000, 32'hBF80_0000, 32'h3380_0000, 32'h7F7F_FFFF,
+               32'hFF7F_FFFF, 32'h3F80_8000, 32'hBF81_8000, 32'h007F_8000, 32'h7F7F_8000,
+               32'h7F80_0000, 32'hFF80_0000, 32'h7FC0_0000, 32'h7F80_0001, 32'hFFA0_0001};
+      fp16 = '{16'h0000, 16'h8000, 16'h0001, 16'h8001, 16'h83FF, 16'h0400, 16'h3C00, 16'hBC00, 16'h03FF,
+               16'h7BFF, 16'hFBFF, 16'h0200, 16'h3C01, 16'hB555, 16'h7800,
+               16'h7C00, 16'hFC00, 16'h7E00, 16'h7C01, 16'hFE01};
+      bf16 = '{16'h0000, 16'h8000, 16'h0001, 16'h8001, 16'h807F, 16'h0080, 16'h3F80, 16'hBF80, 16'h3380,
+               16'h7F7F, 16'hFF7F, 16'h007F, 16'h3F81, 16'h0040, 16'hC2F7,
+               16'h7F80, 16'hFF80, 16'h7FC0, 16'h7F81, 16'hFFC1};
+      case (fmt)
+        FMT_FP32: return fp32[k];
+        FMT_FP16: return {16'd0, fp16[k]};
+        default:  return {16'd0, bf16[k]};
+      endcase
+    endfunction
+
+    // INT8 scale and bias. Pairs 0 to 9 give finite elements, and 10 to 15 overflow or carry an
+    // infinity or a NaN. Pair 7 (0.1, 1.1) tells a fused multiply-add from two roundings.
+    function void int8_pair(input int unsigned k, output logic [31:0] scale, output logic [31:0] bias);
+      logic [31:0] scales [16];
+      logic [31:0] biases [16];
+      scales = '{32'h3F80_0000, 32'hBF80_0000, 32'h3F80_0000, 32'h0000_0000, 32'h8000_0000, 32'h0000_0001,
+                 32'h0040_0000, 32'h3DCC_CCCD, 32'h2F80_0000, 32'h0000_0000, 32'h7F7F_FFFF, 32'h7F00_0000,
+                 32'h7F80_0000, 32'h7FC0_0000, 32'h3F80_0000, 32'h3F80_0000};
+      biases = '{32'h0000_0000, 32'h8000_0000, 32'h8000_0000, 32'h8000_0000, 32'h0000_0000, 32'h0000_0000,
+                 32'h8000_0001, 32'h3F8C_CCCD, 32'h3F80_0000, 32'h0000_0000, 32'h0000_0000, 32'hFF80_0000,
+                 32'h0000_0000, 32'h0000_0000, 32'h7F80_0000, 32'h7F80_0001};
+      scale = scales[k];
+      bias = biases[k];
+      if (k == 9) begin
+        scale = {1'($urandom), 8'(urange(115, 125)), 23'($urandom)};
+        bias = {1'($urandom), 8'(urange(110, 125)), 23'($urandom)};
+      end
+    endfunction
+
+    // Finite edge weights half the time, an infinity or a NaN one time in 30
+    function logic [31:0] edge_weight();
+      logic [31:0] finite [11];
+      logic [31:0] special [4];
+      int unsigned r;
+      finite = '{32'h0000_0000, 32'h8000_0000, 32'h3F80_0000, 32'hBF80_0000, 32'hC020_0000, 32'h0000_0001,
+                 32'h807F_FFFF, 32'h7F7F_FFFF, 32'h3DCC_CCCD, 32'h0080_0000, 32'hF180_0000};
+      special = '{32'h7F80_0000, 32'hFF80_0000, 32'h7FC0_0000, 32'h7F80_0001};
+      r = urand(30);
+      if (r == 0) return special[urand(4)];
+      if (r < 15) return finite[urand(11)];
+      return rand_fp32(1'b0);
+    endfunction
+
+    // Rows 0 to 15 hold finite edge values, 16 to 23 any edge value, 24 to 26 one value each
+    // (-0, +0 and the negative smallest subnormal) and the rest random values
+    localparam int unsigned DIMS_ROWS = 40;
+    localparam int unsigned DIMS_SPECIAL_ROW = 16;
+    localparam int unsigned DIMS_NEG_ZERO_ROW = 24;
+    localparam int unsigned DIMS_POS_ZERO_ROW = 25;
+    localparam int unsigned DIMS_NEG_TINY_ROW = 26;
+    localparam int unsigned DIMS_RANDOM_ROW = 27;
+
+    task dims_edge_rows(input int d, input int s);
+      byte unsigned data[$];
+      byte unsigned q_edges [5];
+      logic [31:0] scale;
+      logic [31:0] bias;
+      logic [31:0] v;
+      int unsigned k;
+      int unsigned fmt;
+      int unsigned dim;
+      fmt = slots[d][s].fmt;
+      dim = slots[d][s].dim;
+      for (int unsigned r = 0; r < DIMS_RANDOM_ROW; r++) begin
+        data.delete();
+        if (fmt == FMT_INT8) begin
+          q_edges = '{8'h80, 8'h7F, 8'h00, 8'hFF, 8'h01};
+          for (int unsigned e = 0; e < dim; e++) begin
+            case (r)
+              DIMS_NEG_ZERO_ROW, DIMS_POS_ZERO_ROW: data.push_back(8'h00);
+              DIMS_NEG_TINY_ROW: data.push_back(8'hFF);
+              default: data.push_back(urand(4) == 0 ? 8'($urandom) : q_edges[urand(5)]);
+            endcase
+          end
+          case (r)
+            DIMS_NEG_ZERO_ROW: int8_pair(1, scale, bias);
+            DIMS_POS_ZERO_ROW: int8_pair(2, scale, bias);
+            DIMS_NEG_TINY_ROW: int8_pair(5, scale, bias);
+            default: int8_pair(r < DIMS_SPECIAL_ROW ? r % 10 : 10 + r % 6, scale, bias);
+          endcase
+          push32(data, scale);
+          push32(data, bias);
+        end else begin
+          for (int unsigned e = 0; e < dim; e++) begin
+            case (r)
+              DIMS_NEG_ZERO_ROW: v = edge_value(fmt, 1);
+              DIMS_POS_ZERO_ROW: v = edge_value(fmt, 0);
+              DIMS_NEG_TINY_ROW: v = edge_value(fmt, 3);
+              default: begin
+                k = urand(r < DIMS_SPECIAL_ROW ? EDGE_FINITE : EDGE_COUNT);
+                v = edge_value(fmt, urand(4) == 0 ? urand(2) : k);
+              end
+            endcase
+            if (fmt == FMT_FP32) push32(data, v);
+            else begin
+              data.push_back(v[7:0]);
+              data.push_back(v[15:8]);
+            end
+          end
+        end
+        write_row(d, s, r, data);
+      end
+    endtask
+
+    // Bag 0 is four -0 rows, and bag 1 sums to the negative smallest subnormal, which a mean of
+    // three rounds to -0. The other bags mix the rows at random, and one of them is empty when
+    // asked.
+    function void dims_bags(input int unsigned num_bags, input bit empty, ref int unsigned lens[$],
+                            ref longint rows[$]);
+      int unsigned kind;
+      int unsigned empty_bag;
+      int unsigned r;
+      lens = '{4, 3};
+      rows = '{DIMS_NEG_ZERO_ROW, DIMS_NEG_ZERO_ROW, DIMS_NEG_ZERO_ROW, DIMS_NEG_ZERO_ROW,
+               DIMS_NEG_TINY_ROW, DIMS_POS_ZERO_ROW, DIMS_NEG_ZERO_ROW};
+      empty_bag = empty ? urange(2, num_bags - 1) : num_bags;
+      for (int unsigned b = 2; b < num_bags; b++) begin
+        kind = urand(4);
+        if (b == empty_bag) lens.push_back(0);
+        else if (kind == 3) lens.push_back(urange(1, 4));
+        else lens.push_back(urange(0, 9));
+        for (int unsigned i = 0; i < lens[b]; i++) begin
+          r = urand(20);
+          if (kind == 3) rows.push_back(DIMS_NEG_ZERO_ROW + urand(3));
+          else if (kind == 2 || r < 9) rows.push_back(urand(DIMS_SPECIAL_ROW));
+          else if (r < 12) rows.push_back(DIMS_SPECIAL_ROW + urand(DIMS_NEG_ZERO_ROW - DIMS_SPECIAL_ROW));
+          else if (r < 15) rows.push_back(DIMS_NEG_ZERO_ROW + urand(3));
+          else rows.push_back(DIMS_RANDOM_ROW + urand(DIMS_ROWS - DIMS_RANDOM_ROW));
+        end
+      end
+    endfunction
+
+    // Every format at dimensions 8 and 512, each in every mode and both output formats
     task test_dims();
       desc_t desc;
-      int nbags;
       int unsigned lens[$];
       longint rows[$];
+      byte unsigned data[$];
+      int unsigned order[$];
+      int unsigned combo;
+      int unsigned pick;
+      int unsigned mode;
+      int d;
+      int s;
+      desc_t jobs[$];
+      longint unsigned cpl_addr;
+      longint unsigned out_addr;
+      int unsigned bag_bytes;
+      int unsigned num_bags;
+      int unsigned code;
+      int unsigned bag;
+      int unsigned done;
+      int unsigned n;
+      int f;
+      int size;
+      longint unsigned elements;
+      logic [31:0] element;
+      int unsigned seen [2][4];
       setup_domain(0);
       setup_domain(1);
-      setup_slot(0, 0, 40, 32, 8, FMT_FP32);
-      setup_slot(0, 1, 40, 2052, 512, FMT_FP32);
-      setup_slot(0, 2, 40, 1028, 512, FMT_BF16);
-      setup_slot(0, 3, 40, 520, 512, FMT_INT8);
-      setup_slot(1, 0, 40, 16, 8, FMT_INT8);
-      setup_slot(1, 1, 40, 16, 8, FMT_FP16);
-      setup_slot(1, 2, 40, 1024, 512, FMT_FP16);
-      setup_slot(1, 3, 40, 20, 8, FMT_BF16);
-      setup_queue(0, 0, 3);
-      setup_queue(1, 1, 3);
-      for (int j = 0; j < 16; j++) begin
-        lens.delete();
-        rows.delete();
-        nbags = urange(1, 4);
-        for (int b = 0; b < nbags; b++) begin
-          lens.push_back(urange(0, 9));
-          for (int i = 0; i < int'(lens[b]); i++) rows.push_back(urand(40));
+      setup_slot(0, 0, DIMS_ROWS, 32, 8, FMT_FP32, 1'b1, 1'b1);
+      setup_slot(0, 1, DIMS_ROWS, 2052, 512, FMT_FP32, 1'b1, 1'b1);
+      setup_slot(0, 2, DIMS_ROWS, 1028, 512, FMT_BF16, 1'b1, 1'b1);
+      setup_slot(0, 3, DIMS_ROWS, 520, 512, FMT_INT8, 1'b1, 1'b1);
+      setup_slot(1, 0, DIMS_ROWS, 16, 8, FMT_INT8, 1'b1, 1'b1);
+      setup_slot(1, 1, DIMS_ROWS, 16, 8, FMT_FP16, 1'b1, 1'b1);
+      setup_slot(1, 2, DIMS_ROWS, 1024, 512, FMT_FP16, 1'b1, 1'b1);
+      setup_slot(1, 3, DIMS_ROWS, 20, 8, FMT_BF16, 1'b1, 1'b1);
+      for (d = 0; d < 2; d++)
+        for (s = 0; s < SLOTS_PER_DOMAIN; s++) dims_edge_rows(d, s);
+      for (int q = 0; q < 4; q++) setup_queue(q, q % 2, 3);
+
+      // Slot, mode and output format, each combination once in random order
+      for (int unsigned c = 0; c < 2 * SLOTS_PER_DOMAIN * 4 * 2; c++) order.push_back(c);
+      for (int unsigned i = order.size() - 1; i > 0; i--) begin
+        pick = urand(i + 1);
+        combo = order[i];
+        order[i] = order[pick];
+        order[pick] = combo;
+      end
+
+      foreach (order[i]) begin
+        combo = order[i];
+        d = combo / 32;
+        s = (combo / 8) % 4;
+        mode = (combo / 2) % 4;
+        dims_bags(slots[d][s].dim == 8 ? 16 : 5, mode == MODE_MEAN || mode == MODE_MAX, lens, rows);
+        build_job(d + 2 * urand(2), s, mode, urand(2), urand(2), combo % 2, lens, rows, desc);
+        if (mode == MODE_WSUM) begin
+          data.delete();
+          for (int unsigned k = 0; k < desc.num_indices; k++) push32(data, edge_weight());
+          mem_write_bytes(desc.weight_addr[47:0], data);
         end
-        build_job(j % 2, (j / 2) % 4, (j / 8) + 2 * (j % 2), urand(2), urand(2), urand(2), lens, rows, desc);
         post_job(desc);
+        jobs.push_back(desc);
       end
       check_all();
+
+      // Every job completes, and both output formats show each class of edge value
+      done = 0;
+      for (int q = 0; q < 4; q++) begin
+        n = 0;
+        while (emp_model_job(q, n, cpl_addr, out_addr, bag_bytes, num_bags, code, bag) != 0) begin
+          if (code != 0) $fatal(1, "tb: job %0d of queue %0d ends with code %h", n, q, code);
+          n++;
+        end
+        done += n;
+      end
+      if (done != jobs.size()) $fatal(1, "tb: the model completed %0d of %0d jobs", done, jobs.size());
+
+      seen = '{default: 0};
+      foreach (jobs[j]) begin
+        f = jobs[j].out_bf16;
+        size = f ? 2 : 4;
+        elements = 64'(jobs[j].num_bags) * slots[jobs[j].q % 2][jobs[j].slot].dim;
+        for (longint unsigned a = 0; a < elements; a++) begin
+          element = '0;
+          for (int k = 0; k < size; k++)
+            element[8*(k+4-size)+:8] = tb_byte(jobs[j].out_addr[47:0] + 48'(a * 64'(size) + 64'(k)));
+          if (element == 32'h8000_0000) seen[f][0]++;
+          else if (element[30:23] == 8'hFF && element[22:0] != 0) seen[f][1]++;
+          else if (element[30:23] == 8'hFF) seen[f][2]++;
+          else if (element[30:23] == 8'h00 && element[22:0] != 0) seen[f][3]++;
+        end
+      end
+      for (f = 0; f < 2; f++) begin
+        $display("dims: %s outputs hold %0d -0, %0d NaN, %0d infinite and %0d subnormal elements",
+                 f ? "BF16" : "FP32", seen[f][0], seen[f][1], seen[f][2], seen[f][3]);
+        if (seen[f][0] == 0 || seen[f][1] == 0 || seen[f][2] == 0 || seen[f][3] == 0)
+          $fatal(1, "tb: some class of edge value is missing from the %s outputs", f ? "BF16" : "FP32");
+      end
     endtask
 
     // Empty bags, bags of one, offsets not starting at zero, a job without indices
