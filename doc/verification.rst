@@ -171,6 +171,61 @@ the model.
        responses seen. IRQ_STATUS is cleared and read up to 300 cycles later,
        and each bit must be set if and only if a matching response came in
        between, allowing 16 cycles of slack at both ends.
+   * - ``axi_reads``
+     - 28 jobs on two queues over four slots without the cache (33-line
+       FP32 rows that cross 4 KB, BF16 and INT8 rows that straddle lines,
+       overlapping FP16 rows), with out-of-bounds indices under the zero
+       policy. Every row burst must match a row position whose index is in
+       bounds, with the lines the row touches split only at 4 KB, and every
+       such burst must be read. Descriptor reads are one beat and array
+       reads one to four. Jobs that fail validation or whose descriptor read
+       fails must read none of their arrays.
+   * - ``axi_writes``
+     - 48 jobs on four queues in two domains, rings of four entries that
+       wrap often, a sixth of the jobs misaligned. Every write burst must
+       strobe only bytes of its own queue's outputs (by AWID) or be a record
+       of one beat with the 16 bytes of its ring slot strobed. Records go out
+       in ring order, each after every output burst of its job has its
+       response, and a job that failed validation strobes no byte.
+   * - ``quota_caps``
+     - Four domains under slow tables, held by TAG_MAX 40, LINE_MAX 70 with
+       33-line rows, TAG_MAX 50 on a cacheable slot, and the defaults. In
+       every cycle a domain's reads in flight must stay within TAG_MAX, its
+       row beats in flight within LINE_MAX and the block within 256 reads.
+       The maximums then drop to 33 with the queues off, and the caps must
+       follow.
+   * - ``array_unused``
+     - Index and weight entries before ``offsets[0]`` and after the last bag,
+       all out of bounds under the fault policy, with read errors on every
+       line that holds only such entries and on the two lines after the
+       offsets. Every job must complete OK. A failing offset line must stop
+       the first bag with a bound in it (bag 15 of 20 int32 offsets, bags 0
+       and 1 of int64 offsets across a line).
+   * - ``freeze_abort``
+     - Register rules seen at the top: unlisted addresses read zero with
+       PSLVERR, a wait state on SLOT_CFG writes only, rules checked on the
+       value merged under PSTRB, window and slot extents that end at
+       2\ :sup:`48` and one step past it, TAIL at the ring size refused,
+       enables refused for a bad LOG2_SIZE or a ring outside one window, and
+       an enabled idle queue freezing its domain but not a queue that is
+       off. ENABLE with ABORT then aborts the queue with rows in flight.
+       While it is ABORTING, domain and queue writes and ENABLE must be
+       refused, and while BUSY with ENABLE clear, ENABLE is refused. The next
+       enable keeps CPL_COUNT and IRQ_STATUS.
+   * - ``write_err``
+     - Failing output lines in one bag, in the first and last bags, and in
+       the last line, in FP32 and BF16 output. Each job must write its other
+       bags and end with WRITE_ERR and BAG equal to NUM_BAGS, and its log
+       detail must be a burst of the job that failed. An out-of-bounds index
+       in bag 3 with a failing line in bag 0 must end with INDEX_OOB at bag 3.
+       Then ``irq`` and IRQ_PENDING must follow IRQ_ENABLE within two cycles,
+       and a W1C write clears only strobed bytes.
+   * - ``long_bags``
+     - Bags of 257 to 4,000 rows in every format, jobs of 600 short bags,
+       int32 and int64 indices and offsets, mean, weighted sum and max, so
+       that bags span many index, weight and offset pieces. An index at the
+       row count at position 850 of bag 2 must end the job with INDEX_OOB
+       at bag 2.
    * - ``init_states``
      - ``bf16_sum`` from 16 random initial states (Verilator seeds 1 to 16).
        It passes only if every run passes. Every other test starts from the
@@ -217,7 +272,7 @@ CACHEABLE in every slot, to tell a cache failure from one elsewhere.
 
 CI runs each top-level test on seed 1 only. ``make regress`` runs every
 top-level test except ``init_states`` on seeds 2 to 9, and the three
-``stress_long`` tests on seeds 10 to 17 as well, which makes 360 runs. The seed
+``stress_long`` tests on seeds 10 to 17 as well, which makes 424 runs. The seed
 sets both the Verilator initial state and the test's own random choices. A run
 passes only if it exits cleanly within ``RUN_TIMEOUT`` seconds (1,800 by
 default) and prints ``TEST PASSED``. A run that fails today stays in the suite

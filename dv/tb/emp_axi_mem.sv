@@ -119,6 +119,7 @@ module emp_axi_mem (
     b.resp = AXI_RESP_OKAY;
     for (int k = 0; k < aw.beats; k++) begin
       beat = w_q.pop_front();
+      if (store.write_log) store.wlog_strb.push_back(beat.strb);
       line_addr = aw.addr + ADDR_W'(k) * LINE_BYTES;
       resp = store.write_beat_resp(line_addr);
       b.resp = store.worse(b.resp, resp);

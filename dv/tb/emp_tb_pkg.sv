@@ -85,6 +85,7 @@ package emp_tb_pkg;
     longint unsigned ar_count_dom [NUM_DOMAINS];
     longint unsigned r_beats_dom [NUM_DOMAINS];
     int              rd_out_dom [NUM_DOMAINS];
+    int              rd_out_dom_peak [NUM_DOMAINS];
     longint unsigned aw_count_q [NUM_QUEUES];
     longint unsigned b_count_q [NUM_QUEUES];
     int              wr_out_q [NUM_QUEUES];
@@ -95,6 +96,14 @@ package emp_tb_pkg;
     int unsigned     ar_watch_hits [$];
     int unsigned     ar_watch_beats [$];
     int              ar_watch_out [$];
+    int              ar_watch_lines_out [$];
+    int              ar_watch_lines_peak [$];
+
+    // Read bursts in handshake order, kept while read_log is set
+    bit              read_log = 1'b0;
+    logic [5:0]      rlog_id [$];
+    logic [ADDR_W-1:0] rlog_addr [$];
+    int unsigned     rlog_beats [$];
 
     // Write bursts in handshake order, kept while write_log is set
     bit              write_log = 1'b0;
@@ -105,6 +114,8 @@ package emp_tb_pkg;
     longint unsigned wlog_done_cycle [$];
     longint unsigned wlog_b_cycle [$];
     logic [1:0]      wlog_resp [$];
+    logic [AXI_STRB_W-1:0] wlog_strb [$];
+    int unsigned     wlog_strb_first [$];
 
     function int unsigned urand(input int unsigned n);
       return (n == 0) ? 0 : ($urandom % n);
@@ -222,6 +233,8 @@ package emp_tb_pkg;
       ar_watch_hits.push_back(0);
       ar_watch_beats.push_back(0);
       ar_watch_out.push_back(0);
+      ar_watch_lines_out.push_back(0);
+      ar_watch_lines_peak.push_back(0);
       return ar_watch_hits.size() - 1;
     endfunction
 
@@ -231,10 +244,18 @@ package emp_tb_pkg;
       ar_bytes_dom[d] += (longint'(len) + 1) * LINE_BYTES;
       ar_count_dom[d]++;
       rd_out_dom[d]++;
+      if (rd_out_dom[d] > rd_out_dom_peak[d]) rd_out_dom_peak[d] = rd_out_dom[d];
+      if (read_log) begin
+        rlog_id.push_back(id);
+        rlog_addr.push_back(addr);
+        rlog_beats.push_back(int'(len) + 1);
+      end
       foreach (ar_watch_lo[i])
         if ({1'b0, addr} >= ar_watch_lo[i] && {1'b0, addr} < ar_watch_hi[i]) begin
           ar_watch_hits[i]++;
           ar_watch_out[i]++;
+          ar_watch_lines_out[i] += int'(len) + 1;
+          if (ar_watch_lines_out[i] > ar_watch_lines_peak[i]) ar_watch_lines_peak[i] = ar_watch_lines_out[i];
         end
     endfunction
 
@@ -242,6 +263,7 @@ package emp_tb_pkg;
       foreach (ar_watch_lo[i])
         if ({1'b0, burst_addr} >= ar_watch_lo[i] && {1'b0, burst_addr} < ar_watch_hi[i]) begin
           ar_watch_beats[i]++;
+          ar_watch_lines_out[i]--;
           if (last) ar_watch_out[i]--;
         end
     endfunction
@@ -256,6 +278,7 @@ package emp_tb_pkg;
       wlog_aw_cycle.push_back(aw_cycle);
       wlog_done_cycle.push_back(cycle);
       wlog_b_cycle.push_back(0);
+      wlog_strb_first.push_back(wlog_strb.size() - beats);
       return wlog_id.size() - 1;
     endfunction
 
@@ -491,6 +514,7 @@ package emp_tb_pkg;
     int unsigned check_size [$];
 
     string test_name;
+    int    apb_waits;
 
     // Small helpers
 
@@ -719,6 +743,7 @@ package emp_tb_pkg;
       end while (vif.apb_pready !== 1'b1);
       rdata = vif.apb_prdata;
       slverr = vif.apb_pslverr;
+      apb_waits = waits - 1;
       @(negedge vif.clk);
       vif.apb_psel = 1'b0;
       vif.apb_penable = 1'b0;
@@ -2737,6 +2762,7 @@ package emp_tb_pkg;
     `include "emp_tests_long.svh"
     `include "emp_tests_rules.svh"
     `include "emp_tests_abort.svh"
+    `include "emp_tests_ports.svh"
 
     // Test selection and the first reset
     task run();
@@ -2810,6 +2836,13 @@ package emp_tb_pkg;
         "offset_edges": test_offset_edges();
         "disable_busy": test_disable_busy();
         "cpl_response": test_cpl_response();
+        "axi_reads":  test_axi_reads();
+        "axi_writes": test_axi_writes();
+        "quota_caps": test_quota_caps();
+        "array_unused": test_array_unused();
+        "freeze_abort": test_freeze_abort();
+        "write_err":  test_write_err();
+        "long_bags":  test_long_bags();
         default: $fatal(1, "tb: unknown test %s", test_name);
       endcase
       $display("TEST PASSED");

@@ -7,6 +7,7 @@ TOP_TESTS := bf16_sum bag_one multi dims empty_one oob_zero stride72 negzero mal
 TOP_TESTS += rsv_limit inval_active stress_long_s1 stress_long_s2 stress_long_s3 init_states
 TOP_TESTS += desc_range offset_edges disable_busy cpl_response
 TOP_TESTS += abort_grant
+TOP_TESTS += axi_reads axi_writes quota_caps array_unused freeze_abort write_err long_bags
 
 TOP_TB      := dv/tb/emp_tb_if.sv dv/tb/emp_tb_pkg.sv dv/tb/emp_axi_mem.sv dv/tb/tb_top.sv
 TOP_INC     := $(wildcard dv/tb/*.svh)
