@@ -418,6 +418,12 @@ rules keep one largest request (33 tags and 33 lines) in the shared pool, so a
 domain with a small reservation can always fit its largest row. Set the
 maximum before raising the reservation.
 
+Every read a domain's queues issue counts against the domain's tags until its
+data has returned. A descriptor or array read takes one tag. A row takes one
+tag a burst (two when it crosses a 4 KB boundary), or one tag a line when its
+slot is cacheable, and a line that hits in the cache gives its tag back at
+once. Only rows take reorder lines, one for each 64-byte line they touch.
+
 Other refusals. Bits that must be zero in a base or size, a window whose end
 ``base + size`` exceeds 2\ :sup:`48`, a stride that is not a multiple of 4, and
 a SLOT_CFG write with VALID set whose DIM is not a multiple of 8 in 8 to 512,
