@@ -1597,9 +1597,18 @@ and are not part of the repository.
      - 1
      - Passes and matches RTL
      - 29 min and 78 min
+   * - emp_rdq
+     - Routed, RTL cc8177b
+     - ``kit``
+     - 1
+     - Passes and matches RTL
+     - 27 min and 34 min
 
 The synthesized netlists are the ``1_2_yosys.v`` of ``make synth SYNTH_TOP=<unit>
 NUM_CORES=2``, named in ``GLS_NETLIST``. The emp_wr kit run used
-``JOBS=1``. The emp_rdq kit run was built by hand with the same cell models,
-two build jobs and Verilator's default file grouping, and it checked the
-testbench result only, without the comparison against the RTL run.
+``JOBS=1``. The kit run of the synthesized emp_rdq was built by hand with the
+same cell models, two build jobs and Verilator's default file grouping, and it
+checked the testbench result only, without the comparison against the RTL run.
+The routed emp_rdq is the ``6_final.v`` of the layout in the README (Place and
+route), run with ``make gls GLS_TOP=emp_rdq GLS_CELLS=kit JOBS=2``. Its build
+peaked at 2.1 GB and its run used 67 MB.

@@ -330,21 +330,28 @@ NUM_CORES=6` for the rest. Detailed routing took 1 h 28 min at a peak of
 
 `make gls GLS_TOP=<unit>` runs the routed netlist and the RTL under the unit's
 own testbench on the same seed, and both must pass and print the same lines.
-The standard cells are built from their Liberty functions and the RAM macros
-use the models in `syn/models`. The gate-level run has no delays and leaves
-out the bound checkers. The routed emp_rdq of the table passes and matches
-the RTL run (`make gls GLS_TOP=emp_rdq JOBS=4`, seed 1, RTL cc8177b), and so
-does the synthesized emp_wr
-(`make gls GLS_TOP=emp_wr GLS_NETLIST=<its 1_2_yosys.v>`, RTL c790e1d).
-With `GLS_CELLS=kit` the cells are the kit's own UDP models, with a 1 ps delay
-on each flop output, because Verilator 5.052 updates a sequential UDP with a
-blocking assignment and a flop could otherwise pass its new value on within
-the same clock edge. On them the synthesized emp_wr (RTL 531bb55, seed 1)
-passes and matches the RTL run (`make gls GLS_TOP=emp_wr GLS_CELLS=kit
-JOBS=1`), and the synthesized emp_rdq passes in a run built by hand with the
-same models, which did not compare against the RTL run. Such a run takes one
-to two hours per unit. The design document (Gate-level simulation) gives the
-cause and a two-flop case that shows it.
+By default the standard cells are built from their Liberty functions. With
+`GLS_CELLS=kit` they are the kit's own UDP models, with a 1 ps delay on each
+flop output, because Verilator 5.052 updates a sequential UDP with a blocking
+assignment and a flop could otherwise pass its new value on within the same
+clock edge. The design document (Gate-level simulation) gives the cause and a
+two-flop case that shows it. The RAM macros use the models in `syn/models`
+either way. The gate-level run has no delays and leaves out the bound
+checkers.
+
+| Unit | Netlist | Cells | Seed | Result | Wall time | Command | Version |
+| --- | --- | --- | ---: | --- | --- | --- | --- |
+| emp_rdq | Routed | Liberty functions | 1 | Passes, matches RTL | not recorded | `make gls GLS_TOP=emp_rdq JOBS=4` | cc8177b |
+| emp_rdq | Routed | Kit models | 1 | Passes, matches RTL | 61 min (27 min build, 34 min run) | `make gls GLS_TOP=emp_rdq GLS_CELLS=kit JOBS=2` | cc8177b |
+| emp_wr | Synthesized | Liberty functions | 1 | Passes, matches RTL | not recorded | `make gls GLS_TOP=emp_wr GLS_NETLIST=<its 1_2_yosys.v>` | c790e1d |
+| emp_wr | Synthesized | Kit models | 1 | Passes, matches RTL | 110 min | `make gls GLS_TOP=emp_wr GLS_NETLIST=<its 1_2_yosys.v> GLS_CELLS=kit JOBS=1` | 531bb55 |
+
+The routed emp_rdq is the one in the layout table above, and both of its runs
+read its `6_final.v` from `build/pnr`. On the kit models the netlist ran the
+whole testbench (about 94,600 clock cycles with 50,711 row beats, 2,442 beats
+with an error response and two resets in mid-traffic) at about 47 cycles a
+second. The make target peaked at 2.1 GB, in the Verilator step of the build.
+On the Liberty functions the same simulation takes 7 s.
 
 emp_cache has been tried once, on RTL 531bb55 with
 `make pnr PNR_TOP=emp_cache NUM_CORES=6`. Clock tree synthesis first stopped
@@ -378,9 +385,6 @@ it is laid out.
   emp_cache's first attempt stopped in global routing with 4,496 overflowing
   routing cells after 10 congestion iterations, around the per-slot
   configuration inputs and the tag RAMs, and has had no second attempt.
-- No routed netlist has been run on the kit's cell models (`GLS_CELLS=kit`),
-  and the make target's own run of the synthesized emp_rdq on them had not
-  finished when this README was written.
 - The whole emp_top is timed only before placement, as unit netlists joined
   by the top's own logic (`make sta-top`), with setup checked at WC and no
   wire load. Its last run is of 67d0530, before the resets that cc8177b added
