@@ -1610,5 +1610,5 @@ NUM_CORES=2``, named in ``GLS_NETLIST``. The emp_wr kit run used
 same cell models, two build jobs and Verilator's default file grouping, and it
 checked the testbench result only, without the comparison against the RTL run.
 The routed emp_rdq is the ``6_final.v`` of the layout in the README (Place and
-route), run with ``make gls GLS_TOP=emp_rdq GLS_CELLS=kit JOBS=2``. Its build
-peaked at 2.1 GB and its run used 67 MB.
+route), run with ``make gls GLS_TOP=emp_rdq GLS_CELLS=kit JOBS=2``. Verilator
+itself took 2.1 GB in the build, and the run used 67 MB.

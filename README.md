@@ -350,8 +350,9 @@ The routed emp_rdq is the one in the layout table above, and both of its runs
 read its `6_final.v` from `build/pnr`. On the kit models the netlist ran the
 whole testbench (about 94,600 clock cycles with 50,711 row beats, 2,442 beats
 with an error response and two resets in mid-traffic) at about 47 cycles a
-second. The make target peaked at 2.1 GB, in the Verilator step of the build.
-On the Liberty functions the same simulation takes 7 s.
+second. The largest process was Verilator itself at 2.1 GB, which stays
+resident while the two compiler jobs run beside it. On the Liberty functions
+the same simulation takes 7 s.
 
 emp_cache has been tried once, on RTL 531bb55 with
 `make pnr PNR_TOP=emp_cache NUM_CORES=6`. Clock tree synthesis first stopped
