@@ -1289,6 +1289,12 @@ emp_rob
    items. The items of a domain are released in the order in which they were
    granted.
 
+   At the reduced size these properties are proved unbounded, by k-induction
+   over two steps with invariants on the internal state added as assertions.
+   Every line is in exactly one place, from the free list through the item
+   being allocated and the domain lists to the release walk, and each
+   domain's list holds its rows in grant order.
+
 emp_sched
    A grant goes only to a domain whose row or control read fits its line and
    tag counters, and at most one domain is granted per cycle. A descriptor or
@@ -1438,8 +1444,8 @@ are the ones that run reported.
 The bounded proofs stop at the deepest step that finishes in about a minute of
 CPU time, because every step costs much more than the one before. At full
 size neither k-induction nor abc pdr finished on the bounded units.
-emp_sched_acct and emp_cache are proved unbounded at reduced sizes, with
-invariants on their internal state asserted. The induction of emp_rdq needs
+emp_sched_acct, emp_cache and emp_rob are proved unbounded at reduced sizes,
+with invariants on their internal state asserted. The induction of emp_rdq needs
 its invariants and the reduced size. With eight tags its induction step did
 not finish, and abc pdr, which needs no invariants, did not converge at the
 reduced size. These attempts were runs of the same jobs with the engine or

@@ -147,8 +147,8 @@ the design answers it and which test or run covers it. Tests are named as
        job are dropped.
      - ``top-fault_order`` (both orders under five latency settings),
        ``top-rowerr``, ``unit-rob``, ``unit-idx``, formal tasks ``rob_full``
-       and ``rob_small`` (the items of a domain leave in grant order, 10 and
-       12 cycles)
+       and ``rob_small`` (the items of a domain leave in grant order, 10
+       cycles at full size and unbounded at the reduced size)
    * - DR-15
      - A malformed descriptor completes while the job before it still runs,
        and a count of one no longer means that slot 0 is done.

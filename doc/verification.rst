@@ -692,6 +692,7 @@ run as assertions in every simulation. The invariants that the inductions of
 emp_rdq, emp_sched_acct, emp_cache and emp_idx_out add on the units' internal
 state run there too, at full size, apart from the pairwise check that no two tags in use
 share an ID and place and the fill order of the proof's own memory model.
+Those of emp_rob walk every list line by line and run in the proof only.
 
 ``make mutants`` applies each one-line fault of ``dv/mutants/table.tsv`` to a
 copy of the tree and runs the unit test named in its row. Every RTL file with
@@ -846,7 +847,23 @@ make the ``unit-cache`` run of ``make test`` take about twice as long, 30 s in
 place of 14 s. The 14 s comes from one run by hand without the checker, which
 no make target repeats.
 
-The emp_rob proof at four lines checks the properties of the full-size job.
+The emp_rob proof at four lines checks the properties of the full-size job
+and is unbounded, by k-induction over two steps. Its invariants are in a
+second property module, ``emp_rob_lemmas_fv``, which only the reduced-size
+tasks read, because it walks every list line by line. Every reorder line is
+in exactly one place: the free list (the lines not yet handed out, the free
+RAM and its read-ahead head), the item being allocated, a row of a domain's
+list, the picked row, or the part of a queued row that the release walk has
+not yet freed. The lines the shadow holds are exactly those outside the free
+list. The item being allocated has taken fewer lines than it needs, linked
+from its first line to the last one taken. Each domain's list runs from its
+head to its tail. In the cycle after a pick the head register still names the
+picked row, so the list then starts at the row link that the pick read. The
+rows of a list carry consecutive grant numbers from the next one to be
+released, and the lists and the item being allocated account for every grant
+not yet released. The pointers and count of the row queue agree, and the
+queue has room for the picked row.
+
 The emp_sched_acct proof at the reduced size is unbounded. It adds these
 invariants as assertions. In the cycle after reset every count, reservation
 left and room is zero, the free count is the total and the pool is zero. From
@@ -870,51 +887,51 @@ static.
      - Answers, installs and tag returns, with the invariants
      - k-induction, smtbmc bitwuzla
      - Unbounded
-     - 21 s
+     - 29 s
      - Pass
    * - ``cache_cover``
      - Full waiter list freed after one fill (step 9), the same after an
        error (step 9), a swept MSHR freed (step 10)
      - Cover, smtbmc yices
      - 12 cycles
-     - 6 s
+     - 8 s
      - Pass
    * - ``rob_small``
-     - Held plus free is four, one owner per line, release order per domain
-     - BMC, smtbmc yices
-     - 12 cycles
-     - 29 s
+     - Held plus free is four, one owner per line, release order per domain,
+       with the invariants
+     - k-induction, smtbmc bitwuzla
+     - Unbounded
+     - 11 s
      - Pass
    * - ``rob_small_cover``
      - A line taken again after it was freed (step 9), the third item of a
        domain released (step 9)
      - Cover, smtbmc yices
      - 12 cycles
-     - 4 s
+     - 7 s
      - Pass
    * - ``sched_acct_small_tags``, ``sched_acct_small_lines``
      - Maximum, total, no underflow, exact counts, with the invariants
      - k-induction, smtbmc yices
      - Unbounded
-     - 3 s each
+     - 4 s each
      - Pass
 
 The table lists the tasks at the reduced sizes. The CPU column gives the
 seconds of each task in one run of ``make formal JOBS=2``, which passed all
-18 tasks in 370 CPU seconds and took 4 minutes of wall time on a shared
+18 tasks in 530 CPU seconds and took 5 minutes of wall time on a shared
 machine.
 
-The emp_rob proof is bounded. A bound of 12 cycles checks steps 0 to 11. Each
-step costs several times the one before. The figures in the rest of this
-paragraph and in the emp_sched_acct note below come from runs by hand with the
-depth, engine or mode of a task changed, which no make target repeats. At four
-lines step 12 had not finished after two and a half minutes on yices. Within
-the bound ``rob_small_cover`` frees a line and takes it again, which
-``rob_full`` never reaches, because the 512 lines are first handed out in
-order. abc pdr proved none of the four assertions at four lines in 13 minutes,
-and k-induction fails on ``a_release_order``. It would need invariants that
-place every reorder line in the free list or in exactly one item of its
-domain's list, in grant order. We have not written them.
+Within its 12 cycles ``rob_small_cover`` frees a line and takes it again,
+which ``rob_full`` never reaches, because the 512 lines are first handed out
+in order. The figures in the rest of this paragraph and in the emp_sched_acct
+note below come from runs by hand with the include file, engine, depth or mode
+of a task changed, which no make target repeats. Without the invariants abc
+pdr proved none of the four assertions at four lines in 13 minutes, and
+k-induction failed on ``a_release_order``. The walks of the invariants grow
+with the lines and rows. At eight lines the induction step had not finished
+after 15 minutes on bitwuzla nor after 10 minutes on yices, so ``rob_full``
+stays bounded at 10 cycles.
 
 For emp_cache, ``cache_cover`` shows what the assumptions allow from reset.
 An MSHR with a full waiter list is served by one fill and freed, with and

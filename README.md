@@ -119,14 +119,16 @@ The performance figures below come from the run of `bash .ci/run` on a01a722.
 
 The checks come from a run of `bash .ci/run` on a clean clone of 820e529
 with an empty HOME, limited to four cores beside a layout, which passed in
-117 minutes. Later commits change documents and the gate-level script only.
+117 minutes. Later commits change documents and the gate-level script,
+and add the invariants that make the reduced-size emp_rob proof unbounded.
+The formal row comes from a run of `make formal JOBS=2` after that change.
 
 | Check | Target | Result | Command |
 | --- | --- | --- | --- |
 | Line coverage of rtl/units and rtl/common | 90% | 100.0% (1,651 points) | `make coverage` |
 | Branch coverage | 90% | 100.0% (1,258 points) | `make coverage` |
 | Cover points of the test plan | all hit | 30 of 30 | `make coverage` |
-| Formal proofs | all pass | 18 tasks pass: 8 unbounded, 5 bounded at 8 to 12 cycles, 5 covers reached | `make formal` |
+| Formal proofs | all pass | 18 tasks pass: 9 unbounded, 4 bounded at 8 to 10 cycles, 5 covers reached | `make formal` |
 | Mutants (deliberate test bugs on copies) | every one killed or proved equivalent, at most 2 waived | 107 run, 101 killed, 5 proved equivalent, 1 waived (M74) | `make mutants` |
 | Reset from all-X in Icarus Verilog | every reset flop and output known, one job exact | pass (2,148 reset flops) | `make xcheck` |
 
@@ -400,11 +402,12 @@ it is laid out.
   size (four tags, two domains, bursts of up to three beats). At full size it
   is bounded at 10 cycles, one short of a second burst on one ID, which there
   only simulation checks.
-- emp_rob is proved only by bounded checks: 12 cycles at a reduced size (four
-  lines, four tags, two domains) and 10 cycles at full size. Neither abc pdr
-  nor k-induction decided it without invariants on the free list and the
-  per-domain lists, which are not written. emp_sched_acct is unbounded at a
-  reduced size and bounded at 8 cycles at full size.
+- emp_rob is proved unbounded only at a reduced size (four lines, four tags,
+  two domains), by k-induction with invariants that walk the free list and
+  the per-domain lists. At full size it is bounded at 10 cycles, because the
+  walks grow with the lines (at eight lines the induction had not finished
+  in 15 minutes). emp_sched_acct is unbounded at a reduced size and bounded
+  at 8 cycles at full size.
 - Mutant M74 (the reset value of `through_valid` in emp_red_lanes) is waived
   on an argument from the RTL, without a proof. The equivalence proofs of M50
   and M52 (pad bits of the macro-mapped RAM wrappers) hold for the 130-bit by
