@@ -594,10 +594,11 @@ The stride count ``mplier`` of the emp_cache_sweep multiplier is the one
 exception: it is loaded by ``start`` and read only in the multiply state, so
 it keeps no reset. The flops in the table
 below have no reset. None of them is used before it has been written, so no
-behaviour depends on its value at power-up. ``make xcheck`` prints how many
-flop bits under ``rtl/`` have no reset (111,334 in the last run, RAM arrays
-not counted). When that number grows, the new flops should fit one of these
-rows or get a reset.
+behaviour depends on its value at power-up. ``dv/xcheck/unreset.txt`` lists
+them by module and register name in these groups, and ``make xcheck`` fails
+when a register or array under ``rtl/`` has no reset and is not on that list,
+or when a listed one has a reset or is gone. A new register without reset
+must fit one of these rows and join the list, or get a reset.
 
 .. list-table::
    :header-rows: 1
@@ -1289,6 +1290,12 @@ emp_rob
    items. The items of a domain are released in the order in which they were
    granted.
 
+   At the reduced size these properties are proved unbounded, by k-induction
+   over two steps with invariants on the internal state added as assertions.
+   Every line is in exactly one place, from the free list through the item
+   being allocated and the domain lists to the release walk, and each
+   domain's list holds its rows in grant order.
+
 emp_sched
    A grant goes only to a domain whose row or control read fits its line and
    tag counters, and at most one domain is granted per cycle. A descriptor or
@@ -1438,8 +1445,8 @@ are the ones that run reported.
 The bounded proofs stop at the deepest step that finishes in about a minute of
 CPU time, because every step costs much more than the one before. At full
 size neither k-induction nor abc pdr finished on the bounded units.
-emp_sched_acct and emp_cache are proved unbounded at reduced sizes, with
-invariants on their internal state asserted. The induction of emp_rdq needs
+emp_sched_acct, emp_cache and emp_rob are proved unbounded at reduced sizes,
+with invariants on their internal state asserted. The induction of emp_rdq needs
 its invariants and the reduced size. With eight tags its induction step did
 not finish, and abc pdr, which needs no invariants, did not converge at the
 reduced size. These attempts were runs of the same jobs with the engine or
@@ -1597,9 +1604,18 @@ and are not part of the repository.
      - 1
      - Passes and matches RTL
      - 29 min and 78 min
+   * - emp_rdq
+     - Routed, RTL cc8177b
+     - ``kit``
+     - 1
+     - Passes and matches RTL
+     - 27 min and 34 min
 
 The synthesized netlists are the ``1_2_yosys.v`` of ``make synth SYNTH_TOP=<unit>
 NUM_CORES=2``, named in ``GLS_NETLIST``. The emp_wr kit run used
-``JOBS=1``. The emp_rdq kit run was built by hand with the same cell models,
-two build jobs and Verilator's default file grouping, and it checked the
-testbench result only, without the comparison against the RTL run.
+``JOBS=1``. The kit run of the synthesized emp_rdq was built by hand with the
+same cell models, two build jobs and Verilator's default file grouping, and it
+checked the testbench result only, without the comparison against the RTL run.
+The routed emp_rdq is the ``6_final.v`` of the layout in the README (Place and
+route), run with ``make gls GLS_TOP=emp_rdq GLS_CELLS=kit JOBS=2``. Verilator
+itself took 2.1 GB in the build, and the run used 67 MB.

@@ -55,7 +55,22 @@ the model.
    * - ``multi``
      - Seven queues in four domains with random jobs and ring wrap.
    * - ``dims``
-     - Dimensions 8 and 512 in every format and mode.
+     - Dimensions 8 and 512 in every format, each run in every mode with FP32
+       and BF16 outputs. There is one job for each of the 64 combinations, in
+       random order over two queues per domain, with bags of up to nine rows.
+       Rows hold edge values of their format: signed zeros, the smallest and
+       largest subnormals, the smallest normal and largest finite values,
+       infinities, quiet and signaling NaNs, and FP32 values halfway between
+       two BF16 values (one of them rounds to infinity). INT8 rows hold -128,
+       127, 0, -1 and 1 under scale and bias pairs that give -0, subnormals,
+       overflow, infinities and NaN, and under one pair that a fused
+       multiply-add would round differently. Weights include both zeros,
+       negative values, subnormals, the largest finite value, infinities and
+       NaN. Every job starts with a bag of four -0 rows and a bag that sums to
+       the negative smallest subnormal (a mean of three gives -0), and every
+       mean and max job has an empty bag. The test fails unless every job
+       completes with OK and the outputs of each format hold -0, NaN,
+       infinite and subnormal elements.
    * - ``empty_one``
      - Empty bags, bags of one, offsets not starting at zero, a job with no
        indices.
@@ -171,6 +186,61 @@ the model.
        responses seen. IRQ_STATUS is cleared and read up to 300 cycles later,
        and each bit must be set if and only if a matching response came in
        between, allowing 16 cycles of slack at both ends.
+   * - ``axi_reads``
+     - 28 jobs on two queues over four slots without the cache (33-line
+       FP32 rows that cross 4 KB, BF16 and INT8 rows that straddle lines,
+       overlapping FP16 rows), with out-of-bounds indices under the zero
+       policy. Every row burst must match a row position whose index is in
+       bounds, with the lines the row touches split only at 4 KB, and every
+       such burst must be read. Descriptor reads are one beat and array
+       reads one to four. Jobs that fail validation or whose descriptor read
+       fails must read none of their arrays.
+   * - ``axi_writes``
+     - 48 jobs on four queues in two domains, rings of four entries that
+       wrap often, a sixth of the jobs misaligned. Every write burst must
+       strobe only bytes of its own queue's outputs (by AWID) or be a record
+       of one beat with the 16 bytes of its ring slot strobed. Records go out
+       in ring order, each after every output burst of its job has its
+       response, and a job that failed validation strobes no byte.
+   * - ``quota_caps``
+     - Four domains under slow tables, held by TAG_MAX 40, LINE_MAX 70 with
+       33-line rows, TAG_MAX 50 on a cacheable slot, and the defaults. In
+       every cycle a domain's reads in flight must stay within TAG_MAX, its
+       row beats in flight within LINE_MAX and the block within 256 reads.
+       The maximums then drop to 33 with the queues off, and the caps must
+       follow.
+   * - ``array_unused``
+     - Index and weight entries before ``offsets[0]`` and after the last bag,
+       all out of bounds under the fault policy, with read errors on every
+       line that holds only such entries and on the two lines after the
+       offsets. Every job must complete OK. A failing offset line must stop
+       the first bag with a bound in it (bag 15 of 20 int32 offsets, bags 0
+       and 1 of int64 offsets across a line).
+   * - ``freeze_abort``
+     - Register rules seen at the top: unlisted addresses read zero with
+       PSLVERR, a wait state on SLOT_CFG writes only, rules checked on the
+       value merged under PSTRB, window and slot extents that end at
+       2\ :sup:`48` and one step past it, TAIL at the ring size refused,
+       enables refused for a bad LOG2_SIZE or a ring outside one window, and
+       an enabled idle queue freezing its domain but not a queue that is
+       off. ENABLE with ABORT then aborts the queue with rows in flight.
+       While it is ABORTING, domain and queue writes and ENABLE must be
+       refused, and while BUSY with ENABLE clear, ENABLE is refused. The next
+       enable keeps CPL_COUNT and IRQ_STATUS.
+   * - ``write_err``
+     - Failing output lines in one bag, in the first and last bags, and in
+       the last line, in FP32 and BF16 output. Each job must write its other
+       bags and end with WRITE_ERR and BAG equal to NUM_BAGS, and its log
+       detail must be a burst of the job that failed. An out-of-bounds index
+       in bag 3 with a failing line in bag 0 must end with INDEX_OOB at bag 3.
+       Then ``irq`` and IRQ_PENDING must follow IRQ_ENABLE within two cycles,
+       and a W1C write clears only strobed bytes.
+   * - ``long_bags``
+     - Bags of 257 to 4,000 rows in every format, jobs of 600 short bags,
+       int32 and int64 indices and offsets, mean, weighted sum and max, so
+       that bags span many index, weight and offset pieces. An index at the
+       row count at position 850 of bag 2 must end the job with INDEX_OOB
+       at bag 2.
    * - ``init_states``
      - ``bf16_sum`` from 16 random initial states (Verilator seeds 1 to 16).
        It passes only if every run passes. Every other test starts from the
@@ -217,7 +287,7 @@ CACHEABLE in every slot, to tell a cache failure from one elsewhere.
 
 CI runs each top-level test on seed 1 only. ``make regress`` runs every
 top-level test except ``init_states`` on seeds 2 to 9, and the three
-``stress_long`` tests on seeds 10 to 17 as well, which makes 360 runs. The seed
+``stress_long`` tests on seeds 10 to 17 as well, which makes 424 runs. The seed
 sets both the Verilator initial state and the test's own random choices. A run
 passes only if it exits cleanly within ``RUN_TIMEOUT`` seconds (1,800 by
 default) and prints ``TEST PASSED``. A run that fails today stays in the suite
@@ -552,6 +622,26 @@ memory. At build time Yosys lists every flop with an asynchronous reset (the
 last ``make xcheck``), and each becomes a hierarchical check in the
 testbench.
 
+Before the simulation, the registers without reset are compared with the list
+of those meant to have none, ``dv/xcheck/unreset.txt``. Yosys reads the RTL
+unflattened, and every ``$dff`` cell under ``rtl/`` (a flop with no reset) and
+every array that stays a memory gives its module and register name. Array and
+generate indices are left out and parameter sets of one module are merged, so
+a change of width or count leaves the list as it is. The list holds 456
+registers and 7 arrays in 33 modules, in the groups of the design document,
+section "Reset", each with its reason in a few words. One more group holds the
+loop variable ``step`` of emp_red, which Yosys keeps as a flop because its
+always block carries a keep attribute, although it holds no state.
+``make xcheck`` fails when:
+
+* a register or array without reset is not on the list, for example
+  ``idx_first`` of emp_sched_ctl with its reset dropped (mutant M119)
+* a listed one has gained a reset or is gone
+* a line of the list is malformed or a register is listed twice
+* Yosys finds a flop type other than ``$dff``, ``$adff`` and ``$aldff``, finds
+  no register without reset at all, or gives a name that is not a plain
+  module and register name.
+
 The testbench holds ``rst_n`` low for eight cycles with the clock running. The
 first APB access, a read of ID, is started while ``rst_n`` is low and has to
 wait until the synchronizer lets the units out, two edges after ``rst_n``
@@ -603,14 +693,15 @@ valid is low, because the queues behind them hold no reset.
 
 The check does not cover these:
 
-* A flop whose reset is missing altogether. It is no longer a reset flop, so
-  the check finds it only when its X reaches a reset flop or a port during the
-  run. For example, dropping the reset of ``ar_skid_valid`` in emp_rdq makes
-  ``axi_arvalid`` X on the third edge after reset and fails, but dropping the
-  reset of ``idx_first`` in emp_sched_ctl passes, because the first grant sets
-  it before the two request sources ever compete. The run therefore also
-  prints the number of flop bits without reset, and the design document,
-  section "Reset", gives the reason for each group of them.
+* A register on the list that is read before it is written. Its X is seen
+  only when it reaches a reset flop or a port during the run. The list is
+  compared by name, so bits of a listed register that lose their reset, in any
+  instance or array word, also pass. For example, with the reset of
+  ``idx_first`` in emp_sched_ctl dropped the simulation passes, because the
+  first grant sets it before the two request sources ever compete, and only
+  the list catches it. With the reset of ``ar_skid_valid`` in emp_rdq dropped,
+  ``axi_arvalid`` is X on the third edge after reset and the simulation fails
+  as well.
 * X hidden by Icarus itself. An ``if`` on X takes the else branch and a
   ``case`` on X matches nothing, so an X in a condition can vanish where a
   gate would pass it on.
@@ -663,12 +754,13 @@ output, so the X that Icarus hides in an RTL ``if`` shows here. To trace an X
 back to its register, ``build/xcheck-gl/flops.txt`` names the output net of
 every flop by its instance name, which carries the RTL register name.
 
-The last run, on the netlists of RTL 531bb55, passes. It has 1,551,720 cells
-of 68 types with 174,097 flops. Every control output is known from the first
-edge, the readies stay low through the ten cycles of reset, the completion
-interrupt comes at cycle 229 as in the RTL run, and the memory image equals
-the model's. The Icarus compile took 1 min 59 s at a peak of about 5 GB and the
-run 2 min 28 s at 1.4 GB. Both are capped at 8 GB of address space
+The last run, on the netlists of RTL cc8177b that the whole-block timing run
+used, passes. It has 1,552,535 cells of 69 types with 174,097 flops. Every
+control output is known from the first edge, the readies stay low through the
+ten cycles of reset, the completion interrupt comes at cycle 229 as in the RTL
+run, and the memory image equals the model's. The Icarus compile took 2 min
+36 s at a peak of about 5 GB and the run 2 min 54 s at 1.4 GB, on a machine
+shared with other jobs. Both are capped at 8 GB of address space
 (``XCHECK_MEMORY``), so that a run beside a layout fails instead of taking its
 memory.
 
@@ -692,9 +784,10 @@ run as assertions in every simulation. The invariants that the inductions of
 emp_rdq, emp_sched_acct, emp_cache and emp_idx_out add on the units' internal
 state run there too, at full size, apart from the pairwise check that no two tags in use
 share an ID and place and the fill order of the proof's own memory model.
+Those of emp_rob walk every list line by line and run in the proof only.
 
 ``make mutants`` applies each one-line fault of ``dv/mutants/table.tsv`` to a
-copy of the tree and runs the unit test named in its row. Every RTL file with
+copy of the tree and runs the test named in its row. Every RTL file with
 logic under ``rtl/units`` and ``rtl/common`` has at least two rows, and a
 little over half of the rows are in control logic. ``dv/mutants/draw.sh``
 draws the lines with shuf and picks every fault from a fixed list of
@@ -710,7 +803,10 @@ by ``dv/mutants/prove.sh``) or be one of at most two waivers with a reason
 Rows run in parallel, one per job slot (``JOBS``), and each row builds its own
 copy of its unit testbench. Nearly all of a row's time is that build, so a row
 costs about as much as the build of its testbench. We keep every row on a unit
-test for that reason, so that a row builds only its own unit.
+test for that reason, so that a row builds only its own unit. The one
+exception is M119, which runs ``make xcheck``. Its kill must come from a check
+of that target (a line starting ``xcheck: FAILED``), and any other failure of
+the target counts as a row that does not build.
 
 Every row was run on one revision of the RTL in five batches of ``bash
 dv/mutants/run.sh`` (the row runs of ``make mutants``), at three jobs on a
@@ -846,7 +942,23 @@ make the ``unit-cache`` run of ``make test`` take about twice as long, 30 s in
 place of 14 s. The 14 s comes from one run by hand without the checker, which
 no make target repeats.
 
-The emp_rob proof at four lines checks the properties of the full-size job.
+The emp_rob proof at four lines checks the properties of the full-size job
+and is unbounded, by k-induction over two steps. Its invariants are in a
+second property module, ``emp_rob_lemmas_fv``, which only the reduced-size
+tasks read, because it walks every list line by line. Every reorder line is
+in exactly one place: the free list (the lines not yet handed out, the free
+RAM and its read-ahead head), the item being allocated, a row of a domain's
+list, the picked row, or the part of a queued row that the release walk has
+not yet freed. The lines the shadow holds are exactly those outside the free
+list. The item being allocated has taken fewer lines than it needs, linked
+from its first line to the last one taken. Each domain's list runs from its
+head to its tail. In the cycle after a pick the head register still names the
+picked row, so the list then starts at the row link that the pick read. The
+rows of a list carry consecutive grant numbers from the next one to be
+released, and the lists and the item being allocated account for every grant
+not yet released. The pointers and count of the row queue agree, and the
+queue has room for the picked row.
+
 The emp_sched_acct proof at the reduced size is unbounded. It adds these
 invariants as assertions. In the cycle after reset every count, reservation
 left and room is zero, the free count is the total and the pool is zero. From
@@ -870,51 +982,51 @@ static.
      - Answers, installs and tag returns, with the invariants
      - k-induction, smtbmc bitwuzla
      - Unbounded
-     - 21 s
+     - 29 s
      - Pass
    * - ``cache_cover``
      - Full waiter list freed after one fill (step 9), the same after an
        error (step 9), a swept MSHR freed (step 10)
      - Cover, smtbmc yices
      - 12 cycles
-     - 6 s
+     - 8 s
      - Pass
    * - ``rob_small``
-     - Held plus free is four, one owner per line, release order per domain
-     - BMC, smtbmc yices
-     - 12 cycles
-     - 29 s
+     - Held plus free is four, one owner per line, release order per domain,
+       with the invariants
+     - k-induction, smtbmc bitwuzla
+     - Unbounded
+     - 11 s
      - Pass
    * - ``rob_small_cover``
      - A line taken again after it was freed (step 9), the third item of a
        domain released (step 9)
      - Cover, smtbmc yices
      - 12 cycles
-     - 4 s
+     - 7 s
      - Pass
    * - ``sched_acct_small_tags``, ``sched_acct_small_lines``
      - Maximum, total, no underflow, exact counts, with the invariants
      - k-induction, smtbmc yices
      - Unbounded
-     - 3 s each
+     - 4 s each
      - Pass
 
 The table lists the tasks at the reduced sizes. The CPU column gives the
 seconds of each task in one run of ``make formal JOBS=2``, which passed all
-18 tasks in 370 CPU seconds and took 4 minutes of wall time on a shared
+18 tasks in 530 CPU seconds and took 5 minutes of wall time on a shared
 machine.
 
-The emp_rob proof is bounded. A bound of 12 cycles checks steps 0 to 11. Each
-step costs several times the one before. The figures in the rest of this
-paragraph and in the emp_sched_acct note below come from runs by hand with the
-depth, engine or mode of a task changed, which no make target repeats. At four
-lines step 12 had not finished after two and a half minutes on yices. Within
-the bound ``rob_small_cover`` frees a line and takes it again, which
-``rob_full`` never reaches, because the 512 lines are first handed out in
-order. abc pdr proved none of the four assertions at four lines in 13 minutes,
-and k-induction fails on ``a_release_order``. It would need invariants that
-place every reorder line in the free list or in exactly one item of its
-domain's list, in grant order. We have not written them.
+Within its 12 cycles ``rob_small_cover`` frees a line and takes it again,
+which ``rob_full`` never reaches, because the 512 lines are first handed out
+in order. The figures in the rest of this paragraph and in the emp_sched_acct
+note below come from runs by hand with the include file, engine, depth or mode
+of a task changed, which no make target repeats. Without the invariants abc
+pdr proved none of the four assertions at four lines in 13 minutes, and
+k-induction failed on ``a_release_order``. The walks of the invariants grow
+with the lines and rows. At eight lines the induction step had not finished
+after 15 minutes on bitwuzla nor after 10 minutes on yices, so ``rob_full``
+stays bounded at 10 cycles.
 
 For emp_cache, ``cache_cover`` shows what the assumptions allow from reset.
 An MSHR with a full waiter list is served by one fill and freed, with and
@@ -954,6 +1066,10 @@ emp_sched_cand, emp_sched_ctl and emp_i8f32_mul. A file with one row drew one
 more. The table then holds 107 live rows, 59 of them in control logic, which is
 about one row per 115 non-blank, non-comment lines of RTL. The two-row floor
 per file is what sets that density.
+
+M119 was not drawn. It was written for the list of registers without reset of
+``make xcheck`` and drops the reset of ``idx_first`` in emp_sched_ctl, which
+the simulation alone does not catch (see "X-start check").
 
 M48 and M49 (emp_rst_sync) first ran against the top-level test bf16_sum. The
 FIFO unit test now also checks the reset synchronizer, which must assert with

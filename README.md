@@ -46,7 +46,7 @@ the register map for software is `sw/emp_regs.h`.
 | --- | --- |
 | `make lint` | Verilator `-Wall` and slang on the shipped build, and `verible-verilog-format --verify` on every RTL file under `rtl/verible.flags` |
 | `make elab` | Yosys elaboration; fails on a latch, loop, undriven or multiply driven net |
-| `make xcheck` | emp_top in Icarus Verilog from an all-X start: reset flops and outputs known, readies low in reset, then one BF16 sum job against the reference model |
+| `make xcheck` | Registers and arrays without reset exactly those listed in `dv/xcheck/unreset.txt`, then emp_top in Icarus Verilog from an all-X start: reset flops and outputs known, readies low in reset, then one BF16 sum job against the reference model |
 | `make test` | Every self-checking unit, top-level and Python test |
 | `make formal` | SymbiYosys proofs of ownership, ordering, quota limits, abort progress and the row cache |
 | `make mutants` | Applies each planted fault of `dv/mutants/table.tsv` to a copy, runs its test, and proves the survivors equivalent |
@@ -119,19 +119,25 @@ The performance figures below come from the run of `bash .ci/run` on a01a722.
 
 The checks come from a run of `bash .ci/run` on a clean clone of 820e529
 with an empty HOME, limited to four cores beside a layout, which passed in
-117 minutes. Later commits change documents and the gate-level script only.
+117 minutes. Later commits change documents and the gate-level script. They
+also add the list of registers without reset to `make xcheck` and its mutant
+M119, which were run on their own (xcheck passes, M119 is killed) and are not
+in the mutant count below, and the invariants that make the reduced-size
+emp_rob proof unbounded. The formal row comes from a run of
+`make formal JOBS=2` after that change.
 
 | Check | Target | Result | Command |
 | --- | --- | --- | --- |
 | Line coverage of rtl/units and rtl/common | 90% | 100.0% (1,651 points) | `make coverage` |
 | Branch coverage | 90% | 100.0% (1,258 points) | `make coverage` |
 | Cover points of the test plan | all hit | 30 of 30 | `make coverage` |
-| Formal proofs | all pass | 18 tasks pass: 8 unbounded, 5 bounded at 8 to 12 cycles, 5 covers reached | `make formal` |
+| Formal proofs | all pass | 18 tasks pass: 9 unbounded, 4 bounded at 8 to 10 cycles, 5 covers reached | `make formal` |
 | Mutants (deliberate test bugs on copies) | every one killed or proved equivalent, at most 2 waived | 107 run, 101 killed, 5 proved equivalent, 1 waived (M74) | `make mutants` |
-| Reset from all-X in Icarus Verilog | every reset flop and output known, one job exact | pass (2,148 reset flops) | `make xcheck` |
+| Reset from all-X in Icarus Verilog | registers and arrays without reset exactly as listed, every reset flop and output known, one job exact | pass (463 registers and arrays without reset, 2,148 reset flops) | `make xcheck` |
 
-Outside CI, the synthesized emp_top (1,551,720 cells, the unit netlists of RTL
-531bb55) passes the same reset and job check from all-X in `make xcheck-gl`.
+Outside CI, the synthesized emp_top (1,552,535 cells, the unit netlists of the
+whole-block timing run of cc8177b) passes the same reset and job check from
+all-X in `make xcheck-gl`.
 
 The cache line protocol models (`make model`) pass with 92,260 states for the
 message model and 4,768 for the pipeline model, and each of their seven rule
@@ -238,36 +244,40 @@ Every path between two units is therefore timed from the flop that launches
 it to the flop that captures it, and the 750 ps budgets of
 `syn/constraints.sdc` apply to the ports of emp_top only. A unit is
 synthesized again only when its RTL is newer than its netlist. The timing run
-itself takes about 8 minutes and 6 GB. As in the unit runs, only data pins are
-timed and there is no wire load.
+itself needs about 6 GB of memory, and the run below took 17 minutes on two
+threads on a machine shared with other jobs. As in the unit runs, only data
+pins are timed and there is no wire load.
 
 | Figure | Result |
 | --- | ---: |
-| Standard cells | 1,551,720 |
+| Standard cells | 1,552,535 |
 | RAM macros | 359 |
 | Flops | 174,097 |
-| WNS | +294.4 ps |
+| WNS | +300.1 ps |
 | TNS | 0.0 ps |
 | Failing endpoints | 0 |
 
-The figures come from `make sta-top NUM_CORES=4` on the RTL of 67d0530 (the
-unit netlists of the table above). OpenSTA's setup check finds no unclocked
-flop, no loop and no unconstrained endpoint. The ten worst paths all lie
-inside emp_idx, from the walk pointer of queue 7 to the in-use flags of the
-fetch stage:
+The figures come from `make sta-top NUM_CORES=2` on the RTL of cc8177b. The
+netlists of emp_idx, emp_rob, emp_deq and the top's glue were synthesized from
+cc8177b, and those of the other eight units from 531bb55, whose files for
+those units are the same. The cells, macros and flops of every unit equal its
+row in the table above. OpenSTA's setup check finds no unclocked flop, no loop
+and no unconstrained endpoint. The ten worst paths all lie inside emp_idx.
+Nine run from the walk pointer of queue 11 to the in-use flags of the fetch
+stage, and the tenth is a short path within emp_idx_fill:
 
 | Slack (ps) | Levels | Starts in | Ends in | Startpoint | Endpoint |
 | ---: | ---: | --- | --- | --- | --- |
-| +294.4 | 32 | emp_idx | emp_idx | `u_idx/g_queue[7].u_walk/walk_ptr[0]` | `u_idx/u_fetch/in_use_all[124]` |
-| +305.3 | 33 | emp_idx | emp_idx | `u_idx/g_queue[7].u_walk/walk_ptr[0]` | `u_idx/u_fetch/in_use_all[9]` |
-| +305.4 | 34 | emp_idx | emp_idx | `u_idx/g_queue[7].u_walk/walk_ptr[0]` | `u_idx/u_fetch/in_use_all[129]` |
-| +305.9 | 33 | emp_idx | emp_idx | `u_idx/g_queue[7].u_walk/walk_ptr[0]` | `u_idx/u_fetch/in_use_all[19]` |
-| +312.1 | 33 | emp_idx | emp_idx | `u_idx/g_queue[7].u_walk/walk_ptr[0]` | `u_idx/u_fetch/in_use_all[49]` |
-| +312.9 | 33 | emp_idx | emp_idx | `u_idx/g_queue[7].u_walk/walk_ptr[0]` | `u_idx/u_fetch/in_use_all[24]` |
-| +314.6 | 33 | emp_idx | emp_idx | `u_idx/g_queue[7].u_walk/walk_ptr[0]` | `u_idx/u_fetch/in_use_all[59]` |
-| +314.6 | 33 | emp_idx | emp_idx | `u_idx/g_queue[7].u_walk/walk_ptr[0]` | `u_idx/u_fetch/in_use_all[44]` |
-| +315.4 | 33 | emp_idx | emp_idx | `u_idx/g_queue[7].u_walk/walk_ptr[0]` | `u_idx/u_fetch/in_use_all[14]` |
-| +318.0 | 33 | emp_idx | emp_idx | `u_idx/g_queue[7].u_walk/walk_ptr[0]` | `u_idx/u_fetch/in_use_all[144]` |
+| +300.1 | 29 | emp_idx | emp_idx | `u_idx/g_queue[11].u_walk/walk_ptr[0]` | `u_idx/u_fetch/in_use_all[124]` |
+| +311.0 | 30 | emp_idx | emp_idx | `u_idx/g_queue[11].u_walk/walk_ptr[0]` | `u_idx/u_fetch/in_use_all[9]` |
+| +311.1 | 31 | emp_idx | emp_idx | `u_idx/g_queue[11].u_walk/walk_ptr[0]` | `u_idx/u_fetch/in_use_all[129]` |
+| +311.6 | 30 | emp_idx | emp_idx | `u_idx/g_queue[11].u_walk/walk_ptr[0]` | `u_idx/u_fetch/in_use_all[19]` |
+| +317.8 | 30 | emp_idx | emp_idx | `u_idx/g_queue[11].u_walk/walk_ptr[0]` | `u_idx/u_fetch/in_use_all[49]` |
+| +318.5 | 30 | emp_idx | emp_idx | `u_idx/g_queue[11].u_walk/walk_ptr[0]` | `u_idx/u_fetch/in_use_all[24]` |
+| +320.2 | 30 | emp_idx | emp_idx | `u_idx/g_queue[11].u_walk/walk_ptr[0]` | `u_idx/u_fetch/in_use_all[59]` |
+| +320.3 | 30 | emp_idx | emp_idx | `u_idx/g_queue[11].u_walk/walk_ptr[0]` | `u_idx/u_fetch/in_use_all[44]` |
+| +321.1 | 30 | emp_idx | emp_idx | `u_idx/g_queue[11].u_walk/walk_ptr[0]` | `u_idx/u_fetch/in_use_all[14]` |
+| +322.0 | 6 | emp_idx | emp_idx | `u_idx/u_fill/s2_err` | `u_idx/u_fill/g_buf[0].u_off/head_data[4]` |
 
 The handshakes between units that the unit runs could not time all meet the
 clock with room:
@@ -276,17 +286,17 @@ clock with room:
 | --- | ---: | ---: | --- | --- |
 | `axi_arready` into emp_rdq | +1,391.3 | 7 | `axi_arready` | `u_rdq/axi_araddr[29]` |
 | `rdq_ctl_ready` into emp_sched | +1,843.8 | 14 | `u_rdq/next_valid` | `u_sched/g_deficit[7].deficit_q[10]` |
-| `rdq_burst_ready` into emp_rob | +1,959.4 | 11 | `u_rdq/next_valid` | `u_rob/u_alloc.burst_laddr[29]` |
-| `deq_line_ready` into emp_rob | +1,886.2 | 12 | `u_deq/skid_valid` | `u_rob/u_release.u_outq.mem[3][239]` |
+| `rdq_burst_ready` into emp_rob | +1,938.5 | 11 | `u_rdq/next_valid` | `u_rob/u_alloc.burst_laddr[16]` |
+| `deq_line_ready` into emp_rob | +1,678.7 | 16 | `u_deq/skid_valid` | `u_rob/u_release.u_outq.mem[3][239]` |
 | `sched_row_pop` into emp_idx | +1,223.4 | 29 | `u_sched/u_tag_acct.pool_base[3]` | `u_idx/u_out/g_rowq[4].pop_late` |
-| `cache_lookup_ready` through emp_rob into emp_sched | +1,491.1 | 24 | `u_cache/u_sweep.state[1]` | `u_sched/g_deficit[7].deficit_q[10]` |
+| `cache_lookup_ready` through emp_rob into emp_sched | +1,466.6 | 24 | `u_cache/u_sweep.state[1]` | `u_sched/g_deficit[7].deficit_q[10]` |
 | Refusal rules to `apb_pslverr` (from emp_abort) | +1,081.0 | 19 | `u_abort/abort_q_stop[5]` | `apb_pslverr` |
 | Refusal rules to `apb_pslverr` (from emp_dfetch) | +974.8 | 19 | `u_dfetch/ds_busy[20]` | `apb_pslverr` |
 | `apb_pready` | +878.5 | 4 | `apb_penable` | `apb_pready` |
 
-The tightest path between two units runs from emp_sched's control-read
-holding FIFO (`u_ctl.accept_en`) into the stream state of emp_idx_fill, at
-+816.9 ps over 41 levels.
+The tightest path between two units in the same run goes from emp_sched's
+control-read holding FIFO (`u_ctl.accept_en`) into the stream state of
+emp_idx_fill, at +816.9 ps over 41 levels.
 
 The first run (RTL f0d6de6) failed at one endpoint, `apb_pready`, by
 61,216.4 ps. PREADY was gated by the synchronized reset, which before
@@ -328,21 +338,29 @@ NUM_CORES=6` for the rest. Detailed routing took 1 h 28 min at a peak of
 
 `make gls GLS_TOP=<unit>` runs the routed netlist and the RTL under the unit's
 own testbench on the same seed, and both must pass and print the same lines.
-The standard cells are built from their Liberty functions and the RAM macros
-use the models in `syn/models`. The gate-level run has no delays and leaves
-out the bound checkers. The routed emp_rdq of the table passes and matches
-the RTL run (`make gls GLS_TOP=emp_rdq JOBS=4`, seed 1, RTL cc8177b), and so
-does the synthesized emp_wr
-(`make gls GLS_TOP=emp_wr GLS_NETLIST=<its 1_2_yosys.v>`, RTL c790e1d).
-With `GLS_CELLS=kit` the cells are the kit's own UDP models, with a 1 ps delay
-on each flop output, because Verilator 5.052 updates a sequential UDP with a
-blocking assignment and a flop could otherwise pass its new value on within
-the same clock edge. On them the synthesized emp_wr (RTL 531bb55, seed 1)
-passes and matches the RTL run (`make gls GLS_TOP=emp_wr GLS_CELLS=kit
-JOBS=1`), and the synthesized emp_rdq passes in a run built by hand with the
-same models, which did not compare against the RTL run. Such a run takes one
-to two hours per unit. The design document (Gate-level simulation) gives the
-cause and a two-flop case that shows it.
+By default the standard cells are built from their Liberty functions. With
+`GLS_CELLS=kit` they are the kit's own UDP models, with a 1 ps delay on each
+flop output, because Verilator 5.052 updates a sequential UDP with a blocking
+assignment and a flop could otherwise pass its new value on within the same
+clock edge. The design document (Gate-level simulation) gives the cause and a
+two-flop case that shows it. The RAM macros use the models in `syn/models`
+either way. The gate-level run has no delays and leaves out the bound
+checkers.
+
+| Unit | Netlist | Cells | Seed | Result | Wall time | Command | Version |
+| --- | --- | --- | ---: | --- | --- | --- | --- |
+| emp_rdq | Routed | Liberty functions | 1 | Passes, matches RTL | not recorded | `make gls GLS_TOP=emp_rdq JOBS=4` | cc8177b |
+| emp_rdq | Routed | Kit models | 1 | Passes, matches RTL | 61 min (27 min build, 34 min run) | `make gls GLS_TOP=emp_rdq GLS_CELLS=kit JOBS=2` | cc8177b |
+| emp_wr | Synthesized | Liberty functions | 1 | Passes, matches RTL | not recorded | `make gls GLS_TOP=emp_wr GLS_NETLIST=<its 1_2_yosys.v>` | c790e1d |
+| emp_wr | Synthesized | Kit models | 1 | Passes, matches RTL | 110 min | `make gls GLS_TOP=emp_wr GLS_NETLIST=<its 1_2_yosys.v> GLS_CELLS=kit JOBS=1` | 531bb55 |
+
+The routed emp_rdq is the one in the layout table above, and both of its runs
+read its `6_final.v` from `build/pnr`. On the kit models the netlist ran the
+whole testbench (about 94,600 clock cycles with 50,711 row beats, 2,442 beats
+with an error response and two resets in mid-traffic) at about 47 cycles a
+second. The largest process was Verilator itself at 2.1 GB, which stays
+resident while the two compiler jobs run beside it. On the Liberty functions
+the same simulation takes 7 s.
 
 emp_cache has been tried once, on RTL 531bb55 with
 `make pnr PNR_TOP=emp_cache NUM_CORES=6`. Clock tree synthesis first stopped
@@ -376,14 +394,9 @@ it is laid out.
   emp_cache's first attempt stopped in global routing with 4,496 overflowing
   routing cells after 10 congestion iterations, around the per-slot
   configuration inputs and the tag RAMs, and has had no second attempt.
-- No routed netlist has been run on the kit's cell models (`GLS_CELLS=kit`),
-  and the make target's own run of the synthesized emp_rdq on them had not
-  finished when this README was written.
 - The whole emp_top is timed only before placement, as unit netlists joined
   by the top's own logic (`make sta-top`), with setup checked at WC and no
-  wire load. Its last run is of 67d0530, before the resets that cc8177b added
-  to emp_idx, emp_rob and emp_deq. A run on cc8177b was started and stopped
-  for memory beside the emp_rdq route.
+  wire load.
 - Domains whose slots share cached table memory also share its fill latency:
   a request that merges into another domain's fill waits for that fill (review
   finding DR-21). A cache write waits while R beats are written into the same
@@ -398,22 +411,24 @@ it is laid out.
   size (four tags, two domains, bursts of up to three beats). At full size it
   is bounded at 10 cycles, one short of a second burst on one ID, which there
   only simulation checks.
-- emp_rob is proved only by bounded checks: 12 cycles at a reduced size (four
-  lines, four tags, two domains) and 10 cycles at full size. Neither abc pdr
-  nor k-induction decided it without invariants on the free list and the
-  per-domain lists, which are not written. emp_sched_acct is unbounded at a
-  reduced size and bounded at 8 cycles at full size.
+- emp_rob is proved unbounded only at a reduced size (four lines, four tags,
+  two domains), by k-induction with invariants that walk the free list and
+  the per-domain lists. At full size it is bounded at 10 cycles, because the
+  walks grow with the lines (at eight lines the induction had not finished
+  in 15 minutes). emp_sched_acct is unbounded at a reduced size and bounded
+  at 8 cycles at full size.
 - Mutant M74 (the reset value of `through_valid` in emp_red_lanes) is waived
   on an argument from the RTL, without a proof. The equivalence proofs of M50
   and M52 (pad bits of the macro-mapped RAM wrappers) hold for the 130-bit by
   32-word tile only.
-- `make xcheck` finds a flop with no reset at all only when its X reaches a
-  reset flop or a port during its one job, and Icarus takes the else branch of
-  an `if` on X, so some X that a netlist would show can vanish. The netlist
-  run of `make xcheck-gl` has the same one job. Dropping the reset of
-  `idx_first` in emp_sched_ctl, for example, is caught by neither. The RTL run
-  prints how many flop bits have no reset, and the design document (Reset)
-  gives the reason for each group of them.
+- `make xcheck` compares the registers and arrays without reset with its list
+  by module and register name only. Bits of a listed register that lose their
+  reset, in any instance or array word, pass. That a listed register is never
+  read before it is written is argued in the design document (Reset) and not
+  checked. An X from such a register is seen only if it reaches a reset flop or
+  a port during the one job, in the RTL run and in the netlist run of
+  `make xcheck-gl` alike, and Icarus takes the else branch of an `if` on X, so
+  some X that a netlist would show can vanish in the RTL run.
 - In the long random tests, the domain with 300 to 2,000 cycle table latency
   reads far less than its maximums over the mean latency (0.083 beats a cycle
   on seed 1 and 0.040 on seed 15 while the rounds run). In-order release and
