@@ -146,19 +146,26 @@ variants shows its counterexample.
 ### Seeds
 
 CI runs every test on seed 1. `make regress` runs the top-level tests on
-other seeds. It was last run on the RTL and testbench of 4eaf3b2, with
-`TEST_JOBS=2 make regress JOBS=2` on a shared 8-core machine beside a layout:
+other seeds. It was last run whole on the RTL and testbench of 4eaf3b2, on a
+shared 8-core machine beside a layout (first row). There seeds 2 to 9 ran the
+43 top-level tests of that testbench (all but `init_states`), and seeds 10 to
+17 ran `stress_long_s1` to `stress_long_s3`.
+
+The RTL has not changed since, but the testbench of 1597901 adds `axi_reads`,
+`axi_writes`, `quota_caps`, `array_unused`, `freeze_abort`, `write_err` and
+`long_bags` and a new `dims`. These eight were run on seeds 2 to 9 (second
+row), and the other 42 tests on seed 2 (third row), through `dv/regress.sh`,
+which `make regress` calls:
 
 | Runs | Passed | Failed | Wall time | Command | Version |
 | ---: | ---: | ---: | ---: | --- | --- |
 | 368 | 368 | 0 | 120 min | `TEST_JOBS=2 make regress JOBS=2` | 4eaf3b2 |
+| 64 | 64 | 0 | 7 min | `TEST_JOBS=2 bash dv/regress.sh "2 3 4 5 6 7 8 9" "" <the eight>` | 1597901 |
+| 42 | 42 | 0 | 9 min | `TEST_JOBS=2 bash dv/regress.sh 2 "" <the other 42>` | 1597901 |
 
-Seeds 2 to 9 ran the 43 top-level tests of that testbench (all but
-`init_states`), and seeds 10 to 17 ran `stress_long_s1` to `stress_long_s3`.
-The wall time includes about 7 minutes to build the test binary. The tests
-added after 4eaf3b2 (`axi_reads`, `axi_writes`, `quota_caps`, `array_unused`,
-`freeze_abort`, `write_err` and `long_bags`) and the later version of `dims`
-were not part of this run.
+The first two wall times include the build of the test binary, about 7 and 4
+minutes. The whole target on 1597901 (424 runs) has not been run, so every run
+of the 42 older tests on seeds 3 and up used the testbench of 4eaf3b2.
 
 ## Synthesis
 
