@@ -714,10 +714,14 @@ test for that reason, so that a row builds only its own unit.
 
 Every row was run on one revision of the RTL in five batches of ``bash
 dv/mutants/run.sh`` (the row runs of ``make mutants``), at three jobs on a
-shared machine. All rows are killed apart from six. Five of them are proved
-equivalent by ``bash dv/mutants/prove.sh`` (M27, M50, M52, M59, M79), and M74
-is waived with its reason. M50 and M52 are proved at one macro size with pad
-bits (130 bits by 32 words under ``EMP_ASAP7_MACROS``).
+shared machine. All rows are killed apart from six, and ``bash
+dv/mutants/prove.sh`` proves all six equivalent (M27, M50, M52, M59, M74,
+M79), so no row is waived. The proof of M74 was added after those batches and
+is described below. M50 and M52 are proved at one macro size with pad bits
+only (130 bits by 32 words under ``EMP_ASAP7_MACROS``). The one macro shape of
+emp_ram_1rw in the design (512 bits by 256 words) fills its two macros
+exactly, so M50 changes nothing there. The emp_ram_1r1w shapes with pad bits,
+such as the finish buffer's 256 bits by 32 words, have no proof of M52.
 
 .. list-table::
    :header-rows: 1
@@ -766,8 +770,58 @@ of the 107. The first batch ran before ``run.sh`` recorded CPU time, and only
 at their test's baseline build and run time scaled by the ratio seen on the
 measured rows (1.67), and the rows then add up to about 8,700 CPU seconds.
 The run was not timed at eight jobs. On eight otherwise idle cores we expect
-about 18 minutes for the rows, plus about three minutes for the proofs, which
-run one after another.
+about 18 minutes for the rows, plus about eight minutes for the proofs, which
+run one after another. Five of the six take about three minutes together, and
+M74 takes the rest.
+
+Equivalence proof of M74
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+M74 sets the reset value of ``through_valid`` in emp_red_lanes to 1. The flop
+only selects the write-through word for a chunk at the adder input, but
+emp_red_lanes takes ``add_valid`` as a free input, so within the lanes alone
+the mutant can change a bank write. The proof therefore takes the whole
+emp_red. A miter of two full copies, each with its 32 lane adders, was too
+large here. We stopped a k-induction on it with yices after 8 minutes at
+step 4 of the base case, and ``equiv_induct`` on the same pair at 22 million
+clauses and 6.6 GB.
+
+Instead, ``proof.sby`` joins the two copies. ``equiv_make`` matches every
+named net of the original and the mutant, and ``opt_merge`` merges every cell
+that reads the same nets in both. One ``$equiv`` cell is left, on
+``through_valid``, and ``equiv_to_x.v`` maps it to X in any cycle the two flops
+differ. ``xprop`` then carries X as a second rail, and k-induction at depth 8
+(smtbmc with bitwuzla) shows that no output bit of emp_red and no RAM port
+value the RAM acts on is ever X, with reset in the first cycle and free
+afterwards. A known value in the joined design is the same for every choice
+of the X values, the original's and the mutant's among them, so the two units
+never differ at their outputs.
+
+Two models keep the problem small.
+
+- ``ram_model.v`` asserts that ``re`` and ``we`` are known, the read address
+  with ``re`` and the write address and data with ``we``. Its array then
+  becomes read data that is free but shared by both copies.
+- ``adder_model.v`` keeps the valid chain of emp_fp32_add and gives a sum that
+  is a free value, shared by both copies, or X when any operand bit was X four
+  cycles earlier. That is sound only because the real sum depends on nothing
+  but the operands four cycles before. ``proof.ys`` proves this with Yosys
+  ``sat`` from an all-X state and with reset and valid X throughout: with
+  known operands in one cycle only, the sum is known four cycles later.
+
+Before the join, both copies get the same values for X constants and
+out-of-range part-selects (``opt_expr -mux_undef``, ``setundef -zero``, and
+``$shiftx`` read as ``$shift``), and ``keep`` is dropped so that the copied
+bank and buffer port flops merge. As a check of the method, we ran the same
+flow on two copies with real faults. Where ``through_valid`` is set on every
+cycle after reset, the base case fails at step 7. Where the write-through
+path forwards the adder output instead, the base case passes, because no chunk
+is forwarded within 8 cycles of reset, but the induction fails, so neither is
+proved.
+
+The proof took 265 and 274 seconds in two runs beside other jobs, well over
+the 120-second limit that ``prove.sh`` gives each proof, so its folder raises
+that limit to 900 seconds (file ``limit``).
 
 Formal proofs
 ~~~~~~~~~~~~~

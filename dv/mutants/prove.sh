@@ -5,7 +5,6 @@ cd "$(dirname "$0")/../.."
 root=$(pwd)
 out=$(realpath -m "${BUILD:-build}")/proofs
 table=dv/mutants/table.tsv
-limit=${PROOF_TIMEOUT:-120}
 mkdir -p "$out"
 
 # Each folder under proofs/ is named after its mutant. Its proof.sby reads the
@@ -13,7 +12,9 @@ mkdir -p "$out"
 # prove mode is a proof on its own. Next to a proof.ys, which proves the
 # induction step with equiv_induct or equiv_simple, the proof.sby is the base
 # case in bmc mode and must be as deep as the step. A bmc proof.sby alone is
-# bounded and counts only with a waiver. Arguments pick proofs by id.
+# bounded and counts only with a waiver. A proof.ys may also hold a lemma that
+# the proof.sby relies on. A file named limit in the folder raises the time
+# limit of that proof, in seconds. Arguments pick proofs by id.
 failed=0
 begin=$(date +%s)
 for dir in dv/mutants/proofs/M*/; do
@@ -24,6 +25,7 @@ for dir in dv/mutants/proofs/M*/; do
   row=$(grep "^$id"$'\t' "$table") || { echo "FAIL     $id (not in table)"; failed=$((failed + 1)); continue; }
   IFS=$'\t' read -r _ file line _ _ old new <<<"$row"
   work=$out/$id
+  limit=${PROOF_TIMEOUT:-$(cat "$dir/limit" 2>/dev/null || echo 120)}
   rm -rf "$work"; mkdir -p "$work"
   ln -s "$root/rtl" "$work/rtl"
   ln -s "$root/syn" "$work/syn"

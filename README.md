@@ -119,7 +119,10 @@ The performance figures below come from the run of `bash .ci/run` on a01a722.
 
 The checks come from a run of `bash .ci/run` on a clean clone of 820e529
 with an empty HOME, limited to four cores beside a layout, which passed in
-117 minutes. Later commits change documents and the gate-level script only.
+117 minutes. Later commits change documents and the gate-level script, and
+add the equivalence proof of M74, which was waived in that run. The mutant row
+counts it from a later run of `bash dv/mutants/run.sh M74` and `bash
+dv/mutants/prove.sh`.
 
 | Check | Target | Result | Command |
 | --- | --- | --- | --- |
@@ -127,7 +130,7 @@ with an empty HOME, limited to four cores beside a layout, which passed in
 | Branch coverage | 90% | 100.0% (1,258 points) | `make coverage` |
 | Cover points of the test plan | all hit | 30 of 30 | `make coverage` |
 | Formal proofs | all pass | 18 tasks pass: 8 unbounded, 5 bounded at 8 to 12 cycles, 5 covers reached | `make formal` |
-| Mutants (deliberate test bugs on copies) | every one killed or proved equivalent, at most 2 waived | 107 run, 101 killed, 5 proved equivalent, 1 waived (M74) | `make mutants` |
+| Mutants (deliberate test bugs on copies) | every one killed or proved equivalent, at most 2 waived | 107 run, 101 killed, 6 proved equivalent, none waived | `make mutants` |
 | Reset from all-X in Icarus Verilog | every reset flop and output known, one job exact | pass (2,148 reset flops) | `make xcheck` |
 
 Outside CI, the synthesized emp_top (1,551,720 cells, the unit netlists of RTL
@@ -405,10 +408,11 @@ it is laid out.
   nor k-induction decided it without invariants on the free list and the
   per-domain lists, which are not written. emp_sched_acct is unbounded at a
   reduced size and bounded at 8 cycles at full size.
-- Mutant M74 (the reset value of `through_valid` in emp_red_lanes) is waived
-  on an argument from the RTL, without a proof. The equivalence proofs of M50
-  and M52 (pad bits of the macro-mapped RAM wrappers) hold for the 130-bit by
-  32-word tile only.
+- The equivalence proofs of mutants M50 and M52 (pad bits of the
+  macro-mapped RAM wrappers) are run at 130 bits by 32 words only. The one
+  macro shape of emp_ram_1rw in the design (512 bits by 256 words) has no pad
+  bits, so M50 changes nothing there. The emp_ram_1r1w shapes with pad bits,
+  such as the finish buffer's 256 bits by 32 words, have no proof of M52.
 - `make xcheck` finds a flop with no reset at all only when its X reaches a
   reset flop or a port during its one job, and Icarus takes the else branch of
   an `if` on X, so some X that a netlist would show can vanish. The netlist
