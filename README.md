@@ -124,7 +124,9 @@ also add the list of registers without reset to `make xcheck` and its mutant
 M119, which were run on their own (xcheck passes, M119 is killed) and are not
 in the mutant count below, and the invariants that make the reduced-size
 emp_rob proof unbounded. The formal row comes from a run of
-`make formal JOBS=2` after that change.
+`make formal JOBS=2` after that change. They also add the equivalence proof
+of M74, which was waived in that run, and the mutant row counts it from a
+later run of `bash dv/mutants/run.sh M74` and `bash dv/mutants/prove.sh`.
 
 | Check | Target | Result | Command |
 | --- | --- | --- | --- |
@@ -132,7 +134,7 @@ emp_rob proof unbounded. The formal row comes from a run of
 | Branch coverage | 90% | 100.0% (1,258 points) | `make coverage` |
 | Cover points of the test plan | all hit | 30 of 30 | `make coverage` |
 | Formal proofs | all pass | 18 tasks pass: 9 unbounded, 4 bounded at 8 to 10 cycles, 5 covers reached | `make formal` |
-| Mutants (deliberate test bugs on copies) | every one killed or proved equivalent, at most 2 waived | 107 run, 101 killed, 5 proved equivalent, 1 waived (M74) | `make mutants` |
+| Mutants (deliberate test bugs on copies) | every one killed or proved equivalent, at most 2 waived | 107 run, 101 killed, 6 proved equivalent, none waived | `make mutants` |
 | Reset from all-X in Icarus Verilog | registers and arrays without reset exactly as listed, every reset flop and output known, one job exact | pass (463 registers and arrays without reset, 2,148 reset flops) | `make xcheck` |
 
 Outside CI, the synthesized emp_top (1,552,535 cells, the unit netlists of the
@@ -424,10 +426,11 @@ it is laid out.
   walks grow with the lines (at eight lines the induction had not finished
   in 15 minutes). emp_sched_acct is unbounded at a reduced size and bounded
   at 8 cycles at full size.
-- Mutant M74 (the reset value of `through_valid` in emp_red_lanes) is waived
-  on an argument from the RTL, without a proof. The equivalence proofs of M50
-  and M52 (pad bits of the macro-mapped RAM wrappers) hold for the 130-bit by
-  32-word tile only.
+- The equivalence proofs of mutants M50 and M52 (pad bits of the
+  macro-mapped RAM wrappers) are run at 130 bits by 32 words only. The one
+  macro shape of emp_ram_1rw in the design (512 bits by 256 words) has no pad
+  bits, so M50 changes nothing there. The emp_ram_1r1w shapes with pad bits,
+  such as the finish buffer's 256 bits by 32 words, have no proof of M52.
 - `make xcheck` compares the registers and arrays without reset with its list
   by module and register name only. Bits of a listed register that lose their
   reset, in any instance or array word, pass. That a listed register is never
