@@ -917,7 +917,8 @@ proved.
 
 The proof took 265 and 274 seconds in two runs beside other jobs, well over
 the 120-second limit that ``prove.sh`` gives each proof, so its folder raises
-that limit to 900 seconds (file ``limit``).
+that limit to 900 seconds (file ``limit``). The M50 and M52 proofs came within
+a few seconds of 120 under load, so theirs is 600 seconds.
 
 Formal proofs
 ~~~~~~~~~~~~~
