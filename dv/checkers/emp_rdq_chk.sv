@@ -170,6 +170,7 @@ module emp_rdq_chk #(
   logic [1:0]       rec_class  [NUM_TAGS];
   logic [7:0]       rec_dest   [NUM_TAGS];
   logic [SEQ_W-1:0] rec_seq    [NUM_TAGS];
+  logic [7:0]       rec_prev   [NUM_TAGS];
   logic [SEQ_W-1:0] issue_seq  [NUM_IDS];
   logic [SEQ_W-1:0] retire_seq [NUM_IDS];
   logic [SEQ_W-1:0] ar_seq     [NUM_IDS];
@@ -191,6 +192,7 @@ module emp_rdq_chk #(
       rec_class[next_tag] <= take_class;
       rec_dest[next_tag]  <= sched_ctl_dest_id;
       rec_seq[next_tag]   <= issue_seq[take_id];
+      rec_prev[next_tag]  <= id_tail[take_id];
     end
   end
 
@@ -209,6 +211,10 @@ module emp_rdq_chk #(
       end
     end
   end
+
+  // The memory answers only reads it has accepted, as the proof assumes
+  a_r_accepted: assert property (@(posedge clk) disable iff (!rst_n)
+      beat |-> ar_seq[axi_rid] != retire_seq[axi_rid]);
 
   // A beat goes to the oldest tag of its ID and frees it on RLAST
   a_beat_owner: assert property (@(posedge clk) disable iff (!rst_n)
@@ -258,7 +264,8 @@ module emp_rdq_chk #(
 
       length  = issue_seq[i] - retire_seq[i];
       waiting = SEQ_W'(axi_arvalid && axi_arid == 6'(i)) + SEQ_W'(ar_skid_valid && ar_skid_id == 6'(i));
-      id_count_bad[i] = length > SEQ_W'(NUM_TAGS) || issue_seq[i] != ar_seq[i] + waiting;
+      id_count_bad[i] = length > SEQ_W'(NUM_TAGS) || issue_seq[i] != ar_seq[i] + waiting ||
+                        ar_seq[i] - retire_seq[i] > length;
       id_busy_bad[i]  = id_busy[i] != (length != '0);
       id_head_bad[i]  = id_busy[i] && !(in_use[id_head[i]] && rec_id[id_head[i]] == 6'(i) &&
                                         rec_seq[id_head[i]] == retire_seq[i]);
@@ -281,11 +288,15 @@ module emp_rdq_chk #(
 
   // Every tag in use sits in its ID's list at its place in issue order, or is
   // the tag whose free is reported in this cycle, one place behind the head.
-  // Tags are not compared in pairs here, because that is 32,640 checks at
-  // full size. The reduced-size proof covers uniqueness.
+  // The first and last places hold the head and tail, and every other place
+  // is the link of the tag issued before it on the ID, so no two tags share
+  // a place.
   logic [NUM_TAGS-1:0] tag_listed_bad;
   logic [NUM_TAGS-1:0] tag_record_bad;
   logic [NUM_TAGS-1:0] tag_link_bad;
+  logic [NUM_TAGS-1:0] tag_first_bad;
+  logic [NUM_TAGS-1:0] tag_last_bad;
+  logic [NUM_TAGS-1:0] tag_prev_bad;
 
   always_comb begin
     for (int t = 0; t < NUM_TAGS; t++) begin
@@ -294,16 +305,25 @@ module emp_rdq_chk #(
       logic [SEQ_W-1:0] length;
       logic             leaving;
       logic [7:0]       link;
+      logic [7:0]       prev;
+      logic             listed;
 
       owner   = rec_id[t];
       place   = rec_seq[t] - retire_seq[owner];
       length  = issue_seq[owner] - retire_seq[owner];
       leaving = rdq_tag_free_valid && free_tag == 8'(t);
+      listed  = in_use[t] && !leaving;
       link    = tag_next[t];
+      prev    = rec_prev[t];
       tag_listed_bad[t] = in_use[t] && !(leaving ? place == '1 : place < length);
       tag_record_bad[t] = in_use[t] && !(tag_class[t] == rec_class[t] && tag_dest[t] == rec_dest[t]);
-      tag_link_bad[t]   = in_use[t] && !leaving && place + 1'b1 < length &&
+      tag_link_bad[t]   = listed && place + 1'b1 < length &&
                           !(in_use[link] && rec_id[link] == owner && rec_seq[link] == rec_seq[t] + 1'b1);
+      tag_first_bad[t]  = listed && place == '0 && id_head[owner] != 8'(t);
+      tag_last_bad[t]   = listed && place + 1'b1 == length && id_tail[owner] != 8'(t);
+      tag_prev_bad[t]   = listed && place != '0 &&
+                          !(in_use[prev] && tag_next[prev] == 8'(t) && rec_id[prev] == owner &&
+                            rec_seq[prev] + 1'b1 == rec_seq[t]);
     end
   end
 
@@ -313,6 +333,12 @@ module emp_rdq_chk #(
     else $error("emp_rdq: class or destination changed for tags %h", tag_record_bad);
   a_tag_link: assert property (@(posedge clk) disable iff (!rst_n) tag_link_bad == '0)
     else $error("emp_rdq: link does not lead to the next tag for tags %h", tag_link_bad);
+  a_tag_first: assert property (@(posedge clk) disable iff (!rst_n) tag_first_bad == '0)
+    else $error("emp_rdq: oldest tag of its ID is not the list head for tags %h", tag_first_bad);
+  a_tag_last: assert property (@(posedge clk) disable iff (!rst_n) tag_last_bad == '0)
+    else $error("emp_rdq: newest tag of its ID is not the list tail for tags %h", tag_last_bad);
+  a_tag_prev: assert property (@(posedge clk) disable iff (!rst_n) tag_prev_bad == '0)
+    else $error("emp_rdq: tag is not the link of the tag issued before it for tags %h", tag_prev_bad);
 
 endmodule
 

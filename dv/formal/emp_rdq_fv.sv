@@ -50,8 +50,6 @@ module emp_rdq_fv (
     // One bit over the tag width, so that all tags in flight on one ID do not
     // wrap the count to zero
     localparam SEQ_W     = TAG_W + 1;
-    localparam SLAVE_CAP = 8;
-    localparam SLAVE_W   = 4;
 
     localparam [1:0] CLASS_DESC  = 2'd0;
     localparam [1:0] CLASS_STAGE = 2'd1;
@@ -131,6 +129,7 @@ module emp_rdq_fv (
     logic [STAGE_ID_W-1:0] rec_dest  [NUM_TAGS];
     logic [SEQ_W-1:0]      rec_seq   [NUM_TAGS];
     logic                  rec_queued [NUM_TAGS];
+    logic [TAG_W-1:0]      rec_prev  [NUM_TAGS];
     logic [SEQ_W-1:0]      issue_seq [NUM_IDS];
     logic [SEQ_W-1:0]      retire_seq [NUM_IDS];
     logic [BURST_BEATS_W-1:0] beat_count [NUM_IDS];
@@ -145,6 +144,7 @@ module emp_rdq_fv (
             rec_dest[next_tag]  <= sched_ctl_dest_id;
             rec_seq[next_tag]   <= issue_seq[take_id];
             rec_queued[next_tag] <= issue_seq[take_id] != retire_seq[take_id];
+            rec_prev[next_tag]   <= id_tail[take_id];
         end
     end
 
@@ -204,62 +204,24 @@ module emp_rdq_fv (
     wire [STAGE_ID_W-1:0] got_dest = rec_dest[free_tag];
     wire [STAGE_ID_W-1:0] got_line = got_dest + {{(STAGE_ID_W-BURST_BEATS_W){1'b0}}, exp_beat};
 
-    // Memory: reads in flight in AR order, at most SLAVE_CAP of them
-    logic                 slave_valid [SLAVE_CAP];
-    logic [AXI_ID_W-1:0]  slave_id    [SLAVE_CAP];
-    logic [AXI_LEN_W-1:0] slave_len   [SLAVE_CAP];
-    logic [SLAVE_W-1:0]   slave_count;
-    logic                 slave_found;
-    logic [SLAVE_W-1:0]   slave_sel;
-
-    always_comb begin
-        slave_found = 1'b0;
-        slave_sel   = '0;
-        for (int i = SLAVE_CAP - 1; i >= 0; i--) begin
-            if (slave_valid[i] && slave_id[i] == axi_rid) begin
-                slave_found = 1'b1;
-                slave_sel   = i[SLAVE_W-1:0];
-            end
-        end
-    end
-
-    wire slave_push = axi_arvalid && axi_arready;
-    wire slave_pop  = beat && axi_rlast;
+    // Memory: R beats only for IDs with a read accepted on AR and not yet
+    // finished. RLAST is free, because nothing here depends on the burst
+    // length, and ARREADY is free.
+    logic [SEQ_W-1:0] ar_seq [NUM_IDS];
 
     always_ff @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            slave_count <= '0;
-            for (int i = 0; i < SLAVE_CAP; i++) begin
-                slave_valid[i] <= 1'b0;
+            for (int i = 0; i < NUM_IDS; i++) begin
+                ar_seq[i] <= '0;
             end
-        end else begin
-            for (int i = 0; i < SLAVE_CAP; i++) begin
-                if (slave_pop && i >= slave_sel) begin
-                    if (i == SLAVE_CAP - 1) begin
-                        slave_valid[i] <= 1'b0;
-                    end else begin
-                        slave_valid[i] <= slave_valid[i+1];
-                        slave_id[i]    <= slave_id[i+1];
-                        slave_len[i]   <= slave_len[i+1];
-                    end
-                end
-                if (slave_push && i == slave_count - slave_pop) begin
-                    slave_valid[i] <= 1'b1;
-                    slave_id[i]    <= axi_arid;
-                    slave_len[i]   <= axi_arlen;
-                end
-            end
-            slave_count <= slave_count + slave_push - slave_pop;
+        end else if (axi_arvalid && axi_arready) begin
+            ar_seq[axi_arid] <= ar_seq[axi_arid] + 1'b1;
         end
     end
 
-    // AXI: R beats only for reads in flight, oldest first per ID, RLAST on
-    // the last beat
     always_comb begin
-        assume (!axi_arready || slave_count < SLAVE_CAP);
         if (beat) begin
-            assume (slave_found);
-            assume (axi_rlast == ({2'b00, beat_count[axi_rid]} == slave_len[slave_sel]));
+            assume (ar_seq[axi_rid] != retire_seq[axi_rid]);
         end
     end
 
@@ -341,13 +303,14 @@ module emp_rdq_fv (
 
     // Invariants that make the properties inductive. Every tag in use is in
     // the list of its ID at its place in issue order, or is the one whose
-    // free is reported in this cycle. They are built only at the reduced
-    // size, because the pairwise check alone is 32,640 assertions at 256 tags
-    // and the full-size BMC does not need them.
+    // free is reported in this cycle. The first and last places hold the
+    // head and tail, and every other place is the link of the tag issued
+    // before it on the ID, so no two tags share a place. The full-size BMC
+    // is built without them, because at 256 tags they make every step many
+    // times slower.
     localparam LEMMAS = (NUM_TAGS <= 16);
 
     genvar t;
-    genvar u;
     genvar i;
     generate
         if (LEMMAS) begin : g_lemmas
@@ -357,6 +320,7 @@ module emp_rdq_fv (
                 wire [SEQ_W-1:0]      place       = order - retire_seq[owner];
                 wire [SEQ_W-1:0]      length      = issue_seq[owner] - retire_seq[owner];
                 wire                  leaving     = rdq_tag_free_valid && free_tag == t;
+                wire                  listed      = in_use[t] && !leaving;
                 wire [1:0]            class_kept  = tag_class[t];
                 wire [1:0]            class_rec   = rec_class[t];
                 wire [STAGE_ID_W-1:0] dest_kept   = tag_dest[t];
@@ -365,6 +329,13 @@ module emp_rdq_fv (
                 wire                  link_in_use = in_use[link];
                 wire [AXI_ID_W-1:0]   link_owner  = rec_id[link];
                 wire [SEQ_W-1:0]      link_order  = rec_seq[link];
+                wire [TAG_W-1:0]      prev        = rec_prev[t];
+                wire                  prev_in_use = in_use[prev];
+                wire [TAG_W-1:0]      prev_link   = tag_next[prev];
+                wire [AXI_ID_W-1:0]   prev_owner  = rec_id[prev];
+                wire [SEQ_W-1:0]      prev_order  = rec_seq[prev];
+                wire [TAG_W-1:0]      owner_head  = id_head[owner];
+                wire [TAG_W-1:0]      owner_tail  = id_tail[owner];
 
                 l_free_map: assert property (@(posedge clk) disable iff (!rst_n)
                     in_use[t] == (!tag_free[t] && !(next_valid && next_tag == t)));
@@ -373,16 +344,15 @@ module emp_rdq_fv (
                 l_record: assert property (@(posedge clk) disable iff (!rst_n)
                     !in_use[t] || (class_kept == class_rec && dest_kept == dest_rec));
                 l_link: assert property (@(posedge clk) disable iff (!rst_n)
-                    !(in_use[t] && !leaving && place + 1'b1 < length) ||
+                    !(listed && place + 1'b1 < length) ||
                     (link_in_use && link_owner == owner && link_order == order + 1'b1));
-
-                for (u = t + 1; u < NUM_TAGS; u = u + 1) begin : g_pair
-                    wire [AXI_ID_W-1:0] other_owner = rec_id[u];
-                    wire [SEQ_W-1:0]    other_order = rec_seq[u];
-
-                    l_unique: assert property (@(posedge clk) disable iff (!rst_n)
-                        !(in_use[t] && in_use[u] && owner == other_owner && order == other_order));
-                end
+                l_first: assert property (@(posedge clk) disable iff (!rst_n)
+                    !(listed && place == '0) || owner_head == t);
+                l_last: assert property (@(posedge clk) disable iff (!rst_n)
+                    !(listed && place + 1'b1 == length) || owner_tail == t);
+                l_prev: assert property (@(posedge clk) disable iff (!rst_n)
+                    !(listed && place != '0) ||
+                    (prev_in_use && prev_link == t && prev_owner == owner && prev_order + 1'b1 == order));
             end
 
             for (i = 0; i < NUM_IDS; i = i + 1) begin : g_id_inv
@@ -396,20 +366,12 @@ module emp_rdq_fv (
                 wire [SEQ_W-1:0]         head_order  = rec_seq[head];
                 wire [SEQ_W-1:0]         tail_order  = rec_seq[tail];
                 wire [BURST_BEATS_W-1:0] beat_kept   = id_beat[i];
-                logic [SLAVE_W:0]        in_memory;
-
-                // Reads of this ID in the memory model or waiting in AR and skid
-                always_comb begin
-                    in_memory = {SLAVE_W+1{1'b0}};
-                    for (int k = 0; k < SLAVE_CAP; k++) begin
-                        in_memory = in_memory + {{SLAVE_W{1'b0}}, slave_valid[k] && slave_id[k] == i};
-                    end
-                    in_memory = in_memory + {{SLAVE_W{1'b0}}, axi_arvalid && axi_arid == i};
-                    in_memory = in_memory + {{SLAVE_W{1'b0}}, ar_skid_valid && ar_skid_id == i};
-                end
+                wire [SEQ_W-1:0]         sent        = ar_seq[i] - retire_seq[i];
+                wire [1:0]               waiting     = {1'b0, axi_arvalid && axi_arid == i} +
+                                                       {1'b0, ar_skid_valid && ar_skid_id == i};
 
                 l_length: assert property (@(posedge clk) disable iff (!rst_n)
-                    length <= NUM_TAGS && in_memory == length);
+                    length <= NUM_TAGS && sent <= length && length - sent == waiting);
                 l_busy: assert property (@(posedge clk) disable iff (!rst_n)
                     id_busy[i] == (length != '0));
                 l_head: assert property (@(posedge clk) disable iff (!rst_n)
@@ -426,16 +388,6 @@ module emp_rdq_fv (
                 !ar_skid_valid || axi_arvalid);
             l_skid_order: assert property (@(posedge clk) disable iff (!rst_n)
                 !ar_skid_valid || (ar_skid_id == pend_id_skid && ar_skid_len == pend_len_skid));
-
-            // Memory entries fill from the bottom
-            always_comb begin
-                if (rst_n) begin
-                    assert (slave_count <= SLAVE_CAP);
-                    for (int k = 0; k < SLAVE_CAP; k++) begin
-                        assert (slave_valid[k] == (k < slave_count));
-                    end
-                end
-            end
         end
     endgenerate
 
