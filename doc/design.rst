@@ -1219,9 +1219,10 @@ emp_idx_buf is proved at the one size emp_idx builds it with, six entries and
 two push lanes in emp_idx_fill. emp_rdq is also
 proved at a reduced size, for which its job reads ``dv/formal/small/emp_defs.vh``
 in place of the shared include file. That copy holds only the names emp_rdq
-uses, with two domains, four tags, two sub-IDs per class instead of four,
-bursts of up to three beats and one-bit data. emp_rob, emp_cache and
-emp_sched_acct are proved at reduced sizes in the same way. The verification
+uses, with two domains, four tags and one-bit data. Each domain keeps its
+eight sub-IDs, and burst lengths, beat counts and staging lines are as
+built. emp_rob, emp_cache and emp_sched_acct are proved at reduced sizes in
+the same way. The verification
 document gives their sizes, the rules they assume, their properties and their
 results, in section "Formal proofs".
 
@@ -1229,9 +1230,11 @@ Every proof starts from reset. The inputs are free apart from these interface
 rules of the neighbouring units:
 
 * emp_rdq sees control reads of 1 to 4 beats and row bursts of 1 to 33 beats
-  (1 to 2 and 1 to 3 at the reduced size), and an AXI memory that returns R beats only for reads in flight, oldest
-  first within an ID, with RLAST on the burst's last beat. The memory model
-  holds at most eight reads in flight and keeps ARREADY low while full.
+  at both sizes, and an AXI memory that returns an R beat only on an ID with
+  a read that it has accepted on AR and not yet finished. ARREADY and RLAST
+  are free, so any number of reads may be in flight and a burst may end on
+  any beat. The properties hold whatever the burst length, so the proof does
+  not tie RLAST to ARLEN.
 * emp_rob sees items with a legal kind, ``nlines`` and ``split``, a tag per
   burst that no burst in flight holds, and row beats only for bursts in
   flight with RLAST on the last one. At most four bursts are in flight,
@@ -1271,12 +1274,16 @@ emp_rdq
    over two steps with invariants on the internal state added as assertions.
    Every tag in use sits in the list of its ID at the place its issue order
    gives it, or is the tag whose free is reported in that cycle. The head and
-   tail of each busy list are the oldest and newest tags of the ID, each link
-   leads to the next tag in issue order, and no two tags in use share an ID
-   and place. The free bitmap, the prefetched tag and the tags in use agree,
-   and the memory model holds, per ID, the reads in flight that have left AR.
-   The skid entry is valid only behind a valid AR register and holds the
-   newer of the two waiting requests.
+   tail of each busy list are the oldest and newest tags of the ID, and each
+   link leads to the next tag in issue order. A tag at the first place of its
+   ID is the head, one at the last place is the tail, and any other is the
+   link of the tag issued just before it on the ID. That keeps two tags in
+   use from sharing an ID and place, with a check per tag in place of one per
+   pair of tags. The free bitmap, the prefetched tag and the tags in use
+   agree. For each ID the reads taken are those accepted on AR plus those
+   waiting in AR and the skid entry, and no more have been accepted than
+   taken. The skid entry is valid only behind a valid AR register and holds
+   the newer of the two waiting requests.
    Cover statements show a beat of the second burst on an ID routed, also when
    that burst was issued behind the first, a burst issued on an ID in the
    cycle the last beat of an earlier burst on that ID arrives, and a request
@@ -1351,31 +1358,31 @@ emp_abort
      - Tag ownership, free on the last beat, beat order per ID, destination
        per tag, AR order
      - BMC, smtbmc bitwuzla
-     - 10 cycles
-     - 94 s
+     - 11 cycles
+     - 149 s
      - Pass
    * - ``rdq_small``
      - emp_rdq, reduced size
      - As ``rdq_full``, with the list invariants
      - k-induction, smtbmc bitwuzla
      - Unbounded
-     - 101 s
+     - 135 s
      - Pass
    * - ``rdq_small_cover``
      - emp_rdq, reduced size
-     - Second burst on an ID routed (step 8), also issued behind the first
-       (step 8), a burst issued at the last beat on its ID (step 5), the skid
+     - Second burst on an ID routed (step 11), also issued behind the first
+       (step 12), a burst issued at the last beat on its ID (step 9), the skid
        entry drained into AR (step 5)
      - Cover, smtbmc bitwuzla
-     - 10 cycles
-     - 8 s
+     - 14 cycles
+     - 27 s
      - Pass
    * - ``rob_full``
      - emp_rob
      - Held plus free is 512, single owner per line, release order per domain
      - BMC, smtbmc yices
      - 10 cycles
-     - 81 s
+     - 78 s
      - Pass
    * - ``sched``
      - emp_sched
@@ -1383,14 +1390,14 @@ emp_abort
        room is taken at once
      - k-induction, smtbmc yices
      - Unbounded
-     - 10 s
+     - 11 s
      - Pass
    * - ``sched_acct_tags``, ``sched_acct_lines``
      - emp_sched_acct, tag and line sizes
      - Maximum, total, no underflow, exact counts
      - BMC, smtbmc bitwuzla
      - 8 cycles
-     - 74 s, 70 s
+     - 71 s, 68 s
      - Pass
    * - ``abort``
      - emp_abort
@@ -1404,7 +1411,7 @@ emp_abort
      - Count, order, no loss, no duplication
      - abc pdr
      - Unbounded
-     - 6 s
+     - 5 s
      - Pass
    * - ``idx_buf_fill_cover``
      - emp_idx_buf, 6 entries, two push lanes
@@ -1419,7 +1426,7 @@ emp_abort
      - Count, room, order, no loss, no duplication, with the invariants
      - k-induction, smtbmc bitwuzla
      - Unbounded
-     - 52 s
+     - 51 s
      - Pass
    * - ``idx_out_cover``
      - emp_idx_out, full size
@@ -1427,37 +1434,46 @@ emp_abort
        with the followed item last (step 8)
      - Cover, smtbmc yices
      - 12 cycles
-     - 8 s
+     - 9 s
      - Pass
 
 The CPU column gives the seconds of each task in one run of ``make formal
-JOBS=2`` on b8c4a52, which passed all 18 tasks in 608 CPU seconds and about
-10 minutes of wall time on a busy shared machine. The cover steps in the table
-are the ones that run reported.
+JOBS=2`` on fb2ff97, which passed all 18 tasks in 710 CPU seconds and about
+6 minutes of wall time on a busy shared machine. The cover steps in the table
+are the ones that run reported. The three emp_rdq tasks took 311 of those
+seconds. On the same machine a run of bb4d402, before the emp_rdq proof took
+its present form, passed in 527 CPU seconds, 179 of them for emp_rdq.
 
 The bounded proofs stop at the deepest step that finishes in about a minute of
-CPU time, because every step costs much more than the one before. At full
-size neither k-induction nor abc pdr finished on the bounded units.
+CPU time, because every step costs much more than the one before.
+``rdq_full`` goes one step further, to reach a second burst on one ID (see
+below), and its last step alone takes about as long as the ten before it. At
+full size neither k-induction nor abc pdr finished on the bounded units.
 emp_sched_acct and emp_cache are proved unbounded at reduced sizes, with
 invariants on their internal state asserted. The induction of emp_rdq needs
-its invariants and the reduced size. With eight tags its induction step did
-not finish, and abc pdr, which needs no invariants, did not converge at the
-reduced size. These attempts were runs of the same jobs with the engine or
-the include file changed by hand, outside ``make formal``, and were stopped
-after several minutes each.
+its invariants and the reduced size. At full size its induction step, with
+the same invariants, had not finished after 20 minutes and had grown to 4 GB.
+With eight tags and two domains it had not finished after five minutes, and
+with four tags and four domains it took seven, so the reduced size keeps
+four tags and two domains. abc pdr, which needs no invariants, did not
+converge at the reduced size, and abc bmc3 was slower than smtbmc on
+``rdq_full``. These attempts were runs of the same jobs with the engine, the
+mode or the include file changed by hand, outside ``make formal``.
 
 Note what the depths leave out. At full size an ID of emp_rdq comes back only
 with the fifth request of a domain and class, because the sub-ID rotates over
 four values. The first beat of such a burst is routed in step 10 at the
-earliest, one step past the ten steps (0 to 9) of ``rdq_full``, which
-therefore checks the routing, ownership and free of the first burst on every
-ID. Order across bursts on one ID is proved by ``rdq_small``, for any number
-of bursts but with four tags, two domains and short bursts. The full 256 tags,
-64 IDs and 33-beat bursts are checked beyond ten cycles only in simulation. In
-emp_rob ten cycles release several items of one domain, so the order is
-exercised. In emp_sched_acct eight cycles reach a domain maximum of 33 but not
-a full table of 256 tags or 512 lines. Deeper states of these units are
-covered only by simulation.
+earliest, so the eleven steps (0 to 10) of ``rdq_full`` check the routing,
+ownership and free of the first burst on every ID and of the first beat of a
+second burst on one ID. A cover run of the same job, by hand, reached that
+beat in step 10, also with the second burst issued behind the first. Order
+across bursts on one ID is proved by ``rdq_small``, for any number of bursts
+and with the sub-IDs and burst lengths as built, but with four tags and two
+domains. Longer runs on one ID with the full 256 tags and 64 IDs are checked
+only in simulation. In emp_rob ten cycles release several items of one
+domain, so the order is exercised. In emp_sched_acct eight cycles reach a
+domain maximum of 33 but not a full table of 256 tags or 512 lines. Deeper
+states of these units are covered only by simulation.
 
 Synthesis
 ---------

@@ -691,8 +691,9 @@ is 90% of each.
 section "Formal proofs", one task per job slot (``JOBS``). The same properties
 run as assertions in every simulation. The invariants that the inductions of
 emp_rdq, emp_sched_acct, emp_cache and emp_idx_out add on the units' internal
-state run there too, at full size, apart from the pairwise check that no two tags in use
-share an ID and place and the fill order of the proof's own memory model.
+state run there too, at full size. The memory that the emp_rdq proof assumes
+is checked there as well: an R beat comes only on an ID with a read accepted
+on AR and not yet finished.
 
 ``make mutants`` applies each one-line fault of ``dv/mutants/table.tsv`` to a
 copy of the tree and runs the unit test named in its row. Every RTL file with
@@ -871,39 +872,39 @@ static.
      - Answers, installs and tag returns, with the invariants
      - k-induction, smtbmc bitwuzla
      - Unbounded
-     - 21 s
+     - 30 s
      - Pass
    * - ``cache_cover``
      - Full waiter list freed after one fill (step 9), the same after an
        error (step 9), a swept MSHR freed (step 10)
      - Cover, smtbmc yices
      - 12 cycles
-     - 6 s
+     - 8 s
      - Pass
    * - ``rob_small``
      - Held plus free is four, one owner per line, release order per domain
      - BMC, smtbmc yices
      - 12 cycles
-     - 29 s
+     - 53 s
      - Pass
    * - ``rob_small_cover``
      - A line taken again after it was freed (step 9), the third item of a
        domain released (step 9)
      - Cover, smtbmc yices
      - 12 cycles
-     - 4 s
+     - 6 s
      - Pass
    * - ``sched_acct_small_tags``, ``sched_acct_small_lines``
      - Maximum, total, no underflow, exact counts, with the invariants
      - k-induction, smtbmc yices
      - Unbounded
-     - 3 s each
+     - 4 s each
      - Pass
 
 The table lists the tasks at the reduced sizes. The CPU column gives the
-seconds of each task in one run of ``make formal JOBS=2``, which passed all
-18 tasks in 370 CPU seconds and took 4 minutes of wall time on a shared
-machine.
+seconds of each task in one run of ``make formal JOBS=2`` on fb2ff97, which
+passed all 18 tasks in 710 CPU seconds and took 6 minutes of wall time on a
+busy shared machine.
 
 The emp_rob proof is bounded. A bound of 12 cycles checks steps 0 to 11. Each
 step costs several times the one before. The figures in the rest of this

@@ -1,8 +1,9 @@
 // emp_defs.vh at the reduced size of the emp_rdq proofs. It holds only the
 // names that emp_rdq and its property module use.
 
-// Two domains, four tags and one-bit data keep the induction small. IDs,
-// burst lengths and staging lines are as in rtl/include.
+// Two domains, four tags and one-bit data keep the induction small. Each
+// domain keeps its eight sub-IDs, and burst lengths and staging lines are as
+// in rtl/include.
 
 // Counts
 localparam NUM_DOMAINS       = 2;

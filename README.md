@@ -119,14 +119,19 @@ The performance figures below come from the run of `bash .ci/run` on a01a722.
 
 The checks come from a run of `bash .ci/run` on a clean clone of 820e529
 with an empty HOME, limited to four cores beside a layout, which passed in
-117 minutes. Later commits change documents and the gate-level script only.
+117 minutes. Later commits change documents, the gate-level script, and the
+emp_rdq proof and its bound checker only. The Formal proofs row is from
+`make formal JOBS=2` on fb2ff97, which took 6 minutes on a busy shared
+machine. With that checker the rdq unit test and the top-level tests
+cache_bursts, reset, abort, init_states and multi pass; the rest were not
+run again.
 
 | Check | Target | Result | Command |
 | --- | --- | --- | --- |
 | Line coverage of rtl/units and rtl/common | 90% | 100.0% (1,651 points) | `make coverage` |
 | Branch coverage | 90% | 100.0% (1,258 points) | `make coverage` |
 | Cover points of the test plan | all hit | 30 of 30 | `make coverage` |
-| Formal proofs | all pass | 18 tasks pass: 8 unbounded, 5 bounded at 8 to 12 cycles, 5 covers reached | `make formal` |
+| Formal proofs | all pass | 18 tasks pass: 8 unbounded, 5 bounded at 8 to 12 cycles (emp_rdq at full size 11, up to a second burst on one ID), 5 covers reached | `make formal` |
 | Mutants (deliberate test bugs on copies) | every one killed or proved equivalent, at most 2 waived | 107 run, 101 killed, 5 proved equivalent, 1 waived (M74) | `make mutants` |
 | Reset from all-X in Icarus Verilog | every reset flop and output known, one job exact | pass (2,148 reset flops) | `make xcheck` |
 
@@ -400,9 +405,11 @@ it is laid out.
 - The RAM macro models hold their read data between reads, which the design
   relies on. The kit's macros come without models, so this is unchecked.
 - The formal proof of emp_rdq's per-ID order is unbounded only at a reduced
-  size (four tags, two domains, bursts of up to three beats). At full size it
-  is bounded at 10 cycles, one short of a second burst on one ID, which there
-  only simulation checks.
+  size (four tags and two domains, with the sub-IDs and burst lengths as
+  built). At full size it is bounded at 11 cycles, which reaches the first
+  beat of a second burst on one ID. Longer runs of bursts on one ID at full
+  size are checked only in simulation. At full size k-induction had not
+  finished after 20 minutes, and at eight tags after five.
 - emp_rob is proved only by bounded checks: 12 cycles at a reduced size (four
   lines, four tags, two domains) and 10 cycles at full size. Neither abc pdr
   nor k-induction decided it without invariants on the free list and the
