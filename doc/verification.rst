@@ -691,9 +691,9 @@ is 90% of each.
 section "Formal proofs", one task per job slot (``JOBS``). The same properties
 run as assertions in every simulation. The invariants that the inductions of
 emp_rdq, emp_sched_acct, emp_cache and emp_idx_out add on the units' internal
-state run there too, at full size. The memory that the emp_rdq proof assumes
-is checked there as well: an R beat comes only on an ID with a read accepted
-on AR and not yet finished.
+state run there too, at full size. The emp_rdq proof assumes that an R beat
+comes only on an ID with a read accepted on AR and not yet finished, and
+simulation checks that rule as well.
 
 ``make mutants`` applies each one-line fault of ``dv/mutants/table.tsv`` to a
 copy of the tree and runs the unit test named in its row. Every RTL file with

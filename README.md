@@ -123,8 +123,8 @@ with an empty HOME, limited to four cores beside a layout, which passed in
 emp_rdq proof and its bound checker only. The Formal proofs row is from
 `make formal JOBS=2` on fb2ff97, which took 6 minutes on a busy shared
 machine. With that checker the rdq unit test and the top-level tests
-cache_bursts, reset, abort, init_states and multi pass; the rest were not
-run again.
+cache_bursts, reset, abort, init_states and multi pass. The other tests
+were not run again.
 
 | Check | Target | Result | Command |
 | --- | --- | --- | --- |
