@@ -782,8 +782,9 @@ is 90% of each.
 section "Formal proofs", one task per job slot (``JOBS``). The same properties
 run as assertions in every simulation. The invariants that the inductions of
 emp_rdq, emp_sched_acct, emp_cache and emp_idx_out add on the units' internal
-state run there too, at full size, apart from the pairwise check that no two tags in use
-share an ID and place and the fill order of the proof's own memory model.
+state run there too, at full size. The emp_rdq proof assumes that an R beat
+comes only on an ID with a read accepted on AR and not yet finished, and
+simulation checks that rule as well.
 Those of emp_rob walk every list line by line and run in the proof only.
 
 ``make mutants`` applies each one-line fault of ``dv/mutants/table.tsv`` to a
@@ -1037,7 +1038,7 @@ static.
      - Answers, installs and tag returns, with the invariants
      - k-induction, smtbmc bitwuzla
      - Unbounded
-     - 29 s
+     - 30 s
      - Pass
    * - ``cache_cover``
      - Full waiter list freed after one fill (step 9), the same after an
@@ -1068,9 +1069,11 @@ static.
      - Pass
 
 The table lists the tasks at the reduced sizes. The CPU column gives the
-seconds of each task in one run of ``make formal JOBS=2``, which passed all
-18 tasks in 530 CPU seconds and took 5 minutes of wall time on a shared
-machine.
+seconds of each task in one run of ``make formal JOBS=2`` on fb2ff97, which
+passed all 18 tasks in 710 CPU seconds and took 6 minutes of wall time on a
+busy shared machine, except the two emp_rob rows, which come from a run with
+the emp_rob invariants that passed all 18 tasks in 530 CPU seconds. Neither
+run had both changes.
 
 Within its 12 cycles ``rob_small_cover`` frees a line and takes it again,
 which ``rob_full`` never reaches, because the 512 lines are first handed out

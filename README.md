@@ -124,7 +124,7 @@ also add the list of registers without reset to `make xcheck` and its mutant
 M119, which were run on their own (xcheck passes, M119 is killed) and are not
 in the mutant count below, and the invariants that make the reduced-size
 emp_rob proof unbounded. The formal row comes from a run of
-`make formal JOBS=2` after that change. They also add the equivalence proof
+`make formal JOBS=2` after that change and the later emp_rdq invariants. They also add the equivalence proof
 of M74, which was waived in that run, and the mutant row counts it from a
 later run of `bash dv/mutants/run.sh M74` and `bash dv/mutants/prove.sh`.
 
@@ -133,7 +133,7 @@ later run of `bash dv/mutants/run.sh M74` and `bash dv/mutants/prove.sh`.
 | Line coverage of rtl/units and rtl/common | 90% | 100.0% (1,651 points) | `make coverage` |
 | Branch coverage | 90% | 100.0% (1,258 points) | `make coverage` |
 | Cover points of the test plan | all hit | 30 of 30 | `make coverage` |
-| Formal proofs | all pass | 18 tasks pass: 9 unbounded, 4 bounded at 8 to 10 cycles, 5 covers reached | `make formal` |
+| Formal proofs | all pass | 18 tasks pass: 9 unbounded, 4 bounded at 8 to 11 cycles (emp_rdq at full size 11, up to a second burst on one ID), 5 covers reached | `make formal` |
 | Mutants (deliberate test bugs on copies) | every one killed or proved equivalent, at most 2 waived | 107 run, 101 killed, 6 proved equivalent, none waived | `make mutants` |
 | Reset from all-X in Icarus Verilog | registers and arrays without reset exactly as listed, every reset flop and output known, one job exact | pass (463 registers and arrays without reset, 2,148 reset flops) | `make xcheck` |
 
@@ -417,9 +417,11 @@ it is laid out.
 - The RAM macro models hold their read data between reads, which the design
   relies on. The kit's macros come without models, so this is unchecked.
 - The formal proof of emp_rdq's per-ID order is unbounded only at a reduced
-  size (four tags, two domains, bursts of up to three beats). At full size it
-  is bounded at 10 cycles, one short of a second burst on one ID, which there
-  only simulation checks.
+  size (four tags and two domains, with the sub-IDs and burst lengths as
+  built). At full size it is bounded at 11 cycles, which reaches the first
+  beat of a second burst on one ID. Longer runs of bursts on one ID at full
+  size are checked only in simulation. At full size k-induction had not
+  finished after 20 minutes, and at eight tags after five.
 - emp_rob is proved unbounded only at a reduced size (four lines, four tags,
   two domains), by k-induction with invariants that walk the free list and
   the per-domain lists. At full size it is bounded at 10 cycles, because the
