@@ -30,6 +30,28 @@ in `doc/design.rst`, and the design review with the test covering each finding
 is in `doc/design_review.rst`. The test plan is `doc/verification.rst`, and
 the register map for software is `sw/emp_regs.h`.
 
+## Release 1.0
+
+This README describes version 1.0 of the block. Every feature of the
+interface specification is built and covered by the tests of `make test`
+(Features), and no data corruption or hang is known. The table gives each
+sign-off item of the requirements with its result at this version. Layout is met
+for emp_rdq. emp_wr is a miss, and emp_cache routes globally but has no
+finished layout yet (Place and route, Known issues).
+
+| Item | Target | Result at 1.0 | Command |
+| --- | --- | --- | --- |
+| CI checks | lint, elab, xcheck, test, formal, mutants and coverage pass | pass, figures under Measured results | `bash .ci/run` |
+| Performance targets | as stated under Measured results | all met | `make run-top-<test>` |
+| Other seeds | no failure | 474 runs, none failed (Seeds) | `make regress` |
+| Unit synthesis at 2,500 ps, WC | no negative slack | met by every unit and core | `make synth SYNTH_TOP=<unit>` |
+| Whole block before layout, WC | no negative slack | WNS +300.1 ps | `make sta-top` |
+| Synthesized emp_top from all-X | control outputs known, one job exact | pass | `make xcheck-gl` |
+| Layout of emp_rdq | every net routed, no router DRC, no negative setup or hold slack at WC and BC | met | `make pnr PNR_TOP=emp_rdq` |
+| Layout of emp_cache | the same | global routing converges; detailed routing had not finished when this README was written | `make pnr PNR_TOP=emp_cache` |
+| Layout of emp_wr | the same | miss, two attempts stopped before routing | `make pnr PNR_TOP=emp_wr` |
+| Routed emp_rdq at gate level | passes and matches the RTL run | pass on Liberty functions and on the kit's models | `make gls GLS_TOP=emp_rdq` |
+
 ## Layout
 
 | Folder | Contents |
@@ -61,9 +83,9 @@ the register map for software is `sw/emp_regs.h`.
 | `bash .ci/run` | What CI runs: installs the Python packages, and gcc, make and Icarus Verilog where missing, checks for the other tools, then runs `make ci` |
 
 The test command is `make ci` (lint, elab, xcheck, test, formal, mutants and
-coverage), which took 38 minutes on 8 cores in a run through
-`bash .ci/run` on a01a722 with the machine to itself, and 117 minutes on four
-cores beside a layout on 820e529. The tools expected on the machine are Verilator 5.052, slang,
+coverage), which took 54 minutes on 8 cores in a run through
+`bash .ci/run` on 5572465 beside a layout at lower priority (38 minutes on
+a01a722 with the machine to itself). The tools expected on the machine are Verilator 5.052, slang,
 Verible, Icarus Verilog, Yosys with `read_slang`, SymbiYosys with yices and
 bitwuzla, gcc and Python 3 with pip. The flow targets (`synth`, `sta-top`,
 `pnr`, `gls`, `xcheck-gl`) also need the OpenROAD flow scripts in `FLOW_HOME`.
@@ -104,7 +126,7 @@ Working and covered by the tests of `make test`:
 
 ## Measured results
 
-The performance figures below come from the run of `bash .ci/run` on a01a722.
+The performance figures below come from the run of `bash .ci/run` on 5572465.
 
 | Figure | Target | Measured | Command |
 | --- | --- | --- | --- |
@@ -117,16 +139,8 @@ The performance figures below come from the run of `bash .ci/run` on a01a722.
 | Mean bags of 1 to 3 rows, dimension 128 | no target | 61.7 bags per 1,000 cycles | `make run-top-mean_short` |
 | Table bytes read for hot rows, cache off against cache on | at most a quarter with the cache on | 294,912 against 5,632 | `make run-top-cache_hot` |
 
-The checks come from a run of `bash .ci/run` on a clean clone of 820e529
-with an empty HOME, limited to four cores beside a layout, which passed in
-117 minutes. Later commits change documents and the gate-level script. They
-also add the list of registers without reset to `make xcheck` and its mutant
-M119, which were run on their own (xcheck passes, M119 is killed) and are not
-in the mutant count below, and the invariants that make the reduced-size
-emp_rob proof unbounded. The formal row comes from a run of
-`make formal JOBS=2` after that change and the later emp_rdq invariants. They also add the equivalence proof
-of M74, which was waived in that run, and the mutant row counts it from a
-later run of `bash dv/mutants/run.sh M74` and `bash dv/mutants/prove.sh`.
+The checks come from the same run, on a clean clone of 5572465 with an empty
+HOME, which passed in 54 minutes.
 
 | Check | Target | Result | Command |
 | --- | --- | --- | --- |
@@ -134,7 +148,7 @@ later run of `bash dv/mutants/run.sh M74` and `bash dv/mutants/prove.sh`.
 | Branch coverage | 90% | 100.0% (1,258 points) | `make coverage` |
 | Cover points of the test plan | all hit | 30 of 30 | `make coverage` |
 | Formal proofs | all pass | 18 tasks pass: 9 unbounded, 4 bounded at 8 to 11 cycles (emp_rdq at full size 11, up to a second burst on one ID), 5 covers reached | `make formal` |
-| Mutants (deliberate test bugs on copies) | every one killed or proved equivalent, at most 2 waived | 107 run, 101 killed, 6 proved equivalent, none waived | `make mutants` |
+| Mutants (deliberate test bugs on copies) | every one killed or proved equivalent, at most 2 waived | 108 run, 102 killed, 6 proved equivalent, none waived | `make mutants` |
 | Reset from all-X in Icarus Verilog | registers and arrays without reset exactly as listed, every reset flop and output known, one job exact | pass (463 registers and arrays without reset, 2,148 reset flops) | `make xcheck` |
 
 Outside CI, the synthesized emp_top (1,552,535 cells, the unit netlists of the
@@ -371,19 +385,25 @@ second. The largest process was Verilator itself at 2.1 GB, which stays
 resident while the two compiler jobs run beside it. On the Liberty functions
 the same simulation takes 7 s.
 
-emp_cache has been tried once, on RTL 531bb55 with
+emp_cache was first tried on RTL 531bb55 with
 `make pnr PNR_TOP=emp_cache NUM_CORES=6`. Clock tree synthesis first stopped
 because detailed placement found no site for one of the dummy loads that CTS
 adds for balance, an inverter beside the MSHR fill RAM at the core edge, so
 CTS now runs without dummy loads (`CTS_ARGS` in `syn/config.mk`). With that,
 the placed design had 76,027 cells at 42% utilization and a worst setup slack
-of +199.6 ps at WC after CTS. Global routing did not converge: after 10 of its
-30 congestion iterations 4,496 routing cells still overflowed (7,763 after
-5), in horizontal layers along the left edge, where the tag RAMs sit and the
-wide per-slot configuration inputs (`regs_s_rows`, `regs_s_stride`,
-`regs_s_base`, `regs_s_dim`) enter. The run was stopped there, after about
-40 minutes of global routing, because the detailed route of emp_rdq needed
-the memory and the emp_cache route could not have finished in the time left.
+of +199.6 ps at WC after CTS, but global routing did not converge: after 10
+of its 30 congestion iterations 4,496 routing cells still overflowed, in
+horizontal layers along the left edge. There the tag and waiter RAMs stood in
+three touching columns (2 um halo), blocking M1 to M4, and the wide per-slot
+configuration inputs (`regs_s_rows`, `regs_s_stride`, `regs_s_base`,
+`regs_s_dim`) had to cross them on M6, which the power straps share.
+
+The second attempt, on the shipped RTL (cc8177b, the same emp_cache files),
+gives emp_cache the platform's 10 um macro halo and a 30% core
+(`syn/config.mk`). The RAMs were then placed in two columns with 20 um
+channels between them, the worst setup slack after CTS was +98.5 ps at WC,
+and global routing converged after 3 extra iterations with no overflow on any
+layer (16.6% of the routing resources used). Detailed routing had not finished when this README was written.
 
 emp_wr has had its two attempts, both stopped before routing (the first in
 hold repair on the old input delays, the second in global placement for
@@ -398,11 +418,11 @@ it is laid out.
 
 ## Known issues
 
-- Layout is met for emp_rdq only. emp_wr is a miss after two attempts that stopped before
-  routing (best figure: the synthesized netlist, WNS +973.7 ps at WC).
-  emp_cache's first attempt stopped in global routing with 4,496 overflowing
-  routing cells after 10 congestion iterations, around the per-slot
-  configuration inputs and the tag RAMs, and has had no second attempt.
+- Layout is met for emp_rdq only. emp_wr is a miss after two attempts that
+  stopped before routing (best figure: the synthesized netlist, WNS +973.7 ps
+  at WC). emp_cache's second attempt converged in global routing with no
+  overflow, but its detailed routing had not finished when this README was
+  written, so emp_cache has no routed netlist and no gate-level run.
 - The whole emp_top is timed only before placement, as unit netlists joined
   by the top's own logic (`make sta-top`), with setup checked at WC and no
   wire load.
