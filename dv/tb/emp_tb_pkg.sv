@@ -625,16 +625,20 @@ package emp_tb_pkg;
       end
     endfunction
 
+    // One FP32, FP16 or BF16 element as stored, the low half for the 16-bit formats
+    function void push_element(ref byte unsigned data[$], input int unsigned fmt, input logic [31:0] value);
+      if (fmt == FMT_FP32) push32(data, value);
+      else begin
+        data.push_back(value[7:0]);
+        data.push_back(value[15:8]);
+      end
+    endfunction
+
     // A row of one value in every element
     function void const_row(ref byte unsigned data[$], input int unsigned fmt, input int unsigned dim,
                                       input logic [31:0] fp32, input logic [15:0] half);
-      for (int e = 0; e < int'(dim); e++) begin
-        if (fmt == FMT_FP32) push32(data, fp32);
-        else begin
-          data.push_back(half[7:0]);
-          data.push_back(half[15:8]);
-        end
-      end
+      for (int e = 0; e < int'(dim); e++)
+        push_element(data, fmt, fmt == FMT_FP32 ? fp32 : {16'd0, half});
     endfunction
 
     // Memory: every write goes to the AXI memory and to the model
@@ -1789,11 +1793,7 @@ package emp_tb_pkg;
                 v = edge_value(fmt, urand(4) == 0 ? urand(2) : k);
               end
             endcase
-            if (fmt == FMT_FP32) push32(data, v);
-            else begin
-              data.push_back(v[7:0]);
-              data.push_back(v[15:8]);
-            end
+            push_element(data, fmt, v);
           end
         end
         write_row(d, s, r, data);
