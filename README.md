@@ -36,8 +36,8 @@ This README describes version 1.0 of the block. Every feature of the
 interface specification is built and covered by the tests of `make test`
 (Features), and no data corruption or hang is known. The table gives each
 sign-off item of the requirements with its result at this version. Layout is met
-for emp_rdq. emp_wr is a miss, and emp_cache routes globally but has no
-finished layout yet (Place and route, Known issues).
+for emp_rdq. emp_wr and emp_cache are misses after two attempts each (Place
+and route, Known issues).
 
 | Item | Target | Result at 1.0 | Command |
 | --- | --- | --- | --- |
@@ -48,7 +48,7 @@ finished layout yet (Place and route, Known issues).
 | Whole block before layout, WC | no negative slack | WNS +300.1 ps | `make sta-top` |
 | Synthesized emp_top from all-X | control outputs known, one job exact | pass | `make xcheck-gl` |
 | Layout of emp_rdq | every net routed, no router DRC, no negative setup or hold slack at WC and BC | met | `make pnr PNR_TOP=emp_rdq` |
-| Layout of emp_cache | the same | global routing converges; detailed routing had not finished when this README was written | `make pnr PNR_TOP=emp_cache` |
+| Layout of emp_cache | the same | miss: global routing converges with no overflow, detailed routing runs out of memory | `make pnr PNR_TOP=emp_cache` |
 | Layout of emp_wr | the same | miss, two attempts stopped before routing | `make pnr PNR_TOP=emp_wr` |
 | Routed emp_rdq at gate level | passes and matches the RTL run | pass on Liberty functions and on the kit's models | `make gls GLS_TOP=emp_rdq` |
 
@@ -403,7 +403,17 @@ gives emp_cache the platform's 10 um macro halo and a 30% core
 (`syn/config.mk`). The RAMs were then placed in two columns with 20 um
 channels between them, the worst setup slack after CTS was +98.5 ps at WC,
 and global routing converged after 3 extra iterations with no overflow on any
-layer (16.6% of the routing resources used). Detailed routing had not finished when this README was written.
+layer (16.6% of the routing resources used). Detailed routing did not fit the
+machine's memory. With `NUM_CORES=6` the router was stopped by a 16 GB memory
+limit at 16.7 GB, as its first iteration began, and run again with
+`NUM_CORES=4` it was stopped at 22.0 GB, 10% into that iteration, with no
+violation counted yet. emp_rdq, on about an eighth of the core area, needed 15.1 GB for
+its whole detailed route. emp_cache is therefore a miss after two attempts,
+and its best figures are those of the globally routed design of the second
+attempt: 80,076 cells and 42 RAM macros on a core of 120,262 um2 at 31.8%
+utilization, no routing overflow, and in the flow's estimate from the global
+routes a worst setup slack of +11.5 ps at WC and a worst hold slack of
++10.0 ps.
 
 emp_wr has had its two attempts, both stopped before routing (the first in
 hold repair on the old input delays, the second in global placement for
@@ -420,9 +430,10 @@ it is laid out.
 
 - Layout is met for emp_rdq only. emp_wr is a miss after two attempts that
   stopped before routing (best figure: the synthesized netlist, WNS +973.7 ps
-  at WC). emp_cache's second attempt converged in global routing with no
-  overflow, but its detailed routing had not finished when this README was
-  written, so emp_cache has no routed netlist and no gate-level run.
+  at WC). emp_cache is a miss after two attempts: the second converged in
+  global routing with no overflow (worst setup slack +11.5 ps at WC in the
+  flow's estimate from the global routes), but its detailed routing ran out of memory in the first iteration (22.0 GB
+  at four threads), so emp_cache has no routed netlist and no gate-level run.
 - The whole emp_top is timed only before placement, as unit netlists joined
   by the top's own logic (`make sta-top`), with setup checked at WC and no
   wire load.
