@@ -126,6 +126,26 @@ module emp_rob_lemmas_fv (
         end
     endfunction
 
+    // Marks count lines of a chain from first on in {twice, seen}, where
+    // twice holds the lines marked before
+    function automatic logic [2*ROB_LINES-1:0] mark_chain(input logic [2*ROB_LINES-1:0] marks,
+                                                          input logic [LINE_ID_W-1:0] first,
+                                                          input logic [ROW_LINES_W:0] count);
+        logic [ROB_LINES-1:0] marked;
+        logic [ROB_LINES-1:0] twice;
+        logic [LINE_ID_W-1:0] line;
+        {twice, marked} = marks;
+        line = first;
+        for (int i = 0; i < MAX_ROW_LINES; i++) begin
+            if (i < count) begin
+                twice  = twice | (marked & line_bit(line));
+                marked = marked | line_bit(line);
+                line   = link_mem[line];
+            end
+        end
+        mark_chain = {twice, marked};
+    endfunction
+
     logic [ROB_LINES-1:0]  seen;
     logic [ROB_LINES-1:0]  seen_twice;
     logic [ROB_LINES-1:0]  free_seen;
@@ -157,18 +177,15 @@ module emp_rob_lemmas_fv (
                   free_wr_ptr == free_rd_ptr + free_ram_count[LINE_ID_W-1:0];
         for (int i = 0; i < ROB_LINES; i++) begin
             if (i >= init_line) begin
-                seen_twice = seen_twice | (seen & line_bit(i[LINE_ID_W-1:0]));
-                seen       = seen | line_bit(i[LINE_ID_W-1:0]);
+                {seen_twice, seen} = mark_chain({seen_twice, seen}, i[LINE_ID_W-1:0], 1);
             end
             if (i < free_ram_count) begin
-                line       = free_mem[free_rd_ptr + i[LINE_ID_W-1:0]];
-                seen_twice = seen_twice | (seen & line_bit(line));
-                seen       = seen | line_bit(line);
+                line               = free_mem[free_rd_ptr + i[LINE_ID_W-1:0]];
+                {seen_twice, seen} = mark_chain({seen_twice, seen}, line, 1);
             end
         end
         if (free_head_valid) begin
-            seen_twice = seen_twice | (seen & line_bit(free_head_line));
-            seen       = seen | line_bit(free_head_line);
+            {seen_twice, seen} = mark_chain({seen_twice, seen}, free_head_line, 1);
         end
         free_seen = seen;
 
@@ -206,14 +223,7 @@ module emp_rob_lemmas_fv (
                     order_ok[d] = order_ok[d] && line_seq[row] == leave_seq[d] + rows;
                     size       = item_lines(meta_mem[row][RM_W-1:0]);
                     list_ok[d] = list_ok[d] && size != 0;
-                    line       = row;
-                    for (int i = 0; i < MAX_ROW_LINES; i++) begin
-                        if (i < size) begin
-                            seen_twice = seen_twice | (seen & line_bit(line));
-                            seen       = seen | line_bit(line);
-                            line       = link_mem[line];
-                        end
-                    end
+                    {seen_twice, seen} = mark_chain({seen_twice, seen}, row, size);
                     rows = rows + 1'b1;
                     if (row == list_tail[d*LINE_ID_W +: LINE_ID_W]) begin
                         going = 1'b0;
@@ -230,13 +240,8 @@ module emp_rob_lemmas_fv (
         // Picked row
         size    = item_lines(meta_rdata[RM_W-1:0]);
         pick_ok = !pick_valid || size != 0;
-        line    = pick_line;
-        for (int i = 0; i < MAX_ROW_LINES; i++) begin
-            if (pick_valid && i < size) begin
-                seen_twice = seen_twice | (seen & line_bit(line));
-                seen       = seen | line_bit(line);
-                line       = link_mem[line];
-            end
+        if (pick_valid) begin
+            {seen_twice, seen} = mark_chain({seen_twice, seen}, pick_line, size);
         end
 
         // Row queue. The head row has walk_index lines freed, and
@@ -261,13 +266,7 @@ module emp_rob_lemmas_fv (
                         line = walk_next_line;
                     end
                 end
-                for (int i = 0; i < MAX_ROW_LINES; i++) begin
-                    if (i < size) begin
-                        seen_twice = seen_twice | (seen & line_bit(line));
-                        seen       = seen | line_bit(line);
-                        line       = link_mem[line];
-                    end
-                end
+                {seen_twice, seen} = mark_chain({seen_twice, seen}, line, size);
             end
         end
 
