@@ -884,6 +884,169 @@ length and sends it in the ``RM_WEIGHT`` field of every item of a mean bag.
 emp_deq applies the weight only in weighted sum, so the finisher reads the
 reciprocal from the bag's meta and never waits for it. An EMPTY item carries 1.0.
 
+Update jobs
+-----------
+
+An update job runs through the same units as a gather up to emp_deq, which
+sends its items to emp_upd instead of emp_red. emp_upd computes each row's
+step and new elements, and emp_wr writes the rows back and completes the job.
+emp_sched keeps a table of the rows in flight, so that two updates of one row
+are never in flight together.
+
+Row stream items
+~~~~~~~~~~~~~~~~
+
+Every item of an update job has ``RM_UPD`` set, and ``RM_STATE`` when the job
+runs Adagrad. The ``len`` field carries the item's index entry
+(``RM_ENTRY``), which is what the completion reports as ENTRY.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 14 86
+
+   * - Kind
+     - Meaning in an update job
+   * - GRAD
+     - The bag's gradient, ahead of every bag with at least one index. Read
+       like an FP32 row of ``dim`` elements at ``GRAD_ADDR + 4 * b * dim``:
+       ``fmt`` FP32, ``detail`` the gradient address, ``nlines`` and ``skip``
+       from that address. ``entry`` is ``offsets[b]``. Takes tags, lines and
+       DWRR bytes like a ROW, and no update table entry.
+   * - UPD
+     - One row to update: ``detail`` the row address, ``nlines`` covering the
+       row and, with ``RM_STATE``, its state word. ``weight`` is the scale
+       ``s`` of the position. ``entry`` is the position's index entry. Takes
+       an update table entry at the grant, whose number rides in ``RM_ENT``
+       from there on.
+   * - FAULT
+     - As for a gather, with ``entry`` the stop point.
+   * - END
+     - As for a gather, with ``entry`` equal to ``offsets[NUM_BAGS]``.
+
+emp_idx emits no ZERO and no EMPTY item in an update job. An index out of
+bounds under the zero policy produces nothing, and an empty bag produces
+nothing. ``last`` is set on the bag's last item (its last UPD, or its GRAD when
+no index of the bag is in bounds), so emp_sched hands the domain's turn to
+another queue only between bags, as for gathers. emp_upd relies on that: a
+domain's UPD items always follow their own bag's GRAD.
+
+Interfaces
+~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+   :widths: 26 14 60
+
+   * - Bus
+     - From, to
+     - Meaning
+   * - ``regs_s_update``, ``regs_s_state``
+     - regs, dfetch
+     - SLOT_CFG UPDATE and STATE per slot.
+   * - ``regs_d_ent_rsv``, ``regs_d_ent_max``
+     - regs, sched
+     - ENT_RSV and ENT_MAX per domain.
+   * - ``dfetch_job_update``, ``dfetch_job_adagrad``, ``dfetch_job_lr``,
+       ``dfetch_job_eps``
+     - dfetch, idx upd wr
+     - Part of the job broadcast. ``dfetch_job_out_addr`` is GRAD_ADDR in an
+       update job. emp_upd keeps LR and EPS per job slot.
+   * - ``wr_ent_free_*``, ``rob_ent_free_*``
+     - wr rob, sched
+     - An update table entry freed: by emp_wr at the last B response of the
+       row's write, by emp_rob when it drops a UPD item without releasing it
+       (the item of a cancelled job, or the UPD whose read failed). At most one
+       each per cycle, possibly in the same cycle.
+   * - ``wr_q_uroom``, ``rob_urow_*``
+     - wr rob, rob wr
+     - One bit per queue: the queue's table of writes waiting for B can take
+       the bursts of two more update rows beyond those already announced.
+       emp_rob checks the bit of the item's queue when it picks a UPD item
+       and pulses ``rob_urow_valid`` with the job slot when it releases the
+       row. See `Update row room`_.
+   * - ``deq_uchunk_valid``, ``upd_chunk_ready``, ``deq_chunk_state``
+     - deq, upd
+     - Items of update jobs, on the payload of ``deq_chunk_*``: chunks of a
+       GRAD or UPD in FP32 with no weight applied, FAULT and END as one item
+       each. ``deq_chunk_state`` is the row's state word ``v`` on every chunk
+       of a UPD with ``RM_STATE``.
+   * - ``upd_out_*``
+     - upd, wr
+     - Updated row elements in FP32, 16 per transfer: ``data`` lane ``e``
+       (bits ``32e+31:32e``) holds element ``16 * index + e``, ``last`` on the
+       row's last group, ``state`` the new state word ``v'`` on every group of
+       an Adagrad row, and the item's meta. FAULT and END pass as one transfer
+       each with index 0 and ``last``. GRAD items end in emp_upd.
+
+Units
+~~~~~
+
+emp_dfetch decodes the kind, the optimizer, LR and EPS, and checks an update
+descriptor in the order of the interface specification. For an update job the
+output range check becomes the gradient range check with 4 bytes an element.
+
+emp_idx forms the items above. The row address multiplier is shared with the
+gradient address ``GRAD_ADDR + 4 * b * dim``, and a UPD's byte count is the
+row bytes plus 4 with ``RM_STATE``.
+
+emp_sched keeps the update table, 128 entries of row start address, domain and
+valid, in flops. Entries are a third quota resource beside tags and lines
+with their own reserved and maximum counts and pool, and the turn-holding
+claim of DWRR applies to each resource on its own. A domain whose head item is
+a UPD whose address is in the table is blocked: it is skipped and loses its
+turn, like a domain with nothing to send. One lookup port compares a domain's
+head UPD against every valid entry when it becomes the head. A grant compares
+its address against the heads already found clear and blocks a match, and a
+free compares the freed entry's address against the blocked heads and clears a
+match. Addresses in the table are unique, so both compares are exact. The
+entry's number goes out in ``RM_ENT`` of ``sched_row_meta``.
+
+emp_rob treats GRAD and UPD like ROW for lines, bursts and release. For a UPD
+with ``RM_STATE`` it first sends the line holding the state word with ``sb``
+set, as it does for the INT8 scale and bias. Before it picks a UPD it checks
+``wr_q_uroom`` for the item's queue, and it pulses ``rob_urow_*`` when it
+releases the row. A GRAD whose read failed becomes FAULT(ARRAY_READ) and a UPD
+whose read failed FAULT(ROW_READ), each keeping its detail and entry. A UPD that
+is dropped or turned into a FAULT frees its entry on ``rob_ent_free_*``.
+Cancellation works as for gathers, so a UPD that has left emp_rob is always
+written.
+
+emp_deq routes every item with ``RM_UPD`` to emp_upd. It widens GRAD and UPD
+lines as for gathers and applies no weight. For a UPD with ``RM_STATE`` it
+takes the state word from the ``sb`` line at byte
+``(row address + row_bytes) mod 64`` and sends it with every chunk of the row.
+
+emp_upd keeps two gradient slots per domain in one RAM of 512 x 512 bits
+(32 KB), a per-job-slot table of LR and EPS, a scalar pipeline and 16 update
+lanes. A GRAD's chunks are written into the domain's next gradient slot while
+its squares are summed in the order of the interface specification, and ``G``
+is formed once the last chunk is in. A UPD's chunks wait in a row FIFO while
+the scalar pipeline forms the row's step from ``s``, ``LR``, ``EPS``, ``G`` and
+``v``. The lanes then read the gradient slot and update one FP32 line per
+cycle. A gradient slot is reused only when no UPD of its bag is left in the
+unit.
+
+emp_wr rounds each element to the row's format, aligns the row to its 4-byte
+aligned address, and writes it in one burst (two across a 4 KB boundary) with
+byte strobes, the state word included. Every row burst takes an entry of the
+queue's table of writes waiting for B and counts toward the job's completion.
+At the last B response of a row it frees the row's update table entry. The
+completion of an update job carries ENTRY and WERR.
+
+Update row room
+~~~~~~~~~~~~~~~
+
+An update bag writes a row at a time, so the room rule of `Output room`_ would
+let a whole bag of released rows wait for write entries. emp_rob therefore
+checks room before each UPD and announces each row it releases, with a bound
+of two bursts a row, and emp_wr sizes each queue's table of writes waiting for
+B from release rather than from AW. ``wr_q_uroom`` for a queue is high while
+the queue's table can take two more rows (four bursts) beyond every row
+already announced and not yet written, so a release in the cycle after
+another still fits. A row that has left emp_rob can therefore always be
+written, and emp_deq, emp_upd and emp_wr never wait on one queue's write
+responses.
+
 Index streams
 -------------
 

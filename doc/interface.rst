@@ -158,10 +158,11 @@ weight and quotas of read tags and reorder lines.
 A table slot describes an embedding table: base address, row count, row
 stride, dimension and format. A window is a byte range ``[base, base + size)``
 that a domain's rings, arrays and outputs must lie in. A slot's extent is
-``[base, base + (rows - 1) * stride + row_bytes)`` rounded up to 64 bytes.
-Every AXI burst the block issues lies wholly within one slot extent or one
-window of the issuing queue's domain. Nothing outside them is ever read or
-written.
+``[base, base + (rows - 1) * stride + row_bytes + 4 * STATE)`` rounded up to
+64 bytes, where STATE is the slot's STATE bit. Every AXI burst the block
+issues lies wholly within one slot extent or one window of the issuing
+queue's domain. Writes go only to windows and to the extents of slots whose
+UPDATE bit is set. Nothing outside them is ever read or written.
 
 Each queue can have four jobs started and not yet completed (its four job
 slots) and prefetches up to two more descriptors. Jobs of one queue run in
@@ -372,6 +373,14 @@ read-write registers.
      - 0xF
      - [3:0] cache ways that lines read for the domain may be installed
        into. With zero the domain's misses are read uncached.
+   * - 0x18
+     - ENT_RSV
+     - 0
+     - [7:0] update table entries reserved for the domain.
+   * - 0x1C
+     - ENT_MAX
+     - 128
+     - [7:0] most update table entries the domain may hold.
    * - 0x20 + w * 0x10
      - WIN_BASE_LO
      - 0
@@ -408,15 +417,19 @@ read-write registers.
    * - 0x50 + s * 0x20
      - SLOT_CFG
      - 0
-     - [9:0] DIM, [17:16] FORMAT, [24] CACHEABLE, [31] VALID.
+     - [9:0] DIM, [17:16] FORMAT, [24] CACHEABLE, [25] UPDATE, [26] STATE,
+       [31] VALID.
 
 Quota rules. Let ``T = 256`` tags and ``L = 512`` lines. A write is refused
 if it would leave TAG_MAX outside 33 to 256, LINE_MAX outside 33 to 512,
 TAG_RSV above TAG_MAX, LINE_RSV above LINE_MAX, the sum of TAG_RSV over all
 domains above ``T - 33`` or the sum of LINE_RSV above ``L - 33``. The last two
 rules keep one largest request (33 tags and 33 lines) in the shared pool, so a
-domain with a small reservation can always fit its largest row. Set the
-maximum before raising the reservation.
+domain with a small reservation can always fit its largest row. Update table
+entries follow the same rules with ``E = 128`` entries and a largest request
+of one entry: ENT_MAX 1 to 128, ENT_RSV at most ENT_MAX, and the sum of
+ENT_RSV over all domains at most ``E - 1``. Set the maximum before raising
+the reservation.
 
 Every read a domain's queues issue counts against the domain's tags until its
 data has returned. A descriptor or array read takes one tag. A row takes one
@@ -428,9 +441,12 @@ Other refusals. Bits that must be zero in a base or size, a window whose end
 ``base + size`` exceeds 2\ :sup:`48`, a stride that is not a multiple of 4, and
 a SLOT_CFG write with VALID set whose DIM is not a multiple of 8 in 8 to 512,
 whose slot has a row count of zero or a stride of zero, or whose extent
-(from the new DIM and FORMAT) ends above 2\ :sup:`48` are refused. The
-rows and stride checks are made only on that SLOT_CFG write, so software sets
-VALID last. Reserved
+(from the new DIM, FORMAT and STATE) ends above 2\ :sup:`48` are refused. A
+SLOT_CFG write with VALID and UPDATE set is also refused if CACHEABLE is set,
+if FORMAT is INT8, or if the stride is below the row bytes plus 4 when STATE
+is set (plus 0 when it is clear), so rows of an update slot never share a
+byte. The rows and stride checks are made only on that SLOT_CFG write, so
+software sets VALID last. Reserved
 bits are ignored on write and read as zero.
 
 Queue registers
@@ -563,7 +579,9 @@ A descriptor is 64 bytes at ``RING + 64 * i``, little-endian.
      - [1:0] SLOT, the table slot of the queue's domain. [5:4] MODE: 0 sum,
        1 weighted sum, 2 mean, 3 max. [8] IDX64: indices are int64 (else
        int32). [9] OFF64: offsets are int64 (else int32). [12] OUT_BF16: output
-       elements are BF16 (else FP32). Every other bit must be zero.
+       elements are BF16 (else FP32). [16] UPDATE: an update job (else a
+       gather). [17] ADAGRAD: row-wise Adagrad (else SGD), update jobs only.
+       Every other bit must be zero.
    * - 4-7
      - NUM_BAGS
      - Number of bags, 1 to 2\ :sup:`24` - 1.
@@ -571,8 +589,8 @@ A descriptor is 64 bytes at ``RING + 64 * i``, little-endian.
      - NUM_INDICES
      - Number of entries of the index array, 0 to 2\ :sup:`24` - 1.
    * - 12-15
-     - reserved
-     - Must be zero.
+     - LR
+     - Update jobs: the FP32 learning rate. Gathers: must be zero.
    * - 16-23
      - INDEX_ADDR
      - Index array address. Bits 63:48 must be zero.
@@ -586,11 +604,17 @@ A descriptor is 64 bytes at ``RING + 64 * i``, little-endian.
    * - 40-47
      - OUT_ADDR
      - Output address. Bag ``b`` is written at
-       ``OUT_ADDR + b * dim * out_bytes``.
+       ``OUT_ADDR + b * dim * out_bytes``. In an update job this is
+       GRAD_ADDR, and bag ``b``'s gradient is ``dim`` FP32 values read from
+       ``GRAD_ADDR + 4 * b * dim``.
    * - 48-55
      - COOKIE
      - Returned unchanged in the completion record and the error log.
-   * - 56-63
+   * - 56-59
+     - EPS
+     - Update jobs: the FP32 epsilon of Adagrad, not used by SGD. Gathers:
+       must be zero.
+   * - 60-63
      - reserved
      - Must be zero.
 
@@ -612,10 +636,14 @@ reads nothing, writes only its completion record and the queue moves on.
    * - Code
      - Check
    * - BAD_SLOT
-     - SLOT names a slot whose VALID bit is clear.
+     - SLOT names a slot whose VALID bit is clear. In an update job also a
+       slot whose UPDATE bit is clear, or with ADAGRAD set a slot whose STATE
+       bit is clear.
    * - BAD_FIELD
-     - A reserved bit is set, or bits 63:48 of INDEX_ADDR, OFFSET_ADDR,
-       OUT_ADDR or (weighted sum only) WEIGHT_ADDR are set.
+     - A reserved bit is set (ADAGRAD, LR and EPS count as reserved in a
+       gather), or bits 63:48 of INDEX_ADDR, OFFSET_ADDR, OUT_ADDR or
+       (weighted sum only) WEIGHT_ADDR are set. In an update job also MODE
+       max or OUT_BF16 set.
    * - BAD_COUNT
      - NUM_BAGS is zero or above 2\ :sup:`24` - 1, or NUM_INDICES is above
        2\ :sup:`24` - 1.
@@ -626,7 +654,8 @@ reads nothing, writes only its completion record and the queue moves on.
      - One of these byte ranges does not lie wholly inside one window of the
        domain: indices ``NUM_INDICES * isize`` (skipped when zero), offsets
        ``(NUM_BAGS + 1) * osize``, weights ``NUM_INDICES * 4`` (weighted sum,
-       skipped when zero), output ``NUM_BAGS * dim * out_bytes``.
+       skipped when zero), output ``NUM_BAGS * dim * out_bytes`` (in an
+       update job the gradients, ``NUM_BAGS * dim * 4``).
 
 The detail of a descriptor error is the descriptor's own address. A
 descriptor whose read returns an error response ends with DESC_READ, cookie
@@ -649,13 +678,15 @@ A record is 16 bytes at ``CPL + 16 * i`` for descriptor slot ``i``.
      - The descriptor's cookie (zero for DESC_READ).
    * - 8-11
      - STATUS
-     - [7:0] CODE. [31] PHASE. Other bits zero.
+     - [7:0] CODE. [8] WERR, update jobs only: some row write of the job
+       returned an error. [31] PHASE. Other bits zero.
    * - 12-15
      - BAG
      - NUM_BAGS when the job succeeded. For a job fault or an ABORTED
        completion, the bag at which the job stopped: bags below it were written
        with correct values and no byte of bags at or above it was written. Zero
-       for descriptor errors.
+       for descriptor errors. Update jobs report ENTRY here instead (see
+       `Update jobs`_).
 
 PHASE is 1 on the first pass through the ring after the queue is enabled and
 flips each time the ring index wraps to zero, so software polling a ring that
@@ -818,6 +849,124 @@ Example: a bag of rows ``r0..r5`` gives ``p0 = (+0 + r0) + r4``,
 ``p1 = (+0 + r1) + r5``, ``p2 = +0 + r2``, ``p3 = +0 + r3`` and the result
 ``(p0 + p1) + (p2 + p3)``. A bag of four -0 rows gives +0.
 
+Update jobs
+-----------
+
+An update job applies the gradients of one training step to the rows of an
+UPDATE slot and writes the rows back. It reads its offsets, indices and
+weights as a gather does, so a bag's gradient reaches the bag's rows the way
+the bag's rows would have reached its pooled vector in a gather of the same
+mode. Bag ``b``'s gradient ``g`` is ``dim`` FP32 values at
+``GRAD_ADDR + 4 * b * dim``. Rows are read, updated and written one position
+at a time in position order. With STATE set in the slot, every row is
+followed by one FP32 optimizer state word at ``row address + row_bytes``,
+which row-wise Adagrad reads and writes with the row. SGD neither reads nor
+writes a state word.
+
+Scatter-add of gradients into a table is SGD with LR = -1.0: the step is
+``-s`` and the new element is ``RN(x + RN(s * g))``, so in sum mode each row
+gets ``RN(x + g)``.
+
+Sum, weighted sum and mean are allowed, max is not. FP32, FP16 and BF16
+slots are allowed, INT8 slots cannot be UPDATE slots. An index out of bounds
+under the zero policy is skipped: its row is neither read nor written. An
+empty bag reads no gradient. The gradient of any other bag is read once, ahead
+of the bag's rows.
+
+Update numerics
+~~~~~~~~~~~~~~~
+
+For position ``p`` of bag ``b`` with row elements ``x_d`` (widened exactly to
+binary32), gradient elements ``g_d`` and state word ``v``, every operation
+rounds to binary32 with round to nearest even (RN):
+
+.. list-table::
+   :header-rows: 1
+   :widths: 24 76
+
+   * - Step
+     - Value
+   * - Scale of the position
+     - ``s = 1.0`` (sum), the weight ``w`` of the position's index (weighted
+       sum), ``RN(1 / len)`` for a bag of ``len`` indices (mean, the zero
+       policy's skipped indices counted)
+   * - SGD step
+     - ``step = RN(LR * s)``
+   * - Adagrad, once per bag
+     - ``G = RN(Q * RN(1 / dim))``, with ``Q`` below
+   * - Adagrad, per position
+     - ``m = RN(RN(s * s) * G)``, ``v' = RN(v + m)``,
+       ``r = RN(1 / RN(RN(sqrt(v')) + EPS))``,
+       ``step = RN(RN(LR * s) * r)``
+   * - New element
+     - ``x'_d = RN(x_d - RN(step * g_d))``
+
+``Q`` is the sum of the squares ``q_d = RN(g_d * g_d)`` over the bag's
+``dim`` gradient elements, taken in an order that 16 lanes follow. Element
+``d`` belongs to lane ``k = d mod 16`` and group ``j = d div 16``. Each lane
+keeps four partials: ``A[k][m]`` starts at +0 and adds, in increasing ``j``,
+the ``q_d`` of its lane whose group has ``j mod 4 = m``. Then
+``t[k] = (A[k][0] + A[k][1]) + (A[k][2] + A[k][3])``, and ``Q`` is the pairwise
+tree over the 16 lanes: ``u[i] = t[2i] + t[2i+1]`` for ``i`` of 0 to 7, then
+``u'[i] = u[2i] + u[2i+1]`` for ``i`` of 0 to 3, then
+``(u'[0] + u'[1]) + (u'[2] + u'[3])``. Lanes past ``dim`` (the upper eight in
+the last group when ``dim`` is an odd multiple of 8) keep +0. Example at
+``dim = 8``: lanes 0 to 7 each hold one square, and
+``Q = (((q0 + q1) + (q2 + q3)) + ((q4 + q5) + (q6 + q7))) + (+0)``, since the
+upper half of the tree sums +0.
+
+Square root and reciprocal are correctly rounded. Subnormal inputs and results
+are kept everywhere, and every NaN produced is 0x7FC00000. Adagrad writes
+``v'`` to the state word as binary32. The new elements are written in the
+slot's format: FP32 as they are, FP16 and BF16 rounded to nearest even. FP16
+results above the largest finite value round to infinity by the usual rule,
+FP16 subnormals are kept, and a NaN is written as 0x7E00 (FP16) or 0x7FC0
+(BF16).
+
+Positions apply in position order. When two positions of one job name the
+same row, the later one reads the row and state word that the earlier one
+wrote, so the result is exactly as if the positions ran one after the other.
+
+Update writes and completion
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+A row is written in one write burst from its 4-byte aligned address with byte
+strobes on exactly its bytes (two bursts when it crosses a 4 KB boundary). An
+Adagrad row's burst also carries the state word. No other byte of the slot is
+written, and nothing is written for a skipped index. Writes carry the queue's
+write ID like every other write of the queue.
+
+The completion record of an update job is written after the B response of its
+last row write. Its bytes 12-15 hold ENTRY, the stop point as an index entry:
+every position whose index entry is below ENTRY was applied, and none at or
+above it was. A position is applied when its row write was issued (or, for a
+skipped index, when it was passed). For a job that completes with OK or
+WRITE_ERR, ENTRY is ``offsets[NUM_BAGS]``. For a fault at position ``p`` of bag
+``b``, ENTRY is ``offsets[b] + p``, except for a fault of the offsets array at
+bag 0 (ARRAY_READ on offsets, or BAD_OFFSETS), where it is 0 because no
+position was applied. An ABORTED update job gives the entry of its first
+position not applied. Descriptor errors give 0.
+
+A write error does not stop an update job. The failed row's bytes are
+unspecified. STATUS.WERR is set in the completion of every update job that had
+a write error response, whatever its code: a job with a write error and no
+fault completes with WRITE_ERR and WERR, and a job with both reports the fault
+with WERR set, so software knows that some row before ENTRY may not hold its
+new value. WERR is zero in the completions of gathers.
+
+Update faults
+~~~~~~~~~~~~~
+
+Faults of an update job are taken in position order exactly as for a gather.
+A gradient read that returns an error is ARRAY_READ at position ``(b, 0)``,
+with the gradient's address ``GRAD_ADDR + 4 * b * dim`` as detail. A row read
+that returns an error is ROW_READ at the row's position. Rows at positions
+before the fault are written, the faulting position and every later one are
+not, and the completion carries the fault's code and detail and ENTRY.
+
+An abort ends an update job at a position. Rows of positions before it are
+written, later ones are not.
+
 Where requests meet
 -------------------
 
@@ -853,6 +1002,23 @@ Where requests meet
      - The drop is counted, so OVERFLOW reads 1.
    * - Doorbell write while the queue is disabled
      - Accepted, and overwritten with zero by the next enable.
+   * - Two positions of one update job name the same row
+     - Applied one after the other in position order. The later position
+       reads the row and state word that the earlier one wrote.
+   * - Update jobs of two queues, of one domain or of two, name the same row
+     - Applied one at a time, each reading what the other wrote. Which goes
+       first is free, and neither update is lost.
+   * - A gather reads rows that an update job is writing
+     - The values read are unspecified.
+   * - An update job's arrays or gradients overlap the rows it writes
+     - The values read are unspecified.
+   * - Extents of two UPDATE slots overlap
+     - Results are unspecified, because rows are told apart by their start
+       address only.
+   * - Abort while an update job's rows are in flight
+     - Every row that had passed the reorder buffer is written. Later rows
+       are neither read further nor written, and the completion gives the
+       stop point.
 
 Performance
 -----------
@@ -865,3 +1031,15 @@ its rows are released in issue order. The finisher combines partials at eight
 elements per cycle, so bags shorter than four rows are limited by the finisher
 rather than by the lanes: a BF16 bag of one row at dimension 128 takes 16
 cycles to finish against 4 in the lanes.
+
+Update jobs share the read port and the quotas with gathers. A gradient is
+read like an FP32 row of ``dim`` elements and takes tags, reorder lines and
+DWRR bytes like one. The update lanes take one FP32 line (16 elements) per
+cycle, so FP32 rows update at the bus rate, and FP16 and BF16 rows at one
+stored line every two cycles. A row stays in the update table from the grant
+of its read to the B response of its write. The table has 128 entries, so
+short rows (below about 8 lines at 250 cycles of read and write latency)
+are limited by the table rather than by the bus, and a row named again while
+its earlier update is in flight waits for that update's write response
+before it is read, one read and write round trip per repeat. A domain whose
+next row waits so is passed over, and its turn goes to other domains.

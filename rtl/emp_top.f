@@ -41,6 +41,7 @@ rtl/units/emp_red.v
 rtl/units/emp_red_lanes.v
 rtl/units/emp_red_fin.v
 rtl/units/emp_red_max.v
+rtl/units/emp_upd.v
 rtl/units/emp_wr.v
 rtl/units/emp_wr_pack.v
 rtl/units/emp_wr_beatq.v

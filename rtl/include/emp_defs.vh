@@ -62,6 +62,18 @@ localparam QUANTUM_BYTES = 2112;
 localparam WEIGHT_W = 8;
 localparam DEFICIT_W = 20;
 
+// Update jobs
+localparam NUM_ENTS = 128;
+localparam ENT_W = 7;
+localparam ENT_CNT_W = 8;
+localparam STATE_BYTES = 4;
+localparam UPD_LANES = 16;
+localparam UPD_GROUP_W = 5;
+localparam UPD_GRAD_SLOTS = 2;
+localparam UPD_ROOM_BURSTS = 2;
+localparam FP16_QNAN = 16'h7E00;
+localparam FMT_GRAD = FMT_FP32;
+
 // Row cache
 localparam LINE_ADDR_W = ADDR_W - LINE_OFS_W;
 localparam CACHE_WAYS = 4;
@@ -125,6 +137,8 @@ localparam KIND_ZERO = 3'd1;
 localparam KIND_EMPTY = 3'd2;
 localparam KIND_FAULT = 3'd3;
 localparam KIND_END = 3'd4;
+localparam KIND_GRAD = 3'd5;
+localparam KIND_UPD = 3'd6;
 
 // Read destinations
 localparam DEST_W = 1;
@@ -162,7 +176,12 @@ localparam DESC_CTRL_MODE_LSB = 4;
 localparam DESC_CTRL_IDX64_BIT = 8;
 localparam DESC_CTRL_OFF64_BIT = 9;
 localparam DESC_CTRL_OUTBF_BIT = 12;
-localparam DESC_CTRL_RSVD_MASK = 32'hFFFF_ECCC;
+localparam DESC_CTRL_UPDATE_BIT = 16;
+localparam DESC_CTRL_ADAGRAD_BIT = 17;
+localparam DESC_CTRL_RSVD_MASK = 32'hFFFC_ECCC;
+localparam DESC_LR_OFS = DESC_RSVD0_OFS;
+localparam DESC_EPS_OFS = DESC_RSVD1_OFS;
+localparam DESC_RSVD2_OFS = 60;
 localparam DESC_BYTES = 64;
 localparam CPL_BYTES = 16;
 localparam OUT_ALIGN_BYTES = 16;
@@ -186,4 +205,12 @@ localparam RM_CODE_LSB = RM_NLINES_LSB + ROW_LINES_W;
 localparam RM_DETAIL_LSB = RM_CODE_LSB + CODE_W;
 localparam RM_CACHE_BIT = RM_DETAIL_LSB + DETAIL_W;
 localparam RM_SLOT_LSB = RM_CACHE_BIT + 1;
-localparam RM_W = RM_SLOT_LSB + SLOT_W;
+localparam RM_UPD_BIT = RM_SLOT_LSB + SLOT_W;
+localparam RM_STATE_BIT = RM_UPD_BIT + 1;
+localparam RM_ENT_LSB = RM_STATE_BIT + 1;
+localparam RM_W = RM_ENT_LSB + ENT_W;
+
+// Items of an update job carry the index entry of their position in the len
+// field, because the scale of a mean bag already rides in the weight field
+localparam RM_ENTRY_LSB = RM_LEN_LSB;
+localparam IDX_ENTRY_W = LEN_W;

@@ -98,6 +98,10 @@ module emp_top (
     wire [NUM_SLOTS-1:0]              regs_s_cacheable;
     wire [NUM_SLOTS-1:0]              regs_s_valid;
     wire [NUM_SLOTS-1:0]              regs_s_inval;
+    wire [NUM_SLOTS-1:0]              regs_s_update;
+    wire [NUM_SLOTS-1:0]              regs_s_state;
+    wire [NUM_DOMAINS*ENT_CNT_W-1:0]  regs_d_ent_rsv;
+    wire [NUM_DOMAINS*ENT_CNT_W-1:0]  regs_d_ent_max;
 
     // Queue state from emp_dfetch and emp_abort
     wire [NUM_QUEUES*RING_PTR_W-1:0]  dfetch_q_head;
@@ -142,6 +146,10 @@ module emp_top (
     wire [COOKIE_W-1:0]               dfetch_job_cookie;
     wire [ADDR_W-1:0]                 dfetch_job_cpl_addr;
     wire                              dfetch_job_phase;
+    wire                              dfetch_job_update;
+    wire                              dfetch_job_adagrad;
+    wire [FP_W-1:0]                   dfetch_job_lr;
+    wire [FP_W-1:0]                   dfetch_job_eps;
 
     // Array reads, emp_idx to emp_sched
     wire                              idx_rd_valid;
@@ -279,6 +287,31 @@ module emp_top (
     // Output room per domain, emp_wr to emp_rob
     wire [NUM_DOMAINS-1:0]            wr_d_room;
 
+    // Update rows: write room per queue and row releases, emp_wr and emp_rob
+    wire [NUM_QUEUES-1:0]             wr_q_uroom;
+    wire                              rob_urow_valid;
+    wire [JSLOT_W-1:0]                rob_urow_jslot;
+
+    // Update chunks, emp_deq to emp_upd (payload shared with deq_chunk_*)
+    wire                              deq_uchunk_valid;
+    wire                              upd_chunk_ready;
+    wire [FP_W-1:0]                   deq_chunk_state;
+
+    // Updated rows and job markers, emp_upd to emp_wr
+    wire                              upd_out_valid;
+    wire                              wr_upd_ready;
+    wire [LINE_BITS-1:0]              upd_out_data;
+    wire [RM_W-1:0]                   upd_out_meta;
+    wire [UPD_GROUP_W-1:0]            upd_out_index;
+    wire                              upd_out_last;
+    wire [FP_W-1:0]                   upd_out_state;
+
+    // Update table entries freed, emp_wr and emp_rob to emp_sched
+    wire                              wr_ent_free_valid;
+    wire [ENT_W-1:0]                  wr_ent_free_idx;
+    wire                              rob_ent_free_valid;
+    wire [ENT_W-1:0]                  rob_ent_free_idx;
+
     // Reset release
     emp_rst_sync u_rst_sync (
         .clk        (clk),
@@ -335,7 +368,11 @@ module emp_top (
         .wr_cpl_code          (wr_cpl_code),
         .wr_cpl_cookie        (wr_cpl_cookie),
         .wr_cpl_detail        (wr_cpl_detail),
-        .irq                  (irq)
+        .irq                  (irq),
+        .regs_s_update        (regs_s_update),
+        .regs_s_state         (regs_s_state),
+        .regs_d_ent_rsv       (regs_d_ent_rsv),
+        .regs_d_ent_max       (regs_d_ent_max)
     );
 
     emp_abort #(
@@ -410,7 +447,13 @@ module emp_top (
         .dfetch_job_cpl_addr   (dfetch_job_cpl_addr),
         .dfetch_job_phase      (dfetch_job_phase),
         .wr_cpl_valid          (wr_cpl_valid),
-        .wr_cpl_jslot          (wr_cpl_jslot)
+        .wr_cpl_jslot          (wr_cpl_jslot),
+        .dfetch_job_update     (dfetch_job_update),
+        .dfetch_job_adagrad    (dfetch_job_adagrad),
+        .dfetch_job_lr         (dfetch_job_lr),
+        .dfetch_job_eps        (dfetch_job_eps),
+        .regs_s_update         (regs_s_update),
+        .regs_s_state          (regs_s_state)
     );
 
     emp_sched u_sched (
@@ -459,7 +502,13 @@ module emp_top (
         .cache_tag_free_valid (cache_tag_free_valid),
         .cache_tag_free_domain(cache_tag_free_domain),
         .rob_line_free_valid  (rob_line_free_valid),
-        .rob_line_free_domain (rob_line_free_domain)
+        .rob_line_free_domain (rob_line_free_domain),
+        .regs_d_ent_rsv       (regs_d_ent_rsv),
+        .regs_d_ent_max       (regs_d_ent_max),
+        .wr_ent_free_valid    (wr_ent_free_valid),
+        .wr_ent_free_idx      (wr_ent_free_idx),
+        .rob_ent_free_valid   (rob_ent_free_valid),
+        .rob_ent_free_idx     (rob_ent_free_idx)
     );
 
     emp_idx u_idx (
@@ -506,7 +555,10 @@ module emp_top (
         .idx_row_meta          (idx_row_meta),
         .idx_row_addr          (idx_row_addr),
         .idx_row_split         (idx_row_split),
-        .sched_row_pop         (sched_row_pop)
+        .sched_row_pop         (sched_row_pop),
+        .dfetch_job_update     (dfetch_job_update),
+        .dfetch_job_adagrad    (dfetch_job_adagrad),
+        .dfetch_job_out_addr   (dfetch_job_out_addr)
     );
 
     emp_rdq u_rdq (
@@ -614,7 +666,12 @@ module emp_top (
         .rob_line_meta       (rob_line_meta),
         .rob_line_first      (rob_line_first),
         .rob_line_last       (rob_line_last),
-        .rob_line_sb         (rob_line_sb)
+        .rob_line_sb         (rob_line_sb),
+        .rob_ent_free_valid  (rob_ent_free_valid),
+        .rob_ent_free_idx    (rob_ent_free_idx),
+        .wr_q_uroom          (wr_q_uroom),
+        .rob_urow_valid      (rob_urow_valid),
+        .rob_urow_jslot      (rob_urow_jslot)
     );
 
     emp_cache u_cache (
@@ -673,7 +730,34 @@ module emp_top (
         .deq_chunk_data (deq_chunk_data),
         .deq_chunk_meta (deq_chunk_meta),
         .deq_chunk_index(deq_chunk_index),
-        .deq_chunk_last (deq_chunk_last)
+        .deq_chunk_last (deq_chunk_last),
+        .deq_uchunk_valid(deq_uchunk_valid),
+        .upd_chunk_ready(upd_chunk_ready),
+        .deq_chunk_state(deq_chunk_state)
+    );
+
+    emp_upd u_upd (
+        .clk             (clk),
+        .rst_n           (rst_sync_n),
+        .dfetch_job_valid(dfetch_job_valid),
+        .idx_job_ready   (idx_job_ready),
+        .dfetch_job_jslot(dfetch_job_jslot),
+        .dfetch_job_lr   (dfetch_job_lr),
+        .dfetch_job_eps  (dfetch_job_eps),
+        .deq_uchunk_valid(deq_uchunk_valid),
+        .upd_chunk_ready (upd_chunk_ready),
+        .deq_chunk_data  (deq_chunk_data),
+        .deq_chunk_meta  (deq_chunk_meta),
+        .deq_chunk_index (deq_chunk_index),
+        .deq_chunk_last  (deq_chunk_last),
+        .deq_chunk_state (deq_chunk_state),
+        .upd_out_valid   (upd_out_valid),
+        .wr_upd_ready    (wr_upd_ready),
+        .upd_out_data    (upd_out_data),
+        .upd_out_meta    (upd_out_meta),
+        .upd_out_index   (upd_out_index),
+        .upd_out_last    (upd_out_last),
+        .upd_out_state   (upd_out_state)
     );
 
     emp_red u_red (
@@ -740,7 +824,20 @@ module emp_top (
         .wr_cpl_jslot       (wr_cpl_jslot),
         .wr_cpl_code        (wr_cpl_code),
         .wr_cpl_cookie      (wr_cpl_cookie),
-        .wr_cpl_detail      (wr_cpl_detail)
+        .wr_cpl_detail      (wr_cpl_detail),
+        .dfetch_job_update  (dfetch_job_update),
+        .upd_out_valid      (upd_out_valid),
+        .wr_upd_ready       (wr_upd_ready),
+        .upd_out_data       (upd_out_data),
+        .upd_out_meta       (upd_out_meta),
+        .upd_out_index      (upd_out_index),
+        .upd_out_last       (upd_out_last),
+        .upd_out_state      (upd_out_state),
+        .wr_q_uroom         (wr_q_uroom),
+        .rob_urow_valid     (rob_urow_valid),
+        .rob_urow_jslot     (rob_urow_jslot),
+        .wr_ent_free_valid  (wr_ent_free_valid),
+        .wr_ent_free_idx    (wr_ent_free_idx)
     );
 
 endmodule

@@ -21,10 +21,18 @@ module emp_deq (
     deq_chunk_data,
     deq_chunk_meta,
     deq_chunk_index,
-    deq_chunk_last
+    deq_chunk_last,
+    deq_uchunk_valid,
+    upd_chunk_ready,
+    deq_chunk_state
 );
 
     `include "emp_defs.vh"
+
+    // Update jobs
+    output wire deq_uchunk_valid;
+    input wire upd_chunk_ready;
+    output wire [FP_W-1:0] deq_chunk_state;
 
     input wire clk;
     input wire rst_n;
@@ -531,5 +539,9 @@ module emp_deq (
             assign deq_chunk_data[g*FP_W+:FP_W] = (g < out_lanes) ? out_data[g*FP_W+:FP_W] : {FP_W{1'b0}};
         end
     endgenerate
+
+    // Update jobs are not built yet
+    assign deq_uchunk_valid = 1'b0;
+    assign deq_chunk_state = {FP_W{1'b0}};
 
 endmodule

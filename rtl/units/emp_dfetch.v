@@ -64,10 +64,24 @@ module emp_dfetch (
     dfetch_job_cpl_addr,
     dfetch_job_phase,
     wr_cpl_valid,
-    wr_cpl_jslot
+    wr_cpl_jslot,
+    dfetch_job_update,
+    dfetch_job_adagrad,
+    dfetch_job_lr,
+    dfetch_job_eps,
+    regs_s_update,
+    regs_s_state
 );
 
     `include "emp_defs.vh"
+
+    // Update jobs
+    output wire dfetch_job_update;
+    output wire dfetch_job_adagrad;
+    output wire [FP_W-1:0] dfetch_job_lr;
+    output wire [FP_W-1:0] dfetch_job_eps;
+    input wire [NUM_SLOTS-1:0] regs_s_update;
+    input wire [NUM_SLOTS-1:0] regs_s_state;
 
     localparam FETCH_CNT_W = 2;
     localparam DSEL_W = DSLOT_W - QUEUE_W;
@@ -530,5 +544,11 @@ module emp_dfetch (
         .dfetch_job_cpl_addr   (dfetch_job_cpl_addr),
         .dfetch_job_phase      (dfetch_job_phase)
     );
+
+    // Update jobs are not built yet
+    assign dfetch_job_update = 1'b0;
+    assign dfetch_job_adagrad = 1'b0;
+    assign dfetch_job_lr = {FP_W{1'b0}};
+    assign dfetch_job_eps = {FP_W{1'b0}};
 
 endmodule

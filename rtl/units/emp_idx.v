@@ -48,10 +48,18 @@ module emp_idx (
     idx_row_meta,
     idx_row_addr,
     idx_row_split,
-    sched_row_pop
+    sched_row_pop,
+    dfetch_job_update,
+    dfetch_job_adagrad,
+    dfetch_job_out_addr
 );
 
     `include "emp_defs.vh"
+
+    // Update jobs
+    input wire dfetch_job_update;
+    input wire dfetch_job_adagrad;
+    input wire [ADDR_W-1:0] dfetch_job_out_addr;
     `include "emp_idx_defs.vh"
 
     input wire clk;

@@ -52,11 +52,21 @@ module emp_regs (
     wr_cpl_code,
     wr_cpl_cookie,
     wr_cpl_detail,
-    irq
+    irq,
+    regs_s_update,
+    regs_s_state,
+    regs_d_ent_rsv,
+    regs_d_ent_max
 );
 
     `include "emp_defs.vh"
     `include "emp_regmap.vh"
+
+    // Update jobs
+    output wire [NUM_SLOTS-1:0] regs_s_update;
+    output wire [NUM_SLOTS-1:0] regs_s_state;
+    output wire [NUM_DOMAINS*ENT_CNT_W-1:0] regs_d_ent_rsv;
+    output wire [NUM_DOMAINS*ENT_CNT_W-1:0] regs_d_ent_max;
     `include "emp_regs_sel.vh"
 
     localparam STRB_W = APB_DATA_W / 8;
@@ -705,5 +715,11 @@ module emp_regs (
         .count     (log_count),
         .overflow  (log_overflow)
     );
+
+    // Update jobs are not built yet
+    assign regs_s_update = {NUM_SLOTS{1'b0}};
+    assign regs_s_state = {NUM_SLOTS{1'b0}};
+    assign regs_d_ent_rsv = {NUM_DOMAINS*ENT_CNT_W{1'b0}};
+    assign regs_d_ent_max = {NUM_DOMAINS*ENT_CNT_W{1'b0}};
 
 endmodule

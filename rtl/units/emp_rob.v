@@ -62,10 +62,22 @@ module emp_rob (
     rob_line_meta,
     rob_line_first,
     rob_line_last,
-    rob_line_sb
+    rob_line_sb,
+    rob_ent_free_valid,
+    rob_ent_free_idx,
+    wr_q_uroom,
+    rob_urow_valid,
+    rob_urow_jslot
 );
 
     `include "emp_defs.vh"
+
+    // Update jobs
+    output wire rob_ent_free_valid;
+    output wire [ENT_W-1:0] rob_ent_free_idx;
+    input wire [NUM_QUEUES-1:0] wr_q_uroom;
+    output wire rob_urow_valid;
+    output wire [JSLOT_W-1:0] rob_urow_jslot;
 
     localparam SB_CNT_W = 2;
     localparam META_RAM_W = RM_W + SB_CNT_W + 2 * LINE_ID_W;
@@ -384,5 +396,11 @@ module emp_rob (
         .rob_line_last       (rob_line_last),
         .rob_line_sb         (rob_line_sb)
     );
+
+    // Update jobs are not built yet
+    assign rob_ent_free_valid = 1'b0;
+    assign rob_ent_free_idx = {ENT_W{1'b0}};
+    assign rob_urow_valid = 1'b0;
+    assign rob_urow_jslot = {JSLOT_W{1'b0}};
 
 endmodule

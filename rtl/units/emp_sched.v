@@ -51,10 +51,24 @@ module emp_sched (
     cache_tag_free_valid,
     cache_tag_free_domain,
     rob_line_free_valid,
-    rob_line_free_domain
+    rob_line_free_domain,
+    regs_d_ent_rsv,
+    regs_d_ent_max,
+    wr_ent_free_valid,
+    wr_ent_free_idx,
+    rob_ent_free_valid,
+    rob_ent_free_idx
 );
 
     `include "emp_defs.vh"
+
+    // Update jobs
+    input wire [NUM_DOMAINS*ENT_CNT_W-1:0] regs_d_ent_rsv;
+    input wire [NUM_DOMAINS*ENT_CNT_W-1:0] regs_d_ent_max;
+    input wire wr_ent_free_valid;
+    input wire [ENT_W-1:0] wr_ent_free_idx;
+    input wire rob_ent_free_valid;
+    input wire [ENT_W-1:0] rob_ent_free_idx;
 
     input wire clk;
     input wire rst_n;

@@ -51,10 +51,38 @@ module emp_wr (
     wr_cpl_jslot,
     wr_cpl_code,
     wr_cpl_cookie,
-    wr_cpl_detail
+    wr_cpl_detail,
+    dfetch_job_update,
+    upd_out_valid,
+    wr_upd_ready,
+    upd_out_data,
+    upd_out_meta,
+    upd_out_index,
+    upd_out_last,
+    upd_out_state,
+    wr_q_uroom,
+    rob_urow_valid,
+    rob_urow_jslot,
+    wr_ent_free_valid,
+    wr_ent_free_idx
 );
 
     `include "emp_defs.vh"
+
+    // Update jobs
+    input wire dfetch_job_update;
+    input wire upd_out_valid;
+    output wire wr_upd_ready;
+    input wire [LINE_BITS-1:0] upd_out_data;
+    input wire [RM_W-1:0] upd_out_meta;
+    input wire [UPD_GROUP_W-1:0] upd_out_index;
+    input wire upd_out_last;
+    input wire [FP_W-1:0] upd_out_state;
+    output wire [NUM_QUEUES-1:0] wr_q_uroom;
+    input wire rob_urow_valid;
+    input wire [JSLOT_W-1:0] rob_urow_jslot;
+    output wire wr_ent_free_valid;
+    output wire [ENT_W-1:0] wr_ent_free_idx;
 
     localparam QUARTERS = LINE_BYTES / OUT_ALIGN_BYTES;
     localparam QUARTER_BITS = 8 * OUT_ALIGN_BYTES;
@@ -336,5 +364,11 @@ module emp_wr (
         .wr_cpl_cookie(wr_cpl_cookie),
         .wr_cpl_detail(wr_cpl_detail)
     );
+
+    // Update jobs are not built yet
+    assign wr_upd_ready = 1'b0;
+    assign wr_q_uroom = {NUM_QUEUES{1'b0}};
+    assign wr_ent_free_valid = 1'b0;
+    assign wr_ent_free_idx = {ENT_W{1'b0}};
 
 endmodule
