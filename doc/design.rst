@@ -920,15 +920,20 @@ runs Adagrad. The ``len`` field carries the item's index entry
        from there on.
    * - FAULT
      - As for a gather, with ``entry`` the stop point.
+   * - ZERO
+     - An index out of bounds under the zero policy. One marker line, no read,
+       nothing written.
    * - END
      - As for a gather, with ``entry`` equal to ``offsets[NUM_BAGS]``.
 
-emp_idx emits no ZERO and no EMPTY item in an update job. An index out of
-bounds under the zero policy produces nothing, and an empty bag produces
-nothing. ``last`` is set on the bag's last item (its last UPD, or its GRAD when
-no index of the bag is in bounds), so emp_sched hands the domain's turn to
-another queue only between bags, as for gathers. emp_upd relies on that: a
-domain's UPD items always follow their own bag's GRAD.
+An index out of bounds under the zero policy gives a ZERO item as in a
+gather, one marker line with no read. It carries ``last`` when it is the bag's
+last position, so the walker never has to look ahead to find a bag's last
+written row, and emp_deq drops it, so nothing is written for it. An empty bag
+produces no item at all. ``last`` is set on the bag's last item, so emp_sched
+hands the domain's turn to another queue only between bags, as for gathers.
+emp_upd relies on that: a domain's UPD items always follow their own bag's
+GRAD.
 
 Interfaces
 ~~~~~~~~~~
@@ -1011,7 +1016,8 @@ is dropped or turned into a FAULT frees its entry on ``rob_ent_free_*``.
 Cancellation works as for gathers, so a UPD that has left emp_rob is always
 written.
 
-emp_deq routes every item with ``RM_UPD`` to emp_upd. It widens GRAD and UPD
+emp_deq routes every item with ``RM_UPD`` to emp_upd, except ZERO items,
+which it drops. It widens GRAD and UPD
 lines as for gathers and applies no weight. For a UPD with ``RM_STATE`` it
 takes the state word from the ``sb`` line at byte
 ``(row address + row_bytes) mod 64`` and sends it with every chunk of the row.
