@@ -1003,14 +1003,21 @@ turn, like a domain with nothing to send. One lookup port compares a domain's
 head UPD against every valid entry when it becomes the head. A grant compares
 its address against the heads already found clear and blocks a match, and a
 free compares the freed entry's address against the blocked heads and clears a
-match. Addresses in the table are unique, so both compares are exact. The
-entry's number goes out in ``RM_ENT`` of ``sched_row_meta``.
+match. Addresses in the table are unique, so both compares are exact. A head
+whose lookup is still in progress counts as a clear head for the grant
+compare and as a blocked head for the free compare, so a grant or a free in
+the cycle of a lookup is never missed: a lookup that matches an entry freed in
+the same cycle finds the head clear, and a grant of the same address in the
+lookup cycle blocks it. The entry's number goes out in ``RM_ENT`` of
+``sched_row_meta``.
 
 emp_rob treats GRAD and UPD like ROW for lines, bursts and release. For a UPD
 with ``RM_STATE`` it first sends the line holding the state word with ``sb``
 set, as it does for the INT8 scale and bias. Before it picks a UPD it checks
 ``wr_q_uroom`` for the item's queue, and it pulses ``rob_urow_*`` when it
-releases the row. A GRAD whose read failed becomes FAULT(ARRAY_READ) and a UPD
+releases the row. No item of an update job sends ``rob_bag_*`` or waits on
+``wr_d_room``. GRAD, ZERO, FAULT and END need no write room, because a GRAD
+and a ZERO write nothing and the completion record has a place of its own. A GRAD whose read failed becomes FAULT(ARRAY_READ) and a UPD
 whose read failed FAULT(ROW_READ), each keeping its detail and entry. A UPD that
 is dropped or turned into a FAULT frees its entry on ``rob_ent_free_*``.
 Cancellation works as for gathers, so a UPD that has left emp_rob is always
@@ -1024,7 +1031,12 @@ takes the state word from the ``sb`` line at byte
 
 emp_upd keeps two gradient slots per domain in one RAM of 512 x 512 bits
 (32 KB), a per-job-slot table of LR and EPS, a scalar pipeline and 16 update
-lanes. A GRAD's chunks are written into the domain's next gradient slot while
+lanes. The existing reciprocal core takes an integer, so the scalar pipeline
+has a general binary32 reciprocal core (``emp_fp32_rcp``) beside the new
+square root core (``emp_fp32_sqrt``). The row FIFO must cover the scalar chain
+plus the time from a GRAD's last chunk to its ``G`` (the Q tree and one
+multiply), about 100 lines for Adagrad, or the first row of every Adagrad bag
+stalls emp_upd and with it emp_deq. A GRAD's chunks are written into the domain's next gradient slot while
 its squares are summed in the order of the interface specification, and ``G``
 is formed once the last chunk is in. A UPD's chunks wait in a row FIFO while
 the scalar pipeline forms the row's step from ``s``, ``LR``, ``EPS``, ``G`` and
@@ -1049,7 +1061,12 @@ of two bursts a row, and emp_wr sizes each queue's table of writes waiting for
 B from release rather than from AW. ``wr_q_uroom`` for a queue is high while
 the queue's table can take two more rows (four bursts) beyond every row
 already announced and not yet written, so a release in the cycle after
-another still fits. A row that has left emp_rob can therefore always be
+another still fits. Gather bags and update rows share the queue's write ID and
+its table, but each kind has a budget of its own in the table (the 16 bag
+entries and four job places of `Output room`_, and the update rows' entries),
+and each room bit counts only its own budget, so a queue that runs an update
+job with slow write responses and then a gather job never makes the gather's
+released bags wait for entries. A row that has left emp_rob can therefore always be
 written, and emp_deq, emp_upd and emp_wr never wait on one queue's write
 responses.
 

@@ -612,8 +612,8 @@ A descriptor is 64 bytes at ``RING + 64 * i``, little-endian.
      - Returned unchanged in the completion record and the error log.
    * - 56-59
      - EPS
-     - Update jobs: the FP32 epsilon of Adagrad, not used by SGD. Gathers:
-       must be zero.
+     - Update jobs: the FP32 epsilon of Adagrad. SGD ignores it, whatever its
+       value. Gathers: must be zero.
    * - 60-63
      - reserved
      - Must be zero.
@@ -748,7 +748,8 @@ Codes
    * - 0x12
      - ARRAY_READ
      - line address
-     - A beat of an offset, index or weight array returned an error.
+     - A beat of an offset, index or weight array returned an error. For a
+       gradient read of an update job the detail is the gradient's address.
    * - 0x13
      - ROW_READ
      - row address
@@ -918,10 +919,11 @@ upper half of the tree sums +0.
 Square root and reciprocal are correctly rounded. Subnormal inputs and results
 are kept everywhere, and every NaN produced is 0x7FC00000. Adagrad writes
 ``v'`` to the state word as binary32. The new elements are written in the
-slot's format: FP32 as they are, FP16 and BF16 rounded to nearest even. FP16
-results above the largest finite value round to infinity by the usual rule,
-FP16 subnormals are kept, and a NaN is written as 0x7E00 (FP16) or 0x7FC0
-(BF16).
+slot's format: FP32 as they are, FP16 and BF16 rounded to nearest even as
+IEEE 754 rounds to binary16 and bfloat16. So an FP16 result of magnitude
+65520 or more becomes an infinity, one between 65504 and 65520 rounds to
+65504, FP16 subnormals are kept, and a NaN is written as 0x7E00 (FP16) or
+0x7FC0 (BF16).
 
 Positions apply in position order. When two positions of one job name the
 same row, the later one reads the row and state word that the earlier one
@@ -944,8 +946,9 @@ skipped index, when it was passed). For a job that completes with OK or
 WRITE_ERR, ENTRY is ``offsets[NUM_BAGS]``. For a fault at position ``p`` of bag
 ``b``, ENTRY is ``offsets[b] + p``, except for a fault of the offsets array at
 bag 0 (ARRAY_READ on offsets, or BAD_OFFSETS), where it is 0 because no
-position was applied. An ABORTED update job gives the entry of its first
-position not applied. Descriptor errors give 0.
+position was applied. An ABORTED update job stops at a position that is free,
+and ENTRY follows the same rule for that position, or is 0 when the job had
+not yet read ``offsets[0]``. Descriptor errors give 0.
 
 A write error does not stop an update job. The failed row's bytes are
 unspecified. STATUS.WERR is set in the completion of every update job that had
@@ -959,13 +962,21 @@ Update faults
 
 Faults of an update job are taken in position order exactly as for a gather.
 A gradient read that returns an error is ARRAY_READ at position ``(b, 0)``,
-with the gradient's address ``GRAD_ADDR + 4 * b * dim`` as detail. A row read
+with the gradient's address ``GRAD_ADDR + 4 * b * dim`` as detail. At that
+position it ranks after the faults of the offsets array and before the faults
+of the position's own index and weight, because the gradient is read ahead of
+the bag's rows. A row read
 that returns an error is ROW_READ at the row's position. Rows at positions
 before the fault are written, the faulting position and every later one are
 not, and the completion carries the fault's code and detail and ENTRY.
 
-An abort ends an update job at a position. Rows of positions before it are
-written, later ones are not.
+An abort ends an update job at a position, unless every read of the job was
+already issued, in which case it completes normally. Rows of positions before
+the stop are written, later ones are not.
+
+A reset in the middle of an update job leaves each row of the job either
+applied, untouched, or (when its write was in flight) with unspecified bytes.
+A row written in two bursts may be left half written.
 
 Where requests meet
 -------------------
@@ -1005,20 +1016,28 @@ Where requests meet
    * - Two positions of one update job name the same row
      - Applied one after the other in position order. The later position
        reads the row and state word that the earlier one wrote.
-   * - Update jobs of two queues, of one domain or of two, name the same row
-     - Applied one at a time, each reading what the other wrote. Which goes
-       first is free, and neither update is lost.
+   * - Update jobs of two queues of one domain name the same row
+     - Applied one at a time, the later reading what the earlier wrote. Which
+       goes first is free, and neither update is lost.
+   * - Update jobs of two domains name the same row start address (their
+       UPDATE slots cover the same rows, for example with equal base, stride
+       and format)
+     - As for two queues of one domain.
    * - A gather reads rows that an update job is writing
      - The values read are unspecified.
    * - An update job's arrays or gradients overlap the rows it writes
      - The values read are unspecified.
-   * - Extents of two UPDATE slots overlap
+   * - Extents of two UPDATE slots overlap with different row start addresses
      - Results are unspecified, because rows are told apart by their start
        address only.
+   * - SLOT_ROWS or SLOT_STRIDE of an UPDATE slot rewritten after SLOT_CFG,
+       so that its rows share bytes
+     - Results of update jobs on the slot are unspecified, because the
+       stride rule is checked only on the SLOT_CFG write.
    * - Abort while an update job's rows are in flight
-     - Every row that had passed the reorder buffer is written. Later rows
-       are neither read further nor written, and the completion gives the
-       stop point.
+     - The job stops at a position that is free. Rows of earlier positions
+       are written, later ones are not, and the completion gives the stop
+       point as ENTRY.
 
 Performance
 -----------
@@ -1037,9 +1056,12 @@ read like an FP32 row of ``dim`` elements and takes tags, reorder lines and
 DWRR bytes like one. The update lanes take one FP32 line (16 elements) per
 cycle, so FP32 rows update at the bus rate, and FP16 and BF16 rows at one
 stored line every two cycles. A row stays in the update table from the grant
-of its read to the B response of its write. The table has 128 entries, so
-short rows (below about 8 lines at 250 cycles of read and write latency)
-are limited by the table rather than by the bus, and a row named again while
+of its read to the B response of its write, about 580 cycles at 200 cycles of
+read and write latency. The table has 128 entries, so rows shorter than about
+five lines are limited by the table rather than by the bus. A queue's writes
+waiting for B are limited too (see the design document), so a single queue
+updating rows shorter than about nine lines cannot keep the bus busy alone.
+A row named again while
 its earlier update is in flight waits for that update's write response
 before it is read, one read and write round trip per repeat. A domain whose
 next row waits so is passed over, and its turn goes to other domains.
