@@ -8,6 +8,8 @@ rtl/common/emp_fp32_add.v
 rtl/common/emp_fp32_mul.v
 rtl/common/emp_i8f32_mul.v
 rtl/common/emp_fp32_recip.v
+rtl/common/emp_fp32_sqrt.v
+rtl/common/emp_fp32_rcp.v
 rtl/units/emp_regs_log.v
 rtl/units/emp_regs_apb.v
 rtl/units/emp_regs.v

@@ -1,10 +1,12 @@
-// Vector harness for the FP32 adder, multiplier, INT8 scale multiplier and reciprocal cores
+// Vector harness for the FP32 adder, multiplier, INT8 scale multiplier, reciprocal and square root cores
 module tb_fp_cores;
 
   parameter int RECIP_LATENCY = 28;
 
   localparam int ADD_LATENCY = 4;
   localparam int MUL_LATENCY = 3;
+  localparam int SQRT_LATENCY = 27;
+  localparam int RCP_LATENCY = 28;
   localparam int MAX_LATENCY = 32;
   localparam int WATCHDOG_CYCLES = 2_000_000;
   localparam int RESET_CYCLES = 3;
@@ -28,6 +30,10 @@ module tb_fp_cores;
   logic [31:0] i8mul_want_vec[$];
   logic [23:0] recip_len_vec[$];
   logic [31:0] recip_want_vec[$];
+  logic [31:0] sqrt_a_vec[$];
+  logic [31:0] sqrt_want_vec[$];
+  logic [31:0] rcp_a_vec[$];
+  logic [31:0] rcp_want_vec[$];
 
   // Adder
   logic        add_in_valid;
@@ -97,23 +103,61 @@ module tb_fp_cores;
       .recip    (recip_value)
   );
 
+  // Square root
+  logic        sqrt_in_valid;
+  logic [31:0] sqrt_a;
+  wire         sqrt_out_valid;
+  wire  [31:0] sqrt_root;
+
+  emp_fp32_sqrt u_sqrt (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (sqrt_in_valid),
+      .a        (sqrt_a),
+      .out_valid(sqrt_out_valid),
+      .root     (sqrt_root)
+  );
+
+  // General reciprocal
+  logic        rcp_in_valid;
+  logic [31:0] rcp_a;
+  wire         rcp_out_valid;
+  wire  [31:0] rcp_value;
+
+  emp_fp32_rcp u_rcp (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (rcp_in_valid),
+      .a        (rcp_a),
+      .out_valid(rcp_out_valid),
+      .recip    (rcp_value)
+  );
+
   // Scoreboard state
   int add_next;
   int mul_next;
   int i8mul_next;
   int recip_next;
+  int sqrt_next;
+  int rcp_next;
   int add_pending[$];
   int mul_pending[$];
   int i8mul_pending[$];
   int recip_pending[$];
+  int sqrt_pending[$];
+  int rcp_pending[$];
   logic [MAX_LATENCY-1:0] add_history;
   logic [MAX_LATENCY-1:0] mul_history;
   logic [MAX_LATENCY-1:0] i8mul_history;
   logic [MAX_LATENCY-1:0] recip_history;
+  logic [MAX_LATENCY-1:0] sqrt_history;
+  logic [MAX_LATENCY-1:0] rcp_history;
   int add_checked;
   int mul_checked;
   int i8mul_checked;
   int recip_checked;
+  int sqrt_checked;
+  int rcp_checked;
   int cycle;
   int reset_at[2];
   int reset_count;
@@ -159,7 +203,24 @@ module tb_fp_cores;
     end
     $fclose(fd);
 
-    if (add_a_vec.size() == 0 || mul_a_vec.size() == 0 || i8mul_q_vec.size() == 0 || recip_len_vec.size() == 0)
+    fd = $fopen({dir, "/fp_sqrt.hex"}, "r");
+    if (fd == 0) $fatal(1, "cannot open %s/fp_sqrt.hex", dir);
+    while ($fscanf(fd, "%h %h", x, z) == 2) begin
+      sqrt_a_vec.push_back(x);
+      sqrt_want_vec.push_back(z);
+    end
+    $fclose(fd);
+
+    fd = $fopen({dir, "/fp_rcp.hex"}, "r");
+    if (fd == 0) $fatal(1, "cannot open %s/fp_rcp.hex", dir);
+    while ($fscanf(fd, "%h %h", x, z) == 2) begin
+      rcp_a_vec.push_back(x);
+      rcp_want_vec.push_back(z);
+    end
+    $fclose(fd);
+
+    if (add_a_vec.size() == 0 || mul_a_vec.size() == 0 || i8mul_q_vec.size() == 0 || recip_len_vec.size() == 0 ||
+        sqrt_a_vec.size() == 0 || rcp_a_vec.size() == 0)
       $fatal(1, "empty vector file");
   endtask
 
@@ -173,21 +234,28 @@ module tb_fp_cores;
     if (!$value$plusargs("vectors=%s", dir)) $fatal(1, "missing +vectors=DIR");
     void'($urandom(1));
     load_vectors(dir);
-    if (RECIP_LATENCY > MAX_LATENCY || ADD_LATENCY > MAX_LATENCY || MUL_LATENCY > MAX_LATENCY)
+    if (RECIP_LATENCY > MAX_LATENCY || ADD_LATENCY > MAX_LATENCY || MUL_LATENCY > MAX_LATENCY ||
+        SQRT_LATENCY > MAX_LATENCY || RCP_LATENCY > MAX_LATENCY)
       $fatal(1, "latency above the harness limit");
 
     add_next      = 0;
     mul_next      = 0;
     i8mul_next    = 0;
     recip_next    = 0;
+    sqrt_next     = 0;
+    rcp_next      = 0;
     add_checked   = 0;
     mul_checked   = 0;
     i8mul_checked = 0;
     recip_checked = 0;
+    sqrt_checked  = 0;
+    rcp_checked   = 0;
     add_history   = '0;
     mul_history   = '0;
     i8mul_history = '0;
     recip_history = '0;
+    sqrt_history  = '0;
+    rcp_history   = '0;
     cycle         = 0;
     reset_count   = 0;
     reset_at[0]   = add_a_vec.size() / 3;
@@ -197,6 +265,8 @@ module tb_fp_cores;
     mul_in_valid   = 1'b0;
     i8mul_in_valid = 1'b0;
     recip_in_valid = 1'b0;
+    sqrt_in_valid  = 1'b0;
+    rcp_in_valid   = 1'b0;
     add_a          = '0;
     add_b          = '0;
     mul_a          = '0;
@@ -204,6 +274,8 @@ module tb_fp_cores;
     i8mul_q        = '0;
     i8mul_b        = '0;
     recip_len      = '0;
+    sqrt_a         = '0;
+    rcp_a          = '0;
     rst_n          = 1'b1;
 
     // Drop reset between edges, so it is a real asynchronous assertion
@@ -221,23 +293,29 @@ module tb_fp_cores;
     if (cycle > WATCHDOG_CYCLES) $fatal(1, "watchdog: %0d cycles", cycle);
 
     if (!rst_n) begin
-      if (add_out_valid || mul_out_valid || i8mul_out_valid || recip_out_valid)
-        $fatal(1, "out_valid high in reset (add %b mul %b i8mul %b recip %b)", add_out_valid, mul_out_valid,
-               i8mul_out_valid, recip_out_valid);
+      if (add_out_valid || mul_out_valid || i8mul_out_valid || recip_out_valid || sqrt_out_valid || rcp_out_valid)
+        $fatal(1, "out_valid high in reset (add %b mul %b i8mul %b recip %b sqrt %b rcp %b)", add_out_valid,
+               mul_out_valid, i8mul_out_valid, recip_out_valid, sqrt_out_valid, rcp_out_valid);
 
       // Rewind so the vectors lost in flight are issued again
       if (add_pending.size() != 0) add_next = add_pending[0];
       if (mul_pending.size() != 0) mul_next = mul_pending[0];
       if (i8mul_pending.size() != 0) i8mul_next = i8mul_pending[0];
       if (recip_pending.size() != 0) recip_next = recip_pending[0];
+      if (sqrt_pending.size() != 0) sqrt_next = sqrt_pending[0];
+      if (rcp_pending.size() != 0) rcp_next = rcp_pending[0];
       add_pending.delete();
       mul_pending.delete();
       i8mul_pending.delete();
       recip_pending.delete();
+      sqrt_pending.delete();
+      rcp_pending.delete();
       add_history   = '0;
       mul_history   = '0;
       i8mul_history = '0;
       recip_history = '0;
+      sqrt_history  = '0;
+      rcp_history   = '0;
     end else begin
       // Adder
       if (add_out_valid !== add_history[ADD_LATENCY-1])
@@ -298,6 +376,34 @@ module tb_fp_cores;
       end
       recip_history = {recip_history[MAX_LATENCY-2:0], recip_in_valid};
       if (recip_in_valid) recip_pending.push_back(recip_next - 1);
+
+      // Square root
+      if (sqrt_out_valid !== sqrt_history[SQRT_LATENCY-1])
+        $fatal(1, "square root out_valid %b, expected %b at cycle %0d", sqrt_out_valid,
+               sqrt_history[SQRT_LATENCY-1], cycle);
+      if (sqrt_out_valid) begin
+        int i;
+        i = sqrt_pending.pop_front();
+        if (sqrt_root !== sqrt_want_vec[i])
+          $fatal(1, "square root of %08h gave %08h, expected %08h", sqrt_a_vec[i], sqrt_root, sqrt_want_vec[i]);
+        sqrt_checked++;
+      end
+      sqrt_history = {sqrt_history[MAX_LATENCY-2:0], sqrt_in_valid};
+      if (sqrt_in_valid) sqrt_pending.push_back(sqrt_next - 1);
+
+      // General reciprocal
+      if (rcp_out_valid !== rcp_history[RCP_LATENCY-1])
+        $fatal(1, "general reciprocal out_valid %b, expected %b at cycle %0d", rcp_out_valid,
+               rcp_history[RCP_LATENCY-1], cycle);
+      if (rcp_out_valid) begin
+        int i;
+        i = rcp_pending.pop_front();
+        if (rcp_value !== rcp_want_vec[i])
+          $fatal(1, "general reciprocal of %08h gave %08h, expected %08h", rcp_a_vec[i], rcp_value, rcp_want_vec[i]);
+        rcp_checked++;
+      end
+      rcp_history = {rcp_history[MAX_LATENCY-2:0], rcp_in_valid};
+      if (rcp_in_valid) rcp_pending.push_back(rcp_next - 1);
     end
 
     // Reset twice in mid-stream
@@ -308,12 +414,16 @@ module tb_fp_cores;
       mul_in_valid <= 1'b0;
       i8mul_in_valid <= 1'b0;
       recip_in_valid <= 1'b0;
+      sqrt_in_valid <= 1'b0;
+      rcp_in_valid <= 1'b0;
     end else if (!rst_n) begin
       if ($urandom_range(RESET_CYCLES) == 0) rst_n <= 1'b1;
       add_in_valid <= 1'b0;
       mul_in_valid <= 1'b0;
       i8mul_in_valid <= 1'b0;
       recip_in_valid <= 1'b0;
+      sqrt_in_valid <= 1'b0;
+      rcp_in_valid <= 1'b0;
     end else begin
       // Next inputs, with idle cycles and junk operands between
       add_a <= $urandom();
@@ -323,10 +433,14 @@ module tb_fp_cores;
       i8mul_q <= 8'($urandom());
       i8mul_b <= $urandom();
       recip_len <= 24'($urandom());
+      sqrt_a <= $urandom();
+      rcp_a <= $urandom();
       add_in_valid <= 1'b0;
       mul_in_valid <= 1'b0;
       i8mul_in_valid <= 1'b0;
       recip_in_valid <= 1'b0;
+      sqrt_in_valid <= 1'b0;
+      rcp_in_valid <= 1'b0;
       if (add_next < add_a_vec.size() && issue_now()) begin
         add_a <= add_a_vec[add_next];
         add_b <= add_b_vec[add_next];
@@ -350,12 +464,24 @@ module tb_fp_cores;
         recip_in_valid <= 1'b1;
         recip_next++;
       end
+      if (sqrt_next < sqrt_a_vec.size() && issue_now()) begin
+        sqrt_a <= sqrt_a_vec[sqrt_next];
+        sqrt_in_valid <= 1'b1;
+        sqrt_next++;
+      end
+      if (rcp_next < rcp_a_vec.size() && issue_now()) begin
+        rcp_a <= rcp_a_vec[rcp_next];
+        rcp_in_valid <= 1'b1;
+        rcp_next++;
+      end
     end
 
     if (rst_n && add_checked == add_a_vec.size() && mul_checked == mul_a_vec.size() &&
-        i8mul_checked == i8mul_q_vec.size() && recip_checked == recip_len_vec.size()) begin
-      $display("checked %0d additions, %0d multiplications, %0d INT8 scalings, %0d reciprocals, %0d resets",
-               add_checked, mul_checked, i8mul_checked, recip_checked, reset_count);
+        i8mul_checked == i8mul_q_vec.size() && recip_checked == recip_len_vec.size() &&
+        sqrt_checked == sqrt_a_vec.size() && rcp_checked == rcp_a_vec.size()) begin
+      $display("checked %0d additions, %0d multiplications, %0d INT8 scalings, %0d reciprocals, %0d square roots,",
+               add_checked, mul_checked, i8mul_checked, recip_checked, sqrt_checked);
+      $display("%0d general reciprocals, %0d resets", rcp_checked, reset_count);
       $display("TEST PASSED");
       $finish;
     end

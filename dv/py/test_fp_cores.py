@@ -1,5 +1,5 @@
 #!/usr/bin/env python3
-"""Checks the FP32 adder, multiplier, INT8 scale multiplier and reciprocal cores against SoftFloat."""
+"""Checks the FP32 adder, multiplier, INT8 scale multiplier, reciprocal and square root cores against SoftFloat."""
 
 import os
 import random
@@ -11,12 +11,14 @@ import softfloatpy as sf
 
 ROOT = os.path.dirname(os.path.dirname(os.path.dirname(os.path.abspath(__file__))))
 BUILD = os.path.join(ROOT, os.environ.get("BUILD", "build"), "v1")
-CORES = ["emp_fp32_add", "emp_fp32_mul", "emp_i8f32_mul", "emp_fp32_recip"]
+CORES = ["emp_fp32_add", "emp_fp32_mul", "emp_i8f32_mul", "emp_fp32_recip", "emp_fp32_sqrt", "emp_fp32_rcp"]
 HARNESS = os.path.join(ROOT, "dv", "fpcheck", "tb_fp_cores.sv")
 QNAN = 0x7FC00000
 MAX_LEN = (1 << 24) - 1
 RANDOM_PAIRS = 40000
 RANDOM_LENGTHS = 20000
+RANDOM_UNARY = 40000
+MANTISSAS_PER_EXPONENT = 40
 
 CORNERS = [
     0x00000000, 0x80000000,                          # zeros
@@ -61,6 +63,14 @@ def i8mul_ref(q, b):
 def recip_ref(length):
     one = to_f32(0x3F800000)
     return to_bits(sf.f32_div(one, sf.ui32_to_f32(sf.UInt32.from_int(length))))
+
+
+def sqrt_ref(a):
+    return to_bits(sf.f32_sqrt(to_f32(a)))
+
+
+def rcp_ref(a):
+    return to_bits(sf.f32_div(to_f32(0x3F800000), to_f32(a)))
 
 
 def pack(sign, exponent, mantissa):
@@ -168,6 +178,29 @@ def recip_lengths(rng):
     return [n for n in lengths if 1 <= n <= MAX_LEN]
 
 
+def unary_operands(rng):
+    """Operands of the square root and general reciprocal cores."""
+    values = list(CORNERS)
+    # Every exponent of both signs, with edge and random significands
+    for exponent in range(256):
+        for sign in (0, 1):
+            values += [pack(sign, exponent, m) for m in (0, 1, 0x400000, 0x7FFFFF)]
+            values += [pack(sign, exponent, rng.getrandbits(23)) for _ in range(MANTISSAS_PER_EXPONENT)]
+    # Subnormals with the leading one at every position
+    for k in range(23):
+        for sign in (0, 1):
+            values += [pack(sign, 0, (1 << k) | rng.getrandbits(k)) for _ in range(4)]
+            values.append(pack(sign, 0, 1 << k))
+    # Squares and near-squares, and reciprocals near the overflow and underflow edges
+    for _ in range(2000):
+        square = to_bits(sf.ui32_to_f32(sf.UInt32.from_int(rng.randrange(1, 4096) ** 2)))
+        value = square + (rng.randrange(-60, 50) << 24)
+        values += [value, value + 1, value - 1]
+    values += [pack(rng.getrandbits(1), rng.choice([0, 1, 252, 253, 254]), rng.getrandbits(23)) for _ in range(4000)]
+    values += [rng.getrandbits(32) for _ in range(RANDOM_UNARY)]
+    return [v & 0xFFFFFFFF for v in values]
+
+
 def write_vectors():
     rng = random.Random(20240611)
     sf.set_rounding_mode(sf.RoundingMode.NEAR_EVEN)
@@ -193,6 +226,15 @@ def write_vectors():
         for n in lengths:
             handle.write("%06x %08x\n" % (n, recip_ref(n)))
         counts["recip"] = len(lengths)
+    operands = unary_operands(rng)
+    with open(os.path.join(BUILD, "fp_sqrt.hex"), "w") as handle:
+        for a in operands:
+            handle.write("%08x %08x\n" % (a, sqrt_ref(a)))
+        counts["sqrt"] = len(operands)
+    with open(os.path.join(BUILD, "fp_rcp.hex"), "w") as handle:
+        for a in operands:
+            handle.write("%08x %08x\n" % (a, rcp_ref(a)))
+        counts["rcp"] = len(operands)
     return counts
 
 
@@ -221,6 +263,18 @@ def self_check():
         (recip_ref(1), 0x3F800000),
         (recip_ref(3), 0x3EAAAAAB),
         (recip_ref(MAX_LEN), 0x33800001),
+        (sqrt_ref(0x40800000), 0x40000000),   # sqrt(4) = 2
+        (sqrt_ref(0x80000000), 0x80000000),   # sqrt(-0) = -0
+        (sqrt_ref(0xBF800000), QNAN),
+        (sqrt_ref(0x7F800000), 0x7F800000),
+        (sqrt_ref(0x00000001), 0x1A3504F3),   # sqrt(2^-149)
+        (rcp_ref(0x40400000), 0x3EAAAAAB),    # 1/3
+        (rcp_ref(0x80000000), 0xFF800000),
+        (rcp_ref(0xFF800000), 0x80000000),
+        (rcp_ref(0x7F000000), 0x00400000),    # 1/2^127 is subnormal
+        (rcp_ref(0x00400000), 0x7F000000),
+        (rcp_ref(0x00200000), 0x7F800000),    # 1/2^-128 overflows
+        (rcp_ref(0x00000001), 0x7F800000),
     ]
     for got, want in known:
         if got != want:
@@ -244,8 +298,9 @@ def main():
     self_check()
     counts = write_vectors()
     latency = recip_latency()
-    print("vectors: %d additions, %d multiplications, %d INT8 scalings, %d reciprocals; reciprocal latency %d" %
-          (counts["add"], counts["mul"], counts["i8mul"], counts["recip"], latency))
+    print("vectors: %d additions, %d multiplications, %d INT8 scalings, %d reciprocals, %d square roots, "
+          "%d general reciprocals; reciprocal latency %d" %
+          (counts["add"], counts["mul"], counts["i8mul"], counts["recip"], counts["sqrt"], counts["rcp"], latency))
 
     mdir = os.path.join(BUILD, "fpcheck")
     build = ["verilator", "--binary", "--timing", "--assert", "-Wno-fatal", "-Wno-lint", "-Wno-style",

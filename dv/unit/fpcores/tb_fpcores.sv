@@ -1,9 +1,11 @@
-// FP32 add, multiply, INT8 scale and reciprocal cores against double-precision references.
+// FP32 add, multiply, INT8 scale, reciprocal and square root cores against double-precision references.
 module tb_fpcores;
 
   localparam int ADD_LAT = 4;
   localparam int MUL_LAT = 3;
   localparam int RECIP_LAT = 28;
+  localparam int SQRT_LAT = 27;
+  localparam int RCP_LAT = 28;
   localparam int NUM_RANDOM = 200000;
   localparam int WATCHDOG = 400000;
   localparam logic [31:0] QNAN = 32'h7FC0_0000;
@@ -20,10 +22,14 @@ module tb_fpcores;
   logic        mul_valid;
   logic        i8mul_valid;
   logic        recip_valid;
+  logic        sqrt_valid;
+  logic        rcp_valid;
   logic [31:0] add_sum;
   logic [31:0] mul_prod;
   logic [31:0] i8mul_prod;
   logic [31:0] recip_out;
+  logic [31:0] sqrt_out;
+  logic [31:0] rcp_out;
 
   emp_fp32_add u_add (
       .clk      (clk),
@@ -65,6 +71,25 @@ module tb_fpcores;
       .len      (op_len),
       .out_valid(recip_valid),
       .recip    (recip_out)
+  );
+
+  // Square root and general reciprocal take a
+  emp_fp32_sqrt u_sqrt (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (in_valid),
+      .a        (op_a),
+      .out_valid(sqrt_valid),
+      .root     (sqrt_out)
+  );
+
+  emp_fp32_rcp u_rcp (
+      .clk      (clk),
+      .rst_n    (rst_n),
+      .in_valid (in_valid),
+      .a        (op_a),
+      .out_valid(rcp_valid),
+      .recip    (rcp_out)
   );
 
   // Reference conversions
@@ -144,6 +169,22 @@ module tb_fpcores;
     return to_fp32(1.0 / real'(n));
   endfunction
 
+  // A double result rounded again to binary32 is still correctly rounded for
+  // square root and division, because 53 >= 2 * 24 + 2
+  function automatic logic [31:0] ref_sqrt(logic [31:0] a);
+    if (a[30:0] == 0) return a;
+    if (is_nan(a) || a[31]) return QNAN;
+    if (is_inf(a)) return a;
+    return to_fp32($sqrt(to_real(a)));
+  endfunction
+
+  function automatic logic [31:0] ref_rcp(logic [31:0] a);
+    if (is_nan(a)) return QNAN;
+    if (a[30:0] == 0) return {a[31], 31'h7F80_0000};
+    if (is_inf(a)) return {a[31], 31'h0};
+    return to_fp32(1.0 / to_real(a));
+  endfunction
+
   // Operand generators
   logic [31:0] corners[$] = '{
       32'h0000_0000, 32'h8000_0000, 32'h0000_0001, 32'h8000_0001, 32'h007F_FFFF,
@@ -194,11 +235,15 @@ module tb_fpcores;
   stim_t  mul_expect[$];
   stim_t  i8mul_expect[$];
   stim_t  recip_expect[$];
+  stim_t  sqrt_expect[$];
+  stim_t  rcp_expect[$];
   longint cycle = 0;
   int     checked_add = 0;
   int     checked_mul = 0;
   int     checked_i8mul = 0;
   int     checked_recip = 0;
+  int     checked_sqrt = 0;
+  int     checked_rcp = 0;
 
   always @(posedge clk) begin
     cycle <= cycle + 1;
@@ -248,6 +293,26 @@ module tb_fpcores;
         if (recip_out !== want) $fatal(1, "recip 1/%0d: got %h want %h", s.len, recip_out, want);
         checked_recip++;
       end
+      if (sqrt_valid) begin
+        stim_t s;
+        logic [31:0] want;
+        if (sqrt_expect.size() == 0) $fatal(1, "sqrt: unexpected out_valid");
+        s = sqrt_expect.pop_front();
+        want = ref_sqrt(s.a);
+        if (cycle != s.cycle + SQRT_LAT) $fatal(1, "sqrt: latency %0d", cycle - s.cycle);
+        if (sqrt_out !== want) $fatal(1, "sqrt %h: got %h want %h", s.a, sqrt_out, want);
+        checked_sqrt++;
+      end
+      if (rcp_valid) begin
+        stim_t s;
+        logic [31:0] want;
+        if (rcp_expect.size() == 0) $fatal(1, "rcp: unexpected out_valid");
+        s = rcp_expect.pop_front();
+        want = ref_rcp(s.a);
+        if (cycle != s.cycle + RCP_LAT) $fatal(1, "rcp: latency %0d", cycle - s.cycle);
+        if (rcp_out !== want) $fatal(1, "rcp 1/%h: got %h want %h", s.a, rcp_out, want);
+        checked_rcp++;
+      end
     end
   end
 
@@ -266,6 +331,8 @@ module tb_fpcores;
     mul_expect.push_back(s);
     i8mul_expect.push_back(s);
     if (n != 0) recip_expect.push_back(s);
+    sqrt_expect.push_back(s);
+    rcp_expect.push_back(s);
     @(posedge clk);
     #1 in_valid = 1'b0;
   endtask
@@ -282,7 +349,7 @@ module tb_fpcores;
 
   task automatic drain();
     wait (add_expect.size() == 0 && mul_expect.size() == 0 && i8mul_expect.size() == 0 &&
-          recip_expect.size() == 0);
+          recip_expect.size() == 0 && sqrt_expect.size() == 0 && rcp_expect.size() == 0);
   endtask
 
   initial begin
@@ -331,6 +398,20 @@ module tb_fpcores;
     idle(40);
     drain();
 
+    // Every exponent of both signs with edge and random significands
+    for (int e = 0; e < 256; e++) begin
+      for (int k = 0; k < 12; k++) begin
+        logic [31:0] a;
+        a = {1'($urandom), 8'(e), 23'($urandom)};
+        if (k == 0) a[22:0] = 0;
+        if (k == 1) a[22:0] = 23'h7F_FFFF;
+        if (k == 2) a[22:0] = 23'd1;
+        drive(a, pick_operand(a), pick_len());
+      end
+    end
+    idle(40);
+    drain();
+
     // Random stream with gaps
     for (int k = 0; k < NUM_RANDOM; k++) begin
       logic [31:0] a;
@@ -346,6 +427,8 @@ module tb_fpcores;
         mul_expect.delete();
         i8mul_expect.delete();
         recip_expect.delete();
+        sqrt_expect.delete();
+        rcp_expect.delete();
         idle(3);
         @(negedge clk);
         rst_n = 1'b1;
@@ -354,10 +437,11 @@ module tb_fpcores;
     idle(40);
     drain();
 
-    if (checked_add < NUM_RANDOM / 2 || checked_i8mul < NUM_RANDOM / 2 || checked_recip < NUM_RANDOM / 2)
+    if (checked_add < NUM_RANDOM / 2 || checked_i8mul < NUM_RANDOM / 2 || checked_recip < NUM_RANDOM / 2 ||
+        checked_sqrt < NUM_RANDOM / 2 || checked_rcp < NUM_RANDOM / 2)
       $fatal(1, "too few results checked");
-    $display("checked add %0d mul %0d i8mul %0d recip %0d", checked_add, checked_mul, checked_i8mul,
-             checked_recip);
+    $display("checked add %0d mul %0d i8mul %0d recip %0d sqrt %0d rcp %0d", checked_add, checked_mul,
+             checked_i8mul, checked_recip, checked_sqrt, checked_rcp);
     $display("TEST PASSED");
     $finish;
   end
