@@ -43,6 +43,10 @@ rtl/units/emp_red.v
 rtl/units/emp_red_lanes.v
 rtl/units/emp_red_fin.v
 rtl/units/emp_red_max.v
+rtl/units/emp_upd_fifo.v
+rtl/units/emp_upd_grad.v
+rtl/units/emp_upd_scalar.v
+rtl/units/emp_upd_lanes.v
 rtl/units/emp_upd.v
 rtl/units/emp_wr.v
 rtl/units/emp_wr_pack.v
