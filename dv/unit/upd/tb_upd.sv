@@ -511,7 +511,9 @@ module tb_upd;
   endtask
 
   initial begin
-    process::self().srandom(32'h0DD5_0001);
+    int seed = 1;
+    void'($value$plusargs("SEED=%d", seed));
+    process::self().srandom(32'h0DD5_0000 ^ seed);
     dfetch_job_valid = 1'b0;
     idx_job_ready = 1'b0;
     dfetch_job_jslot = '0;
