@@ -8,6 +8,8 @@ rtl/common/emp_fp32_add.v
 rtl/common/emp_fp32_mul.v
 rtl/common/emp_i8f32_mul.v
 rtl/common/emp_fp32_recip.v
+rtl/common/emp_fp32_sqrt.v
+rtl/common/emp_fp32_rcp.v
 rtl/units/emp_regs_log.v
 rtl/units/emp_regs_apb.v
 rtl/units/emp_regs.v
@@ -41,6 +43,10 @@ rtl/units/emp_red.v
 rtl/units/emp_red_lanes.v
 rtl/units/emp_red_fin.v
 rtl/units/emp_red_max.v
+rtl/units/emp_upd_fifo.v
+rtl/units/emp_upd_grad.v
+rtl/units/emp_upd_scalar.v
+rtl/units/emp_upd_lanes.v
 rtl/units/emp_upd.v
 rtl/units/emp_wr.v
 rtl/units/emp_wr_pack.v
