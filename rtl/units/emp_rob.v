@@ -2,6 +2,8 @@
 // domain's row list in grant order (emp_rob_alloc). Row bursts, cache reads
 // and cache writes fill the lines (emp_rob_lines), and we release the head
 // row of any ready domain round robin, one line per cycle (emp_rob_release).
+// Gradients and update rows travel like table rows, and a dropped or failed
+// update row gives its update table entry back here.
 module emp_rob (
     clk,
     rst_n,
@@ -71,13 +73,6 @@ module emp_rob (
 );
 
     `include "emp_defs.vh"
-
-    // Update jobs
-    output wire rob_ent_free_valid;
-    output wire [ENT_W-1:0] rob_ent_free_idx;
-    input wire [NUM_QUEUES-1:0] wr_q_uroom;
-    output wire rob_urow_valid;
-    output wire [JSLOT_W-1:0] rob_urow_jslot;
 
     localparam SB_CNT_W = 2;
     localparam META_RAM_W = RM_W + SB_CNT_W + 2 * LINE_ID_W;
@@ -160,6 +155,13 @@ module emp_rob (
     output wire rob_line_first;
     output wire rob_line_last;
     output wire rob_line_sb;
+
+    // Update table entries and update row room
+    output wire rob_ent_free_valid;
+    output wire [ENT_W-1:0] rob_ent_free_idx;
+    input wire [NUM_QUEUES-1:0] wr_q_uroom;
+    output wire rob_urow_valid;
+    output wire [JSLOT_W-1:0] rob_urow_jslot;
 
     // Out of reset one cycle after rst_n rises
     reg running;
@@ -394,13 +396,12 @@ module emp_rob (
         .rob_line_meta       (rob_line_meta),
         .rob_line_first      (rob_line_first),
         .rob_line_last       (rob_line_last),
-        .rob_line_sb         (rob_line_sb)
+        .rob_line_sb         (rob_line_sb),
+        .rob_ent_free_valid  (rob_ent_free_valid),
+        .rob_ent_free_idx    (rob_ent_free_idx),
+        .wr_q_uroom          (wr_q_uroom),
+        .rob_urow_valid      (rob_urow_valid),
+        .rob_urow_jslot      (rob_urow_jslot)
     );
-
-    // Update jobs are not built yet
-    assign rob_ent_free_valid = 1'b0;
-    assign rob_ent_free_idx = {ENT_W{1'b0}};
-    assign rob_urow_valid = 1'b0;
-    assign rob_urow_jslot = {JSLOT_W{1'b0}};
 
 endmodule

@@ -1,7 +1,8 @@
 // Line allocation of the reorder buffer. A granted item takes its lines from
-// the free list one per cycle. A ROW then queues one or two bursts, or, when
-// it is cacheable, sends one cache lookup per line as the line is taken. Row
-// bursts and the cache's one-beat reads share rob_burst_* round robin.
+// the free list one per cycle. A ROW, GRAD or UPD then queues one or two
+// bursts, or, when it is a cacheable ROW, sends one cache lookup per line as
+// the line is taken. Row bursts and the cache's one-beat reads share
+// rob_burst_* round robin.
 module emp_rob_alloc (
     clk,
     rst_n,
@@ -53,7 +54,7 @@ module emp_rob_alloc (
     `include "emp_defs.vh"
 
     localparam SB_CNT_W = 2;
-    localparam SB_OFS_W = DIM_W + 1;
+    localparam SB_OFS_W = DIM_W + 2;
     localparam META_RAM_W = RM_W + SB_CNT_W + 2 * LINE_ID_W;
     localparam SB_ONE_LINE_MAX = LINE_BYTES - 2 * FP_W / 8;
 
@@ -144,16 +145,21 @@ module emp_rob_alloc (
 
     // Item decode
     wire [KIND_W-1:0]        in_kind = sched_row_meta[RM_KIND_LSB +: KIND_W];
-    wire                     in_is_row = (in_kind == KIND_ROW);
+    wire                     in_is_row = (in_kind == KIND_ROW) || (in_kind == KIND_GRAD) || (in_kind == KIND_UPD);
     wire [ROW_LINES_W-1:0]   in_nlines = sched_row_meta[RM_NLINES_LSB +: ROW_LINES_W];
     wire [DIM_W-1:0]         in_dim = sched_row_meta[RM_DIM_LSB +: DIM_W];
     wire [3:0]               in_skip = sched_row_meta[RM_SKIP_LSB +: 4];
-    wire                     in_int8 = in_is_row && (sched_row_meta[RM_FMT_LSB +: FMT_W] == FMT_INT8);
+    wire [FMT_W-1:0]         in_fmt = sched_row_meta[RM_FMT_LSB +: FMT_W];
+    wire                     in_int8 = (in_kind == KIND_ROW) && (in_fmt == FMT_INT8);
+    wire                     in_state = (in_kind == KIND_UPD) && sched_row_meta[RM_STATE_BIT];
     wire [LINE_ADDR_W-1:0]   in_laddr0 = sched_row_addr[ADDR_W-1:LINE_OFS_W];
 
-    // Scale and bias sit right after the dim data bytes
-    wire [SB_OFS_W-1:0]      in_sb_ofs = {{(SB_OFS_W-6){1'b0}}, in_skip, 2'b00} + {1'b0, in_dim};
-    wire [ROW_LINES_W-1:0]   in_sb_index = {1'b0, in_sb_ofs[SB_OFS_W-1:LINE_OFS_W]};
+    // Scale and bias, or the state word, sit right after the row's data bytes.
+    // The state word is 4-byte aligned, so it never needs a second line.
+    wire [SB_OFS_W-1:0]      in_data_bytes = (in_fmt == FMT_INT8) ? {2'b00, in_dim} :
+                                             (in_fmt == FMT_FP32) ? {in_dim, 2'b00} : {1'b0, in_dim, 1'b0};
+    wire [SB_OFS_W-1:0]      in_sb_ofs = {{(SB_OFS_W-6){1'b0}}, in_skip, 2'b00} + in_data_bytes;
+    wire [ROW_LINES_W-1:0]   in_sb_index = in_sb_ofs[LINE_OFS_W +: ROW_LINES_W];
     wire                     in_sb_two = (in_sb_ofs[LINE_OFS_W-1:0] > SB_ONE_LINE_MAX[LINE_OFS_W-1:0]);
 
     always @(posedge clk or negedge rst_n) begin
@@ -172,9 +178,9 @@ module emp_rob_alloc (
                 alloc_lines    <= in_is_row ? in_nlines : {{(ROW_LINES_W-1){1'b0}}, 1'b1};
                 alloc_split    <= sched_row_split;
                 alloc_is_row   <= in_is_row;
-                alloc_cache    <= in_is_row && sched_row_meta[RM_CACHE_BIT];
+                alloc_cache    <= (in_kind == KIND_ROW) && sched_row_meta[RM_CACHE_BIT];
                 alloc_sb_index <= in_sb_index;
-                alloc_sb_cnt   <= !in_int8 ? 2'd0 : (in_sb_two ? 2'd2 : 2'd1);
+                alloc_sb_cnt   <= in_state ? 2'd1 : !in_int8 ? 2'd0 : (in_sb_two ? 2'd2 : 2'd1);
             end else if (alloc_done) begin
                 alloc_busy <= 1'b0;
             end
@@ -223,7 +229,7 @@ module emp_rob_alloc (
     assign rob_lookup_line   = free_line;
     assign rob_lookup_row    = alloc_row_line;
 
-    // Bursts of an uncached row, queued once their lines are linked
+    // Bursts of an uncached item, queued once their lines are linked
     wire                     row_bursts = alloc_is_row && !alloc_cache;
     wire                     burst_first = alloc_step && row_bursts && (alloc_count_next == alloc_split);
     wire                     burst_second = alloc_done && row_bursts && (alloc_split != alloc_lines);

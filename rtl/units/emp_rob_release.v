@@ -1,6 +1,7 @@
 // Release side of the reorder buffer. Each domain keeps its rows in a list in
 // grant order, and we pick, round robin, the head row of a domain whose lines
-// have all arrived and whose output has room. A picked row is sent, turned
+// have all arrived and whose output has room: the domain's bag room for a
+// gather, the queue's row room for an update row. A picked row is sent, turned
 // into a FAULT or dropped, one line per cycle, and every line it leaves frees.
 module emp_rob_release (
     clk,
@@ -36,7 +37,12 @@ module emp_rob_release (
     rob_line_meta,
     rob_line_first,
     rob_line_last,
-    rob_line_sb
+    rob_line_sb,
+    rob_ent_free_valid,
+    rob_ent_free_idx,
+    wr_q_uroom,
+    rob_urow_valid,
+    rob_urow_jslot
 );
 
     `include "emp_defs.vh"
@@ -49,6 +55,8 @@ module emp_rob_release (
 
     localparam SB_CNT_W = 2;
     localparam META_RAM_W = RM_W + SB_CNT_W + 2 * LINE_ID_W;
+    localparam HEAD_W = 2 + QUEUE_W;
+    localparam LINK_W = HEAD_W + LINE_ID_W;
 
     localparam ROWQ_DEPTH = 3;
     localparam ROWQ_CNT_W = 2;
@@ -91,6 +99,11 @@ module emp_rob_release (
     output wire rob_line_first;
     output wire rob_line_last;
     output wire rob_line_sb;
+    output reg rob_ent_free_valid;
+    output reg [ENT_W-1:0] rob_ent_free_idx;
+    input wire [NUM_QUEUES-1:0] wr_q_uroom;
+    output wire rob_urow_valid;
+    output wire [JSLOT_W-1:0] rob_urow_jslot;
 
     genvar g;
 
@@ -102,17 +115,35 @@ module emp_rob_release (
     reg  [NUM_DOMAINS-1:0]           list_wait;
     reg  [NUM_DOMAINS-1:0]           list_advance;
 
+    // What the head row waits on: an item of an update job never waits for
+    // bag room, and a UPD waits for row room of its queue
+    reg  [NUM_DOMAINS-1:0]           head_upd;
+    reg  [NUM_DOMAINS-1:0]           head_urow;
+    reg  [NUM_DOMAINS*QUEUE_W-1:0]   head_queue;
+
+    wire [NUM_DOMAINS-1:0]           dom_room;
     wire [NUM_DOMAINS-1:0]           dom_ready;
     wire [NUM_DOMAINS-1:0]           dom_grant;
     wire                             dom_any;
     wire [LINE_ID_W-1:0]             head_next;
+    wire [HEAD_W-1:0]                head_next_info;
+
+    // The same for the item being appended
+    wire [RM_W-1:0]                  append_meta = meta_wdata[RM_W-1:0];
+    wire [HEAD_W-1:0]                append_info = {
+        append_meta[RM_UPD_BIT],
+        append_meta[RM_KIND_LSB +: KIND_W] == KIND_UPD,
+        append_meta[RM_JSLOT_LSB + JSEQ_W +: QUEUE_W]
+    };
 
     // A domain sits out the cycle after its pick. Its next head comes out of
     // the row link RAM in that cycle, and the gap keeps the bags it starts
     // within the margin that emp_wr holds for the lag of wr_d_room.
     generate
         for (g = 0; g < NUM_DOMAINS; g = g + 1) begin : g_ready
-            assign dom_ready[g] = list_valid[g] && !list_wait[g] && wr_d_room[g] &&
+            assign dom_room[g]  = head_upd[g] ? (!head_urow[g] || wr_q_uroom[head_queue[g*QUEUE_W +: QUEUE_W]]) :
+                                                wr_d_room[g];
+            assign dom_ready[g] = list_valid[g] && !list_wait[g] && dom_room[g] &&
                                   arrived[list_head[g*LINE_ID_W +: LINE_ID_W]];
         end
     endgenerate
@@ -143,17 +174,17 @@ module emp_rob_release (
                                                    !(sel_fire && dom_grant[alloc_domain] && append_single);
 
     emp_ram_1r1w #(
-        .WIDTH (LINE_ID_W),
+        .WIDTH (LINK_W),
         .DEPTH (ROB_LINES),
         .ADDR_W(LINE_ID_W)
     ) u_row_link_ram (
         .clk  (clk),
         .re   (sel_fire),
         .raddr(sel_line),
-        .rdata(head_next),
+        .rdata({head_next_info, head_next}),
         .we   (append_link),
         .waddr(append_tail),
-        .wdata(alloc_row_line)
+        .wdata({append_info, alloc_row_line})
     );
 
     generate
@@ -172,6 +203,7 @@ module emp_rob_release (
                     list_valid[g]   <= 1'b0;
                     list_wait[g]    <= 1'b0;
                     list_advance[g] <= 1'b0;
+                    {head_upd[g], head_urow[g], head_queue[g*QUEUE_W +: QUEUE_W]} <= {HEAD_W{1'b0}};
                 end else begin
                     list_wait[g]    <= picked;
                     list_advance[g] <= picked && (head != tail);
@@ -179,12 +211,15 @@ module emp_rob_release (
                         if (head == tail) begin
                             list_head[g*LINE_ID_W +: LINE_ID_W] <= alloc_row_line;
                             list_valid[g] <= appended;
+                            {head_upd[g], head_urow[g], head_queue[g*QUEUE_W +: QUEUE_W]} <= append_info;
                         end
                     end else if (list_advance[g]) begin
                         list_head[g*LINE_ID_W+:LINE_ID_W] <= head_next;
+                        {head_upd[g], head_urow[g], head_queue[g*QUEUE_W +: QUEUE_W]} <= head_next_info;
                     end else if (appended && !list_valid[g]) begin
                         list_head[g*LINE_ID_W +: LINE_ID_W] <= alloc_row_line;
                         list_valid[g] <= 1'b1;
+                        {head_upd[g], head_urow[g], head_queue[g*QUEUE_W +: QUEUE_W]} <= append_info;
                     end
                     if (appended) begin
                         list_tail[g*LINE_ID_W+:LINE_ID_W] <= alloc_row_line;
@@ -259,7 +294,9 @@ module emp_rob_release (
     wire [LINE_ID_W-1:0]             pick_sb1 = meta_rdata[RM_W+SB_CNT_W+LINE_ID_W +: LINE_ID_W];
     wire [KIND_W-1:0]                pick_kind = pick_meta[RM_KIND_LSB +: KIND_W];
     wire [JSLOT_W-1:0]               pick_jslot = pick_meta[RM_JSLOT_LSB +: JSLOT_W];
-    wire                             pick_is_row = (pick_kind == KIND_ROW);
+    wire                             pick_upd = pick_meta[RM_UPD_BIT];
+    wire                             pick_urow = (pick_kind == KIND_UPD);
+    wire                             pick_is_row = (pick_kind == KIND_ROW) || (pick_kind == KIND_GRAD) || pick_urow;
     wire                             pick_drop = cancelled[pick_jslot] && (pick_kind != KIND_END);
     wire                             pick_fault_row = !pick_drop && pick_is_row && pick_err_s1;
     wire                             pick_send_row = !pick_drop && pick_is_row && !pick_err_s1;
@@ -272,22 +309,40 @@ module emp_rob_release (
     // A ROW that leaves as a FAULT still counts as its bag's start.
     wire                             pick_first = pick_meta[RM_FIRST_BIT] &&
                                                   (pick_meta[RM_PART_LSB +: 2] == 2'd0);
-    wire                             pick_bag = (pick_kind == KIND_EMPTY) ||
-                                                (((pick_kind == KIND_ROW) || (pick_kind == KIND_ZERO)) && pick_first);
+    wire                             pick_bag = !pick_upd && ((pick_kind == KIND_EMPTY) ||
+                                                (((pick_kind == KIND_ROW) || (pick_kind == KIND_ZERO)) && pick_first));
 
     assign rob_bag_valid  = pick_valid_s1 && !pick_drop && pick_bag;
     assign rob_bag_domain = pick_domain_s1;
     assign rob_bag_jslot  = pick_jslot;
     assign rob_bag_dim    = pick_meta[RM_DIM_LSB +: DIM_W];
 
-    // An error row leaves as a FAULT with the row address already in detail
+    // Update rows for emp_wr, with the same timing as the bag starts
+    assign rob_urow_valid = pick_valid_s1 && pick_send_row && pick_urow;
+    assign rob_urow_jslot = pick_jslot;
+
+    // An error row leaves as a FAULT with its address already in detail
     reg [RM_W-1:0] pick_out_meta;
 
     always @(*) begin
         pick_out_meta = pick_meta;
         if (pick_fault_row) begin
             pick_out_meta[RM_KIND_LSB +: KIND_W] = KIND_FAULT;
-            pick_out_meta[RM_CODE_LSB +: CODE_W] = CODE_ROW_READ;
+            pick_out_meta[RM_CODE_LSB +: CODE_W] = (pick_kind == KIND_GRAD) ? CODE_ARRAY_READ : CODE_ROW_READ;
+        end
+    end
+
+    // A UPD that is dropped or faulted is never written, so its update table
+    // entry is given back here rather than by emp_wr
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            rob_ent_free_valid <= 1'b0;
+            rob_ent_free_idx   <= {ENT_W{1'b0}};
+        end else begin
+            rob_ent_free_valid <= pick_valid_s1 && pick_urow && (pick_drop || pick_err_s1);
+            if (pick_valid_s1) begin
+                rob_ent_free_idx <= pick_meta[RM_ENT_LSB+:ENT_W];
+            end
         end
     end
 
