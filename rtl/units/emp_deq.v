@@ -6,6 +6,8 @@
 // the weight, with identity operands where a step does not apply. The cores
 // cannot stall, so a chunk enters only when the output buffer has a slot.
 // Lines come in through a one-line skid entry, so deq_line_ready is a flop.
+// Items of update jobs take the same path with no weight and leave for
+// emp_upd instead of emp_red, with the state word of a UPD beside each chunk.
 module emp_deq (
     clk,
     rst_n,
@@ -29,11 +31,6 @@ module emp_deq (
 
     `include "emp_defs.vh"
 
-    // Update jobs
-    output wire deq_uchunk_valid;
-    input wire upd_chunk_ready;
-    output wire [FP_W-1:0] deq_chunk_state;
-
     input wire clk;
     input wire rst_n;
 
@@ -54,6 +51,11 @@ module emp_deq (
     output wire [CHUNK_ID_W-1:0] deq_chunk_index;
     output wire deq_chunk_last;
 
+    // Chunks to emp_upd, on the same payload
+    output wire deq_uchunk_valid;
+    input wire upd_chunk_ready;
+    output wire [FP_W-1:0] deq_chunk_state;
+
     localparam HALF_LANES = LANES / 2;
     localparam WIN_W = 6;
     localparam OPS_W = 5;
@@ -63,7 +65,7 @@ module emp_deq (
     localparam BUF_DEPTH = 16;
     localparam BUF_PTR_W = 4;
     localparam BUF_CNT_W = 5;
-    localparam SIDE_W = RM_W + CHUNK_ID_W + 1 + LANE_CNT_W;
+    localparam SIDE_W = FP_W + RM_W + CHUNK_ID_W + 1 + LANE_CNT_W;
     localparam MUL_LATENCY = 3;
     localparam ADD_LATENCY = 4;
     localparam INT8_W = 8;
@@ -165,6 +167,7 @@ module emp_deq (
     reg  [OPS_W-1:0]       op_count;
 
     reg  [KIND_W-1:0]      row_kind;
+    reg                    row_upd;
     reg  [FMT_W-1:0]       row_fmt;
     reg  [DIM_W-1:0]       row_dim;
     reg  [SKIP_W-1:0]      row_skip;
@@ -173,6 +176,7 @@ module emp_deq (
     reg  [FP_W-1:0]        row_scale;
     reg  [FP_W-1:0]        row_bias;
     reg  [FP_W-1:0]        row_weight;
+    reg  [FP_W-1:0]        row_state;
 
     wire                   hold_free;
     wire                   line_take = line_valid && hold_free;
@@ -180,6 +184,8 @@ module emp_deq (
 
     // Row parameters from the first line's meta
     wire [KIND_W-1:0]      in_kind = line_meta[RM_KIND_LSB +: KIND_W];
+    wire                   in_upd = line_meta[RM_UPD_BIT];
+    wire                   in_state = (in_kind == KIND_UPD) && line_meta[RM_STATE_BIT];
     wire [FMT_W-1:0]       in_fmt = line_meta[RM_FMT_LSB +: FMT_W];
     wire [DIM_W-1:0]       in_dim = line_meta[RM_DIM_LSB +: DIM_W];
     wire [SKIP_W-1:0]      in_skip = line_meta[RM_SKIP_LSB +: SKIP_W];
@@ -192,10 +198,16 @@ module emp_deq (
     wire [2*LINE_BITS-1:0] sb_pair = {sb_hi, sb_lo};
     wire [2*FP_W-1:0]      in_sb_word = sb_pair[{1'b0, in_sb_byte, 3'b000} +: 2*FP_W];
 
+    // The state word of a UPD is the first word after the row's data bytes,
+    // in the one sb line sent ahead of the row
+    wire [SKIP_W-1:0]      in_state_slot = in_skip + in_data_bytes[LINE_OFS_W-1:2];
+    wire [FP_W-1:0]        in_state_word = sb_lo[{in_state_slot, 5'd0} +: FP_W];
+
     // Row shape
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
             row_kind    <= {KIND_W{1'b0}};
+            row_upd     <= 1'b0;
             row_fmt     <= {FMT_W{1'b0}};
             row_dim     <= {DIM_W{1'b0}};
             row_skip    <= {SKIP_W{1'b0}};
@@ -203,6 +215,7 @@ module emp_deq (
             row_chunks  <= {OPS_W{1'b0}};
         end else if (row_start) begin
             row_kind    <= in_kind;
+            row_upd     <= in_upd;
             row_fmt     <= in_fmt;
             row_dim     <= in_dim;
             row_skip    <= in_skip;
@@ -216,7 +229,8 @@ module emp_deq (
         if (row_start) begin
             row_scale   <= in_sb_word[FP_W-1:0];
             row_bias    <= in_sb_word[2*FP_W-1:FP_W];
-            row_weight  <= in_wsum ? line_meta[RM_WEIGHT_LSB +: FP_W] : FP32_ONE;
+            row_weight  <= (in_wsum && !in_upd) ? line_meta[RM_WEIGHT_LSB +: FP_W] : FP32_ONE;
+            row_state   <= in_state ? in_state_word : {FP_W{1'b0}};
         end
         if (line_take && line_sb) begin
             if (sb_seen) begin
@@ -235,8 +249,10 @@ module emp_deq (
 
     // Operations on the held line
 
-    wire                   is_marker = (row_kind != KIND_ROW) && (row_kind != KIND_ZERO);
+    wire                   is_data = (row_kind == KIND_ROW) || (row_kind == KIND_GRAD) || (row_kind == KIND_UPD);
     wire                   is_zero = (row_kind == KIND_ZERO);
+    wire                   is_marker = !is_data && !is_zero;
+    wire                   is_skipped = is_zero && row_upd;
     wire                   shifted = (row_skip != {SKIP_W{1'b0}});
     wire [WIN_W-1:0]       line_window = {{(WIN_W-ROW_LINES_W){1'b0}}, line_index};
 
@@ -254,7 +270,8 @@ module emp_deq (
     wire [OPS_W-1:0]       ops_a = win_a_valid ? (win_a_two ? 5'd2 : 5'd1) : 5'd0;
     wire [OPS_W-1:0]       ops_b = win_b_valid ? (win_b_two ? 5'd2 : 5'd1) : 5'd0;
 
-    wire [OPS_W-1:0]       ops_total = hold_sb ? 5'd0 : is_marker ? 5'd1 : is_zero ? row_chunks : ops_a + ops_b;
+    wire [OPS_W-1:0]       ops_total = (hold_sb || is_skipped) ? 5'd0 : is_marker ? 5'd1 :
+                                       is_zero ? row_chunks : ops_a + ops_b;
     wire                   op_in_b = (op_count >= ops_a);
     wire [WIN_W-1:0]       op_window = op_in_b ? win_b : win_a;
     wire                   op_sub = op_in_b ? (op_count != ops_a) : (op_count != 5'd0);
@@ -451,10 +468,12 @@ module emp_deq (
     reg  [SIDE_W-1:0]            out_side;
     wire [CHUNK_W-1:0]           out_data;
 
+    wire                   out_upd = out_side[SIDE_W-FP_W-RM_W+RM_UPD_BIT];
+    wire                   out_ready = out_upd ? upd_chunk_ready : red_chunk_ready;
     wire                   exit_valid = &weighted_valid;
-    wire                   out_take = out_valid && red_chunk_ready;
+    wire                   out_take = out_valid && out_ready;
     wire [BUF_CNT_W-1:0]   stored = buf_done - {{(BUF_CNT_W-1){1'b0}}, out_valid};
-    wire                   read_go = (stored != {BUF_CNT_W{1'b0}}) && (!out_valid || red_chunk_ready);
+    wire                   read_go = (stored != {BUF_CNT_W{1'b0}}) && (!out_valid || out_ready);
 
     // Lanes that hold elements of the row
     wire [DIM_W:0]         op_first_elem = {2'b00, op_chunk, {CHUNK_SHIFT{1'b0}}};
@@ -505,7 +524,7 @@ module emp_deq (
 
         for (i = 0; i < BUF_DEPTH; i = i + 1) begin
             if (alloc && (alloc_ptr == i[BUF_PTR_W-1:0])) begin
-                side_mem[i*SIDE_W+:SIDE_W] <= {hold_meta, op_chunk, op_last_chunk, op_lanes};
+                side_mem[i*SIDE_W+:SIDE_W] <= {row_state, hold_meta, op_chunk, op_last_chunk, op_lanes};
             end
         end
         if (read_go) begin
@@ -529,8 +548,10 @@ module emp_deq (
 
     wire [LANE_CNT_W-1:0] out_lanes = out_side[LANE_CNT_W-1:0];
 
-    assign deq_chunk_valid = out_valid;
-    assign deq_chunk_meta  = out_side[SIDE_W-1 -: RM_W];
+    assign deq_chunk_valid  = out_valid && !out_upd;
+    assign deq_uchunk_valid = out_valid && out_upd;
+    assign deq_chunk_state  = out_side[SIDE_W-1 -: FP_W];
+    assign deq_chunk_meta   = out_side[SIDE_W-FP_W-1 -: RM_W];
     assign deq_chunk_index = out_side[LANE_CNT_W+1 +: CHUNK_ID_W];
     assign deq_chunk_last  = out_side[LANE_CNT_W];
 
@@ -539,9 +560,5 @@ module emp_deq (
             assign deq_chunk_data[g*FP_W+:FP_W] = (g < out_lanes) ? out_data[g*FP_W+:FP_W] : {FP_W{1'b0}};
         end
     endgenerate
-
-    // Update jobs are not built yet
-    assign deq_uchunk_valid = 1'b0;
-    assign deq_chunk_state = {FP_W{1'b0}};
 
 endmodule
