@@ -98,10 +98,12 @@ module emp_rob_fv (
     wire [DOMAIN_W-1:0]    in_domain = sched_row_meta[RM_DOMAIN_LSB +: DOMAIN_W];
     wire                   accept = sched_row_valid && rob_row_ready;
 
+    wire in_reads = in_kind == KIND_ROW || in_kind == KIND_GRAD || in_kind == KIND_UPD;
+
     always_comb begin
         if (sched_row_valid) begin
-            assume (in_kind <= KIND_END);
-            if (in_kind == KIND_ROW) begin
+            assume (in_kind <= KIND_UPD);
+            if (in_reads) begin
                 assume (in_nlines >= 1 && in_nlines <= MAX_ROW_LINES);
                 assume (sched_row_split >= 1 && sched_row_split <= in_nlines);
             end

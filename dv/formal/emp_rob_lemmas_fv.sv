@@ -53,6 +53,7 @@ module emp_rob_lemmas_fv (
     localparam ROWQ_DEPTH = 3;
     localparam ROWQ_CNT_W = 2;
     localparam ACT_W      = 2;
+    localparam LINK_W     = 2 + QUEUE_W + LINE_ID_W;
     localparam ROWQ_W     = DOMAIN_W + LINE_ID_W + RM_W + ACT_W + ROW_LINES_W + SB_CNT_W + 2 * LINE_ID_W;
 
     input logic                     clk;
@@ -93,7 +94,7 @@ module emp_rob_lemmas_fv (
     input logic [NUM_DOMAINS-1:0]   list_wait;
     input logic [NUM_DOMAINS-1:0]   list_advance;
     input logic [LINE_ID_W-1:0]     head_next;
-    input logic [LINE_ID_W-1:0]     row_link_mem [ROB_LINES];
+    input logic [LINK_W-1:0]        row_link_mem [ROB_LINES];
     input logic [META_RAM_W-1:0]    meta_mem [ROB_LINES];
     input logic [META_RAM_W-1:0]    meta_rdata;
     input logic                     pick_valid;
@@ -118,8 +119,13 @@ module emp_rob_lemmas_fv (
         line_bit[line] = 1'b1;
     endfunction
 
+    function automatic logic item_reads(input logic [RM_W-1:0] meta);
+        item_reads = meta[RM_KIND_LSB +: KIND_W] == KIND_ROW || meta[RM_KIND_LSB +: KIND_W] == KIND_GRAD ||
+                     meta[RM_KIND_LSB +: KIND_W] == KIND_UPD;
+    endfunction
+
     function automatic logic [ROW_LINES_W:0] item_lines(input logic [RM_W-1:0] meta);
-        if (meta[RM_KIND_LSB +: KIND_W] == KIND_ROW) begin
+        if (item_reads(meta)) begin
             item_lines = {1'b0, meta[RM_NLINES_LSB +: ROW_LINES_W]};
         end else begin
             item_lines = 1;
@@ -192,7 +198,7 @@ module emp_rob_lemmas_fv (
         // Item being allocated
         alloc_ok = alloc_busy ?
                    (alloc_count < alloc_lines && {1'b0, alloc_lines} == item_lines(alloc_meta) &&
-                    alloc_is_row == (alloc_meta[RM_KIND_LSB +: KIND_W] == KIND_ROW) &&
+                    alloc_is_row == item_reads(alloc_meta) &&
                     alloc_seq == grant_seq[alloc_domain] - 1'b1 &&
                     (alloc_count == 0 || line_seq[alloc_first_line] == alloc_seq)) :
                    alloc_count == 0;
@@ -228,7 +234,7 @@ module emp_rob_lemmas_fv (
                     if (row == list_tail[d*LINE_ID_W +: LINE_ID_W]) begin
                         going = 1'b0;
                     end else begin
-                        row = row_link_mem[row];
+                        row = row_link_mem[row][LINE_ID_W-1:0];
                     end
                 end
             end
