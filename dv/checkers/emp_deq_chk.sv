@@ -10,6 +10,9 @@ module emp_deq_chk (
     deq_chunk_meta,
     deq_chunk_index,
     deq_chunk_last,
+    deq_uchunk_valid,
+    upd_chunk_ready,
+    deq_chunk_state,
     buf_used,
     buf_done,
     alloc,
@@ -36,6 +39,9 @@ module emp_deq_chk (
   input logic [RM_W-1:0] deq_chunk_meta;
   input logic [CHUNK_ID_W-1:0] deq_chunk_index;
   input logic deq_chunk_last;
+  input logic deq_uchunk_valid;
+  input logic upd_chunk_ready;
+  input logic [FP_W-1:0] deq_chunk_state;
   input logic [BUF_CNT_W-1:0] buf_used;
   input logic [BUF_CNT_W-1:0] buf_done;
   input logic alloc;
@@ -49,9 +55,13 @@ module emp_deq_chk (
   logic [KIND_W-1:0] out_kind;
   logic [DIM_W-1:0]  out_dim;
   logic [BUF_CNT_W-1:0] in_flight;
+  logic              out_any;
+  logic              out_rows;
 
   assign out_kind = deq_chunk_meta[RM_KIND_LSB +: KIND_W];
   assign out_dim  = deq_chunk_meta[RM_DIM_LSB +: DIM_W];
+  assign out_any  = deq_chunk_valid || deq_uchunk_valid;
+  assign out_rows = out_kind == KIND_ROW || out_kind == KIND_ZERO || out_kind == KIND_GRAD || out_kind == KIND_UPD;
 
   // Ready comes from the skid entry alone, and a skid line waits until the hold stage takes it
   a_ready_skid:   assert property (@(posedge clk) disable iff (!rst_n)
@@ -69,13 +79,27 @@ module emp_deq_chk (
                                    (deq_chunk_valid && !red_chunk_ready) |=>
                                    (deq_chunk_valid && $stable({deq_chunk_data, deq_chunk_meta, deq_chunk_index,
                                                                 deq_chunk_last})));
+  a_uchunk_hold:  assert property (@(posedge clk) disable iff (!rst_n)
+                                   (deq_uchunk_valid && !upd_chunk_ready) |=>
+                                   (deq_uchunk_valid && $stable({deq_chunk_data, deq_chunk_meta, deq_chunk_index,
+                                                                 deq_chunk_last, deq_chunk_state})));
+
+  // Items of update jobs go only to emp_upd, gathers only to emp_red
+  a_route_red:    assert property (@(posedge clk) disable iff (!rst_n)
+                                   deq_chunk_valid |-> (!deq_chunk_meta[RM_UPD_BIT] && !deq_uchunk_valid &&
+                                                        deq_chunk_state == '0));
+  a_route_upd:    assert property (@(posedge clk) disable iff (!rst_n)
+                                   deq_uchunk_valid |-> (deq_chunk_meta[RM_UPD_BIT] && out_kind != KIND_ZERO));
+  a_state_upd:    assert property (@(posedge clk) disable iff (!rst_n)
+                                   (deq_uchunk_valid && !(out_kind == KIND_UPD && deq_chunk_meta[RM_STATE_BIT])) |->
+                                   deq_chunk_state == '0);
 
   // Markers are one item, rows end on their last chunk
   a_marker:       assert property (@(posedge clk) disable iff (!rst_n)
-                                   (deq_chunk_valid && out_kind != KIND_ROW && out_kind != KIND_ZERO) |->
+                                   (out_any && !out_rows) |->
                                    (deq_chunk_last && deq_chunk_index == 0 && deq_chunk_data == '0));
   a_last_chunk:   assert property (@(posedge clk) disable iff (!rst_n)
-                                   (deq_chunk_valid && (out_kind == KIND_ROW || out_kind == KIND_ZERO)) |->
+                                   (out_any && out_rows) |->
                                    (deq_chunk_last == ((int'(deq_chunk_index) + 1) * LANES >= int'(out_dim))));
 
   // The pipeline never overruns the buffer
@@ -91,7 +115,7 @@ module emp_deq_chk (
   a_in_flight:    assert property (@(posedge clk) disable iff (!rst_n) in_flight == buf_used - buf_done);
 
   a_no_x:         assert property (@(posedge clk) disable iff (!rst_n)
-                                   !$isunknown({deq_line_ready, deq_chunk_valid}));
+                                   !$isunknown({deq_line_ready, deq_chunk_valid, deq_uchunk_valid}));
 
   // Nothing is accepted in reset
   emp_reset_ready_chk #(.UNIT("emp_deq")) u_reset_ready (.clk(clk), .rst_n(rst_n), .ready(deq_line_ready));
@@ -109,6 +133,9 @@ bind emp_deq emp_deq_chk u_deq_chk (
     .deq_chunk_meta  (deq_chunk_meta),
     .deq_chunk_index (deq_chunk_index),
     .deq_chunk_last  (deq_chunk_last),
+    .deq_uchunk_valid(deq_uchunk_valid),
+    .upd_chunk_ready (upd_chunk_ready),
+    .deq_chunk_state (deq_chunk_state),
     .buf_used        (buf_used),
     .buf_done        (buf_done),
     .alloc           (alloc),

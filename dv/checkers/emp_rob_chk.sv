@@ -67,7 +67,14 @@ module emp_rob_chk (
     free_push_line,
     sel_fire,
     sel_domain,
-    sel_line
+    sel_line,
+    pick_valid,
+    pick_meta,
+    rob_ent_free_valid,
+    rob_ent_free_idx,
+    wr_q_uroom,
+    rob_urow_valid,
+    rob_urow_jslot
 );
 
   `include "emp_defs.vh"
@@ -140,21 +147,35 @@ module emp_rob_chk (
   input logic sel_fire;
   input logic [DOMAIN_W-1:0] sel_domain;
   input logic [LINE_ID_W-1:0] sel_line;
+  input logic pick_valid;
+  input logic [RM_W-1:0] pick_meta;
+  input logic rob_ent_free_valid;
+  input logic [ENT_W-1:0] rob_ent_free_idx;
+  input logic [NUM_QUEUES-1:0] wr_q_uroom;
+  input logic rob_urow_valid;
+  input logic [JSLOT_W-1:0] rob_urow_jslot;
 
   logic [KIND_W-1:0] in_kind;
   logic [KIND_W-1:0] out_kind;
   logic [ROW_LINES_W-1:0] in_nlines;
+  logic in_reads;
+  logic out_reads;
   logic [LINE_CNT_W:0] held;
 
   assign in_kind   = sched_row_meta[RM_KIND_LSB +: KIND_W];
   assign out_kind  = rob_line_meta[RM_KIND_LSB +: KIND_W];
   assign in_nlines = sched_row_meta[RM_NLINES_LSB +: ROW_LINES_W];
+  assign in_reads  = in_kind == KIND_ROW || in_kind == KIND_GRAD || in_kind == KIND_UPD;
+  assign out_reads = out_kind == KIND_ROW || out_kind == KIND_GRAD || out_kind == KIND_UPD;
 
   // Granted items are well formed and hold while waiting
   a_item_kind:   assert property (@(posedge clk) disable iff (!rst_n)
-                                  sched_row_valid |-> in_kind <= KIND_END);
+                                  sched_row_valid |-> in_kind <= KIND_UPD);
+  a_item_upd:    assert property (@(posedge clk) disable iff (!rst_n)
+                                  (sched_row_valid && (in_kind == KIND_GRAD || in_kind == KIND_UPD)) |->
+                                  (sched_row_meta[RM_UPD_BIT] && !sched_row_meta[RM_CACHE_BIT]));
   a_item_lines:  assert property (@(posedge clk) disable iff (!rst_n)
-                                  (sched_row_valid && in_kind == KIND_ROW) |->
+                                  (sched_row_valid && in_reads) |->
                                   (in_nlines >= 1 && in_nlines <= MAX_ROW_LINES &&
                                    sched_row_split >= 1 && sched_row_split <= in_nlines));
   a_item_hold:   assert property (@(posedge clk) disable iff (!rst_n)
@@ -178,9 +199,10 @@ module emp_rob_chk (
                                                               rob_line_last, rob_line_sb})));
   a_line_sb:     assert property (@(posedge clk) disable iff (!rst_n)
                                   (rob_line_valid && rob_line_sb) |-> (!rob_line_first && !rob_line_last &&
-                                                                       out_kind == KIND_ROW));
+                                   (out_kind == KIND_ROW ||
+                                    (out_kind == KIND_UPD && rob_line_meta[RM_STATE_BIT]))));
   a_line_marker: assert property (@(posedge clk) disable iff (!rst_n)
-                                  (rob_line_valid && out_kind != KIND_ROW) |-> (rob_line_first && rob_line_last));
+                                  (rob_line_valid && !out_reads) |-> (rob_line_first && rob_line_last));
 
   // Every line is either free or held by an item
   always_ff @(posedge clk or negedge rst_n) begin
@@ -339,7 +361,7 @@ module emp_rob_chk (
   assign line_take     = rob_line_valid && deq_line_ready;
   assign out_domain    = rob_line_meta[RM_DOMAIN_LSB +: DOMAIN_W];
   assign out_first_pos = rob_line_meta[RM_FIRST_BIT] && rob_line_meta[RM_PART_LSB +: 2] == 2'd0;
-  assign line_bag      = line_take && !rob_line_sb && rob_line_first &&
+  assign line_bag      = line_take && !rob_line_sb && rob_line_first && !rob_line_meta[RM_UPD_BIT] &&
                          (out_kind == KIND_EMPTY ||
                           ((out_kind == KIND_ROW || out_kind == KIND_ZERO) && out_first_pos) ||
                           (out_kind == KIND_FAULT && out_first_pos &&
@@ -361,8 +383,34 @@ module emp_rob_chk (
   a_bag_ahead:     assert property (@(posedge clk) disable iff (!rst_n)
                                     rob_bag_valid |-> bags_open[rob_bag_domain] < 4'd8);
 
-  // No item of a domain without output room starts
-  a_room_gate:     assert property (@(posedge clk) disable iff (!rst_n) sel_fire |-> wr_d_room[sel_domain]);
+  // What each row waits on when picked, kept per first line from its grant
+  logic [RM_W-1:0]       grant_meta;
+  logic                  line_upd   [ROB_LINES];
+  logic                  line_urow  [ROB_LINES];
+  logic [QUEUE_W-1:0]    line_queue [ROB_LINES];
+  logic                  sel_upd;
+  logic                  sel_urow;
+  logic [QUEUE_W-1:0]    sel_queue;
+
+  always_ff @(posedge clk) begin
+    if (sched_row_valid && rob_row_ready) grant_meta <= sched_row_meta;
+    if (alloc_step && alloc_at_first) begin
+      line_upd[alloc_line]   <= grant_meta[RM_UPD_BIT];
+      line_urow[alloc_line]  <= grant_meta[RM_KIND_LSB +: KIND_W] == KIND_UPD;
+      line_queue[alloc_line] <= grant_meta[RM_JSLOT_LSB + JSEQ_W +: QUEUE_W];
+    end
+  end
+
+  assign sel_upd   = line_upd[sel_line];
+  assign sel_urow  = line_urow[sel_line];
+  assign sel_queue = line_queue[sel_line];
+
+  // No gather item of a domain without output room starts, and no UPD of a
+  // queue without row room
+  a_room_gate:     assert property (@(posedge clk) disable iff (!rst_n)
+                                    (sel_fire && !sel_upd) |-> wr_d_room[sel_domain]);
+  a_urow_gate:     assert property (@(posedge clk) disable iff (!rst_n)
+                                    (sel_fire && sel_urow) |-> wr_q_uroom[sel_queue]);
 
   // A domain sits out the cycle after its pick, so its bag starts are at
   // least two cycles apart. emp_wr counts on that for the lag of wr_d_room.
@@ -371,11 +419,85 @@ module emp_rob_chk (
   a_bag_gap:       assert property (@(posedge clk) disable iff (!rst_n)
                                     rob_bag_valid |=> !(rob_bag_valid && rob_bag_domain == $past(rob_bag_domain)));
 
+  // Update jobs
+  // A UPD leaves either downstream, announced on rob_urow in the cycle after
+  // its pick, or with its update table entry freed one cycle later, never
+  // both. An entry is live here from the grant of its UPD until one of the
+  // two, and is granted again only after that.
+  logic [KIND_W-1:0]   pick_kind;
+  logic [ENT_W-1:0]    pick_ent;
+  logic                pick_upd_row;
+  logic [NUM_ENTS-1:0] ent_live;
+  logic                line_upd_row;
+  logic [LINE_CNT_W:0] urow_open [NUM_JSLOTS];
+  logic [JSLOT_W-1:0]  out_jslot;
+
+  assign pick_kind    = pick_meta[RM_KIND_LSB +: KIND_W];
+  assign pick_ent     = pick_meta[RM_ENT_LSB +: ENT_W];
+  assign pick_upd_row = pick_valid && pick_kind == KIND_UPD;
+  assign out_jslot    = rob_line_meta[RM_JSLOT_LSB +: JSLOT_W];
+  assign line_upd_row = line_take && !rob_line_sb && rob_line_first && out_kind == KIND_UPD;
+
+  // Row room as it was at the pick
+  logic                  pick_fired;
+  logic [NUM_QUEUES-1:0] pick_uroom;
+  logic [QUEUE_W-1:0]    urow_queue;
+
+  assign urow_queue = rob_urow_jslot[JSEQ_W +: QUEUE_W];
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      pick_fired <= 1'b0;
+      pick_uroom <= '0;
+    end else begin
+      pick_fired <= sel_fire;
+      pick_uroom <= wr_q_uroom;
+    end
+  end
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      ent_live  <= '0;
+      urow_open <= '{default: '0};
+    end else begin
+      if (rob_urow_valid) ent_live[pick_ent] <= 1'b0;
+      if (rob_ent_free_valid) ent_live[rob_ent_free_idx] <= 1'b0;
+      if (sched_row_valid && rob_row_ready && in_kind == KIND_UPD)
+        ent_live[sched_row_meta[RM_ENT_LSB +: ENT_W]] <= 1'b1;
+      for (int j = 0; j < NUM_JSLOTS; j++) begin
+        urow_open[j] <= urow_open[j] + (LINE_CNT_W + 1)'(rob_urow_valid && rob_urow_jslot == j)
+                                     - (LINE_CNT_W + 1)'(line_upd_row && out_jslot == j);
+      end
+    end
+  end
+
+  a_ent_grant:     assert property (@(posedge clk) disable iff (!rst_n)
+                                    (sched_row_valid && rob_row_ready && in_kind == KIND_UPD) |->
+                                    !ent_live[sched_row_meta[RM_ENT_LSB +: ENT_W]]);
+  a_ent_free_once: assert property (@(posedge clk) disable iff (!rst_n)
+                                    rob_ent_free_valid |-> ent_live[rob_ent_free_idx]);
+  a_ent_free_upd:  assert property (@(posedge clk) disable iff (!rst_n)
+                                    rob_ent_free_valid |-> ($past(pick_upd_row) && !$past(rob_urow_valid) &&
+                                                            rob_ent_free_idx == $past(pick_ent)));
+  a_upd_leaves:    assert property (@(posedge clk) disable iff (!rst_n)
+                                    (pick_upd_row && !rob_urow_valid) |=> rob_ent_free_valid);
+  a_urow_pick:     assert property (@(posedge clk) disable iff (!rst_n)
+                                    rob_urow_valid |-> (pick_upd_row && ent_live[pick_ent] &&
+                                                        rob_urow_jslot == pick_meta[RM_JSLOT_LSB +: JSLOT_W]));
+  a_urow_room:     assert property (@(posedge clk) disable iff (!rst_n)
+                                    rob_urow_valid |-> (pick_fired && pick_uroom[urow_queue]));
+  a_urow_line:     assert property (@(posedge clk) disable iff (!rst_n)
+                                    line_upd_row |-> urow_open[out_jslot] != 0);
+  a_urow_bound:    assert property (@(posedge clk) disable iff (!rst_n)
+                                    rob_urow_valid |-> urow_open[rob_urow_jslot] < ROB_LINES);
+  a_bag_gather:    assert property (@(posedge clk) disable iff (!rst_n)
+                                    rob_bag_valid |-> (pick_valid && !pick_meta[RM_UPD_BIT]));
+
   a_no_x:        assert property (@(posedge clk) disable iff (!rst_n)
                                   !$isunknown({rob_row_ready, rob_burst_valid, rob_line_valid,
                                                rob_line_free_valid, rob_stop_valid, rob_lookup_valid,
                                                rob_cache_rd_ready, rob_cache_wr_ready, rob_fill_valid,
-                                               rob_bag_valid}));
+                                               rob_bag_valid, rob_urow_valid, rob_ent_free_valid}));
 
 endmodule
 
@@ -447,5 +569,12 @@ bind emp_rob emp_rob_chk u_rob_chk (
     .free_push_line      (free_push_line),
     .sel_fire            (sel_fire),
     .sel_domain          (sel_domain),
-    .sel_line            (sel_line)
+    .sel_line            (sel_line),
+    .pick_valid          (u_release.pick_valid_s1),
+    .pick_meta           (u_release.pick_meta),
+    .rob_ent_free_valid  (rob_ent_free_valid),
+    .rob_ent_free_idx    (rob_ent_free_idx),
+    .wr_q_uroom          (wr_q_uroom),
+    .rob_urow_valid      (rob_urow_valid),
+    .rob_urow_jslot      (rob_urow_jslot)
 );
