@@ -27,6 +27,9 @@ module tb_deq;
   logic [RM_W-1:0]       deq_chunk_meta;
   logic [CHUNK_ID_W-1:0] deq_chunk_index;
   logic                  deq_chunk_last;
+  logic                  deq_uchunk_valid;
+  logic                  upd_chunk_ready;
+  logic [FP_W-1:0]       deq_chunk_state;
 
   emp_deq dut (
       .clk             (clk),
@@ -43,7 +46,10 @@ module tb_deq;
       .deq_chunk_data  (deq_chunk_data),
       .deq_chunk_meta  (deq_chunk_meta),
       .deq_chunk_index (deq_chunk_index),
-      .deq_chunk_last  (deq_chunk_last)
+      .deq_chunk_last  (deq_chunk_last),
+      .deq_uchunk_valid(deq_uchunk_valid),
+      .upd_chunk_ready (upd_chunk_ready),
+      .deq_chunk_state (deq_chunk_state)
   );
 
   // Binary32 reference arithmetic
@@ -177,6 +183,8 @@ module tb_deq;
     int                   index;
     bit                   last;
     bit                   check_data;
+    bit                   upd;
+    logic [FP_W-1:0]      state;
   } chunk_t;
 
   line_t  line_q[$];
@@ -186,6 +194,10 @@ module tb_deq;
   int     nan_lanes;
   int     subnormal_lanes;
   int     neg_zero_lanes;
+  int     upd_rows_sent;
+  int     upd_chunks_seen;
+  int     states_checked;
+  int     zeros_dropped;
 
   function automatic logic [RM_W-1:0] make_meta(input int kind, input int fmt, input int dim,
                                                 input int mode, input logic [31:0] weight,
@@ -323,6 +335,8 @@ module tb_deq;
       c.index = j;
       c.last = (j == chunks - 1);
       c.check_data = 1'b1;
+      c.upd = 1'b0;
+      c.state = '0;
       chunk_exp_q.push_back(c);
     end
     rows_sent++;
@@ -353,6 +367,8 @@ module tb_deq;
       c.index = j;
       c.last = (j == chunks - 1);
       c.check_data = 1'b1;
+      c.upd = 1'b0;
+      c.state = '0;
       chunk_exp_q.push_back(c);
     end
   endtask
@@ -374,6 +390,124 @@ module tb_deq;
     c.index = 0;
     c.last = 1'b1;
     c.check_data = 1'b0;
+    c.upd = 1'b0;
+    c.state = '0;
+    chunk_exp_q.push_back(c);
+  endtask
+
+  // Gradient or update row: widened as a gather row of its format with no
+  // weight, and for a UPD with a state word, the line holding the word first.
+  // The word comes with every chunk exactly as stored.
+  task automatic add_upd_row(input int kind, input int fmt, input int dim, input int skip, input bit state,
+                             input int mode);
+    logic [7:0]  bytes[];
+    logic [31:0] x;
+    logic [31:0] word;
+    logic [RM_W-1:0] meta;
+    int es;
+    int data_bytes;
+    int nlines;
+    int ofs;
+    int chunks;
+    line_t l;
+    chunk_t c;
+
+    es = (fmt == FMT_FP32) ? 4 : 2;
+    data_bytes = dim * es;
+    ofs = skip * 4;
+    nlines = (ofs + data_bytes + (state ? 4 : 0) + LINE_BYTES - 1) / LINE_BYTES;
+    bytes = new[nlines * LINE_BYTES];
+    foreach (bytes[k]) bytes[k] = $urandom;
+    for (int e = 0; e < dim; e++) begin
+      if (fmt == FMT_FP32) begin
+        x = rand_fp32();
+        for (int b = 0; b < 4; b++) bytes[ofs + 4 * e + b] = x[8 * b +: 8];
+      end else begin
+        x[15:0] = rand_half();
+        bytes[ofs + 2 * e] = x[7:0];
+        bytes[ofs + 2 * e + 1] = x[15:8];
+      end
+    end
+    word = (state && $urandom_range(0, 3) == 0) ? rand_fp32() : $urandom;
+    if (state) for (int b = 0; b < 4; b++) bytes[ofs + data_bytes + b] = word[8 * b +: 8];
+
+    meta = make_meta(kind, fmt, dim, mode, rand_weight(), skip, nlines);
+    meta[RM_UPD_BIT] = 1'b1;
+    meta[RM_STATE_BIT] = state;
+    meta[RM_ENT_LSB +: ENT_W] = $urandom;
+
+    l.meta = meta;
+    if (kind == KIND_UPD && state) begin
+      int k;
+      k = (ofs + data_bytes) / LINE_BYTES;
+      for (int b = 0; b < LINE_BYTES; b++) l.data[8 * b +: 8] = bytes[k * LINE_BYTES + b];
+      l.first = 1'b0;
+      l.last = 1'b0;
+      l.sb = 1'b1;
+      line_q.push_back(l);
+    end
+    for (int k = 0; k < nlines; k++) begin
+      for (int b = 0; b < LINE_BYTES; b++) l.data[8 * b +: 8] = bytes[k * LINE_BYTES + b];
+      l.first = (k == 0);
+      l.last = (k == nlines - 1);
+      l.sb = 1'b0;
+      line_q.push_back(l);
+    end
+
+    chunks = (dim + LANES - 1) / LANES;
+    for (int j = 0; j < chunks; j++) begin
+      c.data = '0;
+      for (int i = 0; i < LANES && j * LANES + i < dim; i++) begin
+        int e;
+        e = j * LANES + i;
+        case (fmt)
+          FMT_FP32: begin
+            for (int b = 0; b < 4; b++) x[8 * b +: 8] = bytes[ofs + 4 * e + b];
+            x = canon(x);
+          end
+          FMT_FP16: x = ref_fp16({bytes[ofs + 2 * e + 1], bytes[ofs + 2 * e]});
+          default:  x = ref_bf16({bytes[ofs + 2 * e + 1], bytes[ofs + 2 * e]});
+        endcase
+        c.data[i * FP_W +: FP_W] = x;
+      end
+      c.meta = meta;
+      c.index = j;
+      c.last = (j == chunks - 1);
+      c.check_data = 1'b1;
+      c.upd = 1'b1;
+      c.state = (kind == KIND_UPD && state) ? word : '0;
+      chunk_exp_q.push_back(c);
+    end
+    upd_rows_sent++;
+  endtask
+
+  // Items of an update job without data: a ZERO is dropped, a FAULT or END
+  // goes to emp_upd as one item
+  task automatic add_upd_marker(input int kind);
+    logic [RM_W-1:0] meta;
+    line_t l;
+    chunk_t c;
+    meta = make_meta(kind, $urandom_range(0, 2), 8 * $urandom_range(1, 64), $urandom_range(0, 2),
+                     rand_fp32(), $urandom_range(0, 15), 0);
+    meta[RM_UPD_BIT] = 1'b1;
+    meta[RM_STATE_BIT] = $urandom_range(0, 1);
+    l.data = {16{$urandom}};
+    l.meta = meta;
+    l.first = 1'b1;
+    l.last = 1'b1;
+    l.sb = 1'b0;
+    line_q.push_back(l);
+    if (kind == KIND_ZERO) begin
+      zeros_dropped++;
+      return;
+    end
+    c.data = '0;
+    c.meta = meta;
+    c.index = 0;
+    c.last = 1'b1;
+    c.check_data = 1'b1;
+    c.upd = 1'b1;
+    c.state = '0;
     chunk_exp_q.push_back(c);
   endtask
 
@@ -410,12 +544,21 @@ module tb_deq;
   always @(posedge clk) begin
     if (!rst_n) begin
       red_chunk_ready <= 1'b0;
+      upd_chunk_ready <= 1'b0;
     end else begin
       red_chunk_ready <= ($urandom_range(0, 99) < chunk_ready_pct);
-      if (deq_chunk_valid && red_chunk_ready) begin
+      upd_chunk_ready <= ($urandom_range(0, 99) < chunk_ready_pct);
+      if (deq_chunk_valid && deq_uchunk_valid) $fatal(1, "chunk offered to both emp_red and emp_upd");
+      if ((deq_chunk_valid && red_chunk_ready) || (deq_uchunk_valid && upd_chunk_ready)) begin
         chunk_t e;
         if (chunk_exp_q.size() == 0) $fatal(1, "unexpected chunk");
         e = chunk_exp_q.pop_front();
+        if (deq_uchunk_valid != e.upd)
+          $fatal(1, "chunk %0d went to %s", chunks_seen, deq_uchunk_valid ? "emp_upd" : "emp_red");
+        if (e.upd && deq_chunk_state !== e.state)
+          $fatal(1, "chunk %0d state word %h, expected %h", chunks_seen, deq_chunk_state, e.state);
+        if (e.upd) upd_chunks_seen++;
+        if (e.upd && e.state != 0) states_checked++;
         if (deq_chunk_meta !== e.meta) $fatal(1, "chunk %0d meta mismatch", chunks_seen);
         if (deq_chunk_index !== e.index[CHUNK_ID_W-1:0] || deq_chunk_last !== e.last)
           $fatal(1, "chunk %0d: index %0d last %b, expected %0d %b", chunks_seen, deq_chunk_index,
@@ -435,7 +578,7 @@ module tb_deq;
   end
 
   always @(posedge clk) begin
-    if (!rst_n && (deq_line_ready || deq_chunk_valid)) $fatal(1, "handshake offered in reset");
+    if (!rst_n && (deq_line_ready || deq_chunk_valid || deq_uchunk_valid)) $fatal(1, "handshake offered in reset");
   end
 
   always @(posedge clk) begin
@@ -448,7 +591,7 @@ module tb_deq;
   task automatic wait_done();
     while (line_q.size() != 0 || chunk_exp_q.size() != 0 || rob_line_valid) @(posedge clk);
     repeat (20) @(posedge clk);
-    if (deq_chunk_valid) $fatal(1, "extra chunk after drain");
+    if (deq_chunk_valid || deq_uchunk_valid) $fatal(1, "extra chunk after drain");
   endtask
 
   task automatic set_rates(input int line_valid, input int chunk_ready);
@@ -516,12 +659,49 @@ module tb_deq;
     wait_done();
     $display("64 BF16 dim-128 rows (256 chunks) took %0d cycles", cycle - start_cycle - 20);
 
+    // Update items: gradients and rows of every update format at every start
+    // offset, the state word with each chunk, no weight, ZERO items dropped
+    for (int fmt = 0; fmt < 3; fmt++) begin
+      for (int skip = 0; skip < 16; skip++) begin
+        foreach (dims[k]) add_upd_row(KIND_UPD, fmt, dims[k], skip, 1'b1, pick_mode());
+        add_upd_row(KIND_UPD, fmt, 8 * $urandom_range(1, 64), skip, 1'b0, MODE_WSUM);
+        add_upd_row(KIND_GRAD, FMT_GRAD, 8 * $urandom_range(1, 64), skip, 1'b0, pick_mode());
+        add_upd_marker(KIND_ZERO);
+      end
+    end
+    // The state word alone at the start of the row's last line
+    add_upd_row(KIND_UPD, FMT_FP32, 16, 0, 1'b1, MODE_WSUM);
+    add_upd_row(KIND_UPD, FMT_BF16, 8, 12, 1'b1, MODE_SUM);
+    add_upd_row(KIND_UPD, FMT_FP16, 40, 12, 1'b1, MODE_MEAN);
+    add_upd_row(KIND_UPD, FMT_FP32, 512, 0, 1'b1, MODE_SUM);
+    add_upd_row(KIND_UPD, FMT_FP32, 512, 15, 1'b1, MODE_SUM);
+    add_upd_marker(KIND_ZERO);
+    add_upd_marker(KIND_FAULT);
+    add_upd_marker(KIND_ZERO);
+    add_upd_marker(KIND_END);
+    wait_done();
+
+    // Gathers and update items interleaved at full rate: FP32 update rows at
+    // one line per cycle
+    start_cycle = cycle;
+    for (int k = 0; k < 32; k++) begin
+      add_row(FMT_BF16, 128, 0, MODE_WSUM);
+      add_upd_row(KIND_UPD, FMT_FP32, 64, 0, 1'b0, MODE_SUM);
+    end
+    wait_done();
+    $display("32 BF16 dim-128 rows and 32 FP32 dim-64 update rows (256 chunks) took %0d cycles",
+             cycle - start_cycle - 20);
+
     // Random mix with backpressure on both sides
     set_rates(70, 60);
     for (int k = 0; k < NUM_RANDOM_ROWS; k++) begin
       case ($urandom_range(0, 19))
         0: add_zero(8 * $urandom_range(1, 64), pick_mode());
         1: add_marker($urandom_range(KIND_EMPTY, KIND_END));
+        2: add_upd_marker($urandom_range(0, 1) ? KIND_ZERO : $urandom_range(KIND_FAULT, KIND_END));
+        3: add_upd_row(KIND_GRAD, FMT_GRAD, 8 * $urandom_range(1, 64), $urandom_range(0, 15), 1'b0, pick_mode());
+        4, 5, 6: add_upd_row(KIND_UPD, $urandom_range(0, 2), 8 * $urandom_range(1, 64), $urandom_range(0, 15),
+                             $urandom_range(0, 1), pick_mode());
         default: add_row($urandom_range(0, 3), 8 * $urandom_range(1, 64), $urandom_range(0, 15), pick_mode());
       endcase
     end
@@ -549,6 +729,8 @@ module tb_deq;
 
     $display("%0d rows, %0d chunks, %0d NaN, %0d subnormal and %0d -0 lanes checked",
              rows_sent, chunks_seen, nan_lanes, subnormal_lanes, neg_zero_lanes);
+    $display("%0d update rows, %0d chunks to emp_upd, %0d state words, %0d ZERO items dropped",
+             upd_rows_sent, upd_chunks_seen, states_checked, zeros_dropped);
     $display("TEST PASSED");
     $finish;
   end

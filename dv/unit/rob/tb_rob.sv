@@ -72,6 +72,11 @@ module tb_rob;
   logic                     rob_line_first;
   logic                     rob_line_last;
   logic                     rob_line_sb;
+  logic                     rob_ent_free_valid;
+  logic [ENT_W-1:0]         rob_ent_free_idx;
+  logic [NUM_QUEUES-1:0]    wr_q_uroom;
+  logic                     rob_urow_valid;
+  logic [JSLOT_W-1:0]       rob_urow_jslot;
 
   emp_rob dut (
       .clk                  (clk),
@@ -133,7 +138,12 @@ module tb_rob;
       .rob_line_meta        (rob_line_meta),
       .rob_line_first       (rob_line_first),
       .rob_line_last        (rob_line_last),
-      .rob_line_sb          (rob_line_sb)
+      .rob_line_sb          (rob_line_sb),
+      .rob_ent_free_valid   (rob_ent_free_valid),
+      .rob_ent_free_idx     (rob_ent_free_idx),
+      .wr_q_uroom           (wr_q_uroom),
+      .rob_urow_valid       (rob_urow_valid),
+      .rob_urow_jslot       (rob_urow_jslot)
   );
 
   // Memory contents and meta words
@@ -223,6 +233,19 @@ module tb_rob;
   int     drops_modelled;
   int     sb_lines_seen;
 
+  // Update jobs: row pulses expected per domain, entry frees expected per
+  // entry, and entries held from grant to free or release
+  int     urow_exp_q[NUM_DOMAINS][$];
+  int     ent_free_exp[NUM_ENTS];
+  bit     ent_busy[NUM_ENTS];
+  int     next_ent;
+  int     grads_released;
+  int     upds_released;
+  int     state_lines_seen;
+  int     upd_faults_seen[2];
+  int     ent_frees_seen;
+  int     urows_seen;
+
   // Expected lines of one granted item, in the domain's own order
   task automatic model_item(input logic [RM_W-1:0] meta, input longint unsigned addr, input bit row_err);
     int kind;
@@ -235,9 +258,15 @@ module tb_rob;
     int sb_ofs;
     int sb_a;
     int sb_b;
+    int ent;
+    bit upd;
+    bit reads;
     longint unsigned laddr;
     line_t l;
     kind   = meta[RM_KIND_LSB +: KIND_W];
+    upd    = meta[RM_UPD_BIT];
+    ent    = meta[RM_ENT_LSB +: ENT_W];
+    reads  = (kind == KIND_ROW || kind == KIND_GRAD || kind == KIND_UPD);
     jslot  = meta[RM_JSLOT_LSB +: JSLOT_W];
     domain = meta[RM_DOMAIN_LSB +: DOMAIN_W];
     nlines = meta[RM_NLINES_LSB +: ROW_LINES_W];
@@ -253,10 +282,11 @@ module tb_rob;
     l.meta = meta;
     if (model_cancel[jslot] && kind != KIND_END) begin
       drops_modelled++;
+      if (kind == KIND_UPD) ent_free_exp[ent]++;
       return;
     end
-    if (kind == KIND_EMPTY ||
-        ((kind == KIND_ROW || kind == KIND_ZERO) && meta[RM_FIRST_BIT] && meta[RM_PART_LSB +: 2] == 0)) begin
+    if (!upd && (kind == KIND_EMPTY ||
+                 ((kind == KIND_ROW || kind == KIND_ZERO) && meta[RM_FIRST_BIT] && meta[RM_PART_LSB +: 2] == 0))) begin
       bag_t b;
       b.jslot = jslot;
       b.dim = dim;
@@ -269,14 +299,26 @@ module tb_rob;
       model_cancel[jslot] = 1'b1;
       stop_exp[jslot]++;
       line_exp_q[domain].push_back(l);
-    end else if (kind == KIND_ROW && row_err) begin
+    end else if (reads && row_err) begin
       model_cancel[jslot] = 1'b1;
       stop_exp[jslot]++;
       l.meta[RM_KIND_LSB +: KIND_W] = KIND_FAULT;
-      l.meta[RM_CODE_LSB +: CODE_W] = CODE_ROW_READ;
+      l.meta[RM_CODE_LSB +: CODE_W] = (kind == KIND_GRAD) ? CODE_ARRAY_READ : CODE_ROW_READ;
+      if (kind == KIND_UPD) ent_free_exp[ent]++;
       line_exp_q[domain].push_back(l);
-    end else if (kind == KIND_ROW) begin
-      if (fmt == FMT_INT8) begin
+    end else if (reads) begin
+      if (kind == KIND_UPD) urow_exp_q[domain].push_back(jslot);
+      // The state word follows the row's data bytes and is 4-byte aligned
+      if (kind == KIND_UPD && meta[RM_STATE_BIT]) begin
+        sb_a = (skip * 4 + dim * ((fmt == FMT_FP32) ? 4 : 2)) / LINE_BYTES;
+        l.first = 1'b0;
+        l.last = 1'b0;
+        l.sb = 1'b1;
+        l.check_data = 1'b1;
+        l.data = mem_line(laddr + sb_a * LINE_BYTES);
+        line_exp_q[domain].push_back(l);
+      end
+      if (kind == KIND_ROW && fmt == FMT_INT8) begin
         sb_ofs = skip * 4 + dim;
         sb_a = sb_ofs / LINE_BYTES;
         sb_b = (sb_ofs + 7) / LINE_BYTES;
@@ -346,6 +388,62 @@ module tb_rob;
       burst_exp_q.push_back(b);
     end
     model_item(gr.meta, addr, err_beat >= 0);
+  endtask
+
+  // Gradient or update row of an update job. A UPD with a state word covers
+  // the word in its lines and takes the next update table entry in turn.
+  task automatic add_upd_read(input int kind, input int domain, input int jslot, input int fmt, input int dim,
+                              input bit state, input longint unsigned addr, input int err_beat);
+    int row_bytes;
+    int skip;
+    int nlines;
+    int split;
+    longint unsigned laddr;
+    longint unsigned page_end;
+    grant_t gr;
+    burst_t b;
+    row_bytes = dim * ((fmt == FMT_FP32) ? 4 : 2) + (state ? 4 : 0);
+    skip = (addr >> 2) & 15;
+    nlines = (skip * 4 + row_bytes + LINE_BYTES - 1) / LINE_BYTES;
+    laddr = addr & ~64'h3F;
+    page_end = (laddr | 64'hFFF) + 1;
+    split = int'((page_end - laddr) / LINE_BYTES);
+    if (split > nlines) split = nlines;
+    if (err_beat >= nlines) err_beat = nlines - 1;
+    gr.meta = make_meta(kind, jslot, domain, $urandom_range(0, 1000), dim, fmt, skip, nlines, 0, addr);
+    gr.meta[RM_UPD_BIT] = 1'b1;
+    gr.meta[RM_STATE_BIT] = state;
+    if (kind == KIND_UPD) begin
+      gr.meta[RM_ENT_LSB +: ENT_W] = next_ent[ENT_W-1:0];
+      next_ent = (next_ent + 1) % NUM_ENTS;
+    end
+    gr.addr = addr;
+    gr.split = split;
+    gr.lines = nlines;
+    gr.domain = domain;
+    grant_q.push_back(gr);
+    b.domain = domain;
+    b.addr = laddr;
+    b.beats = split;
+    b.err_beat = err_beat;
+    burst_exp_q.push_back(b);
+    if (split < nlines) begin
+      b.addr = laddr + split * LINE_BYTES;
+      b.beats = nlines - split;
+      b.err_beat = err_beat - split;
+      burst_exp_q.push_back(b);
+    end
+    model_item(gr.meta, addr, err_beat >= 0);
+  endtask
+
+  task automatic add_grad(input int domain, input int jslot, input int dim, input longint unsigned addr,
+                          input int err_beat);
+    add_upd_read(KIND_GRAD, domain, jslot, FMT_GRAD, dim, 1'b0, addr, err_beat);
+  endtask
+
+  task automatic add_upd(input int domain, input int jslot, input int fmt, input int dim, input bit state,
+                         input longint unsigned addr, input int err_beat);
+    add_upd_read(KIND_UPD, domain, jslot, fmt, dim, state, addr, err_beat);
   endtask
 
   // Cacheable row: one planned cache answer per line, in lookup order
@@ -433,6 +531,21 @@ module tb_rob;
     model_item(gr.meta, gr.addr, 1'b0);
   endtask
 
+  task automatic add_upd_marker(input int domain, input int jslot, input int kind, input bit state);
+    grant_t gr;
+    gr.meta = make_meta(kind, jslot, domain, $urandom_range(0, 1000), 8 * $urandom_range(1, 64),
+                        $urandom_range(0, 2), $urandom_range(0, 15), $urandom_range(0, 33),
+                        (kind == KIND_FAULT) ? CODE_INDEX_OOB : 0, {$urandom, $urandom});
+    gr.meta[RM_UPD_BIT] = 1'b1;
+    gr.meta[RM_STATE_BIT] = state;
+    gr.addr = {$urandom, $urandom} & 64'hFFFF_FFFF_FFFC;
+    gr.split = $urandom_range(0, 33);
+    gr.lines = 1;
+    gr.domain = domain;
+    grant_q.push_back(gr);
+    model_item(gr.meta, gr.addr, 1'b0);
+  endtask
+
   function automatic longint unsigned random_row_addr();
     longint unsigned a;
     a = {$urandom, $urandom} & 64'h0000_FFFF_FFFF_FFFC;
@@ -456,7 +569,9 @@ module tb_rob;
         sched_row_valid <= 1'b0;
       end
       if ((!sched_row_valid || rob_row_ready) && grant_q.size() > 0 &&
-          lines_total + grant_q[0].lines <= ROB_LINES && $urandom_range(0, 99) >= grant_hold_pct) begin
+          lines_total + grant_q[0].lines <= ROB_LINES && $urandom_range(0, 99) >= grant_hold_pct &&
+          !(grant_q[0].meta[RM_KIND_LSB +: KIND_W] == KIND_UPD && ent_busy[grant_q[0].meta[RM_ENT_LSB +: ENT_W]])) begin
+        if (grant_q[0].meta[RM_KIND_LSB +: KIND_W] == KIND_UPD) ent_busy[grant_q[0].meta[RM_ENT_LSB +: ENT_W]] = 1'b1;
         sched_row_valid <= 1'b1;
         sched_row_meta  <= grant_q[0].meta;
         sched_row_addr  <= grant_q[0].addr;
@@ -872,6 +987,47 @@ module tb_rob;
     end
   end
 
+  // Update row room: random per queue. A row pulse must follow a pick made
+  // while its queue had room.
+
+  int  uroom_pct;
+  bit  uroom_hold[NUM_QUEUES];
+  logic [NUM_QUEUES-1:0] uroom_seen;
+  int  uroom_low_cycles;
+
+  always @(posedge clk) begin
+    if (!rst_n) begin
+      wr_q_uroom <= '1;
+      uroom_seen = '1;
+    end else begin
+      if (rob_urow_valid) begin
+        int q;
+        int d;
+        int e;
+        q = rob_urow_jslot / JOBS_PER_QUEUE;
+        d = q % NUM_DOMAINS;
+        if (!uroom_seen[q]) $fatal(1, "update row of queue %0d released without row room", q);
+        if (urow_exp_q[d].size() == 0) $fatal(1, "unexpected update row pulse for job slot %0d", rob_urow_jslot);
+        e = urow_exp_q[d].pop_front();
+        if (rob_urow_jslot != e) $fatal(1, "update row pulse for job slot %0d, expected %0d", rob_urow_jslot, e);
+        urows_seen++;
+      end
+      if (rob_ent_free_valid) begin
+        if (ent_free_exp[rob_ent_free_idx] == 0) $fatal(1, "unexpected free of update entry %0d", rob_ent_free_idx);
+        if (!ent_busy[rob_ent_free_idx]) $fatal(1, "update entry %0d freed while not granted", rob_ent_free_idx);
+        ent_free_exp[rob_ent_free_idx]--;
+        ent_busy[rob_ent_free_idx] = 1'b0;
+        ent_frees_seen++;
+      end
+      uroom_seen = wr_q_uroom;
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (uroom_hold[q]) wr_q_uroom[q] <= 1'b0;
+        else wr_q_uroom[q] <= ($urandom_range(0, 99) < uroom_pct);
+      end
+      if (wr_q_uroom != '1) uroom_low_cycles++;
+    end
+  end
+
   // Line sink and checks
 
   int  line_ready_pct;
@@ -904,6 +1060,24 @@ module tb_rob;
         mid_domain = d;
         lines_released++;
         if (rob_line_sb) sb_lines_seen++;
+        if (rob_line_sb && rob_line_meta[RM_UPD_BIT]) state_lines_seen++;
+        if (rob_line_first && !rob_line_sb) begin
+          case (rob_line_meta[RM_KIND_LSB +: KIND_W])
+            KIND_GRAD: grads_released++;
+            KIND_UPD: begin
+              // emp_wr would free the entry at the row's write response
+              upds_released++;
+              ent_busy[rob_line_meta[RM_ENT_LSB +: ENT_W]] = 1'b0;
+            end
+            KIND_FAULT: begin
+              if (rob_line_meta[RM_UPD_BIT] && rob_line_meta[RM_CODE_LSB +: CODE_W] == CODE_ARRAY_READ)
+                upd_faults_seen[0]++;
+              if (rob_line_meta[RM_UPD_BIT] && rob_line_meta[RM_CODE_LSB +: CODE_W] == CODE_ROW_READ)
+                upd_faults_seen[1]++;
+            end
+            default: ;
+          endcase
+        end
         if (rob_line_last) begin
           items_released++;
           if (rob_line_meta[RM_KIND_LSB +: KIND_W] == KIND_FAULT) faults_seen++;
@@ -931,7 +1105,8 @@ module tb_rob;
   // Nothing moves while in reset
   always @(posedge clk) begin
     if (!rst_n && (rob_row_ready || rob_burst_valid || rob_line_valid || rob_line_free_valid || rob_stop_valid ||
-                   rob_lookup_valid || rob_cache_rd_ready || rob_cache_wr_ready || rob_fill_valid || rob_bag_valid))
+                   rob_lookup_valid || rob_cache_rd_ready || rob_cache_wr_ready || rob_fill_valid || rob_bag_valid ||
+                   rob_urow_valid || rob_ent_free_valid))
       $fatal(1, "handshake offered in reset");
   end
 
@@ -948,7 +1123,8 @@ module tb_rob;
     for (int d = 0; d < NUM_DOMAINS; d++) begin
       if (line_exp_q[d].size() != 0 || lines_held[d] != 0) return 1'b0;
     end
-    for (int d = 0; d < NUM_DOMAINS; d++) if (bag_exp_q[d].size() != 0) return 1'b0;
+    for (int d = 0; d < NUM_DOMAINS; d++) if (bag_exp_q[d].size() != 0 || urow_exp_q[d].size() != 0) return 1'b0;
+    for (int e = 0; e < NUM_ENTS; e++) if (ent_free_exp[e] != 0 || ent_busy[e]) return 1'b0;
     for (int t = 0; t < NUM_TAGS; t++) if (tag_busy[t]) return 1'b0;
     for (int m = 0; m < NUM_MSHRS; m++) if (mshrs[m].busy) return 1'b0;
     if (plan_q.size() != 0 || cache_rd_q.size() != 0 || cache_wr_q.size() != 0 || read_exp_q.size() != 0 ||
@@ -971,7 +1147,12 @@ module tb_rob;
     for (int d = 0; d < NUM_DOMAINS; d++) begin
       line_exp_q[d].delete();
       bag_exp_q[d].delete();
+      urow_exp_q[d].delete();
       lines_held[d] = 0;
+    end
+    for (int e = 0; e < NUM_ENTS; e++) begin
+      ent_free_exp[e] = 0;
+      ent_busy[e] = 1'b0;
     end
     plan_q.delete();
     cache_rd_q.delete();
@@ -1005,7 +1186,42 @@ module tb_rob;
 
   int job_seq[NUM_QUEUES];
   int job_items_left[NUM_QUEUES];
+  bit job_upd[NUM_QUEUES];
+  bit job_state[NUM_QUEUES];
+  int job_fmt[NUM_QUEUES];
+  int job_dim[NUM_QUEUES];
   int cache_pct;
+  int upd_pct;
+
+  // The queue's next job: a gather, or an update job of one format and dimension
+  task automatic next_job(input int q);
+    job_seq[q] = (job_seq[q] + 1) % JOBS_PER_QUEUE;
+    job_items_left[q] = $urandom_range(1, 30);
+    job_upd[q] = ($urandom_range(0, 99) < upd_pct);
+    job_state[q] = $urandom_range(0, 1);
+    job_fmt[q] = $urandom_range(0, 2);
+    job_dim[q] = 8 * $urandom_range(1, (job_fmt[q] == FMT_FP32 || $urandom_range(0, 3) == 0) ? 64 : 20);
+  endtask
+
+  // One item of an update job: gradients, rows, skipped indices and faults
+  task automatic random_upd_item(input int q, input int err_pct, input int fault_pct);
+    int d;
+    int js;
+    int r;
+    d = q % NUM_DOMAINS;
+    js = jslot_of(q, job_seq[q]);
+    r = $urandom_range(0, 99);
+    if (r < fault_pct) begin
+      add_upd_marker(d, js, KIND_FAULT, job_state[q]);
+    end else if (r < fault_pct + 5) begin
+      add_upd_marker(d, js, KIND_ZERO, job_state[q]);
+    end else if (r < fault_pct + 20) begin
+      add_grad(d, js, job_dim[q], random_row_addr(), ($urandom_range(0, 99) < err_pct) ? $urandom_range(0, 32) : -1);
+    end else begin
+      add_upd(d, js, job_fmt[q], job_dim[q], job_state[q], random_row_addr(),
+              ($urandom_range(0, 99) < err_pct) ? $urandom_range(0, 32) : -1);
+    end
+  endtask
 
   // One random item of a random queue; every job closes with END
   task automatic random_item(input int err_pct, input int fault_pct);
@@ -1019,12 +1235,16 @@ module tb_rob;
     d = q % NUM_DOMAINS;
     js = jslot_of(q, job_seq[q]);
     if (job_items_left[q] == 0) begin
-      add_marker(d, js, KIND_END);
-      job_seq[q] = (job_seq[q] + 1) % JOBS_PER_QUEUE;
-      job_items_left[q] = $urandom_range(1, 30);
+      if (job_upd[q]) add_upd_marker(d, js, KIND_END, job_state[q]);
+      else add_marker(d, js, KIND_END);
+      next_job(q);
       return;
     end
     job_items_left[q]--;
+    if (job_upd[q]) begin
+      random_upd_item(q, err_pct, fault_pct);
+      return;
+    end
     r = $urandom_range(0, 99);
     if (r < fault_pct) begin
       add_marker(d, js, KIND_FAULT);
@@ -1045,9 +1265,9 @@ module tb_rob;
 
   task automatic close_jobs();
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      add_marker(q % NUM_DOMAINS, jslot_of(q, job_seq[q]), KIND_END);
-      job_seq[q] = (job_seq[q] + 1) % JOBS_PER_QUEUE;
-      job_items_left[q] = $urandom_range(1, 30);
+      if (job_upd[q]) add_upd_marker(q % NUM_DOMAINS, jslot_of(q, job_seq[q]), KIND_END, job_state[q]);
+      else add_marker(q % NUM_DOMAINS, jslot_of(q, job_seq[q]), KIND_END);
+      next_job(q);
     end
   endtask
 
@@ -1075,18 +1295,23 @@ module tb_rob;
     longint unsigned base;
     int first_log;
     int rr_seen[$];
+    int frees_before;
 
     void'($urandom(32'h5EED_0A0B));
     cycle = 0;
     lines_total = 0;
+    next_ent = 0;
+    upd_pct = 0;
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      job_seq[q] = 0;
-      job_items_left[q] = $urandom_range(1, 30);
+      job_seq[q] = JOBS_PER_QUEUE - 1;
+      next_job(q);
     end
     set_rates(0, 100, 100, 100);
     set_cache(0, 100, 20, 25, 25, 40, 10, 3);
     room_pct = 100;
+    uroom_pct = 100;
     for (int d = 0; d < NUM_DOMAINS; d++) room_hold[d] = 1'b0;
+    for (int q = 0; q < NUM_QUEUES; q++) uroom_hold[q] = 1'b0;
     clear_model();
     repeat (4) @(negedge clk);
     rst_n = 1'b1;
@@ -1147,7 +1372,83 @@ module tb_rob;
         $fatal(1, "release order is not round robin: item %0d from domain %0d", k, rr_seen[k]);
     end
 
-    // Random traffic with backpressure everywhere
+    // Directed: an Adagrad update job. Each UPD's state line leaves first, also
+    // where the state word opens a line of its own or the row crosses 4 KB.
+    base = 64'h0000_2345_6000;
+    first_log = bags_seen;
+    add_grad(4, jslot_of(4, 0), 64, base + 64 * 3 + 8, -1);
+    add_upd(4, jslot_of(4, 0), FMT_FP32, 64, 1'b1, base + 64 * 50 + 16, -1);
+    add_upd(4, jslot_of(4, 0), FMT_FP32, 16, 1'b1, base + 64 * 60, -1);
+    add_upd(4, jslot_of(4, 0), FMT_BF16, 24, 1'b1, base + 64 * 70 + 60, -1);
+    add_upd(4, jslot_of(4, 0), FMT_FP16, 8, 1'b1, base + 64 * 80 + 48, -1);
+    add_upd(4, jslot_of(4, 0), FMT_FP32, 512, 1'b1, base + 64'hFC0 + 4, -1);
+    add_upd_marker(4, jslot_of(4, 0), KIND_ZERO, 1'b1);
+    add_grad(4, jslot_of(4, 0), 128, base + 64 * 200 + 60, -1);
+    add_upd(4, jslot_of(4, 0), FMT_BF16, 128, 1'b0, base + 64 * 90 + 4, -1);
+    add_upd_marker(4, jslot_of(4, 0), KIND_END, 1'b1);
+    wait_done();
+    if (state_lines_seen != 5 || grads_released != 2 || upds_released != 6 || urows_seen != 6)
+      $fatal(1, "update job: %0d state lines, %0d gradients, %0d rows, %0d row pulses", state_lines_seen,
+             grads_released, upds_released, urows_seen);
+    if (bags_seen != first_log) $fatal(1, "an update job started %0d bags", bags_seen - first_log);
+
+    // Directed: queue 4 without row room holds back its UPD and the domain's
+    // items behind it, and nothing else. Items of update jobs never wait for
+    // bag room, so domain 4's gradient and domain 5's update job go out while
+    // both domains have none.
+    uroom_hold[4] = 1'b1;
+    room_hold[4] = 1'b1;
+    room_hold[5] = 1'b1;
+    repeat (3) @(posedge clk);
+    add_grad(4, jslot_of(4, 1), 32, random_row_addr(), -1);
+    add_upd(4, jslot_of(4, 1), FMT_FP32, 32, 1'b0, random_row_addr(), -1);
+    add_upd(4, jslot_of(4, 1), FMT_FP32, 32, 1'b0, random_row_addr(), -1);
+    add_upd_marker(4, jslot_of(4, 1), KIND_END, 1'b0);
+    add_grad(5, jslot_of(13, 0), 16, random_row_addr(), -1);
+    add_upd(5, jslot_of(13, 0), FMT_BF16, 64, 1'b1, random_row_addr(), -1);
+    add_upd_marker(5, jslot_of(13, 0), KIND_END, 1'b1);
+    for (int k = 0; k < 5; k++) add_row(6, jslot_of(6, 1), FMT_BF16, 64, random_row_addr(), -1);
+    add_marker(6, jslot_of(6, 1), KIND_END);
+    while (grant_q.size() != 0 || sched_row_valid || line_exp_q[5].size() != 0 || line_exp_q[6].size() != 0)
+      @(posedge clk);
+    repeat (100) @(posedge clk);
+    if (urow_exp_q[4].size() != 2 || line_exp_q[4].size() == 0 ||
+        line_exp_q[4][0].meta[RM_KIND_LSB +: KIND_W] != KIND_UPD)
+      $fatal(1, "queue 4 released an update row without row room, or held back its gradient");
+    uroom_hold[4] = 1'b0;
+    room_hold[4] = 1'b0;
+    room_hold[5] = 1'b0;
+    wait_done();
+
+    // Directed: a failed gradient read becomes FAULT(ARRAY_READ) and a failed
+    // row read FAULT(ROW_READ). Each cancels its job up to END, and every UPD
+    // that fails or is dropped frees its entry once. A FAULT from the index
+    // stream cancels an update job the same way.
+    frees_before = ent_frees_seen;
+    add_grad(2, jslot_of(10, 0), 64, base + 64 * 300 + 4, 2);
+    add_upd(2, jslot_of(10, 0), FMT_FP32, 64, 1'b1, base + 64 * 320, -1);
+    add_upd(2, jslot_of(10, 0), FMT_FP32, 64, 1'b1, base + 64 * 340, -1);
+    add_upd_marker(2, jslot_of(10, 0), KIND_ZERO, 1'b1);
+    add_upd_marker(2, jslot_of(10, 0), KIND_END, 1'b1);
+    add_grad(2, jslot_of(10, 1), 32, base + 64 * 360, -1);
+    add_upd(2, jslot_of(10, 1), FMT_BF16, 32, 1'b1, base + 64 * 380 + 8, -1);
+    add_upd(2, jslot_of(10, 1), FMT_BF16, 32, 1'b1, base + 64 * 400 + 40, 1);
+    add_upd(2, jslot_of(10, 1), FMT_BF16, 32, 1'b1, base + 64 * 420, -1);
+    add_upd_marker(2, jslot_of(10, 1), KIND_END, 1'b1);
+    add_upd(2, jslot_of(10, 2), FMT_FP16, 64, 1'b0, base + 64 * 440, -1);
+    add_upd_marker(2, jslot_of(10, 2), KIND_FAULT, 1'b0);
+    add_upd(2, jslot_of(10, 2), FMT_FP16, 64, 1'b0, base + 64 * 460, -1);
+    add_grad(2, jslot_of(10, 2), 64, base + 64 * 480, -1);
+    add_upd_marker(2, jslot_of(10, 2), KIND_END, 1'b0);
+    wait_done();
+    if (upd_faults_seen[0] != 1 || upd_faults_seen[1] != 1)
+      $fatal(1, "expected one ARRAY_READ and one ROW_READ fault, saw %0d and %0d", upd_faults_seen[0],
+             upd_faults_seen[1]);
+    if (ent_frees_seen - frees_before != 5)
+      $fatal(1, "expected 5 update entries freed, saw %0d", ent_frees_seen - frees_before);
+
+    // Random traffic with backpressure everywhere, a third of the jobs updates
+    upd_pct = 30;
     set_rates(20, 70, 80, 60);
     for (int k = 0; k < NUM_RANDOM_ITEMS; k++) random_item(4, 2);
     close_jobs();
@@ -1209,6 +1510,7 @@ module tb_rob;
     set_rates(20, 70, 80, 60);
     set_cache(30, 70, 30, 30, 25, 42, 3, 1);
     room_pct = 60;
+    uroom_pct = 60;
     for (int k = 0; k < NUM_RANDOM_ITEMS; k++) random_item(4, 2);
     close_jobs();
     wait_done();
@@ -1236,6 +1538,9 @@ module tb_rob;
              cache_writes_seen, cache_wr_stalls, bags_seen);
     $display("%0d rows from both R and the cache, %0d double arrivals, %0d fill copies with an error",
              mixed_rows, double_arrivals, fill_errors_seen);
+    $display("%0d gradients, %0d update rows (%0d state lines), %0d ARRAY_READ and %0d ROW_READ update faults",
+             grads_released, upds_released, state_lines_seen, upd_faults_seen[0], upd_faults_seen[1]);
+    $display("%0d update entries freed, %0d cycles with a queue out of row room", ent_frees_seen, uroom_low_cycles);
     $display("TEST PASSED");
     $finish;
   end
