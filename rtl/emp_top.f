@@ -18,6 +18,7 @@ rtl/units/emp_sched.v
 rtl/units/emp_sched_acct.v
 rtl/units/emp_sched_ctl.v
 rtl/units/emp_sched_cand.v
+rtl/units/emp_sched_upd.v
 rtl/units/emp_idx.v
 rtl/units/emp_idx_buf.v
 rtl/units/emp_idx_walk.v

@@ -34,6 +34,7 @@ module emp_sched_chk #(
     input logic [7:0]       grant_ctl_dom,
     input logic [7:0]       line_fit_all,
     input logic [7:0]       tag_fit_all,
+    input logic [7:0]       ent_fit_all,
     input logic [7:0]       ctl_fit_all
 );
 
@@ -63,7 +64,7 @@ module emp_sched_chk #(
 
   // Grants only where the quota counters allow them
   a_row_fits: assert property (@(posedge clk) disable iff (!rst_n)
-      (grant_row_dom & ~(line_fit_all & tag_fit_all)) == 8'd0);
+      (grant_row_dom & ~(line_fit_all & tag_fit_all & ent_fit_all)) == 8'd0);
   a_ctl_fits: assert property (@(posedge clk) disable iff (!rst_n) (grant_ctl_dom & ~ctl_fit_all) == 8'd0);
   a_one_domain: assert property (@(posedge clk) disable iff (!rst_n) $onehot0({grant_row_dom, grant_ctl_dom}));
 
@@ -115,7 +116,8 @@ module emp_sched_acct_chk #(
     parameter int CNT_W = 10,
     parameter int TOTAL = 512,
     parameter int ND    = 8,
-    parameter int CTL_NEED = 0
+    parameter int CTL_NEED = 0,
+    parameter int NEED_W = 6
 ) (
     input logic                    clk,
     input logic                    rst_n,
@@ -127,7 +129,7 @@ module emp_sched_acct_chk #(
     input logic [2:0]              free2_domain,
     input logic [ND-1:0]           grant_row,
     input logic [ND-1:0]           grant_ctl,
-    input logic [ND*6-1:0]         row_need,
+    input logic [ND*NEED_W-1:0]    row_need,
     input logic [CNT_W-1:0]        used [ND],
     input logic signed [CNT_W+1:0] room [ND],
     input logic [CNT_W-1:0]        left [ND],
@@ -187,7 +189,7 @@ module emp_sched_acct_chk #(
       for (int d = 0; d < ND; d++) held[d] <= '0;
     end else begin
       for (int d = 0; d < ND; d++) begin
-        held[d] <= held[d] + (grant_row[d] ? CNT_W'(row_need[d*6+:6]) : '0) + (grant_ctl[d] ? CNT_W'(CTL_NEED) : '0)
+        held[d] <= held[d] + (grant_row[d] ? CNT_W'(row_need[d*NEED_W+:NEED_W]) : '0) + (grant_ctl[d] ? CNT_W'(CTL_NEED) : '0)
                  - CNT_W'(returns(d));
       end
     end
@@ -261,6 +263,7 @@ bind emp_sched emp_sched_chk #(
     .grant_ctl_dom        (grant_ctl_dom),
     .line_fit_all         (line_fit_all),
     .tag_fit_all          (tag_fit_all),
+    .ent_fit_all          (ent_fit_all),
     .ctl_fit_all          (ctl_fit_all)
 );
 
@@ -285,7 +288,8 @@ bind emp_sched_acct emp_sched_acct_chk #(
     .CNT_W   (CNT_W),
     .TOTAL   (TOTAL),
     .ND      (DOMAINS),
-    .CTL_NEED(CTL_NEED)
+    .CTL_NEED(CTL_NEED),
+    .NEED_W  (NEED_W)
 ) u_acct_chk (
     .clk         (clk),
     .rst_n       (rst_n),

@@ -4,7 +4,9 @@
 // round robin in bytes, with the turn holder claiming the shared pool when it
 // is short. Each domain's next item is picked a cycle ahead (emp_sched_cand),
 // so the selection starts from registered candidates and counters, and a
-// second stage only drives the outputs.
+// second stage only drives the outputs. Update rows also take an entry of the
+// update table (emp_sched_upd), a third quota resource, and a domain whose
+// head row is already in the table is passed over until that row is freed.
 module emp_sched (
     clk,
     rst_n,
@@ -136,6 +138,7 @@ module emp_sched (
     localparam DEF_SW = DEFICIT_W + 2;
     localparam QUANT_W = WEIGHT_W + 12;
     localparam LADDR_W = ADDR_W - LINE_OFS_W;
+    localparam WORD_ADDR_W = ADDR_W - 2;
 
     localparam [1:0] CTL_STREAK_MAX = 2'd2;
     localparam [DEF_SW-1:0] DEF_FLOOR = {2'b11, {DEFICIT_W{1'b0}}};
@@ -160,6 +163,9 @@ module emp_sched (
     wire [NUM_DOMAINS*NUM_QUEUES-1:0] cand_pick;
     wire [NUM_DOMAINS*NEED_W-1:0]     cand_lines;
     wire [NUM_DOMAINS*NEED_W-1:0]     cand_tags;
+    wire [NUM_DOMAINS-1:0]            cand_upd;
+    wire [NUM_DOMAINS-1:0]            cand_new;
+    wire [NUM_DOMAINS*WORD_ADDR_W-1:0] cand_addr;
 
     emp_sched_cand u_cand (
         .clk          (clk),
@@ -167,13 +173,48 @@ module emp_sched (
         .regs_q_domain(regs_q_domain),
         .idx_row_valid(idx_row_valid),
         .idx_row_meta (idx_row_meta),
+        .idx_row_addr (idx_row_addr),
         .idx_row_split(idx_row_split),
         .grant_row_dom(grant_row_dom),
         .cand_valid   (cand_valid),
         .cand_wait    (cand_wait),
         .cand_pick    (cand_pick),
         .cand_lines   (cand_lines),
-        .cand_tags    (cand_tags)
+        .cand_tags    (cand_tags),
+        .cand_upd     (cand_upd),
+        .cand_new     (cand_new),
+        .cand_addr    (cand_addr)
+    );
+
+    // ------------------------------------------------------------------
+    // Update table
+
+    wire [NUM_DOMAINS-1:0] hz_clear;
+    wire [NUM_DOMAINS-1:0] hz_wait;
+    wire [ENT_W-1:0]       alloc_ent;
+    wire                   ent_free_valid;
+    wire [DOMAIN_W-1:0]    ent_free_domain;
+    wire                   ent_free2_valid;
+    wire [DOMAIN_W-1:0]    ent_free2_domain;
+
+    emp_sched_upd u_upd (
+        .clk               (clk),
+        .rst_n             (rst_n),
+        .cand_upd          (cand_upd),
+        .cand_new          (cand_new),
+        .cand_addr         (cand_addr),
+        .grant_row_dom     (grant_row_dom),
+        .wr_ent_free_valid (wr_ent_free_valid),
+        .wr_ent_free_idx   (wr_ent_free_idx),
+        .rob_ent_free_valid(rob_ent_free_valid),
+        .rob_ent_free_idx  (rob_ent_free_idx),
+        .hz_clear          (hz_clear),
+        .hz_wait           (hz_wait),
+        .alloc_ent         (alloc_ent),
+        .ent_free_valid    (ent_free_valid),
+        .ent_free_domain   (ent_free_domain),
+        .ent_free2_valid   (ent_free2_valid),
+        .ent_free2_domain  (ent_free2_domain)
     );
 
     // ------------------------------------------------------------------
@@ -275,9 +316,44 @@ module emp_sched (
         .ctl_fit_rsv   (ctl_fit_rsv)
     );
 
-    wire [NUM_DOMAINS-1:0] row_in_max  = line_in_max & tag_in_max;
+    // Entries are charged one per UPD and returned from the table
+    wire [NUM_DOMAINS-1:0] ent_in_max;
+    wire [NUM_DOMAINS-1:0] ent_fit_all;
+    wire [NUM_DOMAINS-1:0] ent_fit_rsv;
+    wire [NUM_DOMAINS-1:0] ent_ctl_in_max;
+    wire [NUM_DOMAINS-1:0] ent_ctl_all;
+    wire [NUM_DOMAINS-1:0] ent_ctl_rsv;
+
+    emp_sched_acct #(
+        .CNT_W   (ENT_CNT_W),
+        .TOTAL   (NUM_ENTS),
+        .CTL_NEED(0),
+        .DOMAINS (NUM_DOMAINS),
+        .DOMAIN_W(DOMAIN_W),
+        .NEED_W  (1)
+    ) u_ent_acct (
+        .clk           (clk),
+        .rst_n         (rst_n),
+        .cfg_rsv       (regs_d_ent_rsv),
+        .cfg_max       (regs_d_ent_max),
+        .free_valid    (ent_free_valid),
+        .free_domain   (ent_free_domain),
+        .free2_valid   (ent_free2_valid),
+        .free2_domain  (ent_free2_domain),
+        .row_need      (cand_upd),
+        .grant_row     (grant_row_dom),
+        .grant_ctl     (grant_ctl_dom),
+        .row_in_max    (ent_in_max),
+        .row_ctl_in_max(ent_ctl_in_max),
+        .row_fit_all   (ent_fit_all),
+        .row_fit_rsv   (ent_fit_rsv),
+        .ctl_fit_all   (ent_ctl_all),
+        .ctl_fit_rsv   (ent_ctl_rsv)
+    );
+
+    wire [NUM_DOMAINS-1:0] row_in_max  = line_in_max & tag_in_max & ent_in_max;
     wire [NUM_DOMAINS-1:0] row_fit_all = line_fit_all & tag_fit_all;
-    wire [NUM_DOMAINS-1:0] row_fit_rsv = line_fit_rsv & tag_fit_rsv;
+    wire [NUM_DOMAINS-1:0] row_fit_rsv = line_fit_rsv & tag_fit_rsv & ent_fit_rsv;
 
     // ------------------------------------------------------------------
     // Domain turn
@@ -299,18 +375,28 @@ module emp_sched (
 
     // A domain that was granted in the last cycle waits for its next
     // candidate. It keeps the turn meanwhile and counts as ready when the
-    // turn is passed on, so the one-cycle gap costs it neither.
+    // turn is passed on, so the one-cycle gap costs it neither. A UPD head
+    // waiting for its lookup is treated the same way, and one found in the
+    // table counts as a domain with nothing to send.
     reg                    turn_valid;
     reg  [DOMAIN_W-1:0]    turn_domain;
     wire [NUM_DOMAINS-1:0] turn_onehot = turn_valid ? (ONE_DOMAIN << turn_domain) : {NUM_DOMAINS{1'b0}};
-    wire [NUM_DOMAINS-1:0] dom_ready   = cand_valid & row_in_max;
-    wire [NUM_DOMAINS-1:0] dom_next    = dom_ready | cand_wait;
+    wire [NUM_DOMAINS-1:0] dom_ready   = cand_valid & row_in_max & hz_clear;
+    wire [NUM_DOMAINS-1:0] dom_wait    = cand_wait | (hz_wait & row_in_max);
+    wire [NUM_DOMAINS-1:0] dom_next    = dom_ready | dom_wait;
     wire                   turn_ok     = |(turn_onehot & dom_ready & deficit_ok);
-    wire                   turn_fit    = turn_ok && |(turn_onehot & row_fit_all);
-    wire                   turn_wait   = |(turn_onehot & cand_wait);
-    wire                   claim       = turn_ok && !turn_fit;
+    wire                   turn_lt_fit = |(turn_onehot & row_fit_all);
+    wire                   turn_ent_fit = |(turn_onehot & ent_fit_all);
+    wire                   turn_fit    = turn_ok && turn_lt_fit && turn_ent_fit;
+    wire                   turn_wait   = |(turn_onehot & dom_wait);
     wire                   turn_pass   = !turn_ok && !turn_wait;
     wire                   turn_drop   = |(turn_onehot & ~dom_next);
+
+    // The claim is kept per resource. A holder short of lines or tags holds
+    // the other domains to their own reservations, one short of entries only
+    // leaves them the line and tag pools.
+    wire                   claim       = turn_ok && !turn_lt_fit;
+    wire                   ent_claim   = turn_ok && turn_lt_fit && !turn_ent_fit;
 
     // Next turn: first ready domain after the holder, the holder itself last
     wire [NUM_DOMAINS-1:0] above_turn  = ~((ONE_DOMAIN << (turn_domain + 1'b1)) - 1'b1);
@@ -330,22 +416,30 @@ module emp_sched (
         end
     end
 
-    // Rows outside the turn may only use their own reservations
-    wire [NUM_DOMAINS-1:0] spare_req = dom_ready & row_fit_rsv & ~turn_onehot;
-    wire [NUM_DOMAINS-1:0] spare_pick;
-    wire                   spare_any;
+    // Rows outside the turn may only use their own reservations. Both picks
+    // share one round robin pointer, and the entry claim, which settles
+    // late, selects one.
+    wire [NUM_DOMAINS-1:0] spare_own  = dom_ready & row_fit_rsv & ~turn_onehot;
+    wire [NUM_DOMAINS-1:0] spare_pool = dom_ready & row_fit_all & ent_fit_rsv & ~turn_onehot;
+    reg  [NUM_DOMAINS-1:0] spare_mask;
+    wire [NUM_DOMAINS-1:0] spare_own_masked  = spare_own & spare_mask;
+    wire [NUM_DOMAINS-1:0] spare_pool_masked = spare_pool & spare_mask;
+    wire [NUM_DOMAINS-1:0] spare_own_pick  = (|spare_own_masked) ? (spare_own_masked & (~spare_own_masked + 1'b1)) :
+                                                                    (spare_own & (~spare_own + 1'b1));
+    wire [NUM_DOMAINS-1:0] spare_pool_pick = (|spare_pool_masked) ?
+                                             (spare_pool_masked & (~spare_pool_masked + 1'b1)) :
+                                             (spare_pool & (~spare_pool + 1'b1));
+    wire [NUM_DOMAINS-1:0] spare_pick = ent_claim ? spare_pool_pick : spare_own_pick;
+    wire                   spare_any  = ent_claim ? |spare_pool : |spare_own;
     wire                   grant_row;
 
-    emp_rr_arb #(
-        .N(NUM_DOMAINS)
-    ) u_spare_arb (
-        .clk    (clk),
-        .rst_n  (rst_n),
-        .req    (spare_req),
-        .advance(grant_row && !turn_fit),
-        .grant  (spare_pick),
-        .any    (spare_any)
-    );
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            spare_mask <= {NUM_DOMAINS{1'b1}};
+        end else if (grant_row && !turn_fit) begin
+            spare_mask <= ~((spare_pick << 1) - 1'b1) & ~spare_pick;
+        end
+    end
 
     // ------------------------------------------------------------------
     // Control reads
@@ -563,6 +657,8 @@ module emp_sched (
     end
 
     // Row payload
+    localparam [RM_W-1:0] ENT_MASK = {{(RM_W - ENT_W) {1'b0}}, {ENT_W{1'b1}}} << RM_ENT_LSB;
+
     reg  [RM_W-1:0]        row_meta;
     reg  [ADDR_W-1:0]      row_addr;
     reg  [ROW_LINES_W-1:0] row_split;
@@ -581,6 +677,10 @@ module emp_sched (
         end
     end
 
+    // A UPD carries its table entry
+    wire            row_is_upd = (row_meta[RM_KIND_LSB+:KIND_W] == KIND_UPD);
+    wire [RM_W-1:0] row_ent    = {{(RM_W - ENT_W) {1'b0}}, alloc_ent} << RM_ENT_LSB;
+
     always @(posedge clk) begin
         if (grant_ctl) begin
             sched_ctl_domain  <= ctl_domain;
@@ -590,7 +690,7 @@ module emp_sched (
             sched_ctl_dest_id <= ctl_dest_id;
         end
         if (grant_row) begin
-            sched_row_meta  <= row_meta;
+            sched_row_meta  <= row_is_upd ? ((row_meta & ~ENT_MASK) | row_ent) : row_meta;
             sched_row_addr  <= row_addr;
             sched_row_split <= row_split;
         end
@@ -598,6 +698,7 @@ module emp_sched (
 
     // The queue is part of the slot and line ids, and a control read needs
     // no lines
-    wire unused_inputs = |{dfetch_rd_queue, idx_rd_queue, line_ctl_all, line_ctl_rsv, line_ctl_in_max};
+    wire unused_inputs = |{dfetch_rd_queue, idx_rd_queue, line_ctl_all, line_ctl_rsv, line_ctl_in_max, ent_ctl_all,
+                           ent_ctl_rsv, ent_ctl_in_max};
 
 endmodule

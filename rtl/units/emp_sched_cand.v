@@ -4,23 +4,31 @@
 // A domain's queues take turns round robin at bag boundaries, and inside a bag
 // only the queue that opened it may send. A domain granted in this cycle has
 // no candidate in the next, because its popped queue shows its new head only
-// then, and we flag it as waiting so the domain keeps its turn.
+// then, and we flag it as waiting so the domain keeps its turn. For the update
+// table we also register the row address of a UPD candidate and flag a UPD
+// that was not the candidate in the cycle before, so that it gets looked up.
 module emp_sched_cand (
     clk,
     rst_n,
     regs_q_domain,
     idx_row_valid,
     idx_row_meta,
+    idx_row_addr,
     idx_row_split,
     grant_row_dom,
     cand_valid,
     cand_wait,
     cand_pick,
     cand_lines,
-    cand_tags
+    cand_tags,
+    cand_upd,
+    cand_new,
+    cand_addr
 );
 
     `include "emp_defs.vh"
+
+    localparam WORD_ADDR_W = ADDR_W - 2;
 
     input wire clk;
     input wire rst_n;
@@ -31,6 +39,7 @@ module emp_sched_cand (
     // Row stream heads
     input wire [NUM_QUEUES-1:0] idx_row_valid;
     input wire [NUM_QUEUES*RM_W-1:0] idx_row_meta;
+    input wire [NUM_QUEUES*ADDR_W-1:0] idx_row_addr;
     input wire [NUM_QUEUES*ROW_LINES_W-1:0] idx_row_split;
 
     // Row grant of this cycle, one bit per domain
@@ -42,6 +51,9 @@ module emp_sched_cand (
     output wire [NUM_DOMAINS*NUM_QUEUES-1:0] cand_pick;
     output wire [NUM_DOMAINS*ROW_LINES_W-1:0] cand_lines;
     output wire [NUM_DOMAINS*ROW_LINES_W-1:0] cand_tags;
+    output wire [NUM_DOMAINS-1:0] cand_upd;
+    output wire [NUM_DOMAINS-1:0] cand_new;
+    output wire [NUM_DOMAINS*WORD_ADDR_W-1:0] cand_addr;
 
     localparam NEED_W = ROW_LINES_W;
 
@@ -53,6 +65,7 @@ module emp_sched_cand (
     wire [NUM_QUEUES*NEED_W-1:0] queue_lines;
     wire [NUM_QUEUES*NEED_W-1:0] queue_tags;
     wire [NUM_QUEUES-1:0]        queue_cont;
+    wire [NUM_QUEUES-1:0]        queue_upd;
 
     genvar gq;
     generate
@@ -61,7 +74,8 @@ module emp_sched_cand (
             wire [KIND_W-1:0]      kind       = meta[RM_KIND_LSB +: KIND_W];
             wire [ROW_LINES_W-1:0] nlines     = meta[RM_NLINES_LSB +: ROW_LINES_W];
             wire [ROW_LINES_W-1:0] split      = idx_row_split[gq*ROW_LINES_W +: ROW_LINES_W];
-            wire                   is_row     = (kind == KIND_ROW);
+            wire                   is_upd     = (kind == KIND_UPD);
+            wire                   is_row     = (kind == KIND_ROW) || (kind == KIND_GRAD) || is_upd;
             wire                   in_bag     = is_row || (kind == KIND_ZERO);
             wire [NEED_W-1:0]      burst_tags = (split < nlines) ? TWO_TAGS : ONE_TAG;
 
@@ -70,6 +84,7 @@ module emp_sched_cand (
             assign queue_tags[gq*NEED_W +: NEED_W]  = !is_row ? {NEED_W{1'b0}} :
                                                       meta[RM_CACHE_BIT] ? nlines : burst_tags;
             assign queue_cont[gq] = in_bag && !meta[RM_LAST_BIT];
+            assign queue_upd[gq]  = is_upd;
         end
     endgenerate
 
@@ -103,6 +118,8 @@ module emp_sched_cand (
     reg  [NUM_DOMAINS*NEED_W-1:0] lines;
     reg  [NUM_DOMAINS*NEED_W-1:0] tags;
     reg  [NUM_DOMAINS-1:0]        cont;
+    reg  [NUM_DOMAINS-1:0]        upd;
+    reg  [NUM_DOMAINS*WORD_ADDR_W-1:0] addr;
     integer                       n;
     integer                       k;
 
@@ -110,12 +127,17 @@ module emp_sched_cand (
         lines = {NUM_DOMAINS*NEED_W{1'b0}};
         tags  = {NUM_DOMAINS*NEED_W{1'b0}};
         cont  = {NUM_DOMAINS{1'b0}};
+        upd   = {NUM_DOMAINS{1'b0}};
+        addr  = {NUM_DOMAINS*WORD_ADDR_W{1'b0}};
         for (n = 0; n < NUM_DOMAINS; n = n + 1) begin
             for (k = 0; k < NUM_QUEUES; k = k + 1) begin
                 if (first[n*NUM_QUEUES+k]) begin
                     lines[n*NEED_W +: NEED_W] = lines[n*NEED_W +: NEED_W] | queue_lines[k*NEED_W +: NEED_W];
                     tags[n*NEED_W +: NEED_W]  = tags[n*NEED_W +: NEED_W] | queue_tags[k*NEED_W +: NEED_W];
                     cont[n]                   = cont[n] | queue_cont[k];
+                    upd[n]                    = upd[n] | queue_upd[k];
+                    addr[n*WORD_ADDR_W +: WORD_ADDR_W] = addr[n*WORD_ADDR_W +: WORD_ADDR_W] |
+                                                         idx_row_addr[k*ADDR_W+2 +: WORD_ADDR_W];
                 end
             end
         end
@@ -134,6 +156,9 @@ module emp_sched_cand (
             reg  [NEED_W-1:0]     lines_q;
             reg  [NEED_W-1:0]     tags_q;
             reg                   cont_q;
+            reg                   upd_q;
+            reg                   new_q;
+            reg  [WORD_ADDR_W-1:0] addr_q;
 
             wire [NUM_QUEUES-1:0] allowed = hold_valid ? hold_pick : {NUM_QUEUES{1'b1}};
             wire [NUM_QUEUES-1:0] request = idx_row_valid & member[gd*NUM_QUEUES +: NUM_QUEUES] & allowed;
@@ -142,6 +167,13 @@ module emp_sched_cand (
             assign first[gd*NUM_QUEUES +: NUM_QUEUES] = (|masked) ? (masked & (~masked + 1'b1)) :
                                                                     (request & (~request + 1'b1));
             assign any[gd] = |request;
+
+            // A UPD that stays the candidate keeps its lookup. Anything else
+            // that shows as a UPD, even the same row again, is new.
+            wire                   next_upd = any[gd] && !grant_row_dom[gd] && upd[gd];
+            wire [WORD_ADDR_W-1:0] next_addr = addr[gd*WORD_ADDR_W +: WORD_ADDR_W];
+            wire                   same = upd_q && (first[gd*NUM_QUEUES +: NUM_QUEUES] == pick_q) &&
+                                          (next_addr == addr_q);
 
             // Bag turn and round robin pointer. A grant takes the registered
             // candidate, so the pointer moves past that queue.
@@ -166,6 +198,9 @@ module emp_sched_cand (
                     lines_q <= {NEED_W{1'b0}};
                     tags_q  <= {NEED_W{1'b0}};
                     cont_q  <= 1'b0;
+                    upd_q   <= 1'b0;
+                    new_q   <= 1'b0;
+                    addr_q  <= {WORD_ADDR_W{1'b0}};
                 end else begin
                     valid_q <= any[gd] && !grant_row_dom[gd];
                     wait_q  <= grant_row_dom[gd];
@@ -173,6 +208,9 @@ module emp_sched_cand (
                     lines_q <= lines[gd*NEED_W +: NEED_W];
                     tags_q  <= tags[gd*NEED_W +: NEED_W];
                     cont_q  <= cont[gd];
+                    upd_q   <= next_upd;
+                    new_q   <= next_upd && !same;
+                    addr_q  <= next_addr;
                 end
             end
 
@@ -181,6 +219,9 @@ module emp_sched_cand (
             assign cand_pick[gd*NUM_QUEUES +: NUM_QUEUES] = pick_q;
             assign cand_lines[gd*NEED_W +: NEED_W]        = lines_q;
             assign cand_tags[gd*NEED_W +: NEED_W]         = tags_q;
+            assign cand_upd[gd]                           = upd_q;
+            assign cand_new[gd]                           = new_q;
+            assign cand_addr[gd*WORD_ADDR_W +: WORD_ADDR_W] = addr_q;
         end
     endgenerate
 

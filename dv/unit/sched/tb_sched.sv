@@ -1,5 +1,6 @@
 // Read scheduler between models of the index heads, the read queue and the
-// reorder buffer, with tags and lines returned after random latencies.
+// reorder buffer, with tags and lines returned after random latencies and
+// update table entries freed on both ports.
 module tb_sched;
 
 `include "emp_defs.vh"
@@ -53,6 +54,12 @@ module tb_sched;
   logic [DOMAIN_W-1:0]               cache_tag_free_domain;
   logic                              rob_line_free_valid;
   logic [DOMAIN_W-1:0]               rob_line_free_domain;
+  logic [NUM_DOMAINS*ENT_CNT_W-1:0]  regs_d_ent_rsv;
+  logic [NUM_DOMAINS*ENT_CNT_W-1:0]  regs_d_ent_max;
+  logic                              wr_ent_free_valid;
+  logic [ENT_W-1:0]                  wr_ent_free_idx;
+  logic                              rob_ent_free_valid;
+  logic [ENT_W-1:0]                  rob_ent_free_idx;
 
   emp_sched dut (
       .clk                  (clk),
@@ -100,7 +107,13 @@ module tb_sched;
       .cache_tag_free_valid (cache_tag_free_valid),
       .cache_tag_free_domain(cache_tag_free_domain),
       .rob_line_free_valid  (rob_line_free_valid),
-      .rob_line_free_domain (rob_line_free_domain)
+      .rob_line_free_domain (rob_line_free_domain),
+      .regs_d_ent_rsv       (regs_d_ent_rsv),
+      .regs_d_ent_max       (regs_d_ent_max),
+      .wr_ent_free_valid    (wr_ent_free_valid),
+      .wr_ent_free_idx      (wr_ent_free_idx),
+      .rob_ent_free_valid   (rob_ent_free_valid),
+      .rob_ent_free_idx     (rob_ent_free_idx)
   );
 
   // Row stream item
@@ -124,6 +137,8 @@ module tb_sched;
     bit [CODE_W-1:0]      code;
     bit [DETAIL_W-1:0]    detail;
     bit [ADDR_W-1:0]      addr;
+    bit                   upd;
+    longint               granted;
 
     function bit [RM_W-1:0] meta();
       bit [RM_W-1:0] m = '0;
@@ -145,18 +160,28 @@ module tb_sched;
       m[RM_DETAIL_LSB+:DETAIL_W] = detail;
       m[RM_CACHE_BIT] = cache;
       m[RM_SLOT_LSB+:SLOT_W] = SLOT_W'(jslot);
+      m[RM_UPD_BIT] = upd;
       return m;
     endfunction
 
+    // GRAD and UPD are read like rows
+    function bit reads();
+      return kind == KIND_ROW || kind == KIND_GRAD || kind == KIND_UPD;
+    endfunction
+
     function int lines();
-      return (kind == KIND_ROW) ? int'(nlines) : 1;
+      return reads() ? int'(nlines) : 1;
     endfunction
 
     // A cacheable row looks up each line on a tag of its own
     function int tags();
-      if (kind != KIND_ROW) return 0;
+      if (!reads()) return 0;
       if (cache) return int'(nlines);
       return (split < nlines) ? 2 : 1;
+    endfunction
+
+    function int ents();
+      return (kind == KIND_UPD) ? 1 : 0;
     endfunction
 
     // Markers are charged their one reorder line
@@ -165,7 +190,7 @@ module tb_sched;
     endfunction
 
     function bit continues();
-      return (kind == KIND_ROW || kind == KIND_ZERO) && !last;
+      return (reads() || kind == KIND_ZERO) && !last;
     endfunction
   endclass
 
@@ -191,7 +216,19 @@ module tb_sched;
   int     q_bubble_pct[NUM_QUEUES];
   int     q_split_pct[NUM_QUEUES];
   int     q_cache_pct[NUM_QUEUES];
+  bit     q_upd[NUM_QUEUES];
+  bit     q_script[NUM_QUEUES];
   bit     drain;
+
+  // Update rows: entry quotas, free latency after the row output, the share
+  // of frees that come from the reorder buffer, and a pool of row addresses
+  // shared by every update queue (empty for random rows)
+  int     d_ent_rsv[NUM_DOMAINS];
+  int     d_ent_max[NUM_DOMAINS];
+  int     d_free_min[NUM_DOMAINS];
+  int     d_free_max[NUM_DOMAINS];
+  int     rob_free_pct;
+  bit [ADDR_W-1:0] row_pool[$];
 
   // Per-domain configuration and return latency
   int     d_weight[NUM_DOMAINS];
@@ -230,11 +267,19 @@ module tb_sched;
   bit [DOMAIN_W-1:0] line_ring[RING][$];
   bit [DOMAIN_W-1:0] tag_ready[$];
   bit [DOMAIN_W-1:0] line_ready[$];
+  int     ent_ring[RING][$];
+  int     ent_ready[$];
 
   // Scoreboard
   longint cycle;
   int     tags_used[NUM_DOMAINS];
   int     lines_used[NUM_DOMAINS];
+  int     ents_used[NUM_DOMAINS];
+  bit     ent_held[NUM_ENTS];
+  int     ent_domain[NUM_ENTS];
+  bit [ADDR_W-1:0] ent_addr[NUM_ENTS];
+  longint in_table[bit [ADDR_W-3:0]];
+  longint freed_at[bit [ADDR_W-3:0]];
   int     open_queue[NUM_DOMAINS];
   longint bytes[NUM_DOMAINS];
   longint grants[NUM_DOMAINS];
@@ -255,6 +300,13 @@ module tb_sched;
   longint room_low[NUM_DOMAINS];
   int     tag_peak[NUM_DOMAINS];
   int     line_peak[NUM_DOMAINS];
+  int     ent_peak[NUM_DOMAINS];
+  longint n_upd;
+  longint n_waited;
+  longint n_ent_claim;
+  longint n_ent_claim_spare;
+  longint n_dual_free;
+  longint n_dual_free_domain;
   int     since_reset;
   bit     in_reset;
 
@@ -266,6 +318,10 @@ module tb_sched;
   task automatic make_job(int q);
     int bags = rand_range(1, 4);
     bit [JSLOT_W-1:0] jslot = {4'(q), 2'(job_seq[q])};
+    if (q_upd[q]) begin
+      make_upd_job(q);
+      return;
+    end
     job_seq[q]++;
     for (int b = 0; b < bags; b++) begin
       int len = (int'($urandom % 100) < q_marker_pct[q] / 2) ? 0 : rand_range(1, q_len_max[q]);
@@ -299,6 +355,53 @@ module tb_sched;
     pending[q].push_back(new_item(q, jslot, KIND_END));
   endtask
 
+  // One update job: each bag with indices is its gradient, then one UPD per
+  // position (ZERO for a skipped index). Empty bags give no item.
+  task automatic make_upd_job(int q);
+    int bags = rand_range(1, 4);
+    bit [JSLOT_W-1:0] jslot = {4'(q), 2'(job_seq[q])};
+    bit fault = 0;
+    job_seq[q]++;
+    for (int b = 0; b < bags && !fault; b++) begin
+      int len = (int'($urandom % 100) < q_marker_pct[q] / 2) ? 0 : rand_range(1, q_len_max[q]);
+      int fault_at = rand_range(0, len);
+      Item it;
+      fault = int'($urandom % 100) < q_marker_pct[q] / 3;
+      bag_no[q]++;
+      if (len == 0) continue;
+      it = new_item(q, jslot, KIND_GRAD);
+      pending[q].push_back(it);
+      for (int p = 0; p < len; p++) begin
+        if (fault && p == fault_at) begin
+          it = new_item(q, jslot, KIND_FAULT);
+          it.code = CODE_ROW_READ;
+          pending[q].push_back(it);
+          break;
+        end
+        it = new_item(q, jslot, (int'($urandom % 100) < q_marker_pct[q]) ? KIND_ZERO : KIND_UPD);
+        it.last = (p == len - 1);
+        pending[q].push_back(it);
+      end
+    end
+    pending[q].push_back(new_item(q, jslot, KIND_END));
+  endtask
+
+  // Rows of a scripted update bag, on one queue
+  task automatic push_upd_bag(int q, bit [ADDR_W-1:0] rows[$]);
+    bit [JSLOT_W-1:0] jslot = {4'(q), 2'(job_seq[q])};
+    Item it = new_item(q, jslot, KIND_GRAD);
+    pending[q].push_back(it);
+    foreach (rows[p]) begin
+      it = new_item(q, jslot, KIND_UPD);
+      it.addr = rows[p];
+      it.detail = rows[p];
+      it.last = (p == rows.size() - 1);
+      pending[q].push_back(it);
+    end
+    pending[q].push_back(new_item(q, jslot, KIND_END));
+    job_seq[q]++;
+  endtask
+
   function automatic Item new_item(int q, bit [JSLOT_W-1:0] jslot, bit [KIND_W-1:0] kind);
     Item it = new();
     it.kind = kind;
@@ -312,12 +415,18 @@ module tb_sched;
     it.mode = MODE_W'($urandom);
     it.addr = {$urandom, $urandom};
     it.addr[1:0] = 0;
-    if (kind == KIND_ROW) begin
+    it.upd = q_upd[q];
+    if (kind == KIND_UPD && row_pool.size() != 0) it.addr = row_pool[$urandom % row_pool.size()];
+    if (kind == KIND_UPD) it.detail = it.addr;
+    if (kind == KIND_GRAD) begin
+      it.nlines = ROW_LINES_W'(rand_range(1, 4));
+      it.split = it.nlines;
+    end else if (kind == KIND_ROW || kind == KIND_UPD) begin
       it.nlines = ROW_LINES_W'(rand_range(q_nl_min[q], q_nl_max[q]));
       it.split = it.nlines;
       if (it.nlines > 1 && int'($urandom % 100) < q_split_pct[q])
         it.split = ROW_LINES_W'(rand_range(1, int'(it.nlines) - 1));
-      it.cache = int'($urandom % 100) < q_cache_pct[q];
+      it.cache = (kind == KIND_ROW) && int'($urandom % 100) < q_cache_pct[q];
     end else begin
       it.nlines = 1;
       it.split = 1;
@@ -384,12 +493,20 @@ module tb_sched;
     end
     tag_ready.delete();
     line_ready.delete();
+    for (int i = 0; i < RING; i++) ent_ring[i].delete();
+    ent_ready.delete();
+    for (int e = 0; e < NUM_ENTS; e++) ent_held[e] = 0;
+    in_table.delete();
+    freed_at.delete();
+    ent_seen = 0;
+    ent_seen2 = 0;
     rdq_seen = 0;
     cache_seen = 0;
     line_seen = 0;
     for (int d = 0; d < NUM_DOMAINS; d++) begin
       tags_used[d] = 0;
       lines_used[d] = 0;
+      ents_used[d] = 0;
       open_queue[d] = -1;
     end
   endtask
@@ -400,7 +517,13 @@ module tb_sched;
     int line_sum = 0;
     int tag_claim = 0;
     int line_claim = 0;
+    int ent_sum = 0;
+    int ent_claim = 0;
     for (int d = 0; d < NUM_DOMAINS; d++) begin
+      if (ents_used[d] > d_ent_max[d]) $fatal(1, "cycle %0d: domain %0d holds %0d entries, max %0d", cycle, d,
+                                              ents_used[d], d_ent_max[d]);
+      ent_sum += ents_used[d];
+      ent_claim += (ents_used[d] > d_ent_rsv[d]) ? ents_used[d] : d_ent_rsv[d];
       if (tags_used[d] > d_tag_max[d]) $fatal(1, "cycle %0d: domain %0d holds %0d tags, max %0d", cycle, d,
                                               tags_used[d], d_tag_max[d]);
       if (lines_used[d] > d_line_max[d]) $fatal(1, "cycle %0d: domain %0d holds %0d lines, max %0d", cycle, d,
@@ -414,6 +537,8 @@ module tb_sched;
       $fatal(1, "cycle %0d: %0d tags and %0d lines in use", cycle, tag_sum, line_sum);
     if (tag_claim > NUM_TAGS || line_claim > ROB_LINES)
       $fatal(1, "cycle %0d: reservations overrun (tags %0d, lines %0d)", cycle, tag_claim, line_claim);
+    if (ent_sum > NUM_ENTS || ent_claim > NUM_ENTS)
+      $fatal(1, "cycle %0d: %0d entries in use, %0d with reservations", cycle, ent_sum, ent_claim);
   endtask
 
   task automatic note_grant(int d, int nbytes);
@@ -440,6 +565,9 @@ module tb_sched;
       if (int'(dut.u_line_acct.used[d]) != lines_used[d])
         $fatal(1, "cycle %0d: domain %0d charged %0d lines, expected %0d", cycle, d, dut.u_line_acct.used[d],
                lines_used[d]);
+      if (int'(dut.u_ent_acct.used[d]) != ents_used[d])
+        $fatal(1, "cycle %0d: domain %0d charged %0d entries, expected %0d", cycle, d, dut.u_ent_acct.used[d],
+               ents_used[d]);
     end
   endtask
 
@@ -476,6 +604,17 @@ module tb_sched;
         else if (open_queue[d] == q) open_queue[d] = -1;
         tags_used[d] += it.tags();
         lines_used[d] += it.lines();
+        ents_used[d] += it.ents();
+        if (it.kind == KIND_UPD) begin
+          if (in_table.exists(it.addr[ADDR_W-1:2]))
+            $fatal(1, "cycle %0d: row %h of queue %0d granted while its update granted at cycle %0d is in flight",
+                   cycle, it.addr, q, in_table[it.addr[ADDR_W-1:2]]);
+          in_table[it.addr[ADDR_W-1:2]] = cycle;
+          if (freed_at.exists(it.addr[ADDR_W-1:2]) && cycle - freed_at[it.addr[ADDR_W-1:2]] < 8) n_waited++;
+          it.granted = cycle;
+          n_upd++;
+          if (measure && ents_used[d] > ent_peak[d]) ent_peak[d] = ents_used[d];
+        end
         if (measure && tags_used[d] > tag_peak[d]) tag_peak[d] = tags_used[d];
         if (measure && lines_used[d] > line_peak[d]) line_peak[d] = lines_used[d];
         if (it.kind == KIND_ROW && it.cache) n_cache_rows++;
@@ -513,6 +652,8 @@ module tb_sched;
     ctl_was_free = !sched_ctl_valid || rdq_ctl_ready;
     check_use();
     if (dut.claim) n_claim++;
+    if (dut.ent_claim) n_ent_claim++;
+    if (dut.ent_claim && (dut.grant_row_dom & ~dut.turn_onehot) != 0) n_ent_claim_spare++;
 
     // Cycles in which a domain at its tag maximum has a control read waiting
     for (int d = 0; d < NUM_DOMAINS; d++)
@@ -557,10 +698,21 @@ module tb_sched;
     if (sched_row_valid && rob_row_ready) begin
       Item it;
       int lat;
+      bit [RM_W-1:0] expect_meta;
       if (row_expect.size() == 0) $fatal(1, "cycle %0d: row output without a grant", cycle);
       it = row_expect.pop_front();
-      if (sched_row_meta != it.meta() || sched_row_addr != it.addr || sched_row_split != it.split)
+      expect_meta = it.meta();
+      if (it.kind == KIND_UPD) expect_meta[RM_ENT_LSB+:ENT_W] = sched_row_meta[RM_ENT_LSB+:ENT_W];
+      if (sched_row_meta != expect_meta || sched_row_addr != it.addr || sched_row_split != it.split)
         $fatal(1, "cycle %0d: row output differs from the granted head of queue %0d", cycle, it.queue);
+      if (it.kind == KIND_UPD) begin
+        int ent = int'(sched_row_meta[RM_ENT_LSB+:ENT_W]);
+        if (ent_held[ent]) $fatal(1, "cycle %0d: entry %0d handed out twice", cycle, ent);
+        ent_held[ent] = 1;
+        ent_domain[ent] = it.domain;
+        ent_addr[ent] = it.addr;
+        ent_ring[ring_slot(rand_range(d_free_min[it.domain], d_free_max[it.domain]))].push_back(ent);
+      end
       lat = rand_range(d_lat_min[it.domain], d_lat_max[it.domain]);
       for (int t = 0; t < it.tags(); t++) tag_ring[ring_slot(lat)].push_back(it.domain);
       for (int l = 0; l < it.lines(); l++) line_ring[ring_slot(lat + rand_range(1, 20))].push_back(it.domain);
@@ -585,12 +737,25 @@ module tb_sched;
   bit [DOMAIN_W-1:0] cache_seen_domain;
   bit [DOMAIN_W-1:0] line_seen_domain;
 
+  // Entry frees take one cycle more, because the domain is read from the
+  // table first
+  int                ent_seen;
+  int                ent_seen2;
+  int                ent_seen_domain[2];
+  int                ent_seen2_domain[2];
+
   task automatic apply_returns();
     bit rdq_go;
     bit cache_go;
     if (rdq_seen) tags_used[rdq_seen_domain]--;
     if (cache_seen) tags_used[cache_seen_domain]--;
     if (line_seen) lines_used[line_seen_domain]--;
+    for (int i = 0; i < ent_seen2; i++) ents_used[ent_seen2_domain[i]]--;
+    ent_seen2 = ent_seen;
+    ent_seen2_domain = ent_seen_domain;
+    ent_seen = 0;
+    if (wr_ent_free_valid) ent_seen_domain[ent_seen++] = ent_domain[wr_ent_free_idx];
+    if (rob_ent_free_valid) ent_seen_domain[ent_seen++] = ent_domain[rob_ent_free_idx];
     rdq_seen = rdq_tag_free_valid;
     cache_seen = cache_tag_free_valid;
     line_seen = rob_line_free_valid;
@@ -616,13 +781,47 @@ module tb_sched;
     rob_line_free_valid <= (line_ready.size() != 0);
     if (line_ready.size() != 0) rob_line_free_domain <= line_ready.pop_front();
     else rob_line_free_domain <= DOMAIN_W'($urandom);
+
+    // Entries are freed on either port, on both in one cycle when two are due
+    while (ent_ring[cycle % RING].size() != 0) ent_ready.push_back(ent_ring[cycle % RING].pop_front());
+    begin
+      int  picked[2];
+      bit  use_port[2];
+      use_port[0] = 0;
+      use_port[1] = 0;
+      if (ent_ready.size() > 1) begin
+        use_port[0] = 1;
+        use_port[1] = 1;
+      end else if (ent_ready.size() == 1) begin
+        use_port[int'($urandom % 100) < rob_free_pct] = 1;
+      end
+      for (int port = 0; port < 2; port++) begin
+        if (use_port[port]) begin
+          int ent = ent_ready.pop_front();
+          picked[port] = ent;
+          ent_held[ent] = 0;
+          in_table.delete(ent_addr[ent][ADDR_W-1:2]);
+          freed_at[ent_addr[ent][ADDR_W-1:2]] = cycle;
+        end else begin
+          picked[port] = 0;
+        end
+      end
+      if (use_port[0] && use_port[1]) begin
+        n_dual_free++;
+        if (ent_domain[picked[0]] == ent_domain[picked[1]]) n_dual_free_domain++;
+      end
+      wr_ent_free_valid <= use_port[0];
+      wr_ent_free_idx <= ENT_W'(picked[0]);
+      rob_ent_free_valid <= use_port[1];
+      rob_ent_free_idx <= ENT_W'(picked[1]);
+    end
   endtask
 
   // Heads, control requests and output backpressure for the next cycle
   task automatic drive_inputs();
     bit [NUM_QUEUES-1:0] valid;
     for (int q = 0; q < NUM_QUEUES; q++) begin
-      if (q_on[q] && !drain && pending[q].size() < 2) make_job(q);
+      if (q_on[q] && !q_script[q] && !drain && pending[q].size() < 2) make_job(q);
       // A head may show late, but once shown it stays until it is popped,
       // as emp_idx holds it
       if (!shown[q]) shown[q] = (pending[q].size() != 0) && (int'($urandom % 100) >= q_bubble_pct[q]);
@@ -671,6 +870,8 @@ module tb_sched;
       regs_d_tag_max[d*TAG_CNT_W+:TAG_CNT_W] <= TAG_CNT_W'(d_tag_max[d]);
       regs_d_line_rsv[d*LINE_CNT_W+:LINE_CNT_W] <= LINE_CNT_W'(d_line_rsv[d]);
       regs_d_line_max[d*LINE_CNT_W+:LINE_CNT_W] <= LINE_CNT_W'(d_line_max[d]);
+      regs_d_ent_rsv[d*ENT_CNT_W+:ENT_CNT_W] <= ENT_CNT_W'(d_ent_rsv[d]);
+      regs_d_ent_max[d*ENT_CNT_W+:ENT_CNT_W] <= ENT_CNT_W'(d_ent_max[d]);
     end
   endtask
 
@@ -689,6 +890,8 @@ module tb_sched;
       rdq_tag_free_valid <= 1'b0;
       cache_tag_free_valid <= 1'b0;
       rob_line_free_valid <= 1'b0;
+      wr_ent_free_valid <= 1'b0;
+      rob_ent_free_valid <= 1'b0;
       drive_config();
       drive_inputs();
     end else if (reset_left > 0) begin
@@ -725,6 +928,7 @@ module tb_sched;
       room_low[d] = 0;
       tag_peak[d] = 0;
       line_peak[d] = 0;
+      ent_peak[d] = 0;
     end
     measure = 1;
   endtask
@@ -748,7 +952,17 @@ module tb_sched;
       q_bubble_pct[q] = 0;
       q_split_pct[q] = 0;
       q_cache_pct[q] = 0;
+      q_upd[q] = 0;
+      q_script[q] = 0;
     end
+    for (int d = 0; d < NUM_DOMAINS; d++) begin
+      d_ent_rsv[d] = 0;
+      d_ent_max[d] = NUM_ENTS;
+      d_free_min[d] = 150;
+      d_free_max[d] = 250;
+    end
+    rob_free_pct = 30;
+    row_pool.delete();
     for (int d = 0; d < NUM_DOMAINS; d++) begin
       d_weight[d] = 1;
       d_tag_rsv[d] = 0;
@@ -792,6 +1006,19 @@ module tb_sched;
     end
   endtask
 
+  // Wait until every entry handed out has been freed
+  task automatic drain_entries(int limit);
+    int waited = 0;
+    bit busy = 1;
+    while (busy) begin
+      @(posedge clk);
+      waited++;
+      if (waited > limit) $fatal(1, "entries still held after %0d cycles", limit);
+      busy = 0;
+      for (int e = 0; e < NUM_ENTS; e++) if (ent_held[e]) busy = 1;
+    end
+  endtask
+
   function automatic real share(int d, int other);
     return 100.0 * real'(bytes[d]) / real'(bytes[d] + bytes[other]);
   endfunction
@@ -815,6 +1042,8 @@ module tb_sched;
     rdq_tag_free_valid = 0;
     cache_tag_free_valid = 0;
     rob_line_free_valid = 0;
+    wr_ent_free_valid = 0;
+    rob_ent_free_valid = 0;
     default_config();
     clear_state();
     apply_reset(3);
@@ -1055,6 +1284,185 @@ module tb_sched;
                total_rows, total_markers, total_ctl, n_claim, ctl_wait_max);
       if (ctl_wait_max > 5000) $fatal(1, "control reads starved for %0d cycles", ctl_wait_max);
     end
+
+    // Bag [7, 7] (UR-2). Position 1 becomes the head while position 0 is in
+    // the table, and goes out within a few cycles of position 0's free.
+    default_config();
+    set_queue(0, 0, 2, 2, 8);
+    q_upd[0] = 1;
+    q_script[0] = 1;
+    d_free_min[0] = 300;
+    d_free_max[0] = 300;
+    apply_reset(2);
+    begin
+      bit [ADDR_W-1:0] rows[$];
+      Item pos0;
+      Item pos1;
+      longint freed;
+      rows.push_back(48'h0000_0040_001C);
+      rows.push_back(48'h0000_0040_001C);
+      push_upd_bag(0, rows);
+      pos0 = pending[0][1];
+      pos1 = pending[0][2];
+      drain_all(2000);
+      freed = freed_at[pos0.addr[ADDR_W-1:2]];
+      $display("bag [7, 7]: positions granted at cycles %0d and %0d, position 0 freed at %0d", pos0.granted,
+               pos1.granted, freed);
+      if (pos1.granted <= freed || pos1.granted > freed + 8 || pos0.granted + 300 > freed)
+        $fatal(1, "position 1 of bag [7, 7] was not released by position 0's free");
+      drain_entries(1000);
+    end
+
+    // One row at the heads of two domains at once, then the same row again
+    // in a third domain: one at a time, each after the other's free
+    default_config();
+    for (int q = 1; q < 4; q++) begin
+      set_queue(q, q, 1, 1, 8);
+      q_upd[q] = 1;
+      q_script[q] = 1;
+      d_free_min[q] = 200;
+      d_free_max[q] = 200;
+    end
+    apply_reset(2);
+    begin
+      bit [ADDR_W-1:0] rows[$];
+      Item heads[3];
+      longint order[$];
+      rows.push_back(48'h0000_0080_0100);
+      for (int q = 1; q < 4; q++) begin
+        push_upd_bag(q, rows);
+        heads[q-1] = pending[q][1];
+      end
+      drain_all(3000);
+      for (int i = 0; i < 3; i++) order.push_back(heads[i].granted);
+      order.sort();
+      $display("one row in three domains: granted at cycles %0d, %0d and %0d", order[0], order[1], order[2]);
+      if (order[1] < order[0] + 200 || order[2] < order[1] + 200 || order[2] > order[0] + 420)
+        $fatal(1, "updates of one row from three domains were not serialized by their frees");
+      drain_entries(1000);
+    end
+
+    // Two update domains weighted 3:1 on one-line rows with small entry
+    // reservations, frees a fixed 1,000 cycles after each row (UR-5). The
+    // entries bind long before lines, tags or the bus.
+    default_config();
+    d_weight[0] = 3;
+    d_weight[1] = 1;
+    for (int q = 0; q < 4; q++) begin
+      set_queue(q, q / 2, 1, 1, 32);
+      q_upd[q] = 1;
+    end
+    for (int d = 0; d < 2; d++) begin
+      d_ent_rsv[d] = 2;
+      d_free_min[d] = 1000;
+      d_free_max[d] = 1000;
+    end
+    apply_reset(2);
+    repeat (5000) @(posedge clk);
+    n_ent_claim = 0;
+    start_measure();
+    repeat (200000) @(posedge clk);
+    stop_measure();
+    a_share = share(0, 1);
+    $display("update rows 3:1 on entries: domain 0 %0.2f%%, domain 1 %0.2f%% of %0d bytes, %0d claim cycles",
+             a_share, 100.0 - a_share, bytes[0] + bytes[1], n_ent_claim);
+    if (a_share < 72.0 || a_share > 78.0) $fatal(1, "weighted share %0.2f%% outside 75 +- 3", a_share);
+    if (n_ent_claim < 10000 || ent_peak[0] + ent_peak[1] < NUM_ENTS - 2)
+      $fatal(1, "entries did not bind (%0d claim cycles, peaks %0d and %0d)", n_ent_claim, ent_peak[0],
+             ent_peak[1]);
+
+    // A turn holder waiting for entries leaves the line and tag pools to a
+    // gathering domain with no reservation. Domain 1 reserves entries it does
+    // not use, so domain 0 runs short of the pool below its maximum.
+    default_config();
+    d_ent_rsv[1] = 32;
+    set_queue(0, 0, 1, 1, 32);
+    set_queue(1, 0, 1, 1, 32);
+    q_upd[0] = 1;
+    q_upd[1] = 1;
+    d_free_min[0] = 1000;
+    d_free_max[0] = 1000;
+    set_queue(4, 2, 1, 4, 16);
+    set_queue(5, 2, 1, 4, 16);
+    apply_reset(2);
+    repeat (3000) @(posedge clk);
+    n_ent_claim = 0;
+    n_ent_claim_spare = 0;
+    start_measure();
+    repeat (50000) @(posedge clk);
+    stop_measure();
+    $display("gathers beside an entry claim: %0d / %0d grants, %0d claim cycles, %0d of them with a grant to domain 2",
+             grants[0], grants[2], n_ent_claim, n_ent_claim_spare);
+    if (n_ent_claim < 5000 || n_ent_claim_spare * 10 < n_ent_claim * 3 || grants[0] < 4000)
+      $fatal(1, "an entry claim shut a gathering domain out of the line and tag pools");
+
+    // A domain at its entry maximum is skipped and blocks nobody
+    default_config();
+    set_queue(8, 4, 1, 2, 16);
+    q_upd[8] = 1;
+    d_ent_max[4] = 4;
+    d_free_min[4] = 3000;
+    d_free_max[4] = 3000;
+    set_queue(9, 5, 1, 4, 8);
+    set_queue(10, 6, 1, 2, 16);
+    q_upd[10] = 1;
+    d_free_min[6] = 100;
+    d_free_max[6] = 300;
+    apply_reset(2);
+    repeat (4000) @(posedge clk);
+    start_measure();
+    repeat (20000) @(posedge clk);
+    stop_measure();
+    $display("domain at its entry maximum: peak %0d entries, grants %0d / %0d / %0d, gaps %0d / %0d", ent_peak[4],
+             grants[4], grants[5], grants[6], max_gap[5], max_gap[6]);
+    if (ent_peak[4] != 4 || max_gap[5] > 200 || max_gap[6] > 200)
+      $fatal(1, "a domain at its entry maximum held up the others");
+
+    // Update and gather queues with rows repeated across queues and domains,
+    // frees from both ports, reset in mid-traffic, then a full drain
+    for (int round = 0; round < 4; round++) begin
+      int ent_left = NUM_ENTS - 1;
+      default_config();
+      for (int d = 0; d < NUM_DOMAINS; d++) begin
+        d_weight[d] = rand_range(1, 255);
+        d_ent_max[d] = rand_range(1, NUM_ENTS);
+        d_ent_rsv[d] = rand_range(0, (ent_left < d_ent_max[d] ? ent_left : d_ent_max[d]) / 3);
+        ent_left -= d_ent_rsv[d];
+        d_lat_min[d] = rand_range(1, 100);
+        d_lat_max[d] = d_lat_min[d] + rand_range(0, 300);
+        d_free_min[d] = rand_range(1, 100);
+        d_free_max[d] = d_free_min[d] + rand_range(0, 200);
+      end
+      if (round < 3) for (int i = 0; i < (4 << round); i++) row_pool.push_back({16'h0000, $urandom} & ~48'h3);
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        set_queue(q, rand_range(0, NUM_DOMAINS - 1), 1, rand_range(1, 12), rand_range(1, 12));
+        q_nl_min[q] = rand_range(1, q_nl_max[q]);
+        q_upd[q] = (q % 4) != 3;
+        q_marker_pct[q] = rand_range(0, 20);
+        q_bubble_pct[q] = rand_range(0, 30);
+        q_split_pct[q] = rand_range(0, 30);
+      end
+      rob_free_pct = rand_range(10, 90);
+      ctl_pct = rand_range(5, 20);
+      ctl_dom_mask = 8'hFF;
+      ready_pct = rand_range(30, 100);
+      apply_reset(rand_range(1, 4));
+      start_measure();
+      repeat (15000) @(posedge clk);
+      if (round % 2 == 1) begin
+        apply_reset(2);
+        repeat (5000) @(posedge clk);
+      end
+      drain_all(60000);
+      drain_entries(2000);
+      stop_measure();
+      $display("update round %0d: update rows %0d, waited on a free %0d, entry claims %0d, dual frees %0d", round,
+               n_upd, n_waited, n_ent_claim, n_dual_free);
+    end
+
+    if (n_upd < 15000 || n_waited < 100 || n_ent_claim < 1000 || n_dual_free < 100 || n_dual_free_domain < 20)
+      $fatal(1, "update coverage short: rows %0d waited %0d claims %0d dual frees %0d (%0d same domain)", n_upd,
+             n_waited, n_ent_claim, n_dual_free, n_dual_free_domain);
 
     if (total_markers < 1000 || total_ctl < 1000 || n_claim < 100 || n_resets < 8 || n_cache_rows < 1000 ||
         n_dual_same < 100)
