@@ -48,4 +48,6 @@ rtl/units/emp_wr_beatq.v
 rtl/units/emp_wr_axi.v
 rtl/units/emp_wr_jobs.v
 rtl/units/emp_wr_room.v
+rtl/units/emp_wr_rows.v
+rtl/units/emp_wr_uroom.v
 rtl/top/emp_top.v

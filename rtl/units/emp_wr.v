@@ -1,9 +1,11 @@
 // Writer. Finished bags are rounded and packed per job slot into full 64-byte
-// beats (emp_wr_pack), which wait in the beat queue until their burst is
-// issued on AXI (emp_wr_axi). emp_wr_jobs counts each job's open writes and
-// writes its completion record once the job has ended and every earlier job
-// of its queue has had its record issued. emp_wr_room tells emp_rob which
-// domains may release more bags, so no burst ever waits for a B response.
+// beats (emp_wr_pack), and updated rows into beats at their own address
+// (emp_wr_rows). Both wait in their beat queues until their burst is issued on
+// AXI (emp_wr_axi). emp_wr_jobs counts each job's open writes and writes its
+// completion record once the job has ended and every earlier job of its queue
+// has had its record issued. emp_wr_room and emp_wr_uroom tell emp_rob which
+// domains may release more bags and which queues more update rows, so no
+// burst ever waits for a B response.
 module emp_wr (
     clk,
     rst_n,
@@ -91,8 +93,15 @@ module emp_wr (
     localparam BEATQ_W = LINE_BITS + QUARTERS;
     localparam BEATQ_DEPTH = 32;
     localparam BEATQ_PTR_W = 5;
-    localparam TABLE_DEPTH = 20;
-    localparam TABLE_PTR_W = 5;
+    localparam WORDS = LINE_BYTES / 4;
+    localparam ROW_LEN_W = 6;
+    localparam ROW_BEATQ_W = LINE_BITS + WORDS;
+    localparam ROW_BEATQ_DEPTH = 64;
+    localparam ROW_BEATQ_PTR_W = 6;
+    localparam BAG_ENTRIES = 20;
+    localparam ROW_ENTRIES = 56;
+    localparam TABLE_DEPTH = 76;
+    localparam TABLE_PTR_W = 7;
 
     input wire clk;
     input wire rst_n;
@@ -165,7 +174,14 @@ module emp_wr (
                            red_out_group,
                            red_out_meta[RM_BAG_LSB-1:RM_DOMAIN_LSB],
                            red_out_meta[RM_CODE_LSB-1:RM_LEN_LSB],
-                           red_out_meta[RM_W-1:RM_CACHE_BIT]};
+                           red_out_meta[RM_W-1:RM_CACHE_BIT],
+                           upd_out_meta[RM_BAG_LSB+BAG_W-1:RM_DOMAIN_LSB],
+                           upd_out_meta[RM_DIM_LSB-1:RM_PART_LSB],
+        upd_out_meta[RM_DIM_LSB+DIM_W-1:RM_DIM_LSB+4],
+        upd_out_meta[RM_DIM_LSB+2:RM_DIM_LSB],
+        rob_urow_jslot[JSEQ_W-1:0],
+                           upd_out_meta[RM_NLINES_LSB+ROW_LINES_W-1:RM_MODE_LSB],
+                           upd_out_meta[RM_UPD_BIT:RM_CACHE_BIT]};
 
     // Packer to beat queue, AXI side and job table
     wire                   beat_push;
@@ -245,6 +261,83 @@ module emp_wr (
         .out_data (wbeat_entry)
     );
 
+    // Update rows
+    wire                   rbeat_push;
+    wire                   rbeat_space;
+    wire [LINE_BITS-1:0]   rbeat_data;
+    wire [WORDS-1:0]       rbeat_mask;
+    wire                   row_push;
+    wire                   row_space;
+    wire [JSLOT_W-1:0]     row_jslot;
+    wire [LINE_ADDR_W-1:0] row_line;
+    wire [ROW_LEN_W-1:0]   row_len;
+    wire [ENT_W-1:0]       row_ent;
+    wire                   row_end;
+    wire                   row_whole;
+    wire                   row_fault_push;
+    wire                   row_fault_ready;
+    wire [JSLOT_W-1:0]     row_fault_jslot;
+    wire [CODE_W-1:0]      row_fault_code;
+    wire [DETAIL_W-1:0]    row_fault_detail;
+    wire [IDX_ENTRY_W-1:0] row_fault_entry;
+    wire                   row_end_push;
+    wire [JSLOT_W-1:0]     row_end_jslot;
+    wire [IDX_ENTRY_W-1:0] row_end_entry;
+
+    emp_wr_rows u_rows (
+        .clk          (clk),
+        .rst_n        (rst_n),
+        .upd_out_valid(upd_out_valid),
+        .wr_upd_ready (wr_upd_ready),
+        .upd_out_data (upd_out_data),
+        .upd_out_meta (upd_out_meta),
+        .upd_out_index(upd_out_index),
+        .upd_out_last (upd_out_last),
+        .upd_out_state(upd_out_state),
+        .beat_push    (rbeat_push),
+        .beat_space   (rbeat_space),
+        .beat_data    (rbeat_data),
+        .beat_mask    (rbeat_mask),
+        .burst_push   (row_push),
+        .burst_space  (row_space),
+        .burst_jslot  (row_jslot),
+        .burst_line   (row_line),
+        .burst_len    (row_len),
+        .burst_ent    (row_ent),
+        .burst_row_end(row_end),
+        .burst_whole  (row_whole),
+        .fault_push   (row_fault_push),
+        .fault_ready  (row_fault_ready),
+        .fault_jslot  (row_fault_jslot),
+        .fault_code   (row_fault_code),
+        .fault_detail (row_fault_detail),
+        .fault_entry  (row_fault_entry),
+        .end_push     (row_end_push),
+        .end_jslot    (row_end_jslot),
+        .end_entry    (row_end_entry)
+    );
+
+    // Row beats waiting for W, deep enough for a whole row of 33 beats and
+    // the start of the next
+    wire                   rbeat_valid;
+    wire                   rbeat_ready;
+    wire [ROW_BEATQ_W-1:0] rbeat_entry;
+
+    emp_wr_beatq #(
+        .WIDTH(ROW_BEATQ_W),
+        .DEPTH(ROW_BEATQ_DEPTH),
+        .PTR_W(ROW_BEATQ_PTR_W)
+    ) u_row_beatq (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_push  (rbeat_push),
+        .in_space (rbeat_space),
+        .in_data  ({rbeat_mask, rbeat_data}),
+        .out_valid(rbeat_valid),
+        .out_ready(rbeat_ready),
+        .out_data (rbeat_entry)
+    );
+
     // Completion records and write responses
     wire                    cpl_valid;
     wire                    cpl_ready;
@@ -257,6 +350,9 @@ module emp_wr (
     wire                    rsp_bag;
     wire                    rsp_err;
     wire [ADDR_W-1:0]       rsp_addr;
+    wire                    rsp_row;
+    wire                    rsp_row_end;
+    wire [ENT_W-1:0]        rsp_ent;
 
     emp_wr_axi #(
         .TABLE_DEPTH(TABLE_DEPTH),
@@ -270,6 +366,13 @@ module emp_wr (
         .burst_line (burst_line),
         .burst_len  (burst_len),
         .burst_bag  (burst_bag),
+        .row_push   (row_push),
+        .row_space  (row_space),
+        .row_jslot  (row_jslot),
+        .row_line   (row_line),
+        .row_len    (row_len),
+        .row_ent    (row_ent),
+        .row_end    (row_end),
         .cpl_valid  (cpl_valid),
         .cpl_ready  (cpl_ready),
         .cpl_jslot  (cpl_jslot),
@@ -279,6 +382,10 @@ module emp_wr (
         .wbeat_ready(wbeat_ready),
         .wbeat_data (wbeat_entry[LINE_BITS-1:0]),
         .wbeat_mask (wbeat_entry[BEATQ_W-1-:QUARTERS]),
+        .rbeat_valid(rbeat_valid),
+        .rbeat_ready(rbeat_ready),
+        .rbeat_data (rbeat_entry[LINE_BITS-1:0]),
+        .rbeat_mask (rbeat_entry[ROW_BEATQ_W-1-:WORDS]),
         .axi_awid   (axi_awid),
         .axi_awaddr (axi_awaddr),
         .axi_awlen  (axi_awlen),
@@ -303,12 +410,15 @@ module emp_wr (
         .rsp_cpl    (rsp_cpl),
         .rsp_bag    (rsp_bag),
         .rsp_err    (rsp_err),
-        .rsp_addr   (rsp_addr)
+        .rsp_addr   (rsp_addr),
+        .rsp_row    (rsp_row),
+        .rsp_row_end(rsp_row_end),
+        .rsp_ent    (rsp_ent)
     );
 
     // Output room per domain
     emp_wr_room #(
-        .TABLE_DEPTH(TABLE_DEPTH)
+        .TABLE_DEPTH(BAG_ENTRIES)
     ) u_room (
         .clk           (clk),
         .rst_n         (rst_n),
@@ -329,46 +439,71 @@ module emp_wr (
         .wr_d_room     (wr_d_room)
     );
 
-    emp_wr_jobs u_jobs (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .cap_valid    (job_capture),
-        .cap_jslot    (dfetch_job_jslot),
-        .cap_num_bags (dfetch_job_num_bags),
-        .cap_cookie   (dfetch_job_cookie),
-        .cap_cpl_addr (dfetch_job_cpl_addr),
-        .cap_phase    (dfetch_job_phase),
-        .burst_push   (burst_push),
-        .burst_jslot  (burst_jslot),
-        .end_push     (end_push),
-        .end_jslot    (end_jslot),
-        .fault_push   (fault_push),
-        .fault_ready  (fault_ready),
-        .fault_jslot  (fault_jslot),
-        .fault_code   (fault_code),
-        .fault_detail (fault_detail),
-        .fault_bag    (fault_bag),
-        .rsp_valid    (rsp_valid),
-        .rsp_jslot    (rsp_jslot),
-        .rsp_cpl      (rsp_cpl),
-        .rsp_err      (rsp_err),
-        .rsp_addr     (rsp_addr),
-        .cpl_valid    (cpl_valid),
-        .cpl_ready    (cpl_ready),
-        .cpl_jslot    (cpl_jslot),
-        .cpl_addr     (cpl_addr),
-        .cpl_data     (cpl_data),
-        .wr_cpl_valid (wr_cpl_valid),
-        .wr_cpl_jslot (wr_cpl_jslot),
-        .wr_cpl_code  (wr_cpl_code),
-        .wr_cpl_cookie(wr_cpl_cookie),
-        .wr_cpl_detail(wr_cpl_detail)
+    // Update row room per queue and entry frees
+    emp_wr_uroom #(
+        .ROW_ENTRIES(ROW_ENTRIES)
+    ) u_uroom (
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .rob_urow_valid   (rob_urow_valid),
+        .rob_urow_queue   (rob_urow_jslot[JSLOT_W-1-:QUEUE_W]),
+        .push_whole       (row_push && row_whole),
+        .push_queue       (row_jslot[JSLOT_W-1-:QUEUE_W]),
+        .rsp_row          (rsp_row),
+        .rsp_row_end      (rsp_row_end),
+        .rsp_queue        (rsp_jslot[JSLOT_W-1-:QUEUE_W]),
+        .rsp_ent          (rsp_ent),
+        .wr_q_uroom       (wr_q_uroom),
+        .wr_ent_free_valid(wr_ent_free_valid),
+        .wr_ent_free_idx  (wr_ent_free_idx)
     );
 
-    // Update jobs are not built yet
-    assign wr_upd_ready = 1'b0;
-    assign wr_q_uroom = {NUM_QUEUES{1'b0}};
-    assign wr_ent_free_valid = 1'b0;
-    assign wr_ent_free_idx = {ENT_W{1'b0}};
+    emp_wr_jobs u_jobs (
+        .clk             (clk),
+        .rst_n           (rst_n),
+        .cap_valid       (job_capture),
+        .cap_jslot       (dfetch_job_jslot),
+        .cap_num_bags    (dfetch_job_num_bags),
+        .cap_cookie      (dfetch_job_cookie),
+        .cap_cpl_addr    (dfetch_job_cpl_addr),
+        .cap_phase       (dfetch_job_phase),
+        .cap_update      (dfetch_job_update),
+        .burst_push      (burst_push),
+        .burst_jslot     (burst_jslot),
+        .end_push        (end_push),
+        .end_jslot       (end_jslot),
+        .fault_push      (fault_push),
+        .fault_ready     (fault_ready),
+        .fault_jslot     (fault_jslot),
+        .fault_code      (fault_code),
+        .fault_detail    (fault_detail),
+        .fault_bag       (fault_bag),
+        .row_push        (row_push),
+        .row_jslot       (row_jslot),
+        .row_end_push    (row_end_push),
+        .row_end_jslot   (row_end_jslot),
+        .row_end_entry   (row_end_entry),
+        .row_fault_push  (row_fault_push),
+        .row_fault_ready (row_fault_ready),
+        .row_fault_jslot (row_fault_jslot),
+        .row_fault_code  (row_fault_code),
+        .row_fault_detail(row_fault_detail),
+        .row_fault_entry (row_fault_entry),
+        .rsp_valid       (rsp_valid),
+        .rsp_jslot       (rsp_jslot),
+        .rsp_cpl         (rsp_cpl),
+        .rsp_err         (rsp_err),
+        .rsp_addr        (rsp_addr),
+        .cpl_valid       (cpl_valid),
+        .cpl_ready       (cpl_ready),
+        .cpl_jslot       (cpl_jslot),
+        .cpl_addr        (cpl_addr),
+        .cpl_data        (cpl_data),
+        .wr_cpl_valid    (wr_cpl_valid),
+        .wr_cpl_jslot    (wr_cpl_jslot),
+        .wr_cpl_code     (wr_cpl_code),
+        .wr_cpl_cookie   (wr_cpl_cookie),
+        .wr_cpl_detail   (wr_cpl_detail)
+    );
 
 endmodule

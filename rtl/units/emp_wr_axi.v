@@ -1,8 +1,8 @@
-// AXI write side of the writer. Closed data bursts and completion records are
-// issued one per cycle into the AW queue, the W order queue and a per-queue
-// table of outstanding bursts, which B responses walk in order because every
-// write of a queue shares its AWID. W beats follow the W order queue, so W may
-// run ahead of AW but never out of AW order.
+// AXI write side of the writer. Closed data bursts, update row bursts and
+// completion records are issued one per cycle into the AW queue, the W order
+// queue and a per-queue table of outstanding bursts, which B responses walk in
+// order because every write of a queue shares its AWID. W beats follow the W
+// order queue, so W may run ahead of AW but never out of AW order.
 module emp_wr_axi #(
     parameter TABLE_DEPTH = 20,
     parameter TABLE_PTR_W = 5
@@ -15,6 +15,13 @@ module emp_wr_axi #(
     burst_line,
     burst_len,
     burst_bag,
+    row_push,
+    row_space,
+    row_jslot,
+    row_line,
+    row_len,
+    row_ent,
+    row_end,
     cpl_valid,
     cpl_ready,
     cpl_jslot,
@@ -24,6 +31,10 @@ module emp_wr_axi #(
     wbeat_ready,
     wbeat_data,
     wbeat_mask,
+    rbeat_valid,
+    rbeat_ready,
+    rbeat_data,
+    rbeat_mask,
     axi_awid,
     axi_awaddr,
     axi_awlen,
@@ -48,7 +59,10 @@ module emp_wr_axi #(
     rsp_cpl,
     rsp_bag,
     rsp_err,
-    rsp_addr
+    rsp_addr,
+    rsp_row,
+    rsp_row_end,
+    rsp_ent
 );
 
     `include "emp_defs.vh"
@@ -59,19 +73,26 @@ module emp_wr_axi #(
     localparam OUT_ALIGN_W = 4;
     localparam QADDR_W = ADDR_W - OUT_ALIGN_W;
     localparam BURST_LEN_W = 4;
+    localparam ROW_LEN_W = 6;
+    localparam WORDS = LINE_BYTES / 4;
+    localparam WORD_BYTES = 4;
+    localparam WORDS_PER_QUARTER = OUT_ALIGN_BYTES / WORD_BYTES;
     localparam TABLE_CNT_W = TABLE_PTR_W + 1;
     localparam [TABLE_PTR_W-1:0] TABLE_LAST = TABLE_DEPTH - 1;
     localparam TABLE_WORDS = NUM_QUEUES * TABLE_DEPTH;
     localparam TABLE_ADDR_W = $clog2(TABLE_WORDS);
     localparam [TABLE_ADDR_W-1:0] TABLE_STRIDE = TABLE_DEPTH;
-    localparam TABLE_W = JSEQ_W + 2 + QADDR_W;
+    localparam TABLE_W = JSEQ_W + 4 + ENT_W + QADDR_W;
     localparam DATAQ_W = JSLOT_W + 1 + LINE_ADDR_W + BURST_LEN_W;
     localparam DATAQ_DEPTH = 4;
     localparam DATAQ_CNT_W = 3;
-    localparam AWQ_W = QUEUE_W + LINE_ADDR_W + BURST_LEN_W;
+    localparam ROWQ_W = JSLOT_W + LINE_ADDR_W + ROW_LEN_W + ENT_W + 1;
+    localparam ROWQ_DEPTH = 4;
+    localparam ROWQ_CNT_W = 3;
+    localparam AWQ_W = QUEUE_W + LINE_ADDR_W + ROW_LEN_W;
     localparam AWQ_DEPTH = 4;
     localparam AWQ_CNT_W = 3;
-    localparam ORDERQ_W = 1 + BURST_LEN_W;
+    localparam ORDERQ_W = 2 + ROW_LEN_W;
     localparam ORDERQ_DEPTH = 8;
     localparam ORDERQ_CNT_W = 4;
     localparam CPLQ_W = QUARTER_W + QUARTER_BITS;
@@ -89,6 +110,15 @@ module emp_wr_axi #(
     input wire [BURST_LEN_W-1:0] burst_len;
     input wire burst_bag;
 
+    // Closed update row bursts
+    input wire row_push;
+    output wire row_space;
+    input wire [JSLOT_W-1:0] row_jslot;
+    input wire [LINE_ADDR_W-1:0] row_line;
+    input wire [ROW_LEN_W-1:0] row_len;
+    input wire [ENT_W-1:0] row_ent;
+    input wire row_end;
+
     // Completion records
     input wire cpl_valid;
     output wire cpl_ready;
@@ -101,6 +131,12 @@ module emp_wr_axi #(
     output wire wbeat_ready;
     input wire [LINE_BITS-1:0] wbeat_data;
     input wire [QUARTERS-1:0] wbeat_mask;
+
+    // Update row beats in burst order, a strobe bit per word
+    input wire rbeat_valid;
+    output wire rbeat_ready;
+    input wire [LINE_BITS-1:0] rbeat_data;
+    input wire [WORDS-1:0] rbeat_mask;
 
     // AXI4 write channels
     output wire [AXI_ID_W-1:0] axi_awid;
@@ -130,6 +166,9 @@ module emp_wr_axi #(
     output wire rsp_bag;
     output reg rsp_err;
     output wire [ADDR_W-1:0] rsp_addr;
+    output wire rsp_row;
+    output wire rsp_row_end;
+    output wire [ENT_W-1:0] rsp_ent;
 
     // Records sit on 16-byte boundaries and every write ID has 2'b00 on top
     wire unused_inputs = &{1'b0, cpl_addr[OUT_ALIGN_W-1:0], axi_bid[AXI_ID_W-1:QUEUE_W]};
@@ -166,10 +205,43 @@ module emp_wr_axi #(
     wire [QUEUE_W-1:0]     data_queue = data_jslot[JSLOT_W-1-:QUEUE_W];
     wire [QUEUE_W-1:0]     cpl_queue  = cpl_jslot[JSLOT_W-1-:QUEUE_W];
 
+    // Update row burst queue
+    wire                   rowq_valid;
+    wire                   rowq_ready;
+    wire [ROWQ_W-1:0]      rowq_out;
+    wire [ROWQ_CNT_W-1:0]  rowq_used;
+    wire                   unused_rowq_in_ready;
+
+    assign row_space = (rowq_used != ROWQ_DEPTH[ROWQ_CNT_W-1:0]);
+
+    emp_fifo #(
+        .WIDTH(ROWQ_W),
+        .DEPTH(ROWQ_DEPTH),
+        .CNT_W(ROWQ_CNT_W)
+    ) u_rowq (
+        .clk      (clk),
+        .rst_n    (rst_n),
+        .in_valid (row_push),
+        .in_ready (unused_rowq_in_ready),
+        .in_data  ({row_jslot, row_end, row_ent, row_line, row_len}),
+        .out_valid(rowq_valid),
+        .out_ready(rowq_ready),
+        .out_data (rowq_out),
+        .count    (rowq_used)
+    );
+
+    wire [JSLOT_W-1:0]     urow_jslot = rowq_out[ROWQ_W-1-:JSLOT_W];
+    wire                   urow_end   = rowq_out[ROW_LEN_W+LINE_ADDR_W+ENT_W];
+    wire [ENT_W-1:0]       urow_ent   = rowq_out[ROW_LEN_W+LINE_ADDR_W+:ENT_W];
+    wire [LINE_ADDR_W-1:0] urow_line  = rowq_out[ROW_LEN_W+:LINE_ADDR_W];
+    wire [ROW_LEN_W-1:0]   urow_len   = rowq_out[ROW_LEN_W-1:0];
+    wire [QUEUE_W-1:0]     urow_queue = urow_jslot[JSLOT_W-1-:QUEUE_W];
+
     // Outstanding burst table per queue. The output room keeps the bag
-    // bursts of a queue to TABLE_DEPTH - 4 and a job has one flush or record
-    // open at most, so neither check below ever waits while emp_rob honours
-    // wr_d_room. Each queue owns TABLE_DEPTH consecutive words of the RAM.
+    // bursts of a queue to 16, a job has one flush or record open at most, and
+    // the update row room keeps the row bursts to the rest of the table, so no
+    // check below ever waits while emp_rob honours wr_d_room and wr_q_uroom.
+    // Each queue owns TABLE_DEPTH consecutive words of the RAM.
     reg  [TABLE_PTR_W-1:0] table_wptr [0:NUM_QUEUES-1];
     reg  [TABLE_PTR_W-1:0] table_rptr [0:NUM_QUEUES-1];
     reg  [TABLE_CNT_W-1:0] table_used [0:NUM_QUEUES-1];
@@ -179,25 +251,44 @@ module emp_wr_axi #(
     wire [ORDERQ_CNT_W-1:0] orderq_used;
     wire [CPLQ_CNT_W-1:0]   cplq_used;
 
-    // Issue, completion records first
+    // Issue, completion records first. Bag and row bursts take turns when
+    // both wait.
+    reg  rows_first;
+
     wire issue_room = (awq_used != AWQ_DEPTH[AWQ_CNT_W-1:0]) &&
                       (orderq_used != ORDERQ_DEPTH[ORDERQ_CNT_W-1:0]);
     wire take_cpl   = cpl_valid && issue_room &&
                       (cplq_used != CPLQ_DEPTH[CPLQ_CNT_W-1:0]) &&
                       !table_full[cpl_queue];
-    wire take_data  = !take_cpl && dataq_valid && issue_room &&
-                      !table_full[data_queue];
-    wire issue      = take_cpl || take_data;
+    wire data_ok    = dataq_valid && !table_full[data_queue];
+    wire row_ok     = rowq_valid && !table_full[urow_queue];
+    wire take_data  = !take_cpl && issue_room && data_ok && !(rows_first && row_ok);
+    wire take_row   = !take_cpl && issue_room && row_ok && !take_data;
+    wire issue      = take_cpl || take_data || take_row;
 
     assign cpl_ready   = take_cpl;
     assign dataq_ready = take_data;
+    assign rowq_ready  = take_row;
 
-    wire [QUEUE_W-1:0]     issue_queue = take_cpl ? cpl_queue : data_queue;
-    wire [JSEQ_W-1:0]      issue_seq   = take_cpl ? cpl_jslot[JSEQ_W-1:0] : data_jslot[JSEQ_W-1:0];
-    wire [LINE_ADDR_W-1:0] issue_line  = take_cpl ? cpl_addr[ADDR_W-1:LINE_OFS_W] : data_line;
-    wire [BURST_LEN_W-1:0] issue_len   = take_cpl ? {BURST_LEN_W{1'b0}} : data_len;
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            rows_first <= 1'b0;
+        end else if (take_data) begin
+            rows_first <= 1'b1;
+        end else if (take_row) begin
+            rows_first <= 1'b0;
+        end
+    end
+
+    wire [QUEUE_W-1:0]     issue_queue = take_cpl ? cpl_queue : take_row ? urow_queue : data_queue;
+    wire [JSEQ_W-1:0]      issue_seq   = take_cpl ? cpl_jslot[JSEQ_W-1:0] :
+                                         take_row ? urow_jslot[JSEQ_W-1:0] : data_jslot[JSEQ_W-1:0];
+    wire [LINE_ADDR_W-1:0] issue_line  = take_cpl ? cpl_addr[ADDR_W-1:LINE_OFS_W] :
+                                         take_row ? urow_line : data_line;
+    wire [ROW_LEN_W-1:0]   issue_len   = take_cpl ? {ROW_LEN_W{1'b0}} :
+                                         take_row ? urow_len : {{(ROW_LEN_W - BURST_LEN_W) {1'b0}}, data_len};
     wire [QADDR_W-1:0]     issue_qaddr = take_cpl ? cpl_addr[ADDR_W-1:OUT_ALIGN_W] :
-                                                    {data_line, {QUARTER_W{1'b0}}};
+                                         {issue_line, {QUARTER_W{1'b0}}};
 
     // AW queue
     wire               awq_valid;
@@ -226,8 +317,8 @@ module emp_wr_axi #(
     wire [AWQ_W-1:0] aw_payload = awq_valid ? awq_out : {AWQ_W{1'b0}};
 
     assign axi_awid    = {{(AXI_ID_W - QUEUE_W) {1'b0}}, aw_payload[AWQ_W-1-:QUEUE_W]};
-    assign axi_awaddr  = {aw_payload[BURST_LEN_W+:LINE_ADDR_W], {LINE_OFS_W{1'b0}}};
-    assign axi_awlen   = {{(AXI_LEN_W - BURST_LEN_W) {1'b0}}, aw_payload[BURST_LEN_W-1:0]};
+    assign axi_awaddr  = {aw_payload[ROW_LEN_W+:LINE_ADDR_W], {LINE_OFS_W{1'b0}}};
+    assign axi_awlen   = {{(AXI_LEN_W - ROW_LEN_W) {1'b0}}, aw_payload[ROW_LEN_W-1:0]};
     assign axi_awsize  = AXI_SIZE_64B;
     assign axi_awburst = AXI_BURST_INCR;
     assign axi_awlock  = 1'b0;
@@ -249,7 +340,7 @@ module emp_wr_axi #(
         .rst_n    (rst_n),
         .in_valid (issue),
         .in_ready (unused_orderq_in_ready),
-        .in_data  ({take_cpl, issue_len}),
+        .in_data  ({take_cpl, take_row, issue_len}),
         .out_valid(orderq_valid),
         .out_ready(orderq_ready),
         .out_data (orderq_out),
@@ -278,38 +369,49 @@ module emp_wr_axi #(
     );
 
     // W channel
-    reg  [BURST_LEN_W-1:0] wbeat_count;
+    reg  [ROW_LEN_W-1:0]   wbeat_count;
 
     wire                   order_cpl   = orderq_out[ORDERQ_W-1];
-    wire [BURST_LEN_W-1:0] order_len   = orderq_out[BURST_LEN_W-1:0];
+    wire                   order_row   = orderq_out[ORDERQ_W-2];
+    wire [ROW_LEN_W-1:0]   order_len   = orderq_out[ROW_LEN_W-1:0];
     wire [QUARTER_W-1:0]   cpl_quarter = cplq_out[CPLQ_W-1-:QUARTER_W];
     wire [QUARTERS-1:0]    w_quarters  = order_cpl ? ({{(QUARTERS - 1) {1'b0}}, 1'b1} << cpl_quarter) :
                                                      wbeat_mask;
+    wire [WORDS-1:0]       w_words;
 
-    assign axi_wvalid = orderq_valid && (order_cpl ? cplq_valid : wbeat_valid);
+    genvar strobe_word;
+    generate
+        for (strobe_word = 0; strobe_word < WORDS; strobe_word = strobe_word + 1) begin : g_word
+            assign w_words[strobe_word] = order_row ? rbeat_mask[strobe_word] :
+                                                      w_quarters[strobe_word/WORDS_PER_QUARTER];
+        end
+    endgenerate
+
+    assign axi_wvalid = orderq_valid && (order_cpl ? cplq_valid : order_row ? rbeat_valid : wbeat_valid);
     assign axi_wdata  = !axi_wvalid ? {(QUARTERS * QUARTER_BITS) {1'b0}} :
-                        order_cpl   ? {QUARTERS{cplq_out[QUARTER_BITS-1:0]}} : wbeat_data;
+                        order_cpl   ? {QUARTERS{cplq_out[QUARTER_BITS-1:0]}} :
+                        order_row   ? rbeat_data : wbeat_data;
     assign axi_wlast  = axi_wvalid && (order_cpl || (wbeat_count == order_len));
 
-    genvar strobe_quarter;
+    genvar strobe_byte;
     generate
-        for (strobe_quarter = 0; strobe_quarter < QUARTERS; strobe_quarter = strobe_quarter + 1) begin : g_strobe
-            assign axi_wstrb[strobe_quarter*OUT_ALIGN_BYTES+:OUT_ALIGN_BYTES] =
-                {OUT_ALIGN_BYTES{axi_wvalid && w_quarters[strobe_quarter]}};
+        for (strobe_byte = 0; strobe_byte < WORDS; strobe_byte = strobe_byte + 1) begin : g_strobe
+            assign axi_wstrb[strobe_byte*WORD_BYTES+:WORD_BYTES] = {WORD_BYTES{axi_wvalid && w_words[strobe_byte]}};
         end
     endgenerate
 
     wire w_fire = axi_wvalid && axi_wready;
 
-    assign wbeat_ready  = w_fire && !order_cpl;
+    assign wbeat_ready  = w_fire && !order_cpl && !order_row;
+    assign rbeat_ready  = w_fire && order_row;
     assign cplq_ready   = w_fire && order_cpl;
     assign orderq_ready = w_fire && axi_wlast;
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            wbeat_count <= {BURST_LEN_W{1'b0}};
+            wbeat_count <= {ROW_LEN_W{1'b0}};
         end else if (w_fire) begin
-            wbeat_count <= axi_wlast ? {BURST_LEN_W{1'b0}} : wbeat_count + 1'b1;
+            wbeat_count <= axi_wlast ? {ROW_LEN_W{1'b0}} : wbeat_count + 1'b1;
         end
     end
 
@@ -335,13 +437,16 @@ module emp_wr_axi #(
         .rdata(table_rdata),
         .we   (issue),
         .waddr(table_waddr),
-        .wdata({issue_seq, take_cpl, !take_cpl && data_bag, issue_qaddr})
+        .wdata({issue_seq, take_cpl, take_data && data_bag, take_row, take_row && urow_end, urow_ent, issue_qaddr})
     );
 
-    assign rsp_jslot = {rsp_queue, table_rdata[TABLE_W-1-:JSEQ_W]};
-    assign rsp_cpl   = table_rdata[QADDR_W+1];
-    assign rsp_bag   = table_rdata[QADDR_W];
-    assign rsp_addr  = {table_rdata[QADDR_W-1:0], {OUT_ALIGN_W{1'b0}}};
+    assign rsp_jslot   = {rsp_queue, table_rdata[TABLE_W-1-:JSEQ_W]};
+    assign rsp_cpl     = table_rdata[QADDR_W+ENT_W+3];
+    assign rsp_bag     = table_rdata[QADDR_W+ENT_W+2];
+    assign rsp_row     = rsp_valid && table_rdata[QADDR_W+ENT_W+1];
+    assign rsp_row_end = table_rdata[QADDR_W+ENT_W];
+    assign rsp_ent     = table_rdata[QADDR_W+:ENT_W];
+    assign rsp_addr    = {table_rdata[QADDR_W-1:0], {OUT_ALIGN_W{1'b0}}};
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin

@@ -1,8 +1,9 @@
 // Job slot table and completion records of the writer. Each slot counts its
-// closed data bursts that still wait for a response, and keeps its fault or
-// write error in a status RAM. A queue's oldest live job is written out once
-// its END has passed and its count is zero, one queue per cycle in round robin,
-// and the record's own B response raises wr_cpl_valid.
+// closed bag and row bursts that still wait for a response, and keeps its
+// fault or write error in a status RAM. A queue's oldest live job is written
+// out once its END has passed and its count is zero, one queue per cycle in
+// round robin, and the record's own B response raises wr_cpl_valid. An update
+// job's record carries its stop point and the WERR flag.
 module emp_wr_jobs (
     clk,
     rst_n,
@@ -12,6 +13,7 @@ module emp_wr_jobs (
     cap_cookie,
     cap_cpl_addr,
     cap_phase,
+    cap_update,
     burst_push,
     burst_jslot,
     end_push,
@@ -22,6 +24,17 @@ module emp_wr_jobs (
     fault_code,
     fault_detail,
     fault_bag,
+    row_push,
+    row_jslot,
+    row_end_push,
+    row_end_jslot,
+    row_end_entry,
+    row_fault_push,
+    row_fault_ready,
+    row_fault_jslot,
+    row_fault_code,
+    row_fault_detail,
+    row_fault_entry,
     rsp_valid,
     rsp_jslot,
     rsp_cpl,
@@ -59,6 +72,7 @@ module emp_wr_jobs (
     input wire [COOKIE_W-1:0] cap_cookie;
     input wire [ADDR_W-1:0] cap_cpl_addr;
     input wire cap_phase;
+    input wire cap_update;
 
     // Packer events
     input wire burst_push;
@@ -71,6 +85,19 @@ module emp_wr_jobs (
     input wire [CODE_W-1:0] fault_code;
     input wire [DETAIL_W-1:0] fault_detail;
     input wire [BAG_W-1:0] fault_bag;
+
+    // Row packer events. A FAULT's entry takes the place of its bag.
+    input wire row_push;
+    input wire [JSLOT_W-1:0] row_jslot;
+    input wire row_end_push;
+    input wire [JSLOT_W-1:0] row_end_jslot;
+    input wire [IDX_ENTRY_W-1:0] row_end_entry;
+    input wire row_fault_push;
+    output wire row_fault_ready;
+    input wire [JSLOT_W-1:0] row_fault_jslot;
+    input wire [CODE_W-1:0] row_fault_code;
+    input wire [DETAIL_W-1:0] row_fault_detail;
+    input wire [BAG_W-1:0] row_fault_entry;
 
     // Write responses
     input wire rsp_valid;
@@ -102,19 +129,23 @@ module emp_wr_jobs (
     reg  [NUM_JSLOTS-1:0]          job_ended;
     reg  [NUM_JSLOTS-1:0]          job_fault;
     reg  [NUM_JSLOTS-1:0]          job_werr;
+    reg  [NUM_JSLOTS-1:0]          job_update;
     reg  [JOB_CNT_W-1:0]           job_count [0:NUM_JSLOTS-1];
     reg  [JSEQ_W-1:0]              queue_head [0:NUM_QUEUES-1];
 
-    // Status writes, a write error response goes first and a FAULT waits
+    // Status writes, a write error response goes first and a FAULT waits. A
+    // row FAULT also waits for a bag FAULT in the same cycle.
     wire data_rsp   = rsp_valid && !rsp_cpl;
     wire werr_write = data_rsp && rsp_err && !job_fault[rsp_jslot] && !job_werr[rsp_jslot];
 
-    assign fault_ready = !rsp_valid;
+    assign fault_ready     = !rsp_valid;
+    assign row_fault_ready = !rsp_valid && !fault_push;
 
-    wire                 status_we    = werr_write || fault_push;
-    wire [JSLOT_W-1:0]   status_waddr = werr_write ? rsp_jslot : fault_jslot;
+    wire                 status_we    = werr_write || fault_push || row_fault_push;
+    wire [JSLOT_W-1:0]   status_waddr = werr_write ? rsp_jslot : fault_push ? fault_jslot : row_fault_jslot;
     wire [STATUS_W-1:0]  status_wdata = werr_write ? {{BAG_W{1'b0}}, {(DETAIL_W - ADDR_W) {1'b0}}, rsp_addr, CODE_WRITE_ERR} :
-                                                     {fault_bag, fault_detail, fault_code};
+                                        fault_push ? {fault_bag, fault_detail, fault_code} :
+                                                     {row_fault_entry, row_fault_detail, row_fault_code};
 
     // Pick a queue whose head job is done
     reg  [NUM_QUEUES-1:0]          queue_done;
@@ -143,6 +174,8 @@ module emp_wr_jobs (
     reg  [JSLOT_W-1:0]             jslot_c1;
     reg                            status_c1;
     reg                            fault_c1;
+    reg                            update_c1;
+    reg                            werr_c1;
 
     wire fire_c0 = queue_any && (!valid_c1 || cpl_ready);
     wire [JSLOT_W-1:0] jslot_c0 = {grant_queue, queue_head[grant_queue]};
@@ -190,6 +223,23 @@ module emp_wr_jobs (
         .wdata(status_wdata)
     );
 
+    // Stop point of an update job that ended without a fault
+    wire [IDX_ENTRY_W-1:0] end_entry_rdata;
+
+    emp_ram_1r1w #(
+        .WIDTH (IDX_ENTRY_W),
+        .DEPTH (NUM_JSLOTS),
+        .ADDR_W(JSLOT_W)
+    ) u_entry_ram (
+        .clk  (clk),
+        .re   (fire_c0),
+        .raddr(jslot_c0),
+        .rdata(end_entry_rdata),
+        .we   (row_end_push),
+        .waddr(row_end_jslot),
+        .wdata(row_end_entry)
+    );
+
     // Record contents
     wire [COOKIE_W-1:0] cookie_c1   = param_rdata[COOKIE_W-1:0];
     wire [ADDR_W-1:0]   cpl_addr_c1 = param_rdata[COOKIE_W+:ADDR_W];
@@ -197,13 +247,15 @@ module emp_wr_jobs (
     wire [COUNT_W-1:0]  num_bags_c1 = param_rdata[PARAM_W-1-:COUNT_W];
     wire [CODE_W-1:0]   code_c1     = status_c1 ? status_rdata[CODE_W-1:0] : CODE_OK;
     wire [DETAIL_W-1:0] detail_c1   = status_c1 ? status_rdata[CODE_W+:DETAIL_W] : {DETAIL_W{1'b0}};
-    wire [BAG_W-1:0]    bag_c1      = fault_c1 ? status_rdata[STATUS_W-1-:BAG_W] : num_bags_c1;
+    wire [BAG_W-1:0]    bag_c1      = fault_c1 ? status_rdata[STATUS_W-1-:BAG_W] :
+                                      update_c1 ? end_entry_rdata : num_bags_c1;
+    wire                werr_bit_c1 = update_c1 && werr_c1;
 
     assign cpl_valid = valid_c1;
     assign cpl_jslot = jslot_c1;
     assign cpl_addr  = cpl_addr_c1;
     assign cpl_data  = {{(CPL_BAG_W - BAG_W) {1'b0}}, bag_c1,
-                        phase_c1, {(CPL_STATUS_W - 1 - CODE_W) {1'b0}}, code_c1,
+                        phase_c1, {(CPL_STATUS_W - 2 - CODE_W) {1'b0}}, werr_bit_c1, code_c1,
                         cookie_c1};
 
     // What the record's response reports
@@ -244,9 +296,12 @@ module emp_wr_jobs (
             job_ended     <= {NUM_JSLOTS{1'b0}};
             job_fault     <= {NUM_JSLOTS{1'b0}};
             job_werr      <= {NUM_JSLOTS{1'b0}};
+            job_update    <= {NUM_JSLOTS{1'b0}};
             valid_c1      <= 1'b0;
             status_c1     <= 1'b0;
             fault_c1      <= 1'b0;
+            update_c1     <= 1'b0;
+            werr_c1       <= 1'b0;
             jslot_c1      <= {JSLOT_W{1'b0}};
             valid_r2      <= 1'b0;
             err_r2        <= 1'b0;
@@ -261,10 +316,17 @@ module emp_wr_jobs (
             if (end_push) begin
                 job_ended[end_jslot] <= 1'b1;
             end
+            if (row_end_push) begin
+                job_ended[row_end_jslot] <= 1'b1;
+            end
             if (fault_push) begin
                 job_fault[fault_jslot] <= 1'b1;
             end
-            if (werr_write) begin
+            if (row_fault_push) begin
+                job_fault[row_fault_jslot] <= 1'b1;
+            end
+            // Every error counts for WERR, also one after a fault
+            if (data_rsp && rsp_err) begin
                 job_werr[rsp_jslot] <= 1'b1;
             end
             job_live <= live_kept;
@@ -274,6 +336,8 @@ module emp_wr_jobs (
                 jslot_c1  <= jslot_c0;
                 status_c1 <= job_fault[jslot_c0] || job_werr[jslot_c0];
                 fault_c1  <= job_fault[jslot_c0];
+                update_c1 <= job_update[jslot_c0];
+                werr_c1   <= job_werr[jslot_c0];
             end
             if (fire_c0) begin
                 valid_c1 <= 1'b1;
@@ -287,6 +351,7 @@ module emp_wr_jobs (
                 job_ended[cap_jslot] <= 1'b0;
                 job_fault[cap_jslot] <= 1'b0;
                 job_werr[cap_jslot]  <= 1'b0;
+                job_update[cap_jslot] <= cap_update;
             end
 
             // Record responses
@@ -312,15 +377,15 @@ module emp_wr_jobs (
         for (s = 0; s < NUM_JSLOTS; s = s + 1) begin : g_slot
             wire [JSLOT_W-1:0] slot_id  = s;
             wire               closed   = burst_push && (burst_jslot == slot_id);
+            wire               row_closed = row_push && (row_jslot == slot_id);
             wire               answered = data_rsp && (rsp_jslot == slot_id);
 
             always @(posedge clk or negedge rst_n) begin
                 if (!rst_n) begin
                     job_count[s] <= {JOB_CNT_W{1'b0}};
-                end else if (closed && !answered) begin
-                    job_count[s] <= job_count[s] + 1'b1;
-                end else if (answered && !closed) begin
-                    job_count[s] <= job_count[s] - 1'b1;
+                end else if (closed || row_closed || answered) begin
+                    job_count[s] <= job_count[s] + {{(JOB_CNT_W - 1) {1'b0}}, closed} +
+                                    {{(JOB_CNT_W - 1) {1'b0}}, row_closed} - {{(JOB_CNT_W - 1) {1'b0}}, answered};
                 end
             end
         end
