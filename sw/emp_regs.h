@@ -41,12 +41,15 @@
 #define EMP_DREG_LINE_RSV(d)        (EMP_DOMAIN(d) + 0x0Cu)
 #define EMP_DREG_LINE_MAX(d)        (EMP_DOMAIN(d) + 0x10u)
 #define EMP_DREG_WAY_MASK(d)        (EMP_DOMAIN(d) + 0x14u)
+#define EMP_DREG_ENT_RSV(d)         (EMP_DOMAIN(d) + 0x18u)
+#define EMP_DREG_ENT_MAX(d)         (EMP_DOMAIN(d) + 0x1Cu)
 
 /* Domain registers that do not reset to zero */
 #define EMP_WEIGHT_RESET            1u
 #define EMP_TAG_MAX_RESET           256u
 #define EMP_LINE_MAX_RESET          512u
 #define EMP_WAY_MASK_RESET          0xFu
+#define EMP_ENT_MAX_RESET           128u
 
 /*
  * Quotas. Each maximum is 33 to the total, and the reservations of all
@@ -59,6 +62,15 @@
 #define EMP_QUOTA_MIN               33u
 #define EMP_TAG_RSV_SUM_MAX         (EMP_NUM_TAGS - EMP_QUOTA_MIN)
 #define EMP_LINE_RSV_SUM_MAX        (EMP_NUM_LINES - EMP_QUOTA_MIN)
+
+/*
+ * Update table entries follow the same rules with a largest request of one
+ * entry: ENT_MAX is 1 to 128 and the ENT_RSV of all domains sum to at most 127.
+ */
+#define EMP_NUM_ENTS                128u
+#define EMP_ENT_MAX_MIN             1u
+#define EMP_ENT_RSV_SUM_MAX         (EMP_NUM_ENTS - 1u)
+
 #define EMP_WREG_BASE_LO(d, w)      (EMP_DOMAIN(d) + 0x20u + (w) * 0x10u + 0x0u)
 #define EMP_WREG_BASE_HI(d, w)      (EMP_DOMAIN(d) + 0x20u + (w) * 0x10u + 0x4u)
 #define EMP_WREG_SIZE_LO(d, w)      (EMP_DOMAIN(d) + 0x20u + (w) * 0x10u + 0x8u)
@@ -72,8 +84,10 @@
 /*
  * A SLOT_CFG write with VALID set is refused unless DIM is a multiple of 8
  * from EMP_DIM_MIN to EMP_DIM_MAX, the slot's rows and stride are non-zero
- * and its extent, base + (rows - 1) * stride + row bytes, ends at or below
- * EMP_ADDR_TOP. Write base, rows and stride first.
+ * and its extent, base + (rows - 1) * stride + row bytes (plus the 4-byte
+ * state word with STATE), ends at or below EMP_ADDR_TOP. With UPDATE it is
+ * also refused for a CACHEABLE or INT8 slot, or a stride below the row bytes
+ * plus the state word. Write base, rows and stride first.
  */
 #define EMP_ADDR_TOP                (1ull << 48)
 #define EMP_DIM_MIN                 8u
@@ -81,6 +95,9 @@
 #define EMP_SLOT_CFG_DIM(n)         ((uint32_t)(n) & 0x3FFu)
 #define EMP_SLOT_CFG_FMT(f)         (((uint32_t)(f) & 0x3u) << 16)
 #define EMP_SLOT_CFG_CACHEABLE      (1u << 24)
+#define EMP_SLOT_CFG_UPDATE         (1u << 25)
+#define EMP_SLOT_CFG_STATE          (1u << 26)
+#define EMP_STATE_BYTES             4u
 #define EMP_SLOT_CFG_VALID          (1u << 31)
 
 /* Queue block */
@@ -138,24 +155,33 @@ enum emp_code {
 #define EMP_DESC_CTRL_IDX64         (1u << 8)
 #define EMP_DESC_CTRL_OFF64         (1u << 9)
 #define EMP_DESC_CTRL_OUT_BF16      (1u << 12)
+#define EMP_DESC_CTRL_UPDATE        (1u << 16)
+#define EMP_DESC_CTRL_ADAGRAD       (1u << 17)
 
+/*
+ * In an update job out_addr is GRAD_ADDR, and lr and eps are FP32 values.
+ * A gather leaves lr and eps zero.
+ */
 struct emp_desc {
     uint32_t ctrl;
     uint32_t num_bags;
     uint32_t num_indices;
-    uint32_t reserved0;
+    float lr;
     uint64_t index_addr;
     uint64_t offset_addr;
     uint64_t weight_addr;
     uint64_t out_addr;
     uint64_t cookie;
-    uint64_t reserved1;
+    float eps;
+    uint32_t reserved;
 };
 
 /* Completion record, 16 bytes, little-endian */
 #define EMP_CPL_STATUS_CODE(v)      ((v) & 0xFFu)
+#define EMP_CPL_STATUS_WERR         (1u << 8)
 #define EMP_CPL_STATUS_PHASE        (1u << 31)
 
+/* bag holds ENTRY in the completion of an update job */
 struct emp_cpl {
     uint64_t cookie;
     uint32_t status;

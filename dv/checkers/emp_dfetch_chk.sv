@@ -19,6 +19,12 @@ module emp_dfetch_chk (
     input logic [63:0]  dfetch_job_cookie,
     input logic [47:0]  dfetch_job_cpl_addr,
     input logic         dfetch_job_phase,
+    input logic [1:0]   dfetch_job_mode,
+    input logic         dfetch_job_out_bf16,
+    input logic         dfetch_job_update,
+    input logic         dfetch_job_adagrad,
+    input logic [31:0]  dfetch_job_lr,
+    input logic [31:0]  dfetch_job_eps,
     input logic         wr_cpl_valid,
     input logic [5:0]   wr_cpl_jslot,
     input logic [31:0]  ds_busy,
@@ -34,6 +40,7 @@ module emp_dfetch_chk (
   wire [59:0] rd_payload = {dfetch_rd_queue, dfetch_rd_domain, dfetch_rd_addr, dfetch_rd_dslot};
   wire [127:0] job_payload = {dfetch_job_jslot, dfetch_job_code, dfetch_job_cookie[63:0], dfetch_job_cpl_addr[47:0],
                               dfetch_job_phase, 1'b0};
+  wire [65:0] upd_payload = {dfetch_job_update, dfetch_job_adagrad, dfetch_job_lr, dfetch_job_eps};
 
   // Handshakes
   a_rd_hold: assert property (@(posedge clk) disable iff (!rst_n)
@@ -42,6 +49,22 @@ module emp_dfetch_chk (
   a_job_hold: assert property (@(posedge clk) disable iff (!rst_n)
       dfetch_job_valid && !idx_job_ready |=> dfetch_job_valid && $stable(job_payload))
     else $error("dfetch: job dropped or changed while waiting");
+  a_job_hold_update: assert property (@(posedge clk) disable iff (!rst_n)
+      dfetch_job_valid && !idx_job_ready |=> $stable(upd_payload))
+    else $error("dfetch: update fields changed while the job waits");
+
+  // Update jobs: ADAGRAD only with UPDATE, and a well-formed one has no max and no BF16 output
+  a_adagrad_update: assert property (@(posedge clk) disable iff (!rst_n)
+      dfetch_job_valid && dfetch_job_adagrad |-> dfetch_job_update)
+    else $error("dfetch: ADAGRAD on a gather");
+  a_update_fields: assert property (@(posedge clk) disable iff (!rst_n)
+      dfetch_job_valid && dfetch_job_update && dfetch_job_code == 8'h00 |->
+          dfetch_job_mode != 2'd3 && !dfetch_job_out_bf16)
+    else $error("dfetch: update job accepted with max pooling or BF16 output");
+  a_gather_fields: assert property (@(posedge clk) disable iff (!rst_n)
+      dfetch_job_valid && !dfetch_job_update && dfetch_job_code == 8'h00 |->
+          dfetch_job_lr == 32'd0 && dfetch_job_eps == 32'd0)
+    else $error("dfetch: gather accepted with a learning rate or epsilon");
   a_known: assert property (@(posedge clk) disable iff (!rst_n) !$isunknown({dfetch_rd_valid, dfetch_job_valid}))
     else $error("dfetch: unknown valid");
 
@@ -91,6 +114,12 @@ bind emp_dfetch emp_dfetch_chk u_dfetch_chk (
     .dfetch_job_cookie     (dfetch_job_cookie),
     .dfetch_job_cpl_addr   (dfetch_job_cpl_addr),
     .dfetch_job_phase      (dfetch_job_phase),
+    .dfetch_job_mode       (dfetch_job_mode),
+    .dfetch_job_out_bf16   (dfetch_job_out_bf16),
+    .dfetch_job_update     (dfetch_job_update),
+    .dfetch_job_adagrad    (dfetch_job_adagrad),
+    .dfetch_job_lr         (dfetch_job_lr),
+    .dfetch_job_eps        (dfetch_job_eps),
     .wr_cpl_valid          (wr_cpl_valid),
     .wr_cpl_jslot          (wr_cpl_jslot),
     .ds_busy               (ds_busy),

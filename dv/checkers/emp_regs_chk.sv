@@ -21,6 +21,8 @@ module emp_regs_chk (
     input logic [79:0]  regs_d_line_rsv,
     input logic [79:0]  regs_d_line_max,
     input logic [31:0]  regs_d_way_mask,
+    input logic [63:0]  regs_d_ent_rsv,
+    input logic [63:0]  regs_d_ent_max,
     input logic [767:0] regs_w_base,
     input logic [767:0] regs_w_size,
     input logic [1535:0] regs_s_base,
@@ -30,6 +32,8 @@ module emp_regs_chk (
     input logic [63:0]  regs_s_fmt,
     input logic [31:0]  regs_s_cacheable,
     input logic [31:0]  regs_s_valid,
+    input logic [31:0]  regs_s_update,
+    input logic [31:0]  regs_s_state,
     input logic [15:0]  queue_active,
     input logic [7:0]   domain_active,
     input logic [47:0]  irq_status,
@@ -40,7 +44,8 @@ module emp_regs_chk (
     input logic [783:0] cpl_end,
     input logic [783:0] win_end,
     input logic [11:0]  tag_rsv_total,
-    input logic [12:0]  line_rsv_total
+    input logic [12:0]  line_rsv_total,
+    input logic [10:0]  ent_rsv_total
 );
 
   localparam int NQ = 16;
@@ -73,12 +78,15 @@ module emp_regs_chk (
   // Quotas stay within the rules
   logic [11:0] tag_sum;
   logic [12:0] line_sum;
+  logic [10:0] ent_sum;
   always_comb begin
     tag_sum = '0;
     line_sum = '0;
+    ent_sum = '0;
     for (int d = 0; d < ND; d++) begin
       tag_sum += regs_d_tag_rsv[9*d +: 9];
       line_sum += regs_d_line_rsv[10*d +: 10];
+      ent_sum += regs_d_ent_rsv[8*d +: 8];
     end
   end
   // One largest request stays outside the reservations
@@ -86,12 +94,16 @@ module emp_regs_chk (
     else $error("regs: tag reservations leave no room for a largest request");
   a_line_sum: assert property (@(posedge clk) disable iff (!rst_n) line_sum <= 512 - 33)
     else $error("regs: line reservations leave no room for a largest request");
+  a_ent_sum: assert property (@(posedge clk) disable iff (!rst_n) ent_sum <= 128 - 1)
+    else $error("regs: entry reservations leave no entry in the pool");
 
   // Derived totals and ends match the registers they come from
   a_tag_total: assert property (@(posedge clk) disable iff (!rst_n) tag_rsv_total == tag_sum)
     else $error("regs: tag reservation total %0d, sum %0d", tag_rsv_total, tag_sum);
   a_line_total: assert property (@(posedge clk) disable iff (!rst_n) line_rsv_total == line_sum)
     else $error("regs: line reservation total %0d, sum %0d", line_rsv_total, line_sum);
+  a_ent_total: assert property (@(posedge clk) disable iff (!rst_n) ent_rsv_total == ent_sum)
+    else $error("regs: entry reservation total %0d, sum %0d", ent_rsv_total, ent_sum);
 
   for (genvar d = 0; d < ND; d++) begin : g_domain
     a_weight: assert property (@(posedge clk) disable iff (!rst_n) regs_d_weight[8*d +: 8] != 0)
@@ -104,6 +116,10 @@ module emp_regs_chk (
         regs_d_line_max[10*d +: 10] >= 33 && regs_d_line_max[10*d +: 10] <= 512 &&
         regs_d_line_rsv[10*d +: 10] <= regs_d_line_max[10*d +: 10])
       else $error("regs: domain %0d line quota out of range", d);
+    a_ent_max: assert property (@(posedge clk) disable iff (!rst_n)
+        regs_d_ent_max[8*d +: 8] >= 1 && regs_d_ent_max[8*d +: 8] <= 128 &&
+        regs_d_ent_rsv[8*d +: 8] <= regs_d_ent_max[8*d +: 8])
+      else $error("regs: domain %0d entry quota out of range", d);
 
     // Frozen while active
     a_domain_frozen: assert property (@(posedge clk) disable iff (!rst_n)
@@ -112,7 +128,9 @@ module emp_regs_chk (
                                       regs_d_way_mask[4*d +: 4], regs_w_base[96*d +: 96], regs_w_size[96*d +: 96],
                                       regs_s_base[192*d +: 192], regs_s_rows[128*d +: 128],
                                       regs_s_stride[80*d +: 80], regs_s_dim[40*d +: 40], regs_s_fmt[8*d +: 8],
-                                      regs_s_cacheable[4*d +: 4], regs_s_valid[4*d +: 4]}))
+                                      regs_s_cacheable[4*d +: 4], regs_s_valid[4*d +: 4],
+                                      regs_d_ent_rsv[8*d +: 8], regs_d_ent_max[8*d +: 8],
+                                      regs_s_update[4*d +: 4], regs_s_state[4*d +: 4]}))
       else $error("regs: domain %0d changed while active", d);
   end
 
@@ -133,6 +151,11 @@ module emp_regs_chk (
     a_slot_align: assert property (@(posedge clk) disable iff (!rst_n)
         regs_s_base[48*s +: 6] == 0 && regs_s_stride[20*s +: 2] == 0)
       else $error("regs: slot %0d misaligned", s);
+    // The stride is checked only on the SLOT_CFG write, so only the fields
+    // of that write are an invariant
+    a_slot_update: assert property (@(posedge clk) disable iff (!rst_n)
+        regs_s_valid[s] && regs_s_update[s] |-> !regs_s_cacheable[s] && regs_s_fmt[2*s +: 2] != 2'd3)
+      else $error("regs: update slot %0d cacheable or INT8", s);
   end
 
   for (genvar q = 0; q < NQ; q++) begin : g_queue
@@ -184,6 +207,8 @@ bind emp_regs emp_regs_chk u_regs_chk (
     .regs_d_line_rsv  (regs_d_line_rsv),
     .regs_d_line_max  (regs_d_line_max),
     .regs_d_way_mask  (regs_d_way_mask),
+    .regs_d_ent_rsv   (regs_d_ent_rsv),
+    .regs_d_ent_max   (regs_d_ent_max),
     .regs_w_base      (regs_w_base),
     .regs_w_size      (regs_w_size),
     .regs_s_base      (regs_s_base),
@@ -193,6 +218,8 @@ bind emp_regs emp_regs_chk u_regs_chk (
     .regs_s_fmt       (regs_s_fmt),
     .regs_s_cacheable (regs_s_cacheable),
     .regs_s_valid     (regs_s_valid),
+    .regs_s_update    (regs_s_update),
+    .regs_s_state     (regs_s_state),
     .queue_active     (queue_active),
     .domain_active    (domain_active),
     .irq_status       (irq_status),
@@ -203,5 +230,6 @@ bind emp_regs emp_regs_chk u_regs_chk (
     .cpl_end          (cpl_end),
     .win_end          (win_end),
     .tag_rsv_total    (tag_rsv_total),
-    .line_rsv_total   (line_rsv_total)
+    .line_rsv_total   (line_rsv_total),
+    .ent_rsv_total    (ent_rsv_total)
 );

@@ -40,3 +40,5 @@ localparam [SEL_W-1:0] SEL_CPL_COUNT = 6'd34;
 localparam [SEL_W-1:0] SEL_IRQ_STATUS = 6'd35;
 localparam [SEL_W-1:0] SEL_IRQ_ENABLE = 6'd36;
 localparam [SEL_W-1:0] SEL_CACHE_INVAL = 6'd37;
+localparam [SEL_W-1:0] SEL_ENT_RSV = 6'd38;
+localparam [SEL_W-1:0] SEL_ENT_MAX = 6'd39;

@@ -517,6 +517,8 @@ module emp_dfetch (
         .regs_s_fmt            (regs_s_fmt),
         .regs_s_cacheable      (regs_s_cacheable),
         .regs_s_valid          (regs_s_valid),
+        .regs_s_update         (regs_s_update),
+        .regs_s_state          (regs_s_state),
         .dfetch_job_valid      (dfetch_job_valid),
         .dfetch_job_jslot      (dfetch_job_jslot),
         .dfetch_job_domain     (dfetch_job_domain),
@@ -542,13 +544,11 @@ module emp_dfetch (
         .dfetch_job_out_bf16   (dfetch_job_out_bf16),
         .dfetch_job_cookie     (dfetch_job_cookie),
         .dfetch_job_cpl_addr   (dfetch_job_cpl_addr),
-        .dfetch_job_phase      (dfetch_job_phase)
+        .dfetch_job_phase      (dfetch_job_phase),
+        .dfetch_job_update     (dfetch_job_update),
+        .dfetch_job_adagrad    (dfetch_job_adagrad),
+        .dfetch_job_lr         (dfetch_job_lr),
+        .dfetch_job_eps        (dfetch_job_eps)
     );
-
-    // Update jobs are not built yet
-    assign dfetch_job_update = 1'b0;
-    assign dfetch_job_adagrad = 1'b0;
-    assign dfetch_job_lr = {FP_W{1'b0}};
-    assign dfetch_job_eps = {FP_W{1'b0}};
 
 endmodule

@@ -26,6 +26,8 @@ module emp_dfetch_check (
     regs_s_fmt,
     regs_s_cacheable,
     regs_s_valid,
+    regs_s_update,
+    regs_s_state,
     dfetch_job_valid,
     dfetch_job_jslot,
     dfetch_job_domain,
@@ -51,7 +53,11 @@ module emp_dfetch_check (
     dfetch_job_out_bf16,
     dfetch_job_cookie,
     dfetch_job_cpl_addr,
-    dfetch_job_phase
+    dfetch_job_phase,
+    dfetch_job_update,
+    dfetch_job_adagrad,
+    dfetch_job_lr,
+    dfetch_job_eps
 );
 
     `include "emp_defs.vh"
@@ -92,6 +98,8 @@ module emp_dfetch_check (
     input wire [NUM_SLOTS*FMT_W-1:0] regs_s_fmt;
     input wire [NUM_SLOTS-1:0] regs_s_cacheable;
     input wire [NUM_SLOTS-1:0] regs_s_valid;
+    input wire [NUM_SLOTS-1:0] regs_s_update;
+    input wire [NUM_SLOTS-1:0] regs_s_state;
     output reg dfetch_job_valid;
     output reg [JSLOT_W-1:0] dfetch_job_jslot;
     output reg [DOMAIN_W-1:0] dfetch_job_domain;
@@ -118,6 +126,10 @@ module emp_dfetch_check (
     output reg [COOKIE_W-1:0] dfetch_job_cookie;
     output reg [ADDR_W-1:0] dfetch_job_cpl_addr;
     output reg dfetch_job_phase;
+    output reg dfetch_job_update;
+    output reg dfetch_job_adagrad;
+    output reg [FP_W-1:0] dfetch_job_lr;
+    output reg [FP_W-1:0] dfetch_job_eps;
 
     // ------------------------------------------------------------------
     // Stage 1: parse and simple checks
@@ -128,18 +140,21 @@ module emp_dfetch_check (
     wire [WORD_W-1:0]  ctrl        = desc[DESC_CTRL_OFS*8 +: WORD_W];
     wire [WORD_W-1:0]  num_bags    = desc[DESC_NUM_BAGS_OFS*8 +: WORD_W];
     wire [WORD_W-1:0]  num_indices = desc[DESC_NUM_IDX_OFS*8 +: WORD_W];
-    wire [WORD_W-1:0]  reserved0   = desc[DESC_RSVD0_OFS*8 +: WORD_W];
+    wire [WORD_W-1:0]  lr          = desc[DESC_LR_OFS*8 +: WORD_W];
     wire [DWORD_W-1:0] index_addr  = desc[DESC_INDEX_OFS*8 +: DWORD_W];
     wire [DWORD_W-1:0] offset_addr = desc[DESC_OFFSET_OFS*8 +: DWORD_W];
     wire [DWORD_W-1:0] weight_addr = desc[DESC_WEIGHT_OFS*8 +: DWORD_W];
     wire [DWORD_W-1:0] out_addr    = desc[DESC_OUT_OFS*8 +: DWORD_W];
     wire [DWORD_W-1:0] cookie      = desc[DESC_COOKIE_OFS*8 +: DWORD_W];
-    wire [DWORD_W-1:0] reserved1   = desc[DESC_RSVD1_OFS*8 +: DWORD_W];
+    wire [WORD_W-1:0]  eps         = desc[DESC_EPS_OFS*8 +: WORD_W];
+    wire [WORD_W-1:0]  reserved2   = desc[DESC_RSVD2_OFS*8 +: WORD_W];
 
     wire [MODE_W-1:0]    mode     = ctrl[DESC_CTRL_MODE_LSB +: MODE_W];
     wire                 idx64    = ctrl[DESC_CTRL_IDX64_BIT];
     wire                 off64    = ctrl[DESC_CTRL_OFF64_BIT];
     wire                 out_bf16 = ctrl[DESC_CTRL_OUTBF_BIT];
+    wire                 update   = ctrl[DESC_CTRL_UPDATE_BIT];
+    wire                 adagrad  = ctrl[DESC_CTRL_ADAGRAD_BIT];
     wire                 weighted = mode == MODE_WSUM;
     wire [SLOT_W-1:0]    slot_field = ctrl[DESC_CTRL_SLOT_LSB +: SLOT_W];
     // Table slot fields. The domain's four slots are selected from flops
@@ -151,6 +166,8 @@ module emp_dfetch_check (
     reg  [SLOTS_PER_DOMAIN*FMT_W-1:0]    domain_fmt;
     reg  [SLOTS_PER_DOMAIN-1:0]          domain_cacheable;
     reg  [SLOTS_PER_DOMAIN-1:0]          domain_valid;
+    reg  [SLOTS_PER_DOMAIN-1:0]          domain_update;
+    reg  [SLOTS_PER_DOMAIN-1:0]          domain_state;
     reg  [ADDR_W-1:0]                    slot_base;
     reg  [ROWS_W-1:0]                    slot_rows;
     reg  [STRIDE_W-1:0]                  slot_stride;
@@ -158,6 +175,8 @@ module emp_dfetch_check (
     reg  [FMT_W-1:0]                     slot_fmt;
     reg                                  slot_cacheable;
     reg                                  slot_valid;
+    reg                                  slot_update;
+    reg                                  slot_state;
     integer d;
     integer k;
 
@@ -169,6 +188,8 @@ module emp_dfetch_check (
         domain_fmt       = {(SLOTS_PER_DOMAIN*FMT_W){1'b0}};
         domain_cacheable = {SLOTS_PER_DOMAIN{1'b0}};
         domain_valid     = {SLOTS_PER_DOMAIN{1'b0}};
+        domain_update    = {SLOTS_PER_DOMAIN{1'b0}};
+        domain_state     = {SLOTS_PER_DOMAIN{1'b0}};
         for (d = 0; d < NUM_DOMAINS; d = d + 1) begin
             domain_base      = domain_base | ({(SLOTS_PER_DOMAIN*ADDR_W){domain_s1 == d[DOMAIN_W-1:0]}} &
                                regs_s_base[d*SLOTS_PER_DOMAIN*ADDR_W +: SLOTS_PER_DOMAIN*ADDR_W]);
@@ -184,6 +205,10 @@ module emp_dfetch_check (
                                regs_s_cacheable[d*SLOTS_PER_DOMAIN +: SLOTS_PER_DOMAIN]);
             domain_valid     = domain_valid | ({SLOTS_PER_DOMAIN{domain_s1 == d[DOMAIN_W-1:0]}} &
                                regs_s_valid[d*SLOTS_PER_DOMAIN +: SLOTS_PER_DOMAIN]);
+            domain_update    = domain_update | ({SLOTS_PER_DOMAIN{domain_s1 == d[DOMAIN_W-1:0]}} &
+                               regs_s_update[d*SLOTS_PER_DOMAIN +: SLOTS_PER_DOMAIN]);
+            domain_state     = domain_state | ({SLOTS_PER_DOMAIN{domain_s1 == d[DOMAIN_W-1:0]}} &
+                               regs_s_state[d*SLOTS_PER_DOMAIN +: SLOTS_PER_DOMAIN]);
         end
     end
 
@@ -195,6 +220,8 @@ module emp_dfetch_check (
         slot_fmt       = {FMT_W{1'b0}};
         slot_cacheable = 1'b0;
         slot_valid     = 1'b0;
+        slot_update    = 1'b0;
+        slot_state     = 1'b0;
         for (k = 0; k < SLOTS_PER_DOMAIN; k = k + 1) begin
             slot_base      = slot_base | ({ADDR_W{slot_field == k[SLOT_W-1:0]}} & domain_base[k*ADDR_W +: ADDR_W]);
             slot_rows      = slot_rows | ({ROWS_W{slot_field == k[SLOT_W-1:0]}} & domain_rows[k*ROWS_W +: ROWS_W]);
@@ -204,12 +231,17 @@ module emp_dfetch_check (
             slot_fmt       = slot_fmt | ({FMT_W{slot_field == k[SLOT_W-1:0]}} & domain_fmt[k*FMT_W +: FMT_W]);
             slot_cacheable = slot_cacheable | ((slot_field == k[SLOT_W-1:0]) & domain_cacheable[k]);
             slot_valid     = slot_valid | ((slot_field == k[SLOT_W-1:0]) & domain_valid[k]);
+            slot_update    = slot_update | ((slot_field == k[SLOT_W-1:0]) & domain_update[k]);
+            slot_state     = slot_state | ((slot_field == k[SLOT_W-1:0]) & domain_state[k]);
         end
     end
 
-    wire bad_slot  = !slot_valid;
-    wire bad_field = ((ctrl & RSVD_CTRL[WORD_W-1:0]) != {WORD_W{1'b0}}) ||
-                     (reserved0 != {WORD_W{1'b0}}) || (reserved1 != {DWORD_W{1'b0}}) ||
+    // ADAGRAD, LR and EPS are reserved in a gather
+    wire bad_slot  = !slot_valid || (update && (!slot_update || (adagrad && !slot_state)));
+    wire upd_bad   = update ? ((mode == MODE_MAX) || out_bf16)
+                            : (adagrad || (lr != {WORD_W{1'b0}}) || (eps != {WORD_W{1'b0}}));
+    wire bad_field = ((ctrl & RSVD_CTRL[WORD_W-1:0]) != {WORD_W{1'b0}}) || upd_bad ||
+                     (reserved2 != {WORD_W{1'b0}}) ||
                      (index_addr[DWORD_W-1:ADDR_W] != {HIGH_W{1'b0}}) ||
                      (offset_addr[DWORD_W-1:ADDR_W] != {HIGH_W{1'b0}}) ||
                      (out_addr[DWORD_W-1:ADDR_W] != {HIGH_W{1'b0}}) ||
@@ -257,6 +289,10 @@ module emp_dfetch_check (
     reg                  idx64_s2;
     reg                  off64_s2;
     reg                  out_bf16_s2;
+    reg                  update_s2;
+    reg                  adagrad_s2;
+    reg  [FP_W-1:0]      lr_s2;
+    reg  [FP_W-1:0]      eps_s2;
     reg  [COUNT_W-1:0]   bags_s2;
     reg  [COUNT_W-1:0]   indices_s2;
     reg  [ADDR_W-1:0]    index_addr_s2;
@@ -301,6 +337,10 @@ module emp_dfetch_check (
             idx64_s2       <= idx64;
             off64_s2       <= off64;
             out_bf16_s2    <= out_bf16;
+            update_s2      <= update;
+            adagrad_s2     <= update && adagrad;
+            lr_s2          <= lr;
+            eps_s2         <= eps;
             bags_s2        <= bags;
             indices_s2     <= indices;
             index_addr_s2  <= index_addr[ADDR_W-1:0];
@@ -318,6 +358,7 @@ module emp_dfetch_check (
     // ------------------------------------------------------------------
     // Stage 2: range and window ends
 
+    // OUT_BF16 is refused in an update job, so its gradient range is FP32 here
     wire [OUT_LEN_W-1:0] out_len = out_bf16_s2 ? {1'b0, out_prod_s2, 1'b0} : {out_prod_s2, 2'b00};
     wire [ADDR_W-1:0]    win0_base = regs_w_base[{domain_s2, 1'b0}*ADDR_W +: ADDR_W];
     wire [ADDR_W-1:0]    win1_base = regs_w_base[{domain_s2, 1'b1}*ADDR_W +: ADDR_W];
@@ -347,6 +388,10 @@ module emp_dfetch_check (
     reg                  idx64_s3;
     reg                  off64_s3;
     reg                  out_bf16_s3;
+    reg                  update_s3;
+    reg                  adagrad_s3;
+    reg  [FP_W-1:0]      lr_s3;
+    reg  [FP_W-1:0]      eps_s3;
     reg  [COUNT_W-1:0]   bags_s3;
     reg  [COUNT_W-1:0]   indices_s3;
     reg  [ADDR_W-1:0]    index_addr_s3;
@@ -395,6 +440,10 @@ module emp_dfetch_check (
             idx64_s3       <= idx64_s2;
             off64_s3       <= off64_s2;
             out_bf16_s3    <= out_bf16_s2;
+            update_s3      <= update_s2;
+            adagrad_s3     <= adagrad_s2;
+            lr_s3          <= lr_s2;
+            eps_s3         <= eps_s2;
             bags_s3        <= bags_s2;
             indices_s3     <= indices_s2;
             index_addr_s3  <= index_addr_s2;
@@ -490,6 +539,10 @@ module emp_dfetch_check (
             dfetch_job_cookie      <= cookie_s3;
             dfetch_job_cpl_addr    <= cpl_addr_s3;
             dfetch_job_phase       <= phase_s3;
+            dfetch_job_update      <= update_s3;
+            dfetch_job_adagrad     <= adagrad_s3;
+            dfetch_job_lr          <= lr_s3;
+            dfetch_job_eps         <= eps_s3;
         end
     end
 

@@ -63,10 +63,10 @@ module emp_regs (
     `include "emp_regmap.vh"
 
     // Update jobs
-    output wire [NUM_SLOTS-1:0] regs_s_update;
-    output wire [NUM_SLOTS-1:0] regs_s_state;
-    output wire [NUM_DOMAINS*ENT_CNT_W-1:0] regs_d_ent_rsv;
-    output wire [NUM_DOMAINS*ENT_CNT_W-1:0] regs_d_ent_max;
+    output reg [NUM_SLOTS-1:0] regs_s_update;
+    output reg [NUM_SLOTS-1:0] regs_s_state;
+    output reg [NUM_DOMAINS*ENT_CNT_W-1:0] regs_d_ent_rsv;
+    output reg [NUM_DOMAINS*ENT_CNT_W-1:0] regs_d_ent_max;
     `include "emp_regs_sel.vh"
 
     localparam STRB_W = APB_DATA_W / 8;
@@ -79,6 +79,7 @@ module emp_regs (
     localparam LOG_ENTRY_W = CODE_W + QUEUE_W + COOKIE_W + DETAIL_W;
     localparam TAG_SUM_W = TAG_CNT_W + DOMAIN_W;
     localparam LINE_SUM_W = LINE_CNT_W + DOMAIN_W;
+    localparam ENT_SUM_W = ENT_CNT_W + DOMAIN_W;
     localparam END_W = ADDR_W + 1;
 
     // Rule operands
@@ -100,6 +101,11 @@ module emp_regs (
     localparam [LINE_SUM_W-1:0] LINE_RSV_TOP = ROB_LINES - MAX_ROW_LINES;
     localparam [TAG_CNT_W-1:0] TAG_TOP = NUM_TAGS;
     localparam [LINE_CNT_W-1:0] LINE_TOP = ROB_LINES;
+
+    // Update table entries: a largest request of one entry
+    localparam [ENT_CNT_W-1:0] ENT_MAX_LOW = 1;
+    localparam [ENT_SUM_W-1:0] ENT_RSV_TOP = NUM_ENTS - 1;
+    localparam [ENT_CNT_W-1:0] ENT_TOP = NUM_ENTS;
     localparam [DIM_W-1:0] DIM_LOW = MIN_DIM;
     localparam [DIM_W-1:0] DIM_TOP = MAX_DIM;
 
@@ -109,6 +115,7 @@ module emp_regs (
     localparam EXTENT_W = ROWS_W + STRIDE_W + 2;
     localparam ROW_BYTES_W = DIM_W + 2;
     localparam [ROW_BYTES_W-1:0] INT8_TAIL_BYTES = 8;
+    localparam [ROW_BYTES_W-1:0] STATE_WORD_BYTES = STATE_BYTES;
     localparam [EXTENT_W-1:0] EXTENT_TOP = {{(EXTENT_W - ADDR_W - 1) {1'b0}}, 1'b1, {ADDR_W{1'b0}}};
 
     input wire clk;
@@ -199,6 +206,7 @@ module emp_regs (
     reg  [NUM_WINDOWS*END_W-1:0] win_end;
     reg  [TAG_SUM_W-1:0]         tag_rsv_total;
     reg  [LINE_SUM_W-1:0]        line_rsv_total;
+    reg  [ENT_SUM_W-1:0]         ent_rsv_total;
 
     // ------------------------------------------------------------------
     // Setup phase
@@ -229,6 +237,7 @@ module emp_regs (
     wire [2*END_W-1:0]     qwin_end_s1;
     wire [TAG_SUM_W-1:0]   tag_others_s1;
     wire [LINE_SUM_W-1:0]  line_others_s1;
+    wire [ENT_SUM_W-1:0]   ent_others_s1;
 
     emp_regs_apb u_apb (
         .clk                  (clk),
@@ -252,6 +261,8 @@ module emp_regs (
         .regs_d_line_rsv      (regs_d_line_rsv),
         .regs_d_line_max      (regs_d_line_max),
         .regs_d_way_mask      (regs_d_way_mask),
+        .regs_d_ent_rsv       (regs_d_ent_rsv),
+        .regs_d_ent_max       (regs_d_ent_max),
         .regs_w_base          (regs_w_base),
         .regs_w_size          (regs_w_size),
         .regs_s_base          (regs_s_base),
@@ -261,6 +272,8 @@ module emp_regs (
         .regs_s_fmt           (regs_s_fmt),
         .regs_s_cacheable     (regs_s_cacheable),
         .regs_s_valid         (regs_s_valid),
+        .regs_s_update        (regs_s_update),
+        .regs_s_state         (regs_s_state),
         .dfetch_q_head        (dfetch_q_head),
         .dfetch_q_busy        (dfetch_q_busy),
         .queue_aborting       (queue_aborting),
@@ -279,6 +292,7 @@ module emp_regs (
         .win_end              (win_end),
         .tag_rsv_total        (tag_rsv_total),
         .line_rsv_total       (line_rsv_total),
+        .ent_rsv_total        (ent_rsv_total),
         .access_s1            (access_s1),
         .sel_s1               (sel_s1),
         .dom_hot_s1           (dom_hot_s1),
@@ -304,7 +318,8 @@ module emp_regs (
         .cpl_end_s1           (cpl_end_s1),
         .qwin_end_s1          (qwin_end_s1),
         .tag_others_s1        (tag_others_s1),
-        .line_others_s1       (line_others_s1)
+        .line_others_s1       (line_others_s1),
+        .ent_others_s1        (ent_others_s1)
     );
 
     // ------------------------------------------------------------------
@@ -331,7 +346,7 @@ module emp_regs (
         cls_unpriv        = 1'b0;
         cls_read_only     = 1'b0;
         case (sel_s1)
-            SEL_TAG_RSV, SEL_TAG_MAX, SEL_LINE_RSV, SEL_LINE_MAX, SEL_WAY_MASK,
+            SEL_TAG_RSV, SEL_TAG_MAX, SEL_LINE_RSV, SEL_LINE_MAX, SEL_WAY_MASK, SEL_ENT_RSV, SEL_ENT_MAX,
             SEL_WIN_BASE_LO, SEL_WIN_BASE_HI, SEL_WIN_SIZE_LO, SEL_WIN_SIZE_HI,
             SEL_SLOT_BASE_LO, SEL_SLOT_BASE_HI, SEL_SLOT_ROWS, SEL_SLOT_STRIDE, SEL_SLOT_CFG:
                 cls_domain_frozen = 1'b1;
@@ -350,27 +365,35 @@ module emp_regs (
     // Quotas
     wire [TAG_CNT_W-1:0]  new_tag   = merged_s1[TAG_CNT_W-1:0];
     wire [LINE_CNT_W-1:0] new_line  = merged_s1[LINE_CNT_W-1:0];
+    wire [ENT_CNT_W-1:0]  new_ent   = merged_s1[ENT_CNT_W-1:0];
     reg  [TAG_CNT_W-1:0]  cur_tag_rsv;
     reg  [TAG_CNT_W-1:0]  cur_tag_max;
     reg  [LINE_CNT_W-1:0] cur_line_rsv;
     reg  [LINE_CNT_W-1:0] cur_line_max;
+    reg  [ENT_CNT_W-1:0]  cur_ent_rsv;
+    reg  [ENT_CNT_W-1:0]  cur_ent_max;
 
     always @* begin
         cur_tag_rsv  = {TAG_CNT_W{1'b0}};
         cur_tag_max  = {TAG_CNT_W{1'b0}};
         cur_line_rsv = {LINE_CNT_W{1'b0}};
         cur_line_max = {LINE_CNT_W{1'b0}};
+        cur_ent_rsv  = {ENT_CNT_W{1'b0}};
+        cur_ent_max  = {ENT_CNT_W{1'b0}};
         for (i = 0; i < NUM_DOMAINS; i = i + 1) begin
             cur_tag_rsv  = cur_tag_rsv | ({TAG_CNT_W{dom_hot_s1[i]}} & regs_d_tag_rsv[i*TAG_CNT_W+:TAG_CNT_W]);
             cur_tag_max  = cur_tag_max | ({TAG_CNT_W{dom_hot_s1[i]}} & regs_d_tag_max[i*TAG_CNT_W+:TAG_CNT_W]);
             cur_line_rsv = cur_line_rsv | ({LINE_CNT_W{dom_hot_s1[i]}} & regs_d_line_rsv[i*LINE_CNT_W+:LINE_CNT_W]);
             cur_line_max = cur_line_max | ({LINE_CNT_W{dom_hot_s1[i]}} & regs_d_line_max[i*LINE_CNT_W+:LINE_CNT_W]);
+            cur_ent_rsv  = cur_ent_rsv | ({ENT_CNT_W{dom_hot_s1[i]}} & regs_d_ent_rsv[i*ENT_CNT_W+:ENT_CNT_W]);
+            cur_ent_max  = cur_ent_max | ({ENT_CNT_W{dom_hot_s1[i]}} & regs_d_ent_max[i*ENT_CNT_W+:ENT_CNT_W]);
         end
     end
 
     // Reservation sums with the new value in place of the old
     wire [TAG_SUM_W-1:0]  tag_rsv_sum  = tag_others_s1 + {{DOMAIN_W{1'b0}}, new_tag};
     wire [LINE_SUM_W-1:0] line_rsv_sum = line_others_s1 + {{DOMAIN_W{1'b0}}, new_line};
+    wire [ENT_SUM_W-1:0]  ent_rsv_sum  = ent_others_s1 + {{DOMAIN_W{1'b0}}, new_ent};
 
     // Window end at most 2**48
     wire [ADDR_W:0] win_end_new  = {1'b0, win_base_new_s1} + {1'b0, win_size_new_s1};
@@ -383,20 +406,25 @@ module emp_regs (
     wire             slot_empty = (slot_rows_s1 == {ROWS_W{1'b0}}) || (slot_stride_s1 == {STRIDE_W{1'b0}});
 
     // Slot extent end, base + (rows - 1) * stride + row_bytes, at most 2^48.
+    // Row bytes here include the state word of a STATE slot.
     // Every cycle registers the two half products of rows * stride from the
     // captured operands, the low one with base + row_bytes - stride folded
     // into its adder tree, and the second access cycle adds the two. A row
     // count of zero is refused on its own, so the sum never wraps.
-    wire [FMT_W-1:0]       new_fmt = merged_s1[SLOT_CFG_FMT_LSB +: FMT_W];
-    reg  [ROW_BYTES_W-1:0] row_bytes;
+    wire [FMT_W-1:0]       new_fmt    = merged_s1[SLOT_CFG_FMT_LSB +: FMT_W];
+    wire                   new_update = merged_s1[SLOT_CFG_UPDATE_BIT];
+    wire                   new_state  = merged_s1[SLOT_CFG_STATE_BIT];
+    reg  [ROW_BYTES_W-1:0] data_bytes;
 
     always @* begin
         case (new_fmt)
-            FMT_FP32: row_bytes = {new_dim, 2'b00};
-            FMT_INT8: row_bytes = {2'b00, new_dim} + INT8_TAIL_BYTES;
-            default:  row_bytes = {1'b0, new_dim, 1'b0};
+            FMT_FP32: data_bytes = {new_dim, 2'b00};
+            FMT_INT8: data_bytes = {2'b00, new_dim} + INT8_TAIL_BYTES;
+            default:  data_bytes = {1'b0, new_dim, 1'b0};
         endcase
     end
+
+    wire [ROW_BYTES_W-1:0] row_bytes = data_bytes + (new_state ? STATE_WORD_BYTES : {ROW_BYTES_W{1'b0}});
 
     wire [PART_W-1:0]   low_product = slot_rows_s1[HALF_ROWS_W-1:0] * slot_stride_s1;
     reg  [EXTENT_W-1:0] extent_lo;
@@ -413,7 +441,11 @@ module emp_regs (
     wire [EXTENT_W-1:0] extent_end = {{(EXTENT_W-PART_W-HALF_ROWS_W){1'b0}}, extent_hi, {HALF_ROWS_W{1'b0}}} +
                                      extent_lo;
     wire                extent_bad = extent_end > EXTENT_TOP;
-    wire                cfg_bad    = merged_s1[SLOT_CFG_VALID_BIT] && (dim_bad || slot_empty || extent_bad);
+
+    // Rows of an update slot never share a byte, and its lines never enter the cache
+    wire update_bad = new_update && (merged_s1[SLOT_CFG_CACHE_BIT] || (new_fmt == FMT_INT8) ||
+                                     (slot_stride_s1 < {{(STRIDE_W-ROW_BYTES_W){1'b0}}, row_bytes}));
+    wire cfg_bad    = merged_s1[SLOT_CFG_VALID_BIT] && (dim_bad || slot_empty || extent_bad || update_bad);
 
     // Enable checks: both rings inside a window of the queue's domain
     reg              ring_fits;
@@ -459,6 +491,8 @@ module emp_regs (
             SEL_TAG_MAX:      rule_bad = (new_tag < TAG_MAX_LOW) || (new_tag > TAG_TOP) || (cur_tag_rsv > new_tag);
             SEL_LINE_RSV:     rule_bad = (new_line > cur_line_max) || (line_rsv_sum > LINE_RSV_TOP);
             SEL_LINE_MAX:     rule_bad = (new_line < LINE_MAX_LOW) || (new_line > LINE_TOP) || (cur_line_rsv > new_line);
+            SEL_ENT_RSV:      rule_bad = (new_ent > cur_ent_max) || (ent_rsv_sum > ENT_RSV_TOP);
+            SEL_ENT_MAX:      rule_bad = (new_ent < ENT_MAX_LOW) || (new_ent > ENT_TOP) || (cur_ent_rsv > new_ent);
             SEL_WIN_BASE_LO,
             SEL_WIN_SIZE_LO:  rule_bad = (merged_s1[BASE_ALIGN_W-1:0] != {BASE_ALIGN_W{1'b0}}) || win_end_bad;
             SEL_WIN_BASE_HI,
@@ -499,6 +533,8 @@ module emp_regs (
             regs_d_line_rsv  <= {NUM_DOMAINS*LINE_CNT_W{1'b0}};
             regs_d_line_max  <= {NUM_DOMAINS{RESET_LINE_MAX}};
             regs_d_way_mask  <= {NUM_DOMAINS{RESET_WAY_MASK}};
+            regs_d_ent_rsv   <= {NUM_DOMAINS*ENT_CNT_W{1'b0}};
+            regs_d_ent_max   <= {NUM_DOMAINS{RESET_ENT_MAX}};
             regs_w_base      <= {NUM_WINDOWS*ADDR_W{1'b0}};
             regs_w_size      <= {NUM_WINDOWS*ADDR_W{1'b0}};
             regs_s_base      <= {NUM_SLOTS*ADDR_W{1'b0}};
@@ -508,9 +544,12 @@ module emp_regs (
             regs_s_fmt       <= {NUM_SLOTS*FMT_W{1'b0}};
             regs_s_cacheable <= {NUM_SLOTS{1'b0}};
             regs_s_valid     <= {NUM_SLOTS{1'b0}};
+            regs_s_update    <= {NUM_SLOTS{1'b0}};
+            regs_s_state     <= {NUM_SLOTS{1'b0}};
             win_end          <= {NUM_WINDOWS*END_W{1'b0}};
             tag_rsv_total    <= {TAG_SUM_W{1'b0}};
             line_rsv_total   <= {LINE_SUM_W{1'b0}};
+            ent_rsv_total    <= {ENT_SUM_W{1'b0}};
         end else begin
             for (i = 0; i < NUM_DOMAINS; i = i + 1) begin
                 if (dom_write[i]) begin
@@ -521,6 +560,8 @@ module emp_regs (
                         SEL_LINE_RSV: regs_d_line_rsv[i*LINE_CNT_W+:LINE_CNT_W] <= new_line;
                         SEL_LINE_MAX: regs_d_line_max[i*LINE_CNT_W+:LINE_CNT_W] <= new_line;
                         SEL_WAY_MASK: regs_d_way_mask[i*WAY_MASK_W+:WAY_MASK_W] <= merged_s1[WAY_MASK_W-1:0];
+                        SEL_ENT_RSV:  regs_d_ent_rsv[i*ENT_CNT_W+:ENT_CNT_W] <= new_ent;
+                        SEL_ENT_MAX:  regs_d_ent_max[i*ENT_CNT_W+:ENT_CNT_W] <= new_ent;
                         default: ;
                     endcase
                 end
@@ -531,6 +572,9 @@ module emp_regs (
             end
             if (write_go && (sel_s1 == SEL_LINE_RSV)) begin
                 line_rsv_total <= line_rsv_sum;
+            end
+            if (write_go && (sel_s1 == SEL_ENT_RSV)) begin
+                ent_rsv_total <= ent_rsv_sum;
             end
 
             for (i = 0; i < NUM_WINDOWS; i = i + 1) begin
@@ -552,6 +596,8 @@ module emp_regs (
                             regs_s_fmt[i*FMT_W+:FMT_W] <= new_fmt;
                             regs_s_cacheable[i]        <= merged_s1[SLOT_CFG_CACHE_BIT];
                             regs_s_valid[i]            <= merged_s1[SLOT_CFG_VALID_BIT];
+                            regs_s_update[i]           <= new_update;
+                            regs_s_state[i]            <= new_state;
                         end
                         default: ;
                     endcase
@@ -715,11 +761,5 @@ module emp_regs (
         .count     (log_count),
         .overflow  (log_overflow)
     );
-
-    // Update jobs are not built yet
-    assign regs_s_update = {NUM_SLOTS{1'b0}};
-    assign regs_s_state = {NUM_SLOTS{1'b0}};
-    assign regs_d_ent_rsv = {NUM_DOMAINS*ENT_CNT_W{1'b0}};
-    assign regs_d_ent_max = {NUM_DOMAINS*ENT_CNT_W{1'b0}};
 
 endmodule

@@ -24,6 +24,8 @@ module emp_regs_apb (
     regs_d_line_rsv,
     regs_d_line_max,
     regs_d_way_mask,
+    regs_d_ent_rsv,
+    regs_d_ent_max,
     regs_w_base,
     regs_w_size,
     regs_s_base,
@@ -33,6 +35,8 @@ module emp_regs_apb (
     regs_s_fmt,
     regs_s_cacheable,
     regs_s_valid,
+    regs_s_update,
+    regs_s_state,
     dfetch_q_head,
     dfetch_q_busy,
     queue_aborting,
@@ -51,6 +55,7 @@ module emp_regs_apb (
     win_end,
     tag_rsv_total,
     line_rsv_total,
+    ent_rsv_total,
     access_s1,
     sel_s1,
     dom_hot_s1,
@@ -76,7 +81,8 @@ module emp_regs_apb (
     ring_end_s1,
     cpl_end_s1,
     tag_others_s1,
-    line_others_s1
+    line_others_s1,
+    ent_others_s1
 );
 
     `include "emp_defs.vh"
@@ -97,6 +103,7 @@ module emp_regs_apb (
     localparam END_W = ADDR_W + 1;
     localparam TAG_SUM_W = TAG_CNT_W + DOMAIN_W;
     localparam LINE_SUM_W = LINE_CNT_W + DOMAIN_W;
+    localparam ENT_SUM_W = ENT_CNT_W + DOMAIN_W;
 
     // Field positions not in the register map include
     localparam LOG_INFO_QUEUE_LSB = 8;
@@ -139,6 +146,8 @@ module emp_regs_apb (
     input wire [NUM_DOMAINS*LINE_CNT_W-1:0] regs_d_line_rsv;
     input wire [NUM_DOMAINS*LINE_CNT_W-1:0] regs_d_line_max;
     input wire [NUM_DOMAINS*WAY_MASK_W-1:0] regs_d_way_mask;
+    input wire [NUM_DOMAINS*ENT_CNT_W-1:0] regs_d_ent_rsv;
+    input wire [NUM_DOMAINS*ENT_CNT_W-1:0] regs_d_ent_max;
     input wire [NUM_WINDOWS*ADDR_W-1:0] regs_w_base;
     input wire [NUM_WINDOWS*ADDR_W-1:0] regs_w_size;
     input wire [NUM_SLOTS*ADDR_W-1:0] regs_s_base;
@@ -148,6 +157,8 @@ module emp_regs_apb (
     input wire [NUM_SLOTS*FMT_W-1:0] regs_s_fmt;
     input wire [NUM_SLOTS-1:0] regs_s_cacheable;
     input wire [NUM_SLOTS-1:0] regs_s_valid;
+    input wire [NUM_SLOTS-1:0] regs_s_update;
+    input wire [NUM_SLOTS-1:0] regs_s_state;
 
     // Status
     input wire [NUM_QUEUES*RING_PTR_W-1:0] dfetch_q_head;
@@ -170,6 +181,7 @@ module emp_regs_apb (
     input wire [NUM_WINDOWS*END_W-1:0] win_end;
     input wire [TAG_SUM_W-1:0] tag_rsv_total;
     input wire [LINE_SUM_W-1:0] line_rsv_total;
+    input wire [ENT_SUM_W-1:0] ent_rsv_total;
 
     // Captured access
     output reg access_s1;
@@ -198,6 +210,7 @@ module emp_regs_apb (
     output reg [END_W-1:0] cpl_end_s1;
     output reg [TAG_SUM_W-1:0] tag_others_s1;
     output reg [LINE_SUM_W-1:0] line_others_s1;
+    output reg [ENT_SUM_W-1:0] ent_others_s1;
 
     integer i;
 
@@ -233,6 +246,8 @@ module emp_regs_apb (
                     DREG_LINE_RSV: sel_s0 = SEL_LINE_RSV;
                     DREG_LINE_MAX: sel_s0 = SEL_LINE_MAX;
                     DREG_WAY_MASK: sel_s0 = SEL_WAY_MASK;
+                    DREG_ENT_RSV:  sel_s0 = SEL_ENT_RSV;
+                    DREG_ENT_MAX:  sel_s0 = SEL_ENT_MAX;
                     default:       sel_s0 = SEL_NONE;
                 endcase
             end else if (domain_ofs < WIN_END) begin
@@ -314,6 +329,8 @@ module emp_regs_apb (
     reg [LINE_CNT_W-1:0]  cur_line_rsv;
     reg [LINE_CNT_W-1:0]  cur_line_max;
     reg [WAY_MASK_W-1:0]  cur_way_mask;
+    reg [ENT_CNT_W-1:0]   cur_ent_rsv;
+    reg [ENT_CNT_W-1:0]   cur_ent_max;
     reg [ADDR_W-1:0]      cur_win_base;
     reg [ADDR_W-1:0]      cur_win_size;
     reg [ADDR_W-1:0]      cur_slot_base;
@@ -323,6 +340,8 @@ module emp_regs_apb (
     reg [FMT_W-1:0]       cur_slot_fmt;
     reg                   cur_slot_cacheable;
     reg                   cur_slot_valid;
+    reg                   cur_slot_update;
+    reg                   cur_slot_state;
     reg [ADDR_W-1:0]      cur_ring;
     reg [ADDR_W-1:0]      cur_cpl;
     reg [RING_LOG2_W-1:0] cur_log2;
@@ -346,6 +365,8 @@ module emp_regs_apb (
         cur_line_rsv = {LINE_CNT_W{1'b0}};
         cur_line_max = {LINE_CNT_W{1'b0}};
         cur_way_mask = {WAY_MASK_W{1'b0}};
+        cur_ent_rsv  = {ENT_CNT_W{1'b0}};
+        cur_ent_max  = {ENT_CNT_W{1'b0}};
         for (i = 0; i < NUM_DOMAINS; i = i + 1) begin
             cur_weight   = cur_weight | ({WEIGHT_W{dom_hot_s0[i]}} & regs_d_weight[i*WEIGHT_W+:WEIGHT_W]);
             cur_tag_rsv  = cur_tag_rsv | ({TAG_CNT_W{dom_hot_s0[i]}} & regs_d_tag_rsv[i*TAG_CNT_W+:TAG_CNT_W]);
@@ -353,6 +374,8 @@ module emp_regs_apb (
             cur_line_rsv = cur_line_rsv | ({LINE_CNT_W{dom_hot_s0[i]}} & regs_d_line_rsv[i*LINE_CNT_W+:LINE_CNT_W]);
             cur_line_max = cur_line_max | ({LINE_CNT_W{dom_hot_s0[i]}} & regs_d_line_max[i*LINE_CNT_W+:LINE_CNT_W]);
             cur_way_mask = cur_way_mask | ({WAY_MASK_W{dom_hot_s0[i]}} & regs_d_way_mask[i*WAY_MASK_W+:WAY_MASK_W]);
+            cur_ent_rsv  = cur_ent_rsv | ({ENT_CNT_W{dom_hot_s0[i]}} & regs_d_ent_rsv[i*ENT_CNT_W+:ENT_CNT_W]);
+            cur_ent_max  = cur_ent_max | ({ENT_CNT_W{dom_hot_s0[i]}} & regs_d_ent_max[i*ENT_CNT_W+:ENT_CNT_W]);
         end
 
         cur_win_base = {ADDR_W{1'b0}};
@@ -369,6 +392,8 @@ module emp_regs_apb (
         cur_slot_fmt       = {FMT_W{1'b0}};
         cur_slot_cacheable = |(slot_hot_s0 & regs_s_cacheable);
         cur_slot_valid     = |(slot_hot_s0 & regs_s_valid);
+        cur_slot_update    = |(slot_hot_s0 & regs_s_update);
+        cur_slot_state     = |(slot_hot_s0 & regs_s_state);
         for (i = 0; i < NUM_SLOTS; i = i + 1) begin
             cur_slot_base   = cur_slot_base | ({ADDR_W{slot_hot_s0[i]}} & regs_s_base[i*ADDR_W+:ADDR_W]);
             cur_slot_rows   = cur_slot_rows | ({ROWS_W{slot_hot_s0[i]}} & regs_s_rows[i*ROWS_W+:ROWS_W]);
@@ -448,6 +473,8 @@ module emp_regs_apb (
             SEL_LINE_RSV:      read_s0[LINE_CNT_W-1:0] = cur_line_rsv;
             SEL_LINE_MAX:      read_s0[LINE_CNT_W-1:0] = cur_line_max;
             SEL_WAY_MASK:      read_s0[WAY_MASK_W-1:0] = cur_way_mask;
+            SEL_ENT_RSV:       read_s0[ENT_CNT_W-1:0] = cur_ent_rsv;
+            SEL_ENT_MAX:       read_s0[ENT_CNT_W-1:0] = cur_ent_max;
             SEL_WIN_BASE_LO:   read_s0 = cur_win_base[APB_DATA_W-1:0];
             SEL_WIN_BASE_HI:   read_s0[HALF_W-1:0] = cur_win_base[ADDR_W-1:APB_DATA_W];
             SEL_WIN_SIZE_LO:   read_s0 = cur_win_size[APB_DATA_W-1:0];
@@ -460,6 +487,8 @@ module emp_regs_apb (
                 read_s0[SLOT_CFG_DIM_LSB +: DIM_W] = cur_slot_dim;
                 read_s0[SLOT_CFG_FMT_LSB +: FMT_W] = cur_slot_fmt;
                 read_s0[SLOT_CFG_CACHE_BIT]        = cur_slot_cacheable;
+                read_s0[SLOT_CFG_UPDATE_BIT]       = cur_slot_update;
+                read_s0[SLOT_CFG_STATE_BIT]        = cur_slot_state;
                 read_s0[SLOT_CFG_VALID_BIT]        = cur_slot_valid;
             end
             SEL_RING_LO:       read_s0 = cur_ring[APB_DATA_W-1:0];
@@ -546,5 +575,6 @@ module emp_regs_apb (
         cpl_end_s1      <= cur_cpl_end;
         tag_others_s1   <= tag_rsv_total - {{DOMAIN_W{1'b0}}, cur_tag_rsv};
         line_others_s1  <= line_rsv_total - {{DOMAIN_W{1'b0}}, cur_line_rsv};
+        ent_others_s1   <= ent_rsv_total - {{DOMAIN_W{1'b0}}, cur_ent_rsv};
     end
 endmodule

@@ -31,6 +31,8 @@ module tb_dfetch;
   logic [NS*FMT_W-1:0]       regs_s_fmt;
   logic [NS-1:0]             regs_s_cacheable;
   logic [NS-1:0]             regs_s_valid;
+  logic [NS-1:0]             regs_s_update;
+  logic [NS-1:0]             regs_s_state;
   logic [NQ-1:0]             abort_q_stop;
   wire  [NQ*RING_PTR_W-1:0]  dfetch_q_head;
   wire  [NQ-1:0]             dfetch_q_busy;
@@ -72,6 +74,10 @@ module tb_dfetch;
   wire  [COOKIE_W-1:0]       dfetch_job_cookie;
   wire  [ADDR_W-1:0]         dfetch_job_cpl_addr;
   wire                       dfetch_job_phase;
+  wire                       dfetch_job_update;
+  wire                       dfetch_job_adagrad;
+  wire  [FP_W-1:0]           dfetch_job_lr;
+  wire  [FP_W-1:0]           dfetch_job_eps;
   logic                      wr_cpl_valid;
   logic [JSLOT_W-1:0]        wr_cpl_jslot;
 
@@ -136,7 +142,13 @@ module tb_dfetch;
     .dfetch_job_cpl_addr    (dfetch_job_cpl_addr),
     .dfetch_job_phase       (dfetch_job_phase),
     .wr_cpl_valid           (wr_cpl_valid),
-    .wr_cpl_jslot           (wr_cpl_jslot)
+    .wr_cpl_jslot           (wr_cpl_jslot),
+    .dfetch_job_update      (dfetch_job_update),
+    .dfetch_job_adagrad     (dfetch_job_adagrad),
+    .dfetch_job_lr          (dfetch_job_lr),
+    .dfetch_job_eps         (dfetch_job_eps),
+    .regs_s_update          (regs_s_update),
+    .regs_s_state           (regs_s_state)
   );
 
   // ------------------------------------------------------------------
@@ -145,7 +157,7 @@ module tb_dfetch;
   // Configuration
   longint unsigned c_ring[NQ], c_cpl[NQ], c_wbase[NW], c_wsize[NW], c_sbase[NS];
   int unsigned     c_log2[NQ], c_dom[NQ], c_tail[NQ], c_srows[NS], c_sstride[NS], c_sdim[NS], c_sfmt[NS];
-  bit              c_oob[NQ], c_en[NQ], c_stop[NQ], c_svalid[NS], c_scache[NS];
+  bit              c_oob[NQ], c_en[NQ], c_stop[NQ], c_svalid[NS], c_scache[NS], c_supdate[NS], c_sstate[NS];
 
   // Scheduler model: a four-entry holding FIFO per domain that takes a read
   // whenever it has space and reports room while two entries are free. A
@@ -189,6 +201,8 @@ module tb_dfetch;
   int              code_hits[256];
   int              jobs_total;
   int              cacheable_jobs;
+  int              update_hits[256];
+  int              adagrad_ok;
   int              reads_total;
   int              drops_total;
   int              cycle;
@@ -232,6 +246,8 @@ module tb_dfetch;
       regs_s_fmt[s*FMT_W +: FMT_W] = c_sfmt[s];
       regs_s_cacheable[s] = c_scache[s];
       regs_s_valid[s] = c_svalid[s];
+      regs_s_update[s] = c_supdate[s];
+      regs_s_state[s] = c_sstate[s];
     end
   endfunction
 
@@ -252,6 +268,8 @@ module tb_dfetch;
         c_sdim[s] = 8 * $urandom_range(64, 1);
         c_sfmt[s] = $urandom_range(3);
         c_scache[s] = $urandom_range(1);
+        c_supdate[s] = $urandom_range(2) != 0;
+        c_sstate[s] = $urandom_range(1);
         c_sbase[s] = (longint'($urandom) << 6) & 64'hFFFF_FFFF_FFC0;
         c_srows[s] = $urandom_range(100000, 1);
         c_sstride[s] = 4 * $urandom_range(1000, 1);
@@ -277,6 +295,8 @@ module tb_dfetch;
     int              slot;
     bit [1:0]        mode;
     bit              idx64, off64, bf16;
+    bit              update, adagrad;
+    bit [31:0]       lr, eps;
     longint unsigned num_bags, num_idx, iaddr, oaddr, waddr, outaddr;
   } exp_t;
 
@@ -301,6 +321,10 @@ module tb_dfetch;
     e.idx64 = ctrl[8];
     e.off64 = ctrl[9];
     e.bf16 = ctrl[12];
+    e.update = ctrl[16];
+    e.adagrad = ctrl[17];
+    e.lr = b[127:96];
+    e.eps = b[479:448];
     e.num_bags = b[63:32];
     e.num_idx = b[95:64];
     e.iaddr = b[191:128];
@@ -310,13 +334,16 @@ module tb_dfetch;
     isz = e.idx64 ? 8 : 4;
     osz = e.off64 ? 8 : 4;
     dim = c_sdim[e.slot];
-    ob = e.bf16 ? 2 : 4;
+    // Gradients are FP32
+    ob = (e.bf16 && !e.update) ? 2 : 4;
     if (mem_err[da]) begin
       e.code = CODE_DESC_READ;
       e.cookie = 0;
-    end else if (!c_svalid[e.slot]) begin
+    end else if (!c_svalid[e.slot] || (e.update && (!c_supdate[e.slot] || (e.adagrad && !c_sstate[e.slot])))) begin
       e.code = CODE_BAD_SLOT;
-    end else if ((ctrl & ~32'h0000_1333) != 0 || b[127:96] != 0 || b[511:448] != 0 ||
+    end else if ((ctrl & ~32'h0003_1333) != 0 || b[511:480] != 0 ||
+                 (!e.update && (e.adagrad || e.lr != 0 || e.eps != 0)) ||
+                 (e.update && (e.mode == MODE_MAX || e.bf16)) ||
                  e.iaddr >> 48 != 0 || e.oaddr >> 48 != 0 || e.outaddr >> 48 != 0 ||
                  (e.mode == MODE_WSUM && e.waddr >> 48 != 0)) begin
       e.code = CODE_BAD_FIELD;
@@ -368,9 +395,23 @@ module tb_dfetch;
     if (size < 64'h10_0000) b[383:320] = base + 2 * span + (longint'($urandom_range(100)) * 16);
     b[447:384] = cookie_next;
     cookie_next = cookie_next + 64'h1_0001;
+    // An update job: no max, no BF16 output, LR and EPS in the reserved words
+    if ($urandom_range(2) == 0) begin
+      b[16] = 1'b1;
+      b[17] = $urandom_range(1);
+      b[12] = 1'b0;
+      if (mode == MODE_MAX) b[5:4] = $urandom_range(2);
+      b[127:96] = $urandom;
+      b[479:448] = $urandom_range(1) ? $urandom : 32'd0;
+    end
     breaks = ($urandom_range(1) == 0) ? 0 : $urandom_range(3, 1);
     repeat (breaks) begin
-      case ($urandom_range(18))
+      case ($urandom_range(23))
+        19: b[17] = 1'b1;
+        20: b[16] = ~b[16];
+        21: b[5:4] = MODE_MAX;
+        22: b[12] = 1'b1;
+        23: b[480 +: 32] = 32'h1 << $urandom_range(31);
         0: b[31:0] |= 32'h1 << (2 + 4 * $urandom_range(7) + $urandom_range(1));
         1: b[127:96] = $urandom | 1;
         2: b[511:448] = longint'(1) << $urandom_range(63);
@@ -625,6 +666,15 @@ module tb_dfetch;
       if (dfetch_job_cpl_addr != cpl_addr[47:0]) fail({where, ": cpl_addr"});
       if (dfetch_job_phase != exp_phase[q]) fail({where, ": phase"});
       if (dfetch_job_oob_fault != c_oob[q]) fail({where, ": oob_fault"});
+      if (e.code == CODE_OK) begin
+        if (dfetch_job_update != e.update || dfetch_job_adagrad != (e.update && e.adagrad))
+          fail($sformatf("%s: update %b adagrad %b expected %b %b", where, dfetch_job_update, dfetch_job_adagrad,
+                         e.update, e.adagrad));
+        if (e.update && (dfetch_job_lr != e.lr || dfetch_job_eps != e.eps))
+          fail($sformatf("%s: LR %h EPS %h expected %h %h", where, dfetch_job_lr, dfetch_job_eps, e.lr, e.eps));
+      end
+      if (e.update) update_hits[e.code]++;
+      if (e.update && e.adagrad && e.code == CODE_OK) adagrad_ok++;
       if (e.code != CODE_DESC_READ) begin
         if (dfetch_job_row_base != c_sbase[e.slot][47:0] || dfetch_job_rows != c_srows[e.slot] ||
             dfetch_job_stride != c_sstride[e.slot] || dfetch_job_dim != c_sdim[e.slot] ||
@@ -732,6 +782,14 @@ module tb_dfetch;
              cacheable_jobs, block_episodes, other_reads, blocked_reads);
     if (cacheable_jobs < 100 || block_episodes < 10 || other_reads < 500)
       fail("cacheable jobs or blocked domains not exercised");
+    for (int c = 0; c < 7; c++) begin
+      int code;
+      code = (c == 0) ? CODE_OK : c;
+      $display("update code %02h jobs %0d", code, update_hits[code]);
+      if (update_hits[code] == 0) fail($sformatf("update code %02h never produced", code));
+    end
+    $display("%0d Adagrad jobs accepted", adagrad_ok);
+    if (adagrad_ok < 100) fail("Adagrad jobs not exercised");
     $display("TEST PASSED");
     $finish;
   end

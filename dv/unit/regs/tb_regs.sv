@@ -41,6 +41,8 @@ module tb_regs;
   wire [ND*LINE_CNT_W-1:0]  regs_d_line_rsv;
   wire [ND*LINE_CNT_W-1:0]  regs_d_line_max;
   wire [ND*4-1:0]           regs_d_way_mask;
+  wire [ND*ENT_CNT_W-1:0]   regs_d_ent_rsv;
+  wire [ND*ENT_CNT_W-1:0]   regs_d_ent_max;
   wire [NW*ADDR_W-1:0]      regs_w_base;
   wire [NW*ADDR_W-1:0]      regs_w_size;
   wire [NS*ADDR_W-1:0]      regs_s_base;
@@ -50,6 +52,8 @@ module tb_regs;
   wire [NS*FMT_W-1:0]       regs_s_fmt;
   wire [NS-1:0]             regs_s_cacheable;
   wire [NS-1:0]             regs_s_valid;
+  wire [NS-1:0]             regs_s_update;
+  wire [NS-1:0]             regs_s_state;
   wire [NS-1:0]             regs_s_inval;
   logic [NS-1:0]            cache_s_inval_pending = '0;
   logic [NQ*RING_PTR_W-1:0] dfetch_q_head = '0;
@@ -111,7 +115,11 @@ module tb_regs;
     .wr_cpl_code      (wr_cpl_code),
     .wr_cpl_cookie    (wr_cpl_cookie),
     .wr_cpl_detail    (wr_cpl_detail),
-    .irq              (irq)
+    .irq              (irq),
+    .regs_s_update    (regs_s_update),
+    .regs_s_state     (regs_s_state),
+    .regs_d_ent_rsv   (regs_d_ent_rsv),
+    .regs_d_ent_max   (regs_d_ent_max)
   );
 
   // ------------------------------------------------------------------
@@ -120,7 +128,7 @@ module tb_regs;
   typedef enum int {
     K_NONE, K_ID, K_IRQ_PENDING, K_LOG_STATUS, K_LOG_INFO, K_LOG_COOKIE_LO, K_LOG_COOKIE_HI,
     K_LOG_DETAIL_LO, K_LOG_DETAIL_HI, K_LOG_CTRL, K_CACHE_INVAL,
-    K_WEIGHT, K_TAG_RSV, K_TAG_MAX, K_LINE_RSV, K_LINE_MAX, K_WAY_MASK,
+    K_WEIGHT, K_TAG_RSV, K_TAG_MAX, K_LINE_RSV, K_LINE_MAX, K_WAY_MASK, K_ENT_RSV, K_ENT_MAX,
     K_WIN_BASE_LO, K_WIN_BASE_HI, K_WIN_SIZE_LO, K_WIN_SIZE_HI,
     K_SLOT_BASE_LO, K_SLOT_BASE_HI, K_SLOT_ROWS, K_SLOT_STRIDE, K_SLOT_CFG,
     K_RING_LO, K_RING_HI, K_CPL_LO, K_CPL_HI, K_QCFG, K_QCTRL, K_QSTATUS, K_HEAD, K_TAIL,
@@ -131,7 +139,8 @@ module tb_regs;
   typedef enum int {
     R_OK, R_ADDR, R_PRIV, R_FROZEN_DOMAIN, R_FROZEN_QUEUE, R_WEIGHT, R_TAG_RSV_MAX, R_TAG_RSV_SUM,
     R_TAG_MAX_RANGE, R_TAG_MAX_RSV, R_LINE_RSV_MAX, R_LINE_RSV_SUM, R_LINE_MAX_RANGE,
-    R_LINE_MAX_RSV, R_ALIGN, R_WIN_END, R_STRIDE, R_CFG_DIM, R_CFG_EMPTY, R_CFG_EXTENT, R_EN_LOG2, R_EN_BUSY,
+    R_LINE_MAX_RSV, R_ENT_RSV_MAX, R_ENT_RSV_SUM, R_ENT_MAX_RANGE, R_ENT_MAX_RSV, R_ALIGN, R_WIN_END, R_STRIDE,
+    R_CFG_DIM, R_CFG_EMPTY, R_CFG_EXTENT, R_CFG_UPD_CACHE, R_CFG_UPD_INT8, R_CFG_UPD_STRIDE, R_EN_LOG2, R_EN_BUSY,
     R_EN_RING, R_EN_CPL, R_TAIL, R_READ_ONLY, R_COUNT
   } reason_e;
 
@@ -151,10 +160,11 @@ module tb_regs;
   } log_t;
 
   int unsigned      m_weight[ND], m_tag_rsv[ND], m_tag_max[ND], m_line_rsv[ND], m_line_max[ND], m_way[ND];
+  int unsigned      m_ent_rsv[ND], m_ent_max[ND];
   longint unsigned  m_wbase[NW], m_wsize[NW];
   longint unsigned  m_sbase[NS];
   int unsigned      m_srows[NS], m_sstride[NS], m_sdim[NS], m_sfmt[NS];
-  bit               m_scache[NS], m_svalid[NS];
+  bit               m_scache[NS], m_svalid[NS], m_supdate[NS], m_sstate[NS];
   longint unsigned  m_ring[NQ], m_cpl[NQ];
   int unsigned      m_log2[NQ], m_dom[NQ], m_tail[NQ], m_status[NQ], m_irqen[NQ];
   bit               m_oob[NQ], m_en[NQ], m_abort[NQ];
@@ -174,10 +184,12 @@ module tb_regs;
   function automatic void model_reset();
     for (int d = 0; d < ND; d++) begin
       m_weight[d] = 1; m_tag_rsv[d] = 0; m_tag_max[d] = 256; m_line_rsv[d] = 0; m_line_max[d] = 512; m_way[d] = 'hF;
+      m_ent_rsv[d] = 0; m_ent_max[d] = 128;
     end
     for (int w = 0; w < NW; w++) begin m_wbase[w] = 0; m_wsize[w] = 0; end
     for (int s = 0; s < NS; s++) begin
       m_sbase[s] = 0; m_srows[s] = 0; m_sstride[s] = 0; m_sdim[s] = 0; m_sfmt[s] = 0; m_scache[s] = 0; m_svalid[s] = 0;
+      m_supdate[s] = 0; m_sstate[s] = 0;
     end
     for (int q = 0; q < NQ; q++) begin
       m_ring[q] = 0; m_cpl[q] = 0; m_log2[q] = 0; m_dom[q] = 0; m_tail[q] = 0; m_status[q] = 0; m_irqen[q] = 0;
@@ -219,6 +231,8 @@ module tb_regs;
           'h0C: r.kind = K_LINE_RSV;
           'h10: r.kind = K_LINE_MAX;
           'h14: r.kind = K_WAY_MASK;
+          'h18: r.kind = K_ENT_RSV;
+          'h1C: r.kind = K_ENT_MAX;
           default: ;
         endcase
       end else if (o < 'h40) begin
@@ -301,6 +315,8 @@ module tb_regs;
       K_LINE_RSV:      v = m_line_rsv[r.d];
       K_LINE_MAX:      v = m_line_max[r.d];
       K_WAY_MASK:      v = m_way[r.d];
+      K_ENT_RSV:       v = m_ent_rsv[r.d];
+      K_ENT_MAX:       v = m_ent_max[r.d];
       K_WIN_BASE_LO:   v = m_wbase[r.w][31:0];
       K_WIN_BASE_HI:   v = m_wbase[r.w][47:32];
       K_WIN_SIZE_LO:   v = m_wsize[r.w][31:0];
@@ -309,7 +325,8 @@ module tb_regs;
       K_SLOT_BASE_HI:  v = m_sbase[r.s][47:32];
       K_SLOT_ROWS:     v = m_srows[r.s];
       K_SLOT_STRIDE:   v = m_sstride[r.s];
-      K_SLOT_CFG:      v = m_sdim[r.s] | (m_sfmt[r.s] << 16) | (m_scache[r.s] << 24) | (m_svalid[r.s] << 31);
+      K_SLOT_CFG:      v = m_sdim[r.s] | (m_sfmt[r.s] << 16) | (m_scache[r.s] << 24) | (m_supdate[r.s] << 25) |
+                           (m_sstate[r.s] << 26) | (m_svalid[r.s] << 31);
       K_RING_LO:       v = m_ring[r.q][31:0];
       K_RING_HI:       v = m_ring[r.q][47:32];
       K_CPL_LO:        v = m_cpl[r.q][31:0];
@@ -342,17 +359,22 @@ module tb_regs;
     bit [31:0]   clear;
   } effect_t;
 
-  // End of a slot's extent with the DIM and FORMAT of a SLOT_CFG value,
-  // rounded up to a line
-  function automatic longint unsigned slot_end(int s, bit [31:0] cfg);
+  // Bytes of a row in a SLOT_CFG value's FORMAT, with the state word of STATE
+  function automatic longint unsigned cfg_row_bytes(bit [31:0] cfg);
     longint unsigned row_bytes;
-    longint unsigned last;
     case (cfg[17:16])
       2'd0:    row_bytes = 4 * cfg[9:0];
       2'd3:    row_bytes = cfg[9:0] + 8;
       default: row_bytes = 2 * cfg[9:0];
     endcase
-    last = m_sbase[s] + longint'(m_srows[s] - 1) * m_sstride[s] + row_bytes;
+    return row_bytes + (cfg[26] ? 4 : 0);
+  endfunction
+
+  // End of a slot's extent with the DIM, FORMAT and STATE of a SLOT_CFG value,
+  // rounded up to a line
+  function automatic longint unsigned slot_end(int s, bit [31:0] cfg);
+    longint unsigned last;
+    last = m_sbase[s] + longint'(m_srows[s] - 1) * m_sstride[s] + cfg_row_bytes(cfg);
     return (last + 63) & ~64'd63;
   endfunction
 
@@ -372,7 +394,8 @@ module tb_regs;
     if (r.kind inside {K_ID, K_IRQ_PENDING, K_LOG_STATUS, K_LOG_INFO, K_LOG_COOKIE_LO, K_LOG_COOKIE_HI,
                        K_LOG_DETAIL_LO, K_LOG_DETAIL_HI, K_QSTATUS, K_HEAD, K_CPL_COUNT}) return R_READ_ONLY;
     if (privileged_reg && !prot[0]) return R_PRIV;
-    if (r.kind inside {K_TAG_RSV, K_TAG_MAX, K_LINE_RSV, K_LINE_MAX, K_WAY_MASK, K_WIN_BASE_LO, K_WIN_BASE_HI,
+    if (r.kind inside {K_TAG_RSV, K_TAG_MAX, K_LINE_RSV, K_LINE_MAX, K_WAY_MASK, K_ENT_RSV, K_ENT_MAX,
+                       K_WIN_BASE_LO, K_WIN_BASE_HI,
                        K_WIN_SIZE_LO, K_WIN_SIZE_HI, K_SLOT_BASE_LO, K_SLOT_BASE_HI, K_SLOT_ROWS,
                        K_SLOT_STRIDE, K_SLOT_CFG} && d_active(r.d)) return R_FROZEN_DOMAIN;
     if (r.kind inside {K_RING_LO, K_RING_HI, K_CPL_LO, K_CPL_HI, K_QCFG} && q_active(r.q)) return R_FROZEN_QUEUE;
@@ -398,6 +421,16 @@ module tb_regs;
         if (merged[9:0] < 33 || merged[9:0] > 512) return R_LINE_MAX_RANGE;
         if (m_line_rsv[r.d] > merged[9:0]) return R_LINE_MAX_RSV;
       end
+      K_ENT_RSV: begin
+        if (merged[7:0] > m_ent_max[r.d]) return R_ENT_RSV_MAX;
+        sum = merged[7:0];
+        for (int d = 0; d < ND; d++) if (d != r.d) sum += m_ent_rsv[d];
+        if (sum > 128 - 1) return R_ENT_RSV_SUM;
+      end
+      K_ENT_MAX: begin
+        if (merged[7:0] < 1 || merged[7:0] > 128) return R_ENT_MAX_RANGE;
+        if (m_ent_rsv[r.d] > merged[7:0]) return R_ENT_MAX_RSV;
+      end
       K_WIN_BASE_LO, K_WIN_BASE_HI, K_WIN_SIZE_LO, K_WIN_SIZE_HI: begin
         nb = m_wbase[r.w];
         ns = m_wsize[r.w];
@@ -417,6 +450,9 @@ module tb_regs;
           if (merged[9:0] % 8 != 0 || merged[9:0] < 8 || merged[9:0] > 512) return R_CFG_DIM;
           if (m_srows[r.s] == 0 || m_sstride[r.s] == 0) return R_CFG_EMPTY;
           if (slot_end(r.s, merged) > ADDR_TOP) return R_CFG_EXTENT;
+          if (merged[25] && merged[24]) return R_CFG_UPD_CACHE;
+          if (merged[25] && merged[17:16] == 3) return R_CFG_UPD_INT8;
+          if (merged[25] && m_sstride[r.s] < cfg_row_bytes(merged)) return R_CFG_UPD_STRIDE;
         end
       end
       K_QCTRL: begin
@@ -460,6 +496,8 @@ module tb_regs;
       K_LINE_RSV:      m_line_rsv[r.d] = merged[9:0];
       K_LINE_MAX:      m_line_max[r.d] = merged[9:0];
       K_WAY_MASK:      m_way[r.d] = merged[3:0];
+      K_ENT_RSV:       m_ent_rsv[r.d] = merged[7:0];
+      K_ENT_MAX:       m_ent_max[r.d] = merged[7:0];
       K_WIN_BASE_LO:   m_wbase[r.w][31:0] = merged;
       K_WIN_BASE_HI:   m_wbase[r.w][47:32] = merged[15:0];
       K_WIN_SIZE_LO:   m_wsize[r.w][31:0] = merged;
@@ -470,6 +508,7 @@ module tb_regs;
       K_SLOT_STRIDE:   m_sstride[r.s] = merged[19:0];
       K_SLOT_CFG: begin
         m_sdim[r.s] = merged[9:0]; m_sfmt[r.s] = merged[17:16]; m_scache[r.s] = merged[24]; m_svalid[r.s] = merged[31];
+        m_supdate[r.s] = merged[25]; m_sstate[r.s] = merged[26];
       end
       K_RING_LO:       m_ring[r.q][31:0] = merged;
       K_RING_HI:       m_ring[r.q][47:32] = merged[15:0];
@@ -558,6 +597,8 @@ module tb_regs;
       if (regs_d_line_rsv[d*10 +: 10] != m_line_rsv[d]) fail($sformatf("line rsv d%0d", d));
       if (regs_d_line_max[d*10 +: 10] != m_line_max[d]) fail($sformatf("line max d%0d", d));
       if (regs_d_way_mask[d*4 +: 4] != m_way[d]) fail($sformatf("way mask d%0d", d));
+      if (regs_d_ent_rsv[d*8 +: 8] != m_ent_rsv[d]) fail($sformatf("entry rsv d%0d", d));
+      if (regs_d_ent_max[d*8 +: 8] != m_ent_max[d]) fail($sformatf("entry max d%0d", d));
     end
     for (int w = 0; w < NW; w++) begin
       if (regs_w_base[w*ADDR_W +: ADDR_W] != m_wbase[w][47:0]) fail($sformatf("window base %0d", w));
@@ -571,6 +612,8 @@ module tb_regs;
       if (regs_s_fmt[s*2 +: 2] != m_sfmt[s]) fail($sformatf("slot fmt %0d", s));
       if (regs_s_cacheable[s] != m_scache[s]) fail($sformatf("slot cacheable %0d", s));
       if (regs_s_valid[s] != m_svalid[s]) fail($sformatf("slot valid %0d", s));
+      if (regs_s_update[s] != m_supdate[s]) fail($sformatf("slot update %0d", s));
+      if (regs_s_state[s] != m_sstate[s]) fail($sformatf("slot state %0d", s));
     end
     if (irq !== model_irq()) fail($sformatf("irq %h expected %h", irq, model_irq()));
     if (regs_s_inval !== m_inval) fail($sformatf("invalidation pulses %h expected %h", regs_s_inval, m_inval));
@@ -787,6 +830,8 @@ module tb_regs;
       K_LINE_RSV:      return 16'h1000 + d * 256 + 'h0C;
       K_LINE_MAX:      return 16'h1000 + d * 256 + 'h10;
       K_WAY_MASK:      return 16'h1000 + d * 256 + 'h14;
+      K_ENT_RSV:       return 16'h1000 + d * 256 + 'h18;
+      K_ENT_MAX:       return 16'h1000 + d * 256 + 'h1C;
       K_WIN_BASE_LO:   return 16'h1000 + (idx % NW) / 2 * 256 + 'h20 + (idx % 2) * 16;
       K_WIN_BASE_HI:   return 16'h1000 + (idx % NW) / 2 * 256 + 'h24 + (idx % 2) * 16;
       K_WIN_SIZE_LO:   return 16'h1000 + (idx % NW) / 2 * 256 + 'h28 + (idx % 2) * 16;
@@ -855,12 +900,15 @@ module tb_regs;
       K_TAG_MAX:  return (r < 30) ? $urandom_range(40, 25) : (r < 60) ? $urandom_range(260, 250) : $urandom_range(511);
       K_LINE_RSV: return (r < 50) ? $urandom_range(80) : $urandom_range(1023);
       K_LINE_MAX: return (r < 30) ? $urandom_range(40, 25) : (r < 60) ? $urandom_range(515, 505) : $urandom_range(1023);
+      K_ENT_RSV:  return (r < 50) ? $urandom_range(20) : $urandom_range(255);
+      K_ENT_MAX:  return (r < 30) ? $urandom_range(3) : (r < 60) ? $urandom_range(130, 120) : $urandom_range(255);
       K_WIN_BASE_LO, K_WIN_SIZE_LO, K_SLOT_BASE_LO, K_RING_LO, K_CPL_LO:
         return (r < 20) ? $urandom : ($urandom & 32'hFFFF_FFC0);
       K_WIN_BASE_HI, K_WIN_SIZE_HI: return (r < 30) ? 32'h0000_FFFF : (r < 50) ? $urandom : $urandom_range(3);
       K_SLOT_STRIDE: return (r < 20) ? $urandom : (r < 30) ? 0 : ($urandom_range(4096) * 4);
       K_SLOT_ROWS:   return (r < 20) ? 0 : $urandom;
-      K_SLOT_CFG:    return (r < 50) ? ($urandom_range(64) * 8 | ($urandom_range(3) << 16) | (1 << 31))
+      K_SLOT_CFG:    return (r < 50) ? ($urandom_range(64) * 8 | ($urandom_range(3) << 16) | (1 << 31) |
+                                        (($urandom_range(3) == 0) ? ($urandom_range(7) << 24) : 0))
                                      : $urandom;
       K_QCFG:        return $urandom_range(15) | ($urandom_range(7) << 8) | ($urandom_range(1) << 16) |
                             ((r < 20) ? $urandom & 32'hFFFE_F8F0 : 0);
@@ -922,8 +970,8 @@ module tb_regs;
     @(posedge clk);
   endtask
 
-  localparam bit [15:0] bad_addrs[16] = '{16'h0001, 16'h0004, 16'h000C, 16'h003C, 16'h0FFC, 16'h1018,
-                                           16'h101C, 16'h1062, 16'h10C0, 16'h17FC, 16'h1800, 16'h2030,
+  localparam bit [15:0] bad_addrs[16] = '{16'h0001, 16'h0004, 16'h000C, 16'h003C, 16'h0FFC, 16'h1054,
+                                           16'h10DC, 16'h1062, 16'h10C0, 16'h17FC, 16'h1800, 16'h2030,
                                            16'h203C, 16'h2402, 16'h2400, 16'hFFFC};
 
   initial begin
@@ -982,6 +1030,26 @@ module tb_regs;
     wr(addr_of(K_LINE_RSV, 7), 1);
     wr(addr_of(K_LINE_RSV, 0), 479 - 33 - 79 * 5 - 1);
     wr(addr_of(K_LINE_RSV, 7), 1);
+    // Update table entries: maxima of 1 to 128, reservations summing to at most 127
+    wr(addr_of(K_ENT_MAX, 0), 0);
+    wr(addr_of(K_ENT_MAX, 0), 129);
+    wr(addr_of(K_ENT_MAX, 0), 32'h0000_0180, 4'b0001);
+    wr(addr_of(K_ENT_MAX, 0), 1);
+    wr(addr_of(K_ENT_RSV, 0), 2);
+    wr(addr_of(K_ENT_RSV, 0), 1);
+    wr(addr_of(K_ENT_MAX, 0), 0);
+    wr(addr_of(K_ENT_MAX, 0), 20);
+    wr(addr_of(K_ENT_RSV, 0), 16);
+    wr(addr_of(K_ENT_MAX, 0), 15);
+    wr(addr_of(K_ENT_MAX, 0), 32'hFFFF_FF10);
+    for (int d = 1; d < ND - 1; d++) wr(addr_of(K_ENT_RSV, d), 16);
+    wr(addr_of(K_ENT_RSV, 7), 16);
+    wr(addr_of(K_ENT_RSV, 7), 15);
+    wr(addr_of(K_ENT_RSV, 6), 17);
+    wr(addr_of(K_ENT_RSV, 6), 15);
+    wr(addr_of(K_ENT_RSV, 7), 16);
+    wr(addr_of(K_ENT_RSV, 7), 32'h0000_0100);
+    read_all();
     wr(addr_of(K_WEIGHT, 2), 0);
     wr(addr_of(K_WEIGHT, 2), 32'h0000_0100);
     wr(addr_of(K_WEIGHT, 2), 32'h0000_0300, 4'b0010);
@@ -1033,6 +1101,35 @@ module tb_regs;
     wr(addr_of(K_SLOT_CFG, 13), 32'h8000_0200);
     wr(addr_of(K_SLOT_STRIDE, 13), 2052);
     wr(addr_of(K_SLOT_CFG, 13), 32'h8000_0200);
+    // The state word counts in the extent: 2,048 + 4 bytes pass 2^48
+    wr(addr_of(K_SLOT_STRIDE, 13), 2048);
+    wr(addr_of(K_SLOT_CFG, 13), 32'h8400_0200);
+    wr(addr_of(K_SLOT_CFG, 13), 32'h8600_0200);
+    wr(addr_of(K_SLOT_CFG, 13), 32'h8400_01F8);
+    wr(addr_of(K_SLOT_CFG, 13), 32'h8600_01F8);
+    rd(addr_of(K_SLOT_CFG, 13));
+    // Update slots: no CACHEABLE, no INT8, and a stride covering the row
+    // and its state word
+    wr(addr_of(K_SLOT_ROWS, 10), 100);
+    wr(addr_of(K_SLOT_STRIDE, 10), 64);
+    wr(addr_of(K_SLOT_CFG, 10), 32'h8200_0010);
+    wr(addr_of(K_SLOT_CFG, 10), 32'h8600_0010);
+    wr(addr_of(K_SLOT_STRIDE, 10), 68);
+    wr(addr_of(K_SLOT_CFG, 10), 32'h8600_0010);
+    wr(addr_of(K_SLOT_CFG, 10), 32'h8700_0010);
+    wr(addr_of(K_SLOT_CFG, 10), 32'h8203_0010);
+    wr(addr_of(K_SLOT_CFG, 10), 32'h8303_0010);
+    wr(addr_of(K_SLOT_CFG, 10), 32'h0703_0010);
+    rd(addr_of(K_SLOT_CFG, 10));
+    wr(addr_of(K_SLOT_CFG, 10), 32'h8503_0010);
+    wr(addr_of(K_SLOT_CFG, 10), 32'h8602_0020);
+    wr(addr_of(K_SLOT_STRIDE, 10), 64);
+    wr(addr_of(K_SLOT_CFG, 10), 32'h8602_0020);
+    wr(addr_of(K_SLOT_CFG, 10), 32'h8601_0010);
+    wr(addr_of(K_SLOT_CFG, 10), 32'h8202_0020);
+    wr(addr_of(K_SLOT_CFG, 10), 32'h8200_0020);
+    wr(addr_of(K_SLOT_CFG, 10), 32'h8200_0010, 4'b1000);
+    rd(addr_of(K_SLOT_CFG, 10));
     // Products that need the high half of the row count
     wr(addr_of(K_SLOT_BASE_HI, 14), 32'h0000_0000);
     wr(addr_of(K_SLOT_BASE_LO, 14), 32'h0000_0000);
