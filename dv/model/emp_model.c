@@ -12,6 +12,7 @@
 #include <stdio.h>
 #include <stdlib.h>
 #include <string.h>
+#include <math.h>
 
 #ifdef __cplusplus
 extern "C" {
@@ -23,6 +24,7 @@ void emp_model_set_read_error(unsigned long long base, unsigned long long size, 
 void emp_model_set_write_error(unsigned long long base, unsigned long long size, unsigned int resp);
 void emp_model_set_read_error_domain(unsigned long long base, unsigned long long size, unsigned int resp,
                                      int domain);
+void emp_model_set_abort_entry(int queue, long long entry);
 int emp_model_apb_write(unsigned int addr, unsigned int data, unsigned int strb, unsigned int prot);
 unsigned int emp_model_apb_read(unsigned int addr);
 int emp_model_log_count(void);
@@ -49,6 +51,8 @@ int emp_model_job(unsigned int q, unsigned int n, unsigned long long *cpl_addr,
 #define MIN_QUOTA           33
 #define RSV_TAG_LIMIT       (NUM_TAGS - MIN_QUOTA)
 #define RSV_LINE_LIMIT      (ROB_LINES - MIN_QUOTA)
+#define NUM_ENTS            128
+#define RSV_ENT_LIMIT       (NUM_ENTS - 1)
 #define ADDR_W              48
 #define ADDR_MASK           ((1ULL << ADDR_W) - 1)
 #define LINE_BYTES          64ULL
@@ -64,6 +68,10 @@ int emp_model_job(unsigned int q, unsigned int n, unsigned long long *cpl_addr,
 #define PARTIALS            4
 #define FP32_QNAN           0x7FC00000U
 #define BF16_QNAN           0x7FC0U
+#define FP16_QNAN           0x7E00U
+#define FP32_ONE            0x3F800000U
+#define UPD_LANES           16
+#define STATE_BYTES         4
 
 // Formats and modes
 #define FMT_FP32  0
@@ -110,6 +118,8 @@ int emp_model_job(unsigned int q, unsigned int n, unsigned long long *cpl_addr,
 #define DREG_LINE_RSV     0x0C
 #define DREG_LINE_MAX     0x10
 #define DREG_WAY_MASK     0x14
+#define DREG_ENT_RSV      0x18
+#define DREG_ENT_MAX      0x1C
 #define DREG_WIN_BASE     0x20
 #define DREG_WIN_STRIDE   0x10
 #define DREG_SLOT_BASE    0x40
@@ -132,7 +142,10 @@ int emp_model_job(unsigned int q, unsigned int n, unsigned long long *cpl_addr,
 // Fields
 #define SLOT_CFG_DIM_MASK   0x3FFU
 #define SLOT_CFG_FMT_LSB    16
-#define SLOT_CFG_MASK       0x810303FFU
+#define SLOT_CFG_MASK       0x870303FFU
+#define SLOT_CFG_CACHEABLE  0x01000000U
+#define SLOT_CFG_UPDATE     0x02000000U
+#define SLOT_CFG_STATE      0x04000000U
 #define SLOT_CFG_VALID      0x80000000U
 #define SLOT_STRIDE_MASK    0xFFFFFU
 #define QCFG_LOG2_MASK      0xFU
@@ -152,7 +165,10 @@ int emp_model_job(unsigned int q, unsigned int n, unsigned long long *cpl_addr,
 #define BASE_LOW_BITS       0x3FU
 
 // Descriptor layout
-#define DESC_CTRL_RSVD_MASK 0xFFFFECCCU
+#define DESC_CTRL_RSVD_MASK 0xFFFCECCCU
+#define DESC_CTRL_UPDATE    0x00010000U
+#define DESC_CTRL_ADAGRAD   0x00020000U
+#define STATUS_WERR         0x100U
 #define DESC_ADDR_HI_MASK   0xFFFF000000000000ULL
 
 // ---------------------------------------------------------------------------
@@ -165,6 +181,8 @@ typedef struct {
     uint32_t line_rsv;
     uint32_t line_max;
     uint32_t way_mask;
+    uint32_t ent_rsv;
+    uint32_t ent_max;
     uint64_t win_base[WINDOWS_PER_DOMAIN];
     uint64_t win_size[WINDOWS_PER_DOMAIN];
     uint64_t slot_base[SLOTS_PER_DOMAIN];
@@ -239,6 +257,7 @@ static size_t history_capacity;
 static region_list read_errors;
 static region_list write_errors;
 static int reading_domain;
+static int64_t abort_entry[NUM_QUEUES];
 static page_slot *pages;
 static size_t page_capacity;
 static size_t page_count;
@@ -487,6 +506,24 @@ static NOINLINE uint32_t fp_recip_count(uint32_t len)
     return float_to_bits(result);
 }
 
+static NOINLINE uint32_t fp_sub(uint32_t a, uint32_t b)
+{
+    volatile float result = bits_to_float(a) - bits_to_float(b);
+    return fp_canonical(float_to_bits(result));
+}
+
+static NOINLINE uint32_t fp_recip(uint32_t a)
+{
+    volatile float result = 1.0f / bits_to_float(a);
+    return fp_canonical(float_to_bits(result));
+}
+
+static NOINLINE uint32_t fp_sqrt(uint32_t a)
+{
+    volatile float result = sqrtf(bits_to_float(a));
+    return fp_canonical(float_to_bits(result));
+}
+
 // Strict ordering with -0 below +0, for non-NaN operands
 static int fp_greater(uint32_t a, uint32_t b)
 {
@@ -532,6 +569,46 @@ static uint32_t round_bf16(uint32_t a)
     if (fp_is_nan(a))
         return BF16_QNAN;
     return (a + 0x7FFFU + ((a >> 16) & 1)) >> 16;
+}
+
+// Nearest even, overflow to infinity, half subnormals kept
+static uint32_t round_fp16(uint32_t a)
+{
+    uint32_t sign = (a >> 16) & 0x8000U;
+    int exponent = (int)((a >> 23) & 0xFF) - 127;
+    uint32_t mantissa = a & 0x7FFFFFU;
+    uint32_t significand = mantissa | 0x800000U;
+    uint32_t value;
+    uint32_t rest;
+    uint32_t half;
+    int shift;
+
+    if (fp_is_nan(a))
+        return FP16_QNAN;
+    if (exponent == 128)
+        return sign | 0x7C00U;
+    if (exponent > 15)
+        return sign | 0x7C00U;
+    if (exponent == -127)
+        return sign;
+    if (exponent >= -14) {
+        value = ((uint32_t)(exponent + 15) << 10) | (mantissa >> 13);
+        rest = mantissa & 0x1FFFU;
+        if (rest > 0x1000U || (rest == 0x1000U && (value & 1)))
+            value++;
+        return sign | value;
+    }
+
+    // Counts of 2^-24, the half subnormal step
+    shift = -(exponent + 1);
+    if (shift > 25)
+        return sign;
+    value = significand >> shift;
+    rest = significand & ((1U << shift) - 1);
+    half = 1U << (shift - 1);
+    if (rest > half || (rest == half && (value & 1)))
+        value++;
+    return sign | value;
 }
 
 // ---------------------------------------------------------------------------
@@ -671,12 +748,19 @@ typedef struct {
     uint32_t dim;
     uint32_t format;
     int oob_fault;
+    int update;
+    int adagrad;
+    int state;
+    uint32_t lr;
+    uint32_t eps;
 } job_context;
 
+// For update jobs bag holds ENTRY
 typedef struct {
     uint32_t code;
     uint32_t bag;
     uint64_t detail;
+    int werr;
 } job_result;
 
 static uint32_t row_bytes_of(uint32_t format, uint32_t dim)
@@ -883,6 +967,234 @@ static void run_job(const job_context *job, job_result *res)
     }
 }
 
+// ---------------------------------------------------------------------------
+// Update jobs
+
+// Sum of squares in the order of the 16 update lanes: four partials per lane by group,
+// then a pairwise tree over the lanes
+static uint32_t grad_square_sum(const uint32_t *grad, uint32_t dim)
+{
+    uint32_t acc[UPD_LANES][PARTIALS];
+    uint32_t lane_sum[UPD_LANES];
+    uint32_t width;
+    uint32_t d;
+    int k;
+
+    memset(acc, 0, sizeof(acc));
+    for (d = 0; d < dim; d++) {
+        uint32_t *a = &acc[d % UPD_LANES][(d / UPD_LANES) % PARTIALS];
+        *a = fp_add(*a, fp_mul(grad[d], grad[d]));
+    }
+    for (k = 0; k < UPD_LANES; k++)
+        lane_sum[k] = fp_add(fp_add(acc[k][0], acc[k][1]), fp_add(acc[k][2], acc[k][3]));
+    for (width = UPD_LANES / 2; width >= 1; width /= 2)
+        for (k = 0; k < (int)width; k++)
+            lane_sum[k] = fp_add(lane_sum[2 * k], lane_sum[2 * k + 1]);
+    return lane_sum[0];
+}
+
+static void store_element(const job_context *job, uint64_t addr, uint32_t value)
+{
+    switch (job->format) {
+    case FMT_FP16:
+        mem_store(addr, round_fp16(value), 2);
+        break;
+    case FMT_BF16:
+        mem_store(addr, round_bf16(value), 2);
+        break;
+    default:
+        mem_store(addr, value, 4);
+        break;
+    }
+}
+
+// Write bursts of [addr, addr + bytes): one, or two split at 4 KB. Returns the address of the
+// first burst answered with an error, or -1.
+static int64_t failed_write_burst(uint64_t addr, uint64_t bytes)
+{
+    uint64_t first = line_of(addr);
+    uint64_t split = (addr & ~(uint64_t)(PAGE_BYTES - 1)) + PAGE_BYTES;
+    if (first_failing_line(&write_errors, addr, bytes) < 0)
+        return -1;
+    if (addr + bytes > split && first_failing_line(&write_errors, addr, split - addr) < 0)
+        return (int64_t)split;
+    return (int64_t)first;
+}
+
+// One position: read the row (and state word), step it and write it back. Bytes on lines that
+// answer the write with an error are not written.
+static void update_row(const job_context *job, uint64_t row_addr, uint32_t scale, uint32_t grad_scale,
+                       const uint32_t *grad, int64_t *first_write_error)
+{
+    static uint32_t row[MAX_DIM];
+    uint32_t row_bytes = row_bytes_of(job->format, job->dim);
+    uint32_t elem_bytes = job->format == FMT_FP32 ? 4 : 2;
+    uint32_t step;
+    uint32_t state = 0;
+    uint64_t bytes = row_bytes + (job->adagrad ? STATE_BYTES : 0);
+    int64_t failed;
+    uint32_t e;
+
+    load_row(job, row_addr, row);
+    if (job->adagrad) {
+        uint32_t v = (uint32_t)mem_load(row_addr + row_bytes, 4);
+        uint32_t m = fp_mul(fp_mul(scale, scale), grad_scale);
+        uint32_t root;
+        state = fp_add(v, m);
+        root = fp_sqrt(state);
+        step = fp_mul(fp_mul(job->lr, scale), fp_recip(fp_add(root, job->eps)));
+    } else {
+        step = fp_mul(job->lr, scale);
+    }
+
+    for (e = 0; e < job->dim; e++) {
+        uint64_t addr = (row_addr + (uint64_t)e * elem_bytes) & ADDR_MASK;
+        uint32_t value = fp_sub(row[e], fp_mul(step, grad[e]));
+        if (write_errors.count && line_resp(&write_errors, line_of(addr)))
+            continue;
+        store_element(job, addr, value);
+    }
+    if (job->adagrad) {
+        uint64_t addr = (row_addr + row_bytes) & ADDR_MASK;
+        if (!(write_errors.count && line_resp(&write_errors, line_of(addr))))
+            mem_store(addr, state, 4);
+    }
+
+    failed = write_errors.count ? failed_write_burst(row_addr, bytes) : -1;
+    if (failed >= 0 && *first_write_error < 0)
+        *first_write_error = failed;
+}
+
+static void run_update_job(const job_context *job, job_result *res)
+{
+    static uint32_t grad[MAX_DIM];
+    uint32_t row_bytes = row_bytes_of(job->format, job->dim);
+    uint32_t read_bytes = row_bytes + (job->adagrad ? STATE_BYTES : 0);
+    uint32_t osize = job->off64 ? 8 : 4;
+    uint32_t isize = job->idx64 ? 8 : 4;
+    uint32_t inverse_dim = fp_recip_count(job->dim);
+    int64_t stop = abort_entry[job->queue];
+    int64_t first_write_error = -1;
+    uint64_t end_entry = 0;
+    uint32_t b;
+
+    abort_entry[job->queue] = -1;
+    res->code = CODE_OK;
+    res->detail = 0;
+    res->werr = 0;
+
+    for (b = 0; b < job->num_bags; b++) {
+        uint64_t lo_addr = (job->offset_addr + (uint64_t)b * osize) & ADDR_MASK;
+        uint64_t hi_addr = (job->offset_addr + (uint64_t)(b + 1) * osize) & ADDR_MASK;
+        uint64_t grad_addr = (job->out_addr + 4ULL * b * job->dim) & ADDR_MASK;
+        uint64_t lo;
+        uint64_t hi;
+        uint32_t len;
+        uint32_t scale = FP32_ONE;
+        uint32_t grad_scale = 0;
+        uint32_t p;
+        uint32_t e;
+
+        // Bag bounds. A fault of the offsets at bag 0 stops before any entry.
+        if (read_fails(lo_addr) || read_fails(hi_addr)) {
+            res->code = CODE_ARRAY_READ;
+            res->detail = read_fails(lo_addr) ? line_of(lo_addr) : line_of(hi_addr);
+            res->bag = b == 0 ? 0 : (uint32_t)load_entry(lo_addr, job->off64);
+            goto done;
+        }
+        lo = load_entry(lo_addr, job->off64);
+        hi = load_entry(hi_addr, job->off64);
+        if (lo > hi || hi > job->num_indices) {
+            res->code = CODE_BAD_OFFSETS;
+            res->detail = b;
+            res->bag = b == 0 ? 0 : (uint32_t)lo;
+            goto done;
+        }
+        len = (uint32_t)(hi - lo);
+        end_entry = hi;
+        if (len == 0)
+            continue;
+
+        if (stop >= 0 && lo >= (uint64_t)stop) {
+            res->code = CODE_ABORTED;
+            res->bag = (uint32_t)lo;
+            goto done;
+        }
+
+        // Gradient, ahead of the bag's rows
+        if (first_failing_line(&read_errors, grad_addr, 4ULL * job->dim) >= 0) {
+            res->code = CODE_ARRAY_READ;
+            res->detail = grad_addr;
+            res->bag = (uint32_t)lo;
+            goto done;
+        }
+        for (e = 0; e < job->dim; e++)
+            grad[e] = (uint32_t)mem_load(grad_addr + 4ULL * e, 4);
+        if (job->adagrad)
+            grad_scale = fp_mul(grad_square_sum(grad, job->dim), inverse_dim);
+        if (job->mode == MODE_MEAN)
+            scale = fp_recip_count(len);
+
+        // Positions in order
+        for (p = 0; p < len; p++) {
+            uint64_t j = lo + p;
+            uint64_t index_addr = (job->index_addr + j * isize) & ADDR_MASK;
+            uint64_t index;
+            uint64_t row_addr;
+
+            if (stop >= 0 && j >= (uint64_t)stop) {
+                res->code = CODE_ABORTED;
+                res->bag = (uint32_t)j;
+                goto done;
+            }
+            if (read_fails(index_addr)) {
+                res->code = CODE_ARRAY_READ;
+                res->detail = line_of(index_addr);
+                res->bag = (uint32_t)j;
+                goto done;
+            }
+            index = load_entry(index_addr, job->idx64);
+            if (index >= job->rows && job->oob_fault) {
+                res->code = CODE_INDEX_OOB;
+                res->detail = index;
+                res->bag = (uint32_t)j;
+                goto done;
+            }
+            if (job->mode == MODE_WSUM) {
+                uint64_t weight_addr = (job->weight_addr + j * 4) & ADDR_MASK;
+                if (read_fails(weight_addr)) {
+                    res->code = CODE_ARRAY_READ;
+                    res->detail = line_of(weight_addr);
+                    res->bag = (uint32_t)j;
+                    goto done;
+                }
+                scale = (uint32_t)mem_load(weight_addr, 4);
+            }
+            if (index >= job->rows)
+                continue;
+
+            row_addr = (job->table_base + index * job->stride) & ADDR_MASK;
+            if (first_failing_line(&read_errors, row_addr, read_bytes) >= 0) {
+                res->code = CODE_ROW_READ;
+                res->detail = row_addr;
+                res->bag = (uint32_t)j;
+                goto done;
+            }
+            update_row(job, row_addr, scale, grad_scale, grad, &first_write_error);
+        }
+    }
+
+    // ENTRY of a clean end is offsets[NUM_BAGS], which is the last bag's upper bound
+    res->bag = (uint32_t)end_entry;
+    if (first_write_error >= 0) {
+        res->code = CODE_WRITE_ERR;
+        res->detail = (uint64_t)first_write_error;
+    }
+
+done:
+    res->werr = first_write_error >= 0;
+}
+
 // Descriptor checks in the order of the specification
 static uint32_t validate(job_context *job, const uint8_t *desc)
 {
@@ -900,6 +1212,16 @@ static uint32_t validate(job_context *job, const uint8_t *desc)
     for (i = 0; i < 8; i++)
         reserved1 |= (uint64_t)desc[56 + i] << (8 * i);
 
+    // LR and EPS are fields of an update job, and only bytes 60 to 63 stay reserved
+    job->update = (job->ctrl & DESC_CTRL_UPDATE) != 0;
+    job->adagrad = (job->ctrl & DESC_CTRL_ADAGRAD) != 0;
+    if (job->update) {
+        job->lr = reserved0;
+        job->eps = (uint32_t)reserved1;
+        reserved0 = 0;
+        reserved1 >>= 32;
+    }
+
     job->slot = job->ctrl & (SLOTS_PER_DOMAIN - 1);
     job->mode = (job->ctrl >> 4) & 3;
     job->idx64 = (job->ctrl >> 8) & 1;
@@ -912,15 +1234,21 @@ static uint32_t validate(job_context *job, const uint8_t *desc)
     job->dim = slot_cfg & SLOT_CFG_DIM_MASK;
     job->format = (slot_cfg >> SLOT_CFG_FMT_LSB) & 3;
     job->oob_fault = (q->cfg & QCFG_OOB_FAULT) != 0;
+    job->state = (slot_cfg & SLOT_CFG_STATE) != 0;
     wsum = job->mode == MODE_WSUM;
     isize = job->idx64 ? 8 : 4;
     osize = job->off64 ? 8 : 4;
     out_bytes = job->out_bf16 ? 2 : 4;
+    if (job->update)
+        out_bytes = 4;
 
     if (!(slot_cfg & SLOT_CFG_VALID))
         return CODE_BAD_SLOT;
+    if (job->update && (!(slot_cfg & SLOT_CFG_UPDATE) || (job->adagrad && !job->state)))
+        return CODE_BAD_SLOT;
 
-    if ((job->ctrl & DESC_CTRL_RSVD_MASK) || reserved0 || reserved1 ||
+    if ((job->ctrl & DESC_CTRL_RSVD_MASK) || reserved0 || reserved1 || (!job->update && job->adagrad) ||
+        (job->update && (job->mode == MODE_MAX || job->out_bf16)) ||
         (job->index_addr & DESC_ADDR_HI_MASK) || (job->offset_addr & DESC_ADDR_HI_MASK) ||
         (job->out_addr & DESC_ADDR_HI_MASK) || (wsum && (job->weight_addr & DESC_ADDR_HI_MASK)))
         return CODE_BAD_FIELD;
@@ -979,10 +1307,13 @@ static void run_descriptor(int queue, uint32_t ring_index)
         res.code = validate(&job, desc);
         record.num_bags = job.num_bags;
         record.out_addr = job.out_addr;
-        if (domains[queue_domain(q)].slot_cfg[job.slot] & SLOT_CFG_VALID)
+        if ((domains[queue_domain(q)].slot_cfg[job.slot] & SLOT_CFG_VALID) && !job.update)
             record.bag_bytes = job.dim * (job.out_bf16 ? 2 : 4);
         if (res.code == CODE_OK) {
-            run_job(&job, &res);
+            if (job.update)
+                run_update_job(&job, &res);
+            else
+                run_job(&job, &res);
         } else {
             res.detail = job.desc_addr;
             res.bag = 0;
@@ -993,7 +1324,7 @@ static void run_descriptor(int queue, uint32_t ring_index)
     job_append(q, &record);
 
     // Completion record
-    status = res.code | ((uint64_t)(q->phase & 1) << 31);
+    status = res.code | (res.werr ? STATUS_WERR : 0) | ((uint64_t)(q->phase & 1) << 31);
     if (line_resp(&write_errors, line_of(cpl_addr)) == 0) {
         mem_store(cpl_addr, job.cookie, 8);
         mem_store(cpl_addr + 8, status, 4);
@@ -1039,12 +1370,15 @@ static void reset_registers(void)
         domains[d].tag_max = NUM_TAGS;
         domains[d].line_max = ROB_LINES;
         domains[d].way_mask = 0xF;
+        domains[d].ent_max = NUM_ENTS;
     }
     for (q = 0; q < NUM_QUEUES; q++) {
         free(queues[q].jobs);
         memset(&queues[q], 0, sizeof(queue_state));
         queues[q].phase = 1;
     }
+    for (q = 0; q < NUM_QUEUES; q++)
+        abort_entry[q] = -1;
     memset(log_entries, 0, sizeof(log_entries));
     log_count = 0;
     log_overflow = 0;
@@ -1102,6 +1436,13 @@ void emp_model_set_read_error_domain(unsigned long long base, unsigned long long
     region_set(&read_errors, base, size, resp, domain);
 }
 
+void emp_model_set_abort_entry(int queue, long long entry)
+{
+    ensure_ready();
+    if (queue >= 0 && queue < NUM_QUEUES)
+        abort_entry[queue] = entry < 0 ? -1 : entry;
+}
+
 // ---------------------------------------------------------------------------
 // Register decode
 
@@ -1123,6 +1464,8 @@ enum reg_kind {
     R_LINE_RSV,
     R_LINE_MAX,
     R_WAY_MASK,
+    R_ENT_RSV,
+    R_ENT_MAX,
     R_WIN_BASE_LO,
     R_WIN_BASE_HI,
     R_WIN_SIZE_LO,
@@ -1190,6 +1533,8 @@ static reg_ref decode(uint32_t addr)
             case DREG_LINE_RSV:  ref.kind = R_LINE_RSV; break;
             case DREG_LINE_MAX:  ref.kind = R_LINE_MAX; break;
             case DREG_WAY_MASK:  ref.kind = R_WAY_MASK; break;
+            case DREG_ENT_RSV:   ref.kind = R_ENT_RSV; break;
+            case DREG_ENT_MAX:   ref.kind = R_ENT_MAX; break;
             default: break;
             }
         } else if (offset < DREG_SLOT_BASE) {
@@ -1249,6 +1594,8 @@ static uint32_t reg_value(reg_ref ref)
     case R_LINE_RSV:      return dom->line_rsv;
     case R_LINE_MAX:      return dom->line_max;
     case R_WAY_MASK:      return dom->way_mask;
+    case R_ENT_RSV:       return dom->ent_rsv;
+    case R_ENT_MAX:       return dom->ent_max;
     case R_WIN_BASE_LO:   return (uint32_t)dom->win_base[ref.sub];
     case R_WIN_BASE_HI:   return (uint32_t)(dom->win_base[ref.sub] >> 32);
     case R_WIN_SIZE_LO:   return (uint32_t)dom->win_size[ref.sub];
@@ -1286,6 +1633,7 @@ static int quotas_legal(void)
 {
     uint32_t tag_sum = 0;
     uint32_t line_sum = 0;
+    uint32_t ent_sum = 0;
     int d;
     for (d = 0; d < NUM_DOMAINS; d++) {
         const domain_state *dom = &domains[d];
@@ -1293,12 +1641,15 @@ static int quotas_legal(void)
             return 0;
         if (dom->line_max < MIN_QUOTA || dom->line_max > ROB_LINES)
             return 0;
-        if (dom->tag_rsv > dom->tag_max || dom->line_rsv > dom->line_max)
+        if (dom->ent_max < 1 || dom->ent_max > NUM_ENTS)
+            return 0;
+        if (dom->tag_rsv > dom->tag_max || dom->line_rsv > dom->line_max || dom->ent_rsv > dom->ent_max)
             return 0;
         tag_sum += dom->tag_rsv;
         line_sum += dom->line_rsv;
+        ent_sum += dom->ent_rsv;
     }
-    return tag_sum <= RSV_TAG_LIMIT && line_sum <= RSV_LINE_LIMIT;
+    return tag_sum <= RSV_TAG_LIMIT && line_sum <= RSV_LINE_LIMIT && ent_sum <= RSV_ENT_LIMIT;
 }
 
 static int write_domain(reg_ref ref, uint32_t value)
@@ -1334,6 +1685,14 @@ static int write_domain(reg_ref ref, uint32_t value)
         break;
     case R_WAY_MASK:
         dom->way_mask = value & 0xF;
+        break;
+    case R_ENT_RSV:
+        dom->ent_rsv = value & 0xFF;
+        refused = !quotas_legal();
+        break;
+    case R_ENT_MAX:
+        dom->ent_max = value & 0xFF;
+        refused = !quotas_legal();
         break;
     case R_WIN_BASE_LO:
     case R_WIN_BASE_HI:
@@ -1372,11 +1731,16 @@ static int write_domain(reg_ref ref, uint32_t value)
         if (value & SLOT_CFG_VALID) {
             uint32_t dim = value & SLOT_CFG_DIM_MASK;
             uint32_t format = (value >> SLOT_CFG_FMT_LSB) & 3;
+            uint32_t state = (value & SLOT_CFG_STATE) ? STATE_BYTES : 0;
             if ((dim % MIN_DIM) || dim < MIN_DIM || dim > MAX_DIM || dom->slot_rows[s] == 0 ||
                 dom->slot_stride[s] == 0)
                 refused = 1;
             else if (dom->slot_base[s] + (uint64_t)(dom->slot_rows[s] - 1) * dom->slot_stride[s] +
-                         row_bytes_of(format, dim) > (1ULL << ADDR_W))
+                         row_bytes_of(format, dim) + state > (1ULL << ADDR_W))
+                refused = 1;
+            else if ((value & SLOT_CFG_UPDATE) &&
+                     ((value & SLOT_CFG_CACHEABLE) || format == FMT_INT8 ||
+                      dom->slot_stride[s] < row_bytes_of(format, dim) + state))
                 refused = 1;
         }
         break;
@@ -1516,6 +1880,8 @@ int emp_model_apb_write(unsigned int addr, unsigned int data, unsigned int strb,
     case R_LINE_RSV:
     case R_LINE_MAX:
     case R_WAY_MASK:
+    case R_ENT_RSV:
+    case R_ENT_MAX:
     case R_WIN_BASE_LO:
     case R_WIN_BASE_HI:
     case R_WIN_SIZE_LO:

@@ -26,6 +26,11 @@ import "DPI-C" function void emp_model_set_read_error_domain(input longint unsig
                                                              input int unsigned resp,
                                                              input int domain);
 
+// The next update job that queue runs stops before its first position whose index entry is
+// at or past entry, as an abort there would, and completes ABORTED with that position's
+// entry as ENTRY. A negative entry clears the stop.
+import "DPI-C" function void emp_model_set_abort_entry(input int queue, input longint entry);
+
 // Register access. The return value of a write is the expected PSLVERR, taking
 // every queue as idle unless enabled. CACHE_INVAL reads as zero, because the
 // model has no cache and so nothing pending.
@@ -50,7 +55,8 @@ import "DPI-C" function void emp_model_history_get(input int idx,
                                                    output longint unsigned detail);
 
 // Job n (counted from 0 since the queue was last enabled) of queue q as the
-// model ran it. bag_bytes is dim times the output element size.
+// model ran it. bag_bytes is dim times the output element size, and zero for an
+// update job, whose bag is its ENTRY.
 import "DPI-C" function int emp_model_job(input int unsigned q,
                                           input int unsigned n,
                                           output longint unsigned cpl_addr,
