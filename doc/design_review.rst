@@ -543,3 +543,73 @@ the design answers it and which test or run covers it. Tests are named as
      - none
      - None needed.
      - None (analysis only).
+
+Update jobs and the narrow invalidation interface
+-------------------------------------------------
+
+The update path and the narrow cache invalidation interface were reviewed
+before their RTL, from the requirements, the plan and the specification and
+design documents of the released block. The reading found UR-1 to UR-5.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - UR-1
+     - Domain 0 runs SGD on one-line FP32 rows with 2,000-cycle write
+       responses while domain 1 gathers. Room counted per bag misses about 30
+       released rows, the queue's 20-entry table of writes waiting for B fills,
+       and emp_upd and emp_deq stop, so domain 1 stops for 2,000 cycles.
+       Counting the whole bag instead deadlocks the domain.
+     - high
+     - emp_rob checks the domain's room before each update row and reports it
+       at release with a bound of two bursts. The table of writes waiting for
+       B is sized from release, about 48 entries.
+     - ``top-upd_slow_wr`` (domain 1 must keep at least half the read rate
+       it has alone)
+   * - UR-2
+     - Bag [7, 7]. Position 0 is granted, position 1 becomes the head and its
+       lookup finds row 7 in the table. When position 0's write response frees
+       the entry nothing looks at position 1 again, and the domain never
+       issues again.
+     - high
+     - Every freed entry compares its address with the blocked heads and
+       clears a match, and every grant compares with the heads found clear.
+     - ``top-upd_repeat`` (bag [7, 7] alone, then row 7 across bags, queues
+       and domains) and the released-head cover point of the emp_sched
+       checker
+   * - UR-3
+     - Software rewrites a cacheable slot with four register writes while its
+       sweep runs. The first write starts a sweep over a half-written extent,
+       the later writes find the pending bit set, the final extent is never
+       swept, and a later gather hits stale lines. CACHE_INVAL and base, rows
+       or stride writes had no extent to offer.
+     - medium
+     - A second bit per slot records a request that arrives after the offer
+       was taken, and the done pulse offers the slot again. Each offer's
+       extent is formed from the registers as they are at the offer.
+     - ``top-cache_inval_rewrite``
+   * - UR-4
+     - Bag 0 = [5, 9] and bag 1 = [3, 40]. Row 9's write gets SLVERR, then row
+       40's read gets SLVERR. The completion reports only ROW_READ with the
+       stop at entry 3, so software takes entry 1 as applied while row 9
+       holds unspecified bytes.
+     - medium
+     - The completion of an update job sets WERR whenever a row write failed,
+       even when a fault is its code.
+     - ``top-upd_werr``, ``py-test_update_numpy``
+   * - UR-5
+     - Two update domains weighted 3:1 on one-line rows with small
+       reservations run out of update table entries before the bus. Skipping
+       a domain with no free entry takes the turn from the turn holder, and
+       the shares go to about 50/50.
+     - medium
+     - Entries take the turn-holding claim like lines and tags, kept per
+       resource, and a domain is skipped for entries only at its ENT_MAX.
+     - ``top-upd_fairness`` (75% and 25% of read bytes within 3 points over
+       200,000 cycles)

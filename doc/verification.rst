@@ -285,6 +285,114 @@ the model.
 A cache test can also be run by hand with ``+CACHE_OFF``, which clears
 CACHEABLE in every slot, to tell a cache failure from one elsewhere.
 
+Update jobs
+~~~~~~~~~~~
+
+The model runs an update job one position at a time in position order, so a
+later position of the same row reads what an earlier one wrote. Each step
+rounds once in the order of the update numerics table, ``Q`` is summed in the
+order of the 16 lanes, and the new elements are rounded to the slot's format.
+A skipped index reads and writes nothing. The model predicts every byte of
+every row and state word, and since the testbench compares the whole memory
+image, a stray strobe or a write outside the rows shows up as well. Faults
+stop the job at their position and give ENTRY, and a failed row write sets
+WERR. A failed write leaves the bytes of its failing lines as they were, as
+the testbench memory does.
+
+An abort is not predicted. After ABORT_DONE the testbench reads each started
+job's record and tells the model to stop that job at the reported ENTRY
+(``emp_model_set_abort_entry``) before it lets the model run it. The memory
+check then shows whether every row before ENTRY was written whole and every
+row after it left alone.
+
+Updates of one row from two queues may go in either order. Tests that do this
+use scatter-add (LR = -1.0) of small integer gradients on rows of small
+integers, which is exact in any order. In every other test each UPDATE slot is
+updated by one queue only, and gathers never read a slot that is being
+updated.
+
+``dv/py/test_update_numpy.py`` runs the model's update jobs against NumPy
+float32 arithmetic and ml_dtypes rounding, one operation at a time in the
+stated order. It covers 240 random jobs (FP32, FP16 and BF16 at dimensions 8
+to 512, repeats within and across bags, skipped indices), 324 jobs of edge
+values (signed zeros, subnormals, infinities, NaN, FP16 overflow, ties at the
+FP16 subnormal step, zero state, EPS 0 and mean scales), the faults and their
+ENTRY, WERR, aborts, the ENT quota and SLOT_CFG rules, and the validation
+codes of update jobs.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 78
+
+   * - Test
+     - What it shows
+   * - ``upd_sgd``, ``upd_adagrad``
+     - FP32, FP16 and BF16 tables at dimensions 8 and 512 in sum, weighted
+       sum and mean, with the edge rows of ``dims``, edge gradients, edge
+       weights, edge state words, LR and EPS values, empty bags and bags of
+       one. SGD also runs on slots with STATE, whose state words must stay
+       as they were. An index equal to the row count is skipped under the
+       zero policy and gives INDEX_OOB with its ENTRY under the fault policy.
+   * - ``upd_stride72``
+     - FP32 rows of dimension 16 with state words at a 72-byte stride, so
+       rows straddle 4 KB pages and need two write bursts. The gap bytes of
+       each stride hold random values that no write may touch.
+   * - ``upd_rowerr``
+     - SLVERR on the third beat of a four-beat update row. The job ends with
+       ROW_READ at the row's entry, while another domain's updates go on.
+   * - ``upd_graderr``
+     - A failing line inside bag 2's gradient gives ARRAY_READ with the
+       gradient's address and ENTRY at the bag's first position, in SGD and
+       Adagrad, with entries before ``offsets[0]``.
+   * - ``upd_werr``
+     - The UR-4 case. Bag 0 = [5, 9], bag 1 = [3, 40], row 9's write fails
+       and row 40's read fails later. The record must carry ROW_READ, WERR and
+       ENTRY 3. A write error alone gives WRITE_ERR with WERR.
+   * - ``upd_abort``
+     - An Adagrad queue is aborted once five rows are written. Every started
+       job's rows must match the model stopped at the reported ENTRY, then a
+       job over the same rows must read what was written.
+   * - ``upd_repeat``
+     - Bag [7, 7] alone, row 7 repeated within and across bags, and three
+       queues in two domains on the same rows at once (UR-2).
+   * - ``upd_slow_wr``
+     - The UR-1 case. Domain 1 gathers alone for 20,000 cycles, then beside
+       domain 0's SGD on one-line rows whose write responses take 2,000
+       cycles. Domain 1 must keep at least half its read rate.
+   * - ``upd_fairness``
+     - The UR-5 case. Two update domains weighted 3:1 on one-line rows, with
+       four reserved entries each, must get 75% and 25% of read bytes within
+       3 points over 200,000 cycles.
+   * - ``upd_util_sgd``, ``upd_util_adagrad``
+     - Read-bus utilization for FP32 dimension 128 updates, bags of 32
+       uniform random rows over 1,048,576 rows, read and write-response
+       latency 150 to 250 cycles, two queues of four jobs of 64 bags. The
+       floors are 85% for SGD and 75% for row-wise Adagrad (rows of nine
+       lines).
+   * - ``upd_reset``
+     - Reset while update rows of two domains are read and written, a write
+       of ENT_MAX in the first cycle after reset, then update jobs over the
+       rows that the reset left half done.
+   * - ``upd_validate``
+     - ENT_RSV and ENT_MAX reset values and quota rules, freezing while the
+       domain is active, the SLOT_CFG refusals of UPDATE slots, every
+       validation code of update jobs, and gathers with ADAGRAD, LR or EPS
+       set.
+   * - ``upd_stress``
+     - Gathers and updates on eight queues in four domains with random
+       quotas, latencies and backpressure, failing rows, gradients and row
+       writes, index read errors and failing outputs, for 120 rounds.
+
+The tests stay clear of three cases that the specification leaves open. It
+does not rank a gradient read error against an index fault at the same first
+position of a bag (the model takes the gradient first). It does not say
+whether a skipped index consumes its weight, so no weight read fails at a
+skipped position (the model treats it as a gather does). Two domains can only
+update the same row through two UPDATE slots on the same memory, which the
+"Where requests meet" table calls unspecified for overlapping extents.
+``upd_repeat`` uses two slots with the same base and stride, so their row
+start addresses are equal.
+
 CI runs each top-level test on seed 1 only. ``make regress`` runs every
 top-level test except ``init_states`` on seeds 2 to 9, and the three
 ``stress_long`` tests on seeds 10 to 17 as well, which makes 424 runs. The seed

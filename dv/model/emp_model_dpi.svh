@@ -26,10 +26,10 @@ import "DPI-C" function void emp_model_set_read_error_domain(input longint unsig
                                                              input int unsigned resp,
                                                              input int domain);
 
-// The next update job that queue runs stops before its first position whose index entry is
+// The next update job that queue q runs stops before its first position whose index entry is
 // at or past entry, as an abort there would, and completes ABORTED with that position's
 // entry as ENTRY. A negative entry clears the stop.
-import "DPI-C" function void emp_model_set_abort_entry(input int queue, input longint entry);
+import "DPI-C" function void emp_model_set_abort_entry(input int q, input longint entry);
 
 // Register access. The return value of a write is the expected PSLVERR, taking
 // every queue as idle unless enabled. CACHE_INVAL reads as zero, because the

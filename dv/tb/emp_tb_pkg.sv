@@ -68,6 +68,7 @@ package emp_tb_pkg;
     logic [ADDR_W:0] win_hi [NUM_DOMAINS][WINDOWS_PER_DOMAIN];
     logic [ADDR_W:0] ext_lo [NUM_DOMAINS][SLOTS_PER_DOMAIN];
     logic [ADDR_W:0] ext_hi [NUM_DOMAINS][SLOTS_PER_DOMAIN];
+    bit              ext_writable [NUM_DOMAINS][SLOTS_PER_DOMAIN];
     logic [DOMAIN_W-1:0] queue_domain [NUM_QUEUES];
 
     // Statistics
@@ -334,18 +335,20 @@ package emp_tb_pkg;
     endfunction
 
     function void set_extent(input int d, input int s, input logic [ADDR_W:0] lo,
-                                       input logic [ADDR_W:0] hi);
+                                       input logic [ADDR_W:0] hi, input bit writable = 1'b0);
       ext_lo[d][s] = lo;
       ext_hi[d][s] = hi;
+      ext_writable[d][s] = writable;
     endfunction
 
     function void set_queue_domain(input int q, input int d);
       queue_domain[q] = d[DOMAIN_W-1:0];
     endfunction
 
-    // Whole burst inside one window or slot extent of the domain
+    // Whole burst inside one window or slot extent of the domain. Writes may go only to
+    // windows and to the extents of UPDATE slots.
     function bit in_domain(input logic [DOMAIN_W-1:0] d, input logic [ADDR_W-1:0] addr,
-                                     input int unsigned bytes);
+                                     input int unsigned bytes, input bit write = 1'b0);
       logic [ADDR_W:0] lo;
       logic [ADDR_W:0] hi;
       lo = {1'b0, addr};
@@ -353,7 +356,8 @@ package emp_tb_pkg;
       for (int w = 0; w < WINDOWS_PER_DOMAIN; w++)
         if (win_hi[d][w] > win_lo[d][w] && lo >= win_lo[d][w] && hi <= win_hi[d][w]) return 1'b1;
       for (int s = 0; s < SLOTS_PER_DOMAIN; s++)
-        if (ext_hi[d][s] > ext_lo[d][s] && lo >= ext_lo[d][s] && hi <= ext_hi[d][s]) return 1'b1;
+        if (ext_hi[d][s] > ext_lo[d][s] && lo >= ext_lo[d][s] && hi <= ext_hi[d][s] && (!write || ext_writable[d][s]))
+          return 1'b1;
       return 1'b0;
     endfunction
 
@@ -448,7 +452,7 @@ package emp_tb_pkg;
         $fatal(1, "axi_mem: %s id %0d addr %h len %0d crosses 4 KB", ch, id, addr, len);
       if (lock != 1'b0 || cache != AXI_CACHE_DEFAULT || prot != AXI_PROT_DEFAULT)
         $fatal(1, "axi_mem: %s id %0d lock %0d cache %h prot %h", ch, id, lock, cache, prot);
-      if (!in_domain(domain, addr, bytes))
+      if (!in_domain(domain, addr, bytes, ch == "write"))
         $fatal(1, "axi_mem: %s id %0d addr %h len %0d outside every window and slot of domain %0d",
                ch, id, addr, len, domain);
     endfunction
@@ -473,6 +477,8 @@ package emp_tb_pkg;
       int unsigned stride;
       int unsigned dim;
       int unsigned fmt;
+      bit          update;
+      bit          state;
     } slot_t;
 
     typedef struct {
@@ -827,9 +833,10 @@ package emp_tb_pkg;
             lo = {16'd0, high[15:0], sh(sreg(d, s, SREG_BASE_LO))};
             high = sh(sreg(d, s, SREG_STRIDE));
             hi = lo + 64'(sh(sreg(d, s, SREG_ROWS)) - 1) * 64'(high[STRIDE_W-1:0]) +
-                 64'(row_bytes(cfg[SLOT_CFG_FMT_LSB+:FMT_W], cfg[SLOT_CFG_DIM_LSB+:DIM_W]));
+                 64'(row_bytes(cfg[SLOT_CFG_FMT_LSB+:FMT_W], cfg[SLOT_CFG_DIM_LSB+:DIM_W])) +
+                 64'(STATE_BYTES * cfg[SLOT_CFG_STATE_BIT]);
             hi = (hi + 64'd63) & ~64'd63;
-            mem.set_extent(d, s, lo[48:0], hi[48:0]);
+            mem.set_extent(d, s, lo[48:0], hi[48:0], cfg[SLOT_CFG_UPDATE_BIT]);
           end else begin
             mem.set_extent(d, s, '0, '0);
           end
@@ -891,7 +898,8 @@ package emp_tb_pkg;
     // Programs a slot and fills its rows with random values when asked
     task setup_slot(input int d, input int s, input int unsigned rows, input int unsigned stride,
                               input int unsigned dim, input int unsigned fmt, input bit fill = 1'b1,
-                              input bit specials = 1'b0, input logic [47:0] base = '0, input bit cacheable = 1'b0);
+                              input bit specials = 1'b0, input logic [47:0] base = '0, input bit cacheable = 1'b0,
+                              input bit update = 1'b0, input bit state = 1'b0);
       byte unsigned data[$];
       if (base == '0) base = table_base(d, s);
       apb_write(sreg(d, s, SREG_BASE_LO), base[31:0]);
@@ -899,6 +907,7 @@ package emp_tb_pkg;
       apb_write(sreg(d, s, SREG_ROWS), rows);
       apb_write(sreg(d, s, SREG_STRIDE), stride);
       apb_write(sreg(d, s, SREG_CFG), (32'd1 << SLOT_CFG_VALID_BIT) | (32'(cacheable) << SLOT_CFG_CACHE_BIT) |
+                                       (32'(update) << SLOT_CFG_UPDATE_BIT) | (32'(state) << SLOT_CFG_STATE_BIT) |
                                        (32'(fmt) << SLOT_CFG_FMT_LSB) | (32'(dim) << SLOT_CFG_DIM_LSB));
       slots[d][s].valid = 1'b1;
       slots[d][s].base = base;
@@ -906,14 +915,28 @@ package emp_tb_pkg;
       slots[d][s].stride = stride;
       slots[d][s].dim = dim;
       slots[d][s].fmt = fmt;
+      slots[d][s].update = update;
+      slots[d][s].state = state;
       if (fill) begin
         for (int unsigned r = 0; r < rows; r++) begin
           data.delete();
           rand_row(data, fmt, dim, specials);
+          if (state) push32(data, rand_state(specials));
           mem_write_bytes(base + 48'(r) * 48'(stride), data);
         end
       end
     endtask
+
+    // Adagrad state: zero now and then, otherwise a positive value, with edge values when asked
+    function logic [31:0] rand_state(input bit specials);
+      logic [31:0] edges [6] = '{32'h8000_0000, 32'h0000_0001, 32'h7F80_0000, 32'h7FC0_0000, 32'hBF80_0000,
+                                 32'h7F7F_FFFF};
+      int unsigned r;
+      r = urand(100);
+      if (specials && r < 10) return edges[urand(6)];
+      if (r < 25) return 32'd0;
+      return {1'b0, 8'(urange(100, 135)), 23'($urandom)};
+    endfunction
 
     function logic [47:0] row_addr(input int d, input int s, input longint unsigned index);
       return slots[d][s].base + 48'(index) * 48'(slots[d][s].stride);
@@ -1177,6 +1200,8 @@ package emp_tb_pkg;
         compare_reg(dreg(d, DREG_LINE_RSV), $sformatf("domain %0d LINE_RSV", d));
         compare_reg(dreg(d, DREG_LINE_MAX), $sformatf("domain %0d LINE_MAX", d));
         compare_reg(dreg(d, DREG_WAY_MASK), $sformatf("domain %0d WAY_MASK", d));
+        compare_reg(dreg(d, DREG_ENT_RSV), $sformatf("domain %0d ENT_RSV", d));
+        compare_reg(dreg(d, DREG_ENT_MAX), $sformatf("domain %0d ENT_MAX", d));
         for (int w = 0; w < WINDOWS_PER_DOMAIN; w++)
           for (int r = 0; r < 4; r++) compare_reg(wreg(d, w, 4 * r), $sformatf("domain %0d window %0d reg %0d", d, w, r));
         for (int s = 0; s < SLOTS_PER_DOMAIN; s++)
@@ -2983,6 +3008,7 @@ package emp_tb_pkg;
     `include "emp_tests_rules.svh"
     `include "emp_tests_abort.svh"
     `include "emp_tests_ports.svh"
+    `include "emp_tests_update.svh"
 
     // Test selection and the first reset
     task run();
@@ -3063,6 +3089,21 @@ package emp_tb_pkg;
         "freeze_abort": test_freeze_abort();
         "write_err":  test_write_err();
         "long_bags":  test_long_bags();
+        "upd_sgd":    test_upd_numerics(1'b0);
+        "upd_adagrad": test_upd_numerics(1'b1);
+        "upd_stride72": test_upd_stride72();
+        "upd_rowerr": test_upd_rowerr();
+        "upd_graderr": test_upd_graderr();
+        "upd_werr":   test_upd_werr();
+        "upd_abort":  test_upd_abort();
+        "upd_repeat": test_upd_repeat();
+        "upd_slow_wr": test_upd_slow_wr();
+        "upd_fairness": test_upd_fairness();
+        "upd_reset":  test_upd_reset();
+        "upd_util_sgd": test_upd_util(1'b0);
+        "upd_util_adagrad": test_upd_util(1'b1);
+        "upd_validate": test_upd_validate();
+        "upd_stress": test_upd_stress();
         default: $fatal(1, "tb: unknown test %s", test_name);
       endcase
       $display("TEST PASSED");
