@@ -295,15 +295,17 @@ order of the 16 lanes, and the new elements are rounded to the slot's format.
 A skipped index reads and writes nothing. The model predicts every byte of
 every row and state word, and since the testbench compares the whole memory
 image, a stray strobe or a write outside the rows shows up as well. Faults
-stop the job at their position and give ENTRY, and a failed row write sets
-WERR. A failed write leaves the bytes of its failing lines as they were, as
+stop the job at their position and give ENTRY, a gradient fault ranking after
+the offsets and before the index and weight of its bag's first position, and a
+failed row write sets WERR. A failed write leaves the bytes of its failing lines as they were, as
 the testbench memory does.
 
 An abort is not predicted. After ABORT_DONE the testbench reads each started
 job's record and tells the model to stop that job at the reported ENTRY
-(``emp_model_set_abort_entry``) before it lets the model run it. The memory
-check then shows whether every row before ENTRY was written whole and every
-row after it left alone.
+(``emp_model_set_abort_entry``) before it lets the model run it. An ENTRY of
+0 stands for a stop before ``offsets[0]`` was read. The memory check then
+shows whether every row before ENTRY was written whole and every row after it
+left alone.
 
 Updates of one row from two queues may go in either order. Tests that do this
 use scatter-add (LR = -1.0) of small integer gradients on rows of small
@@ -383,15 +385,11 @@ codes of update jobs.
        quotas, latencies and backpressure, failing rows, gradients and row
        writes, index read errors and failing outputs, for 120 rounds.
 
-The tests stay clear of three cases that the specification leaves open. It
-does not rank a gradient read error against an index fault at the same first
-position of a bag (the model takes the gradient first). It does not say
-whether a skipped index consumes its weight, so no weight read fails at a
-skipped position (the model treats it as a gather does). Two domains can only
-update the same row through two UPDATE slots on the same memory, which the
-"Where requests meet" table calls unspecified for overlapping extents.
-``upd_repeat`` uses two slots with the same base and stride, so their row
-start addresses are equal.
+The specification does not say whether an index skipped under the zero
+policy consumes its weight, so no test fails a weight read at a skipped
+position (the model checks it as a gather does). ``upd_repeat`` reaches one
+row from two domains through two UPDATE slots with the same base, stride and
+format, so their row start addresses are equal.
 
 CI runs each top-level test on seed 1 only. ``make regress`` runs every
 top-level test except ``init_states`` on seeds 2 to 9, and the three

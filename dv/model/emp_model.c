@@ -1117,7 +1117,7 @@ static void run_update_job(const job_context *job, job_result *res)
 
         if (stop >= 0 && lo >= (uint64_t)stop) {
             res->code = CODE_ABORTED;
-            res->bag = (uint32_t)lo;
+            res->bag = stop == 0 ? 0 : (uint32_t)lo;
             goto done;
         }
 
@@ -1144,7 +1144,7 @@ static void run_update_job(const job_context *job, job_result *res)
 
             if (stop >= 0 && j >= (uint64_t)stop) {
                 res->code = CODE_ABORTED;
-                res->bag = (uint32_t)j;
+                res->bag = stop == 0 ? 0 : (uint32_t)j;
                 goto done;
             }
             if (read_fails(index_addr)) {

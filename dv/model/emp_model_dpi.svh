@@ -28,7 +28,7 @@ import "DPI-C" function void emp_model_set_read_error_domain(input longint unsig
 
 // The next update job that queue q runs stops before its first position whose index entry is
 // at or past entry, as an abort there would, and completes ABORTED with that position's
-// entry as ENTRY. A negative entry clears the stop.
+// entry as ENTRY, or with ENTRY 0 when entry is 0. A negative entry clears the stop.
 import "DPI-C" function void emp_model_set_abort_entry(input int q, input longint entry);
 
 // Register access. The return value of a write is the expected PSLVERR, taking

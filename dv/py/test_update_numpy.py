@@ -144,7 +144,7 @@ def update_reference(job, table, image, arrays_fail):
         if length == 0:
             continue
         if job.get("stop") is not None and lo >= job["stop"]:
-            return P["CODE_ABORTED"], lo, 0, first_werr is not None
+            return P["CODE_ABORTED"], 0 if job["stop"] == 0 else lo, 0, first_werr is not None
         grad_addr = job["grad_addr"] + 4 * b * dim
         if image.fails(image.read_fail, grad_addr, 4 * dim):
             return P["CODE_ARRAY_READ"], lo, grad_addr, first_werr is not None
@@ -153,7 +153,7 @@ def update_reference(job, table, image, arrays_fail):
         scale = ONE / F32(length) if job["mode"] == P["MODE_MEAN"] else ONE
         for j in range(lo, hi):
             if job.get("stop") is not None and j >= job["stop"]:
-                return P["CODE_ABORTED"], j, 0, first_werr is not None
+                return P["CODE_ABORTED"], 0 if job["stop"] == 0 else j, 0, first_werr is not None
             index = indices[j]
             if index >= table["rows"] and table["oob_fault"]:
                 return P["CODE_INDEX_OOB"], j, index, first_werr is not None
@@ -603,13 +603,35 @@ def check_errors(model, rng):
     bench.place(job, rng)
     bench.run(job, "bad offsets at bag 2")
 
-    # Aborts at a position, at a bag boundary and before the first position
+    # Aborts at a position, at a bag boundary and before offsets[0] was read
     for stop in (3, 2, 0, 6):
         job = fixed_job(rng, big, [2, 0, 2, 2], [1, 2, 3, 4, 5, 6])
         job["stop"] = stop
         bench.place(job, rng)
         bench.run(job, "abort at entry %d" % stop)
-    checked += 7
+    job = fixed_job(rng, big, [2, 2], [9, 9, 9, 9])
+    job["offsets"] = [2, 4, 6]
+    job["indices"] = [0, 0] + job["indices"]
+    job["num_indices"] = 6
+    job["weights"] = np.ones(6, dtype=np.float32)
+    for stop in (0, 2, 3):
+        job["stop"] = stop
+        job["cookie"] += 2
+        bench.place(job, rng)
+        bench.run(job, "abort at entry %d with offsets from 2" % stop)
+
+    # A gradient fault ranks before the index fault at the first position of its bag
+    big["oob_fault"] = True
+    bench.configure(big, domain=6, queue=12, slot=3)
+    job = fixed_job(rng, big, [2, 3], [1, 2, 64, 4, 5])
+    bench.place(job, rng)
+    grad_line = (job["grad_addr"] + 4 * 64 + 64) & ~63
+    model.set_read_error(grad_line, 64, 2)
+    bench.image.read_fail.add(grad_line)
+    bench.run(job, "gradient fault against INDEX_OOB")
+    model.set_read_error(0, 1 << 48, 0)
+    bench.image.read_fail.clear()
+    checked += 11
 
     # Index out of bounds under the fault policy stops at its entry
     big["oob_fault"] = True

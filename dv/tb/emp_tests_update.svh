@@ -849,13 +849,11 @@
               out_lo[desc.cookie] = 48'(desc.out_addr) & ~48'd63;
               out_hi[desc.cookie] = 48'(desc.out_addr) + 48'(out_bytes_of(desc));
             end else begin
-              // A failing gradient comes without out-of-bounds indices, because at the first position
-              // of a bag the rules do not order the two faults
               s = q % 2 == 0 ? 0 : 3;
               grad_error = urand(100) < 4;
               lens.delete();
               rows.delete();
-              update_bags(d, s, urange(1, 6), 10, grad_error ? 0 : 3, lens, rows);
+              update_bags(d, s, urange(1, 6), 10, 3, lens, rows);
               build_update(q, s, urand(3), slots[d][s].state && urand(2), lens, rows,
                            urand(3) == 0 ? LR_SCATTER : 32'h3C23_D70A, urand(2) ? EPS_SMALL : 32'd0,
                            urand(4) == 0 ? GRAD_EDGE : GRAD_RANDOM, desc, urand(4) == 0 ? urange(1, 3) : 0);
