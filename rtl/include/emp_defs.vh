@@ -72,7 +72,6 @@ localparam UPD_GROUP_W = 5;
 localparam UPD_GRAD_SLOTS = 2;
 localparam UPD_ROOM_BURSTS = 2;
 localparam FP16_QNAN = 16'h7E00;
-localparam FMT_GRAD = FMT_FP32;
 
 // Row cache
 localparam LINE_ADDR_W = ADDR_W - LINE_OFS_W;
@@ -122,6 +121,7 @@ localparam FMT_FP32 = 2'd0;
 localparam FMT_FP16 = 2'd1;
 localparam FMT_BF16 = 2'd2;
 localparam FMT_INT8 = 2'd3;
+localparam FMT_GRAD = FMT_FP32;
 
 // Pooling modes
 localparam MODE_W = 2;
