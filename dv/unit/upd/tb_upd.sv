@@ -557,6 +557,29 @@ module tb_upd;
     ready_pct = 60;
     random_phase("after_reset", RANDOM_ITEMS / 2, 1);
 
+    // Reset while chunks are being sent and rows are inside
+    valid_pct = 90;
+    ready_pct = 50;
+    reset_streams();
+    for (int k = 0; k < 400; k++) next_item(k % 3, 1);
+    fork
+      send_items();
+      begin
+        repeat ($urandom_range(300, 1200)) @(posedge clk);
+        stop_driver = 1;
+      end
+    join_any
+    disable fork;
+    if (items.size() == 0 || expected.size() == 0) $fatal(1, "mid-stream reset came after the stream ended");
+    do_reset(2);
+    items.delete();
+    expected.delete();
+    stop_driver = 0;
+    dfetch_job_valid = 1'b0;
+    idle_inputs();
+    reset_streams();
+    random_phase("after_mid_reset", RANDOM_ITEMS / 4, 1);
+
     $display("checked %0d transfers", out_seen);
     $display("TEST PASSED");
     $finish;
