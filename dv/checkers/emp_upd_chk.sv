@@ -30,7 +30,10 @@ module emp_upd_chk (
     rowq_reserved,
     rowq_written,
     out_count,
-    lanes_busy
+    lanes_busy,
+    req_count,
+    step_count,
+    item_count
 );
 
   `include "emp_defs.vh"
@@ -76,6 +79,9 @@ module emp_upd_chk (
   input logic [ROWQ_CNT_W-1:0] rowq_written;
   input logic [OUT_CNT_W-1:0] out_count;
   input logic [OUT_CNT_W-1:0] lanes_busy;
+  input logic [ROWQ_CNT_W-1:0] req_count;
+  input logic [ROWQ_CNT_W-1:0] step_count;
+  input logic [ROWQ_CNT_W-1:0] item_count;
 
   // Outputs hold while emp_wr waits
   a_out_hold: assert property (@(posedge clk) disable iff (!rst_n)
@@ -98,6 +104,8 @@ module emp_upd_chk (
   a_rowq_bound: assert property (@(posedge clk) disable iff (!rst_n)
                                  rowq_written <= rowq_reserved && rowq_reserved <= ROWQ_DEPTH);
   a_out_bound:  assert property (@(posedge clk) disable iff (!rst_n) (out_count + lanes_busy) <= OUT_DEPTH);
+  a_item_bound: assert property (@(posedge clk) disable iff (!rst_n)
+                                item_count <= rowq_reserved && int'(req_count) + int'(step_count) <= int'(item_count));
   a_issue_line: assert property (@(posedge clk) disable iff (!rst_n) lane_issue |-> rowq_written != 0);
 
   // Items leave in arrival order: kind, job slot and entry of every
@@ -225,5 +233,8 @@ bind emp_upd emp_upd_chk u_upd_chk (
     .rowq_reserved   (rowq_reserved),
     .rowq_written    (rowq_written),
     .out_count       (out_count),
-    .lanes_busy      (lanes_busy)
+    .lanes_busy      (lanes_busy),
+    .req_count       (req_count),
+    .step_count      (step_count),
+    .item_count      (item_count)
 );
