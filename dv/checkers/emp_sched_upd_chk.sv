@@ -73,6 +73,7 @@ module emp_sched_upd_chk #(
   // Entries held from the grant to their one free, with their domain
   logic [NE-1:0] held;
   logic [2:0]    held_domain [NE];
+  logic [AW-1:0] held_addr   [NE];
   int            held_count  [ND];
   logic [2:0]    free_domain_p1;
   logic [2:0]    free_domain_p2;
@@ -102,6 +103,7 @@ module emp_sched_upd_chk #(
         if (grant_upd != '0 && alloc_ent == EW'(e)) begin
           held[e] <= 1'b1;
           held_domain[e] <= grant_domain;
+          held_addr[e] <= grant_addr;
         end
       end
     end
@@ -113,6 +115,23 @@ module emp_sched_upd_chk #(
     free2_domain_p1 <= held_domain[rob_ent_free_idx];
     free2_domain_p2 <= free2_domain_p1;
   end
+
+  // No head is clear, and no UPD granted, while its row is held
+  bit            grant_held;
+  logic [ND-1:0] clear_held;
+
+  always_comb begin
+    grant_held = 1'b0;
+    clear_held = '0;
+    for (int e = 0; e < NE; e++) begin
+      if (held[e] && grant_upd != '0 && held_addr[e] == grant_addr) grant_held = 1'b1;
+      for (int d = 0; d < ND; d++)
+        if (held[e] && cand_upd[d] && hz_clear[d] && held_addr[e] == cand_addr[d*AW+:AW]) clear_held[d] = 1'b1;
+    end
+  end
+
+  a_grant_free: assert property (@(posedge clk) disable iff (!rst_n) !grant_held);
+  a_clear_free: assert property (@(posedge clk) disable iff (!rst_n) clear_held == '0);
 
   a_alloc_open: assert property (@(posedge clk) disable iff (!rst_n) (grant_upd != '0) |-> !held[alloc_ent]);
   a_free_held: assert property (@(posedge clk) disable iff (!rst_n) wr_ent_free_valid |-> held[wr_ent_free_idx]);

@@ -14,6 +14,8 @@ module emp_sched_fv (
     input logic [7:0] grant_ctl_dom,
     input logic [7:0] line_fit_all,
     input logic [7:0] tag_fit_all,
+    input logic [7:0] ent_fit_all,
+    input logic [7:0] hz_clear,
     input logic [7:0] ctl_fit_all
 );
 
@@ -56,7 +58,8 @@ module emp_sched_fv (
 
     a_one_grant: assert property (@(posedge clk) disable iff (!rst_n) (grants & (grants - 1'b1)) == '0);
     a_row_fits: assert property (@(posedge clk) disable iff (!rst_n)
-        (grant_row_dom & ~(line_fit_all & tag_fit_all)) == '0);
+        (grant_row_dom & ~(line_fit_all & tag_fit_all & ent_fit_all)) == '0);
+    a_row_clear: assert property (@(posedge clk) disable iff (!rst_n) (grant_row_dom & ~hz_clear) == '0);
     a_ctl_fits: assert property (@(posedge clk) disable iff (!rst_n)
         (grant_ctl_dom & ~ctl_fit_all) == '0);
 
@@ -77,5 +80,7 @@ bind emp_sched emp_sched_fv u_sched_fv (
     .grant_ctl_dom        (grant_ctl_dom),
     .line_fit_all         (line_fit_all),
     .tag_fit_all          (tag_fit_all),
+    .ent_fit_all          (ent_fit_all),
+    .hz_clear             (hz_clear),
     .ctl_fit_all          (ctl_fit_all)
 );

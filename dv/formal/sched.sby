@@ -6,7 +6,7 @@ depth 3
 smtbmc yices
 
 [script]
-read_slang -I rtl/include rtl/units/emp_sched.v rtl/units/emp_sched_acct.v rtl/units/emp_sched_ctl.v rtl/units/emp_sched_cand.v rtl/common/emp_fifo.v rtl/common/emp_rr_arb.v emp_sched_fv.sv --top emp_sched
+read_slang -I rtl/include rtl/units/emp_sched.v rtl/units/emp_sched_acct.v rtl/units/emp_sched_ctl.v rtl/units/emp_sched_cand.v rtl/units/emp_sched_upd.v rtl/common/emp_fifo.v emp_sched_fv.sv --top emp_sched
 prep -top emp_sched
 
 [files]
@@ -14,7 +14,7 @@ rtl/units/emp_sched.v ../../rtl/units/emp_sched.v
 rtl/units/emp_sched_acct.v ../../rtl/units/emp_sched_acct.v
 rtl/units/emp_sched_ctl.v ../../rtl/units/emp_sched_ctl.v
 rtl/units/emp_sched_cand.v ../../rtl/units/emp_sched_cand.v
+rtl/units/emp_sched_upd.v ../../rtl/units/emp_sched_upd.v
 rtl/common/emp_fifo.v ../../rtl/common/emp_fifo.v
-rtl/common/emp_rr_arb.v ../../rtl/common/emp_rr_arb.v
 rtl/include/emp_defs.vh ../../rtl/include/emp_defs.vh
 emp_sched_fv.sv

@@ -1,6 +1,5 @@
 +incdir+rtl/include
 rtl/common/emp_fifo.v
-rtl/common/emp_rr_arb.v
 rtl/units/emp_sched_acct.v
 rtl/units/emp_sched_ctl.v
 rtl/units/emp_sched_cand.v
