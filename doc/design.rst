@@ -497,8 +497,8 @@ the value it stands for.
      - 512 x meta
      - 1R1W
      - emp_rob
-   * - Reorder row links
-     - 512 x 9
+   * - Reorder row links and head fields
+     - 512 x 15
      - 1R1W
      - emp_rob
    * - Reorder line links (R path and release walk copies)
@@ -1010,17 +1010,27 @@ emp_rob treats GRAD and UPD like ROW for lines, bursts and release. For a UPD
 with ``RM_STATE`` it first sends the line holding the state word with ``sb``
 set, as it does for the INT8 scale and bias. Before it picks a UPD it checks
 ``wr_q_uroom`` for the item's queue, and it pulses ``rob_urow_*`` when it
-releases the row. A GRAD whose read failed becomes FAULT(ARRAY_READ) and a UPD
-whose read failed FAULT(ROW_READ), each keeping its detail and entry. A UPD that
-is dropped or turned into a FAULT frees its entry on ``rob_ent_free_*``.
-Cancellation works as for gathers, so a UPD that has left emp_rob is always
-written.
+releases the row. Items of update jobs never wait for ``wr_d_room`` and never
+pulse ``rob_bag_*``. The pick must know what each domain's head waits on
+without reading the meta RAM, so the row link RAM keeps three fields beside
+each link (the item is of an update job, it is a UPD, and its queue) and every
+domain holds them for its head in flops. A GRAD whose read failed becomes
+FAULT(ARRAY_READ) and a UPD whose read failed FAULT(ROW_READ), each keeping
+its detail and entry. A UPD that is dropped or turned into a FAULT frees its
+entry on ``rob_ent_free_*`` two cycles after its pick, and a UPD sent
+downstream never frees it here. Cancellation works as for gathers, so a UPD
+that has left emp_rob is always written.
 
 emp_deq routes every item with ``RM_UPD`` to emp_upd, except ZERO items,
 which it drops. It widens GRAD and UPD
 lines as for gathers and applies no weight. For a UPD with ``RM_STATE`` it
 takes the state word from the ``sb`` line at byte
 ``(row address + row_bytes) mod 64`` and sends it with every chunk of the row.
+The route is chosen at the output register, so both kinds share the one
+chunk buffer and keep their order, and ``deq_chunk_state`` is zero on every
+other chunk. For example, a BF16 row of dimension 24 at byte 60 of its line
+has its state word at byte ``(60 + 48) mod 64 = 44`` of the row's second
+line, which is also sent first as the ``sb`` line.
 
 emp_upd keeps two gradient slots per domain in one RAM of 512 x 512 bits
 (32 KB), a per-job-slot table of LR and EPS, a scalar pipeline and 16 update
@@ -1052,6 +1062,11 @@ already announced and not yet written, so a release in the cycle after
 another still fits. A row that has left emp_rob can therefore always be
 written, and emp_deq, emp_upd and emp_wr never wait on one queue's write
 responses.
+
+emp_rob checks the bit of the UPD's queue in the cycle it picks the row and
+pulses ``rob_urow_valid`` in the next cycle, with the timing of ``rob_bag_*``. A
+queue belongs to one domain and a domain sits out the cycle after each pick,
+so a queue's pulses are at least two cycles apart.
 
 Index streams
 -------------

@@ -432,7 +432,9 @@ and the RAM wrappers. ``make test`` runs each bench as ``unit-<name>``.
      - emp_regs against a register model written from the interface
        specification.
    * - ``rob``
-     - emp_rob against a per-domain model of the row stream.
+     - emp_rob against a per-domain model of the row stream, gathers and
+       update jobs mixed, with random bag room per domain and row room per
+       queue.
    * - ``sched``
      - emp_sched between models of the index heads, the read queue and the
        reorder buffer, with tags and lines returned after random latencies.
@@ -938,9 +940,9 @@ Each copy holds only the names that its unit and property module use.
      - Reduced size
    * - emp_rob
      - ``rob_defs.vh``
-     - Two domains, two job slots, four reorder lines, four tags, rows of up
-       to three lines, one-bit data, and a row meta of only the fields
-       emp_rob reads.
+     - Two domains, two queues of one job slot each, four reorder lines,
+       four tags, rows of up to three lines, one-bit data, and a row meta of
+       only the fields emp_rob reads.
    * - emp_cache
      - ``cache_defs.vh``
      - Two domains with two slots each, 8 reorder lines, 16 line addresses
