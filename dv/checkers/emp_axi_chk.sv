@@ -35,7 +35,20 @@ module emp_axi_chk (
 
     input logic         axi_bready,
 
-    input logic [15:0]  irq
+    input logic [15:0]  irq,
+
+    // Protection registers
+    input logic [16*3-1:0]   regs_q_domain,
+    input logic [16*48-1:0]  regs_w_base,
+    input logic [16*48-1:0]  regs_w_size,
+    input logic [32*48-1:0]  regs_s_base,
+    input logic [32*32-1:0]  regs_s_rows,
+    input logic [32*20-1:0]  regs_s_stride,
+    input logic [32*10-1:0]  regs_s_dim,
+    input logic [32*2-1:0]   regs_s_fmt,
+    input logic [31:0]       regs_s_valid,
+    input logic [31:0]       regs_s_update,
+    input logic [31:0]       regs_s_state
 );
   `include "emp_defs.vh"
 
@@ -132,8 +145,53 @@ module emp_axi_chk (
     else $error("axi: write id %0d is not a queue number", axi_awid);
   a_ar_len: assert property (@(posedge clk) disable iff (!out_of_reset) axi_arvalid |-> axi_arlen < MAX_ROW_LINES)
     else $error("axi: read burst of %0d beats", axi_arlen + 1);
-  a_aw_len: assert property (@(posedge clk) disable iff (!out_of_reset) axi_awvalid |-> axi_awlen < 16)
+  a_aw_len: assert property (@(posedge clk) disable iff (!out_of_reset) axi_awvalid |-> axi_awlen < MAX_ROW_LINES)
     else $error("axi: write burst of %0d beats", axi_awlen + 1);
+
+  // Write protection. A write burst lies wholly inside a window of the
+  // issuing queue's domain or inside the extent of one of its UPDATE slots.
+  // Only update rows are longer than 16 beats, so those must lie in a slot.
+  function automatic longint unsigned slot_extent_end(int slot);
+    longint unsigned row_bytes;
+    longint unsigned last_row;
+    row_bytes = longint'(regs_s_dim[10*slot+:10]) * ((regs_s_fmt[2*slot+:2] == FMT_FP32) ? 4 : 2) +
+                (regs_s_state[slot] ? STATE_BYTES : 0);
+    last_row = longint'(regs_s_rows[32*slot+:32]) - 1;
+    return (longint'(regs_s_base[48*slot+:48]) + last_row * longint'(regs_s_stride[20*slot+:20]) + row_bytes + 63) &
+           ~64'd63;
+  endfunction
+
+  logic aw_in_window;
+  logic aw_in_slot;
+
+  always_comb begin
+    longint unsigned lo;
+    longint unsigned hi;
+    int domain;
+    lo = longint'(axi_awaddr);
+    hi = lo + (longint'(axi_awlen) + 1) * LINE_BYTES;
+    domain = int'(regs_q_domain[3*axi_awid[3:0]+:3]);
+    aw_in_window = 1'b0;
+    aw_in_slot = 1'b0;
+    for (int w = 2 * domain; w < 2 * domain + 2; w++) begin
+      if (lo >= longint'(regs_w_base[48*w+:48]) &&
+          hi <= longint'(regs_w_base[48*w+:48]) + longint'(regs_w_size[48*w+:48]))
+        aw_in_window = 1'b1;
+    end
+    for (int t = 4 * domain; t < 4 * domain + 4; t++) begin
+      if (regs_s_valid[t] && regs_s_update[t] && regs_s_fmt[2*t+:2] != FMT_INT8 &&
+          lo >= longint'(regs_s_base[48*t+:48]) && hi <= slot_extent_end(t))
+        aw_in_slot = 1'b1;
+    end
+  end
+
+  a_aw_protect: assert property (@(posedge clk) disable iff (!running)
+      axi_awvalid |-> aw_in_window || aw_in_slot)
+    else $error("axi: write burst %h len %0d of queue %0d lies outside its domain's windows and update slots",
+                axi_awaddr, axi_awlen, axi_awid[3:0]);
+  a_aw_long_row: assert property (@(posedge clk) disable iff (!running)
+      axi_awvalid && axi_awlen >= 16 |-> aw_in_slot)
+    else $error("axi: write burst %h of %0d beats is not an update row", axi_awaddr, axi_awlen + 1);
 
 endmodule
 
@@ -167,5 +225,16 @@ bind emp_top emp_axi_chk u_axi_chk (
     .axi_wvalid (axi_wvalid),
     .axi_wready (axi_wready),
     .axi_bready (axi_bready),
-    .irq        (irq)
+    .irq        (irq),
+    .regs_q_domain (regs_q_domain),
+    .regs_w_base   (regs_w_base),
+    .regs_w_size   (regs_w_size),
+    .regs_s_base   (regs_s_base),
+    .regs_s_rows   (regs_s_rows),
+    .regs_s_stride (regs_s_stride),
+    .regs_s_dim    (regs_s_dim),
+    .regs_s_fmt    (regs_s_fmt),
+    .regs_s_valid  (regs_s_valid),
+    .regs_s_update (regs_s_update),
+    .regs_s_state  (regs_s_state)
 );
