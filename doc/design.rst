@@ -445,7 +445,9 @@ emp_wr
    queue and the output room per domain. A burst closes at 16 beats, at a 4 KB
    boundary and at the end of every bag. Each queue can have 16 bag bursts
    waiting for their responses, and each job slot one more write for its flush
-   or its record.
+   or its record. Update rows have their own packer (emp_wr_rows) and beat
+   queue, and their own share of each queue's table of writes waiting for B
+   (emp_wr_uroom).
 
 Port headers. Every size and field width of the block is a localparam in
 ``rtl/include``: ``emp_defs.vh`` for the whole block, ``emp_idx_defs.vh`` for
@@ -553,6 +555,10 @@ the value it stands for.
      - 32 x 516
      - 1R1W
      - emp_wr
+   * - Update row beat queue
+     - 64 x 528
+     - 1R1W
+     - emp_wr
    * - Cache data
      - 4 ways of 256 x 512
      - 1RW
@@ -573,12 +579,12 @@ the value it stands for.
      - 32 x 512
      - 1R1W
      - emp_cache
-   * - Job parameters, status, record results
-     - 64 x 137, 64 x 96, 64 x 184
+   * - Job parameters, status, record results, stop points
+     - 64 x 137, 64 x 96, 64 x 184, 64 x 24
      - 1R1W
      - emp_wr
    * - Outstanding writes
-     - 320 x 48
+     - 1,216 x 57
      - 1R1W
      - emp_wr
 
@@ -808,11 +814,12 @@ the pulse one cycle later, with the item's meta. A domain is never picked in
 two consecutive cycles, so its pulses are at least two cycles apart.
 
 Every write of a queue takes an entry of the queue's table of writes waiting
-for B, which has 20 entries. Each queue may have 16 bag bursts waiting, and
-each job slot has a place of its own outside that budget for its flush burst
-and then its completion record. A job never has both open at once, because
-its record goes out only after the B of its last burst, so the four job slots
-need four places.
+for B, which has 76 entries. Bag bursts and records use 20 of them and update
+rows the other 56 (see `Update row room`_). Each queue may have 16 bag bursts
+waiting, and each job slot has a place of its own outside that budget for its
+flush burst and then its completion record. A job never has both open at
+once, because its record goes out only after the B of its last burst, so the
+four job slots need four places.
 
 Burst bound. A bag closes bursts only for the beats it completes. Its last,
 partly filled beat goes out with the job's next bag, or as the flush when the
@@ -1032,26 +1039,74 @@ the scalar pipeline forms the row's step from ``s``, ``LR``, ``EPS``, ``G`` and
 cycle. A gradient slot is reused only when no UPD of its bag is left in the
 unit.
 
-emp_wr rounds each element to the row's format, aligns the row to its 4-byte
-aligned address, and writes it in one burst (two across a 4 KB boundary) with
-byte strobes, the state word included. Every row burst takes an entry of the
-queue's table of writes waiting for B and counts toward the job's completion.
-At the last B response of a row it frees the row's update table entry. The
-completion of an update job carries ENTRY and WERR.
+emp_wr writes update rows through its own packer, emp_wr_rows, beside the bag
+packer. Each group of 16 elements is rounded to the row's format in the first
+stage (FP32 is passed as it is). In the second stage it is rotated to the
+word where it lands, which is the row's word offset in its line plus the words
+of the groups before it, and merged into the open beat with one strobe bit
+per 4-byte word. After the last group the state word of an Adagrad row is
+placed in the word after the row. A beat goes out as soon as its line is
+complete, so an FP32 row gives one beat per group. When the row does not end
+on a line boundary the last group takes a second cycle for the final partial
+beat. For example, an FP32 row of dimension 128 that starts 20 bytes into a
+line touches 9 lines. Group ``g`` gives beat ``g``, which holds the last 5
+words of group ``g - 1`` (none for beat 0) and the first 11 words of group
+``g``, and the final beat holds the last 5 words of group 7. FP16 and BF16 groups fill half a line, so
+those rows give a beat every second group.
+
+A row is one INCR burst of up to 33 beats, closed at its last beat, or two
+bursts when a beat ends a 4 KB page. The burst is issued once all its beats
+are in the row beat queue, as for bag bursts, so W never waits for a row that
+is still in emp_upd. The row beat queue has 64 entries, enough for a row of 33
+beats and the start of the next, so FP32 rows stream at one W beat per cycle.
+Completion records go first on AW, and bag and row bursts take turns when
+both wait. Row beats keep their word strobes on W.
+
+Every row burst counts toward its job's completion. The table of writes
+waiting for B keeps the row's entry number and a last-burst bit, and the B
+response of the row's last burst frees the entry on ``wr_ent_free_*``, whatever
+the response. Because a queue's responses return in order, the first burst of
+a split row has then been answered too. The completion of an update job is
+written once its END or FAULT has passed and every row burst of the job has
+its response. Bytes 12 to 15 carry the FAULT's entry, or the END's when there
+was no fault. STATUS.WERR is set when any row burst of the job got SLVERR or
+DECERR, also one answered after a fault. The code and detail follow the rules
+of gathers, with the first failed row burst's address as the WRITE_ERR
+detail.
 
 Update row room
 ~~~~~~~~~~~~~~~
 
 An update bag writes a row at a time, so the room rule of `Output room`_ would
 let a whole bag of released rows wait for write entries. emp_rob therefore
-checks room before each UPD and announces each row it releases, with a bound
-of two bursts a row, and emp_wr sizes each queue's table of writes waiting for
-B from release rather than from AW. ``wr_q_uroom`` for a queue is high while
-the queue's table can take two more rows (four bursts) beyond every row
-already announced and not yet written, so a release in the cycle after
-another still fits. A row that has left emp_rob can therefore always be
-written, and emp_deq, emp_upd and emp_wr never wait on one queue's write
-responses.
+checks room before each UPD and announces each row it releases, and emp_wr
+sizes each queue's table of writes waiting for B from release rather than
+from AW.
+
+emp_wr_uroom keeps a load per queue. A pulse on ``rob_urow_*`` adds two, the
+bound of a row's bursts. When the packer closes the only burst of a row, the
+load drops by one, and it drops by one more at the response of every row
+burst. A row therefore counts two from its release until it is packed, and
+then one for each of its bursts until that burst is answered.
+``wr_q_uroom`` is high while the load is at most 56 - 4 = 52, which leaves
+room for two more rows. The bit is registered from the next value of the
+load, so in cycle ``t`` it counts every pulse up to ``t - 1``. emp_rob checks
+the bit when it picks a row and sends the pulse in that cycle or the next.
+Even if it picks the same queue in two cycles in a row, at most two pulses are
+missing from the bit it saw, so the load never passes 56. A row that has left emp_rob
+can therefore always be written, and emp_deq, emp_upd and emp_wr never wait on
+one queue's write responses. The bound checker accepts a pulse when the bit of
+its queue is set in that cycle or the cycle before.
+
+The 56 entries come from the update budget of FP32 rows at dimension 128,
+which arrive one every 8 cycles. A row counts two for about 68 cycles (60 of
+pipeline from release to emp_wr and 8 to pack it), which is 17 entries, and
+one for the 250 cycles of the slowest write response, which is 32 more. The
+two rows of room add 4, so 53 entries keep such a stream at full rate and 56
+leave a small margin. Rows shorter than 8 lines cost more entries per line, but
+their rate is bounded by the 128 entries of the update table in emp_sched.
+Together with the 20 entries for bag bursts and records, a queue's table has
+76 entries.
 
 Index streams
 -------------
