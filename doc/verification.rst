@@ -469,6 +469,32 @@ response. The checker counts the bursts that each bag closes against the
 bound of the design document, worked out from the job's dimension and output
 format.
 
+The same bench drives update rows on ``upd_out`` and plays emp_rob on
+``rob_urow``, picking a row when its queue's ``wr_q_uroom`` bit is set and
+pulsing it in the next cycle, and sometimes picking one queue in consecutive
+cycles. Row elements are drawn from a list of rounding edges (FP16 and BF16
+ties both ways, 65504, 65520 and the largest FP32 value, the FP16 subnormal
+boundaries, FP32 subnormals, infinities, NaNs with any payload and both
+zeros) and from random values around the FP16 range. The expected FP16 value
+is found by scaling in real arithmetic, a route that agrees with NumPy's
+conversion on 600,000 values, and BF16 by adding and truncating. Phases cover
+every word offset in a line with and without the state word, rows across 4 KB
+pages up to 33 beats, write errors with and without a fault (the case of
+review finding UR-4 among them), a failed second burst of a split row, a
+failed record, gather and update jobs in one queue, and random traffic with a
+reset in mid-traffic. In the rate phase FP32 rows of dimension 128 must keep W
+busy in 95% of the cycles from the first row beat to the last. In the slow
+phase (review finding UR-1) one queue's responses take 2,000 cycles. Its room
+bit must stay low for at least 1,000 cycles, and the other queue's gathers and
+rows must all complete before that queue's first response, with no
+``upd_out`` or ``red_out`` transfer waiting more than 100 cycles. The checker
+compares the strobes of every row beat with the row's bytes and state word,
+tracks each update table entry from the row's first group to its single free,
+and asserts that no row burst waits for a table entry and that no queue's row
+load passes 56. The bench checks that each entry is freed only after the
+response of the row's last burst, and that every entry, room bit and load is
+back to its idle value after every phase.
+
 The cache bench (``dv/unit/cache``) stands in for emp_rob, emp_rdq and
 memory. It keeps a version per memory line and checks every delivered line
 against the versions that were current between its lookup and its delivery,

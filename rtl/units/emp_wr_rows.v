@@ -131,6 +131,7 @@ module emp_wr_rows (
             end
             aligned = {exponent != 8'd0, value[22:0], 12'd0} >> shift;
 
+            // The FP16 exponent is exponent - 112, and 112 is 16 modulo 32
             if (exponent >= FP16_MIN_NORMAL_EXP) begin
                 truncated = {value[31], exponent[4:0] - 5'd16, value[22:13]};
                 round_up  = value[12] && (value[13] || (value[11:0] != 12'd0));
