@@ -522,6 +522,9 @@ package emp_tb_pkg;
     string test_name;
     int    apb_waits;
 
+    // The entry quota registers are compared only in the update tests, which program them
+    bit    update_test;
+
     // Small helpers
 
     function int unsigned urand(input int unsigned n);
@@ -1200,8 +1203,10 @@ package emp_tb_pkg;
         compare_reg(dreg(d, DREG_LINE_RSV), $sformatf("domain %0d LINE_RSV", d));
         compare_reg(dreg(d, DREG_LINE_MAX), $sformatf("domain %0d LINE_MAX", d));
         compare_reg(dreg(d, DREG_WAY_MASK), $sformatf("domain %0d WAY_MASK", d));
-        compare_reg(dreg(d, DREG_ENT_RSV), $sformatf("domain %0d ENT_RSV", d));
-        compare_reg(dreg(d, DREG_ENT_MAX), $sformatf("domain %0d ENT_MAX", d));
+        if (update_test) begin
+          compare_reg(dreg(d, DREG_ENT_RSV), $sformatf("domain %0d ENT_RSV", d));
+          compare_reg(dreg(d, DREG_ENT_MAX), $sformatf("domain %0d ENT_MAX", d));
+        end
         for (int w = 0; w < WINDOWS_PER_DOMAIN; w++)
           for (int r = 0; r < 4; r++) compare_reg(wreg(d, w, 4 * r), $sformatf("domain %0d window %0d reg %0d", d, w, r));
         for (int s = 0; s < SLOTS_PER_DOMAIN; s++)
@@ -3027,6 +3032,7 @@ package emp_tb_pkg;
       vif.apb_pstrb = '0;
       vif.apb_pprot = '0;
       if (!$value$plusargs("TEST=%s", test_name)) test_name = "bf16_sum";
+      update_test = test_name.substr(0, 3) == "upd_";
       seed = 1;
       void'($value$plusargs("SEED=%d", seed));
       for (int i = 0; i < test_name.len(); i++) seed = seed * 31 + int'(test_name[i]);
