@@ -47,6 +47,8 @@ localparam BREC_W = 2;
 localparam [BREC_W-1:0] BREC_BAG = 2'd0;
 localparam [BREC_W-1:0] BREC_READ = 2'd1;
 localparam [BREC_W-1:0] BREC_BOUNDS = 2'd2;
+// An update job's first record carries offsets[0] in its length field
+localparam [BREC_W-1:0] BREC_START = 2'd3;
 localparam BAG_ENTRY_W = JSEQ_W + BREC_W + LEN_W + FP_W;
 localparam RECIP_LATENCY = 27;
 localparam RECIP_TAG_W = QUEUE_W + BAG_PTR_W;
@@ -76,4 +78,7 @@ localparam WALK_OOB_BIT = WALK_MODE_LSB + MODE_W;
 localparam WALK_BAGS_LSB = WALK_OOB_BIT + 1;
 localparam WALK_SLOT_LSB = WALK_BAGS_LSB + COUNT_W;
 localparam WALK_CACHE_BIT = WALK_SLOT_LSB + SLOT_W;
-localparam WALK_W = WALK_CACHE_BIT + 1;
+localparam WALK_UPD_BIT = WALK_CACHE_BIT + 1;
+localparam WALK_STATE_BIT = WALK_UPD_BIT + 1;
+localparam WALK_GRAD_LSB = WALK_STATE_BIT + 1;
+localparam WALK_W = WALK_GRAD_LSB + ADDR_W;

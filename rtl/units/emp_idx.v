@@ -55,11 +55,6 @@ module emp_idx (
 );
 
     `include "emp_defs.vh"
-
-    // Update jobs
-    input wire dfetch_job_update;
-    input wire dfetch_job_adagrad;
-    input wire [ADDR_W-1:0] dfetch_job_out_addr;
     `include "emp_idx_defs.vh"
 
     input wire clk;
@@ -106,6 +101,9 @@ module emp_idx (
     output wire [NUM_QUEUES*ADDR_W-1:0] idx_row_addr;
     output wire [NUM_QUEUES*ROW_LINES_W-1:0] idx_row_split;
     input wire [NUM_QUEUES-1:0] sched_row_pop;
+    input wire dfetch_job_update;
+    input wire dfetch_job_adagrad;
+    input wire [ADDR_W-1:0] dfetch_job_out_addr;
 
     // Registered stop inputs
     reg  [NUM_QUEUES-1:0] abort_s1;
@@ -144,6 +142,7 @@ module emp_idx (
     reg  [NUM_QUEUES*DOMAIN_W-1:0]    queue_domain;
     reg  [NUM_JSLOTS*ROWS_W-1:0]      rows_all;
     reg  [NUM_JSLOTS-1:0]             job_bad;
+    reg  [NUM_JSLOTS-1:0]             job_update;
 
     wire [QUEUE_W-1:0] in_queue = dfetch_job_jslot[JSLOT_W-1-:QUEUE_W];
     wire [JPTR_W-1:0]  in_count = wr_ptr[in_queue*JPTR_W+:JPTR_W] - walk_ptr[in_queue*JPTR_W+:JPTR_W];
@@ -164,6 +163,9 @@ module emp_idx (
     assign walk_in[WALK_BAGS_LSB+:COUNT_W] = dfetch_job_num_bags;
     assign walk_in[WALK_SLOT_LSB+:SLOT_W] = dfetch_job_slot;
     assign walk_in[WALK_CACHE_BIT] = dfetch_job_cacheable;
+    assign walk_in[WALK_UPD_BIT] = dfetch_job_update;
+    assign walk_in[WALK_STATE_BIT] = dfetch_job_adagrad;
+    assign walk_in[WALK_GRAD_LSB+:ADDR_W] = dfetch_job_out_addr;
 
     wire [ARR_W-1:0] arr_in;
     assign arr_in[ARR_OADDR_LSB+:ADDR_W] = dfetch_job_offset_addr;
@@ -185,7 +187,7 @@ module emp_idx (
         end
     end
 
-    // Job slot records: bad flag and row count for the bounds check
+    // Job slot records: bad and update flags, row count for the bounds check
     genvar g;
     generate
         for (g = 0; g < NUM_JSLOTS; g = g + 1) begin : g_jslot
@@ -195,8 +197,10 @@ module emp_idx (
             always @(posedge clk or negedge rst_n) begin
                 if (!rst_n) begin
                     job_bad[g] <= 1'b0;
+                    job_update[g] <= 1'b0;
                 end else if (slot_take) begin
                     job_bad[g] <= (dfetch_job_code != CODE_OK);
+                    job_update[g] <= dfetch_job_update;
                 end
             end
 
@@ -568,6 +572,9 @@ module emp_idx (
 
     generate
         for (g = 0; g < NUM_QUEUES; g = g + 1) begin : g_queue
+            localparam [QUEUE_W-1:0] GQ = g;
+            wire split_update = job_update[{GQ, split_seq[g*JSEQ_W+:JSEQ_W]}];
+
             emp_idx_split u_split (
                 .clk            (clk),
                 .rst_n          (rst_n),
@@ -584,6 +591,7 @@ module emp_idx (
                 .job_num_indices(job_num_indices),
                 .job_mode       (job_mode),
                 .job_bad        (job_is_bad),
+                .job_update     (split_update),
                 .pend_idx       (pend_idx[g]),
                 .pend_wgt       (pend_wgt[g]),
                 .pend_start     (pend_start[g*OFS_W+:OFS_W]),
@@ -639,8 +647,8 @@ module emp_idx (
                 .item_valid    (item_valid[g]),
                 .item_grant    (item_grant[g]),
                 .item_meta     (item_meta[g*RM_W+:RM_W]),
-                .job_row_base  (item_base[g*ADDR_W+:ADDR_W]),
-                .job_stride    (item_stride[g*STRIDE_W+:STRIDE_W])
+                .item_base     (item_base[g*ADDR_W+:ADDR_W]),
+                .item_stride   (item_stride[g*STRIDE_W+:STRIDE_W])
             );
         end
     endgenerate

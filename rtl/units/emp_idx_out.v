@@ -1,6 +1,6 @@
 // Row item output. One walker item is taken per cycle, round robin between
-// queues that have room. A ROW gets its address base + index * stride from a
-// two-stage 32 x 20 multiply, then skip, nlines and split. Every queue has a
+// queues that have room. A ROW, GRAD or UPD gets its address base + index *
+// stride from a two-stage 32 x 20 multiply, then skip, nlines and split. Every queue has a
 // four-entry buffer, enough for one item per cycle through the two stages.
 // A pop from emp_sched is only registered and shifts the buffer in the next
 // cycle, while idx_row_* already shows the entry behind the popped one.
@@ -44,6 +44,7 @@ module emp_idx_out (
     localparam PAGE_LINES_W = PAGE_OFS_W - LINE_OFS_W + 1;
     localparam [PAGE_LINES_W-1:0] PAGE_LINES = 7'd64;
     localparam [ROW_BYTES_W-1:0] INT8_TAIL_BYTES = 12'd8;
+    localparam [ROW_BYTES_W-1:0] STATE_WORD_BYTES = STATE_BYTES;
 
     reg                    s1_valid;
     reg  [QUEUE_W-1:0]     s1_queue;
@@ -118,14 +119,18 @@ module emp_idx_out (
     wire [HALF_W-1:0]      s1_index_hi = s1_meta[RM_DETAIL_LSB+HALF_W+:HALF_W];
     wire [DIM_W-1:0]       s1_dim = s1_meta[RM_DIM_LSB+:DIM_W];
     wire [FMT_W-1:0]       s1_fmt = s1_meta[RM_FMT_LSB+:FMT_W];
-    reg  [ROW_BYTES_W-1:0] s1_row_bytes;
+    wire                   s1_state = (s1_meta[RM_KIND_LSB+:KIND_W] == KIND_UPD) && s1_meta[RM_STATE_BIT];
+    reg  [ROW_BYTES_W-1:0] s1_elem_bytes;
     always @(*) begin
         case (s1_fmt)
-            FMT_FP32: s1_row_bytes = {s1_dim, 2'b00};
-            FMT_INT8: s1_row_bytes = {2'b00, s1_dim} + INT8_TAIL_BYTES;
-            default:  s1_row_bytes = {1'b0, s1_dim, 1'b0};
+            FMT_FP32: s1_elem_bytes = {s1_dim, 2'b00};
+            FMT_INT8: s1_elem_bytes = {2'b00, s1_dim} + INT8_TAIL_BYTES;
+            default:  s1_elem_bytes = {1'b0, s1_dim, 1'b0};
         endcase
     end
+
+    // An Adagrad row is read with its state word
+    wire [ROW_BYTES_W-1:0] s1_row_bytes = s1_elem_bytes + (s1_state ? STATE_WORD_BYTES : {ROW_BYTES_W{1'b0}});
 
     // Product bits at and above 2^48 fall outside the address
     wire [PROD_W-1:0] s1_prod_hi = {{STRIDE_W{1'b0}}, s1_index_hi} * {{HALF_W{1'b0}}, s1_stride};
@@ -153,19 +158,20 @@ module emp_idx_out (
     wire [ROW_LINES_W-1:0] s2_nlines = s2_line_sum[LINE_SUM_W-1:LINE_OFS_W];
     wire [PAGE_LINES_W-1:0] s2_to_page = PAGE_LINES - {1'b0, s2_page_ofs[PAGE_OFS_W-1:LINE_OFS_W]};
     wire [ROW_LINES_W-1:0] s2_split = (s2_to_page < {1'b0, s2_nlines}) ? s2_to_page[ROW_LINES_W-1:0] : s2_nlines;
-    wire s2_is_row = (s2_meta[RM_KIND_LSB+:KIND_W] == KIND_ROW);
+    wire [KIND_W-1:0] s2_kind = s2_meta[RM_KIND_LSB+:KIND_W];
+    wire s2_read = (s2_kind == KIND_ROW) || (s2_kind == KIND_GRAD) || (s2_kind == KIND_UPD);
 
     reg [RM_W-1:0] s2_meta_out;
     always @(*) begin
         s2_meta_out = s2_meta;
-        if (s2_is_row) begin
+        if (s2_read) begin
             s2_meta_out[RM_SKIP_LSB+:4] = s2_addr[LINE_OFS_W-1:2];
             s2_meta_out[RM_NLINES_LSB+:ROW_LINES_W] = s2_nlines;
             s2_meta_out[RM_DETAIL_LSB+:DETAIL_W] = {{(DETAIL_W - ADDR_W) {1'b0}}, s2_addr};
         end
     end
 
-    wire [ROWQ_W-1:0] push_data = {s2_meta_out, s2_is_row ? s2_split : {{(ROW_LINES_W - 1) {1'b0}}, 1'b1}};
+    wire [ROWQ_W-1:0] push_data = {s2_meta_out, s2_read ? s2_split : {{(ROW_LINES_W - 1) {1'b0}}, 1'b1}};
 
     // Row buffers. Entry 0 is the oldest. The late pop shifts every entry
     // down and the push goes to the first entry left free.
@@ -217,11 +223,14 @@ module emp_idx_out (
             assign count_all[g*ROWQ_CNT_W+:ROWQ_CNT_W] = shown;
             assign idx_row_valid[g] = head_valid;
 
-            // A ROW carries its address in the detail field
+            // A ROW, GRAD or UPD carries its address in the detail field
+            wire [KIND_W-1:0] head_kind = head[ROW_LINES_W+RM_KIND_LSB+:KIND_W];
+            wire              head_read = (head_kind == KIND_ROW) || (head_kind == KIND_GRAD) ||
+                                          (head_kind == KIND_UPD);
+
             assign idx_row_meta[g*RM_W+:RM_W] = head[ROWQ_W-1-:RM_W];
-            assign idx_row_addr[g*ADDR_W+:ADDR_W] =
-                (head[ROW_LINES_W+RM_KIND_LSB+:KIND_W] == KIND_ROW) ? head[ROW_LINES_W+RM_DETAIL_LSB+:ADDR_W] :
-                                                                      {ADDR_W{1'b0}};
+            assign idx_row_addr[g*ADDR_W+:ADDR_W] = head_read ? head[ROW_LINES_W+RM_DETAIL_LSB+:ADDR_W] :
+                                                                {ADDR_W{1'b0}};
             assign idx_row_split[g*ROW_LINES_W+:ROW_LINES_W] = head[ROW_LINES_W-1:0];
         end
     endgenerate

@@ -3,7 +3,7 @@
 // one bag record per cycle into a 16-entry FIFO. A mean bag's record waits in
 // the FIFO for its reciprocal from the shared core, so the walker finds it
 // ready. At a job's first offset it asks for the job's index and weight
-// streams.
+// streams, and for an update job it also pushes a record with that offset.
 module emp_idx_split (
     clk,
     rst_n,
@@ -20,6 +20,7 @@ module emp_idx_split (
     job_num_indices,
     job_mode,
     job_bad,
+    job_update,
     pend_idx,
     pend_wgt,
     pend_start,
@@ -60,6 +61,7 @@ module emp_idx_split (
     input wire [COUNT_W-1:0] job_num_indices;
     input wire [MODE_W-1:0] job_mode;
     input wire job_bad;
+    input wire job_update;
     output reg pend_idx;
     output reg pend_wgt;
     output reg [OFS_W-1:0] pend_start;
@@ -94,6 +96,7 @@ module emp_idx_split (
     reg  [COUNT_W-1:0]  num_indices;
     reg                 mean;
     reg                 wsum;
+    reg                 update;
     reg  [COUNT_W-1:0]  bag;
     reg  [OFS_W-1:0]    lo;
 
@@ -126,7 +129,7 @@ module emp_idx_split (
     wire first_take = mine && room && (state == SP_FIRST);
     wire bag_try = mine && room && (state == SP_BAGS);
     wire bag_take = bag_try && (!need_recip || rec_grant);
-    wire push = (first_take && off_err) || bag_take;
+    wire push = (first_take && (off_err || update)) || bag_take;
 
     assign rec_req = bag_try && need_recip;
     assign rec_len = len;
@@ -146,6 +149,9 @@ module emp_idx_split (
         if (off_err) begin
             push_kind = BREC_READ;
             {push_len, push_word} = {{(LEN_W + FP_W - ADDR_W) {1'b0}}, off_data};
+        end else if (state == SP_FIRST) begin
+            push_kind = BREC_START;
+            push_len = hi[LEN_W-1:0];
         end else if (bounds_bad) begin
             push_kind = BREC_BOUNDS;
         end
@@ -220,6 +226,7 @@ module emp_idx_split (
             num_indices <= {COUNT_W{1'b0}};
             mean <= 1'b0;
             wsum <= 1'b0;
+            update <= 1'b0;
             bag <= {COUNT_W{1'b0}};
             lo <= {OFS_W{1'b0}};
             pend_idx <= 1'b0;
@@ -251,6 +258,7 @@ module emp_idx_split (
                         num_indices <= job_num_indices;
                         mean <= (job_mode == MODE_MEAN);
                         wsum <= (job_mode == MODE_WSUM);
+                        update <= job_update;
                         if (job_bad) begin
                             split_ptr <= split_ptr + 1'b1;
                             state <= SP_IDLE;

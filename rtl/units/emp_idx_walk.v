@@ -1,8 +1,10 @@
 // Bag walker of one queue. It takes the queue's jobs in order and turns the
 // bag records and the index (and weight) entries of its current job into row
-// stream items, one per cycle: ROW, ZERO, EMPTY or FAULT. Once a job stops,
-// normally or not, it drains everything still held or in flight for the job
-// and then emits END, while the next job's arrays are already being read.
+// stream items, one per cycle: ROW, ZERO, EMPTY or FAULT, and for an update
+// job GRAD ahead of each bag's UPD and ZERO items, with the index entry of
+// every item counted from offsets[0]. Once a job stops, normally or not, it
+// drains everything still held or in flight for the job and then emits END,
+// while the next job's arrays are already being read.
 module emp_idx_walk #(
     parameter QUEUE = 0
 ) (
@@ -32,8 +34,8 @@ module emp_idx_walk #(
     item_valid,
     item_grant,
     item_meta,
-    job_row_base,
-    job_stride
+    item_base,
+    item_stride
 );
 
     `include "emp_defs.vh"
@@ -65,8 +67,8 @@ module emp_idx_walk #(
     output wire item_valid;
     input wire item_grant;
     output reg [RM_W-1:0] item_meta;
-    output wire [ADDR_W-1:0] job_row_base;
-    output wire [STRIDE_W-1:0] job_stride;
+    output wire [ADDR_W-1:0] item_base;
+    output wire [STRIDE_W-1:0] item_stride;
 
     localparam [FP_W-1:0] FP32_ONE = 32'h3F80_0000;
     localparam [QUEUE_W-1:0] QUEUE_ID = QUEUE;
@@ -89,21 +91,30 @@ module emp_idx_walk #(
     reg  [COUNT_W-1:0]  job_num_bags;
     reg  [SLOT_W-1:0]   job_slot;
     reg                 job_cacheable;
+    reg                 job_update;
+    reg                 job_state;
+    reg  [ADDR_W-1:0]   job_grad;
     wire                job_wsum = (job_mode == MODE_WSUM);
     wire                job_mean = (job_mode == MODE_MEAN);
     wire [JSLOT_W-1:0]  job_jslot = {QUEUE_ID, walk_ptr[JSEQ_W-1:0]};
     wire [JSEQ_W-1:0]   seq = walk_ptr[JSEQ_W-1:0];
 
-    assign job_row_base = job_base;
-    assign job_stride = job_step;
-
     // Walk state
-    reg  [STATE_W-1:0]  state;
-    reg  [BAG_W-1:0]    bag;
-    reg  [LEN_W-1:0]    pos;
-    reg  [CODE_W-1:0]   fault_code;
-    reg  [DETAIL_W-1:0] fault_detail;
-    reg                 fault_sent;
+    reg  [STATE_W-1:0]     state;
+    reg  [BAG_W-1:0]       bag;
+    reg  [LEN_W-1:0]       pos;
+    reg  [CODE_W-1:0]      fault_code;
+    reg  [DETAIL_W-1:0]    fault_detail;
+    reg                    fault_sent;
+    reg  [IDX_ENTRY_W-1:0] entry;
+    reg                    first_bag;
+    reg                    grad_sent;
+
+    // A gradient is addressed like a row: GRAD_ADDR + bag * 4 * dim
+    wire grad_next = job_update && !grad_sent;
+
+    assign item_base = grad_next ? job_grad : job_base;
+    assign item_stride = grad_next ? {{(STRIDE_W - DIM_W - 2) {1'b0}}, job_dim, 2'b00} : job_step;
 
     // Bag record at the head
     wire [JSEQ_W-1:0]  rec_seq = bag_head[BAG_ENTRY_W-1-:JSEQ_W];
@@ -112,8 +123,11 @@ module emp_idx_walk #(
     wire [FP_W-1:0]    rec_word = bag_head[FP_W-1:0];
     wire               rec_mine = bag_present && (rec_seq == seq);
     wire               rec_ready = rec_mine && bag_done;
-    wire               rec_fault = (rec_kind != BREC_BAG);
+    wire               rec_start = (rec_kind == BREC_START);
+    wire               rec_fault = (rec_kind == BREC_READ) || (rec_kind == BREC_BOUNDS);
     wire               rec_empty = (rec_len == {LEN_W{1'b0}});
+    wire               bag_empty = (rec_kind == BREC_BAG) && rec_empty;
+    wire               bag_rows = (rec_kind == BREC_BAG) && !rec_empty;
 
     // Index and weight at the heads
     wire [JSEQ_W-1:0]   ix_seq = ix_head[IX_ENTRY_W-1-:JSEQ_W];
@@ -128,23 +142,30 @@ module emp_idx_walk #(
 
     wire running = (state == W_RUN);
     wire draining = (state == W_FAULT) || (state == W_DRAIN);
-    wire row_ready = running && rec_ready && !rec_fault && !rec_empty && ix_mine && (!job_wsum || wt_mine);
+    wire grad_due = running && rec_ready && bag_rows && grad_next;
+    wire row_ready = running && rec_ready && bag_rows && !grad_next && ix_mine && (!job_wsum || wt_mine);
     wire oob_fault = ix_oob && job_oob_fault;
     wire row_fault = ix_err || oob_fault || (job_wsum && wt_err);
     wire pos_last = (pos == rec_len - 1'b1);
     wire bag_last = ((bag + 1'b1) == job_num_bags);
     wire held = rec_mine || ix_mine || wt_mine;
 
+    // Update jobs emit nothing for an empty bag or the record of offsets[0]
+    wire quiet = running && rec_ready && (rec_start || (bag_empty && job_update));
+    wire quiet_bag_end = quiet && !rec_start;
+
     assign drain = draining;
-    assign item_valid = (running && rec_ready && (rec_fault || rec_empty)) || row_ready ||
-                        (state == W_FAULT) || ((state == W_DRAIN) && drain_clear && !held);
+    assign item_valid = (running && rec_ready && (rec_fault || (bag_empty && !job_update))) || grad_due ||
+                        row_ready || (state == W_FAULT) || ((state == W_DRAIN) && drain_clear && !held);
 
     wire grant_end = item_grant && (state == W_DRAIN);
+    wire grant_grad = item_grant && grad_due;
     wire grant_fault = item_grant && ((state == W_FAULT) || (running && rec_fault) || (row_ready && row_fault));
-    wire grant_bag_end = item_grant && running && ((rec_empty && !rec_fault) || (row_ready && !row_fault && pos_last));
+    wire grant_pos = item_grant && row_ready && !row_fault;
+    wire grant_bag_end = item_grant && running && ((bag_empty && !job_update) || (grant_pos && pos_last));
 
     assign load_req = (state == W_IDLE) && (walk_ptr != wr_ptr);
-    assign bag_pop = grant_bag_end || (draining && rec_ready);
+    assign bag_pop = grant_bag_end || quiet || (draining && rec_ready);
     assign ix_pop = (item_grant && row_ready) || (draining && ix_mine);
     assign wt_pop = (item_grant && row_ready && job_wsum) || (draining && wt_mine);
 
@@ -152,6 +173,9 @@ module emp_idx_walk #(
     wire stop_hit = rob_stop_valid && (rob_stop_jslot == job_jslot) &&
                     (running || draining) && !grant_end;
     wire abort_hit = abort && (running || draining) && !fault_sent && !grant_end && !grant_fault;
+
+    // An offsets fault in bag 0 reports entry 0, because no position was applied
+    wire [IDX_ENTRY_W-1:0] item_entry = (running && rec_fault && first_bag) ? {IDX_ENTRY_W{1'b0}} : entry;
 
     // Item meta
     always @(*) begin
@@ -165,6 +189,8 @@ module emp_idx_walk #(
         item_meta[RM_MODE_LSB+:MODE_W] = job_mode;
         item_meta[RM_NLINES_LSB+:ROW_LINES_W] = {{(ROW_LINES_W - 1) {1'b0}}, 1'b1};
         item_meta[RM_SLOT_LSB+:SLOT_W] = job_slot;
+        item_meta[RM_UPD_BIT] = job_update;
+        item_meta[RM_STATE_BIT] = job_update && job_state;
         if (state == W_FAULT) begin
             item_meta[RM_KIND_LSB+:KIND_W] = KIND_FAULT;
             item_meta[RM_CODE_LSB+:CODE_W] = fault_code;
@@ -183,6 +209,10 @@ module emp_idx_walk #(
             item_meta[RM_KIND_LSB+:KIND_W] = KIND_EMPTY;
             item_meta[RM_FIRST_BIT] = 1'b1;
             item_meta[RM_LAST_BIT] = 1'b1;
+        end else if (grad_next) begin
+            item_meta[RM_KIND_LSB+:KIND_W] = KIND_GRAD;
+            item_meta[RM_FMT_LSB+:FMT_W] = FMT_GRAD;
+            item_meta[RM_DETAIL_LSB+:DETAIL_W] = {{(DETAIL_W - BAG_W) {1'b0}}, bag};
         end else if (ix_err) begin
             item_meta[RM_KIND_LSB+:KIND_W] = KIND_FAULT;
             item_meta[RM_CODE_LSB+:CODE_W] = CODE_ARRAY_READ;
@@ -196,12 +226,12 @@ module emp_idx_walk #(
             item_meta[RM_CODE_LSB+:CODE_W] = CODE_ARRAY_READ;
             item_meta[RM_DETAIL_LSB+:DETAIL_W] = {{(DETAIL_W - ADDR_W) {1'b0}}, wt_data};
         end else begin
-            item_meta[RM_KIND_LSB+:KIND_W] = ix_oob ? KIND_ZERO : KIND_ROW;
+            item_meta[RM_KIND_LSB+:KIND_W] = ix_oob ? KIND_ZERO : job_update ? KIND_UPD : KIND_ROW;
             item_meta[RM_LEN_LSB+:LEN_W] = rec_len;
             item_meta[RM_PART_LSB+:2] = pos[1:0];
             item_meta[RM_FIRST_BIT] = (pos[LEN_W-1:2] == {(LEN_W - 2) {1'b0}});
             item_meta[RM_LAST_BIT] = pos_last;
-            item_meta[RM_CACHE_BIT] = job_cacheable && !ix_oob;
+            item_meta[RM_CACHE_BIT] = job_cacheable && !ix_oob && !job_update;
             if (job_wsum) begin
                 item_meta[RM_WEIGHT_LSB+:FP_W] = wt_data[FP_W-1:0];
             end else if (job_mean) begin
@@ -212,6 +242,11 @@ module emp_idx_walk #(
                 item_meta[RM_DETAIL_LSB+:DETAIL_W] = ix_data;
             end
         end
+
+        // The length field of an update item holds its index entry
+        if (job_update) begin
+            item_meta[RM_ENTRY_LSB+:IDX_ENTRY_W] = item_entry;
+        end
     end
 
     // Job counts and modes
@@ -220,10 +255,14 @@ module emp_idx_walk #(
             job_mode <= {MODE_W{1'b0}};
             job_oob_fault <= 1'b0;
             job_num_bags <= {COUNT_W{1'b0}};
+            job_update <= 1'b0;
+            job_state <= 1'b0;
         end else if (load_valid) begin
             job_mode <= load_job[WALK_MODE_LSB+:MODE_W];
             job_oob_fault <= load_job[WALK_OOB_BIT];
             job_num_bags <= load_job[WALK_BAGS_LSB+:COUNT_W];
+            job_update <= load_job[WALK_UPD_BIT];
+            job_state <= load_job[WALK_STATE_BIT];
         end
     end
 
@@ -237,6 +276,22 @@ module emp_idx_walk #(
             job_fmt <= load_job[WALK_FMT_LSB+:FMT_W];
             job_slot <= load_job[WALK_SLOT_LSB+:SLOT_W];
             job_cacheable <= load_job[WALK_CACHE_BIT];
+            job_grad <= load_job[WALK_GRAD_LSB+:ADDR_W];
+        end
+    end
+
+    // Index entry of the next position
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            entry <= {IDX_ENTRY_W{1'b0}};
+        end else if (state == W_IDLE) begin
+            entry <= {IDX_ENTRY_W{1'b0}};
+        end else if (quiet && rec_start) begin
+            entry <= rec_len;
+        end else if (grant_pos && job_update) begin
+            entry <= entry + 1'b1;
+        end else if (grant_fault) begin
+            entry <= item_entry;
         end
     end
 
@@ -250,12 +305,16 @@ module emp_idx_walk #(
             fault_code <= CODE_OK;
             fault_detail <= {DETAIL_W{1'b0}};
             fault_sent <= 1'b0;
+            first_bag <= 1'b1;
+            grad_sent <= 1'b0;
         end else begin
             case (state)
                 W_IDLE: begin
                     bag <= {BAG_W{1'b0}};
                     pos <= {LEN_W{1'b0}};
                     fault_sent <= 1'b0;
+                    first_bag <= 1'b1;
+                    grad_sent <= 1'b0;
                     if (load_ack) begin
                         state <= W_LOAD;
                     end
@@ -281,12 +340,16 @@ module emp_idx_walk #(
                     if (grant_fault) begin
                         fault_sent <= 1'b1;
                         state <= W_DRAIN;
-                    end else if (grant_bag_end) begin
+                    end else if (grant_bag_end || quiet_bag_end) begin
                         bag <= bag + 1'b1;
                         pos <= {LEN_W{1'b0}};
+                        first_bag <= 1'b0;
+                        grad_sent <= 1'b0;
                         if (bag_last) begin
                             state <= W_DRAIN;
                         end
+                    end else if (grant_grad) begin
+                        grad_sent <= 1'b1;
                     end else if (item_grant) begin
                         pos <= pos + 1'b1;
                     end
