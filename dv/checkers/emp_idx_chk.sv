@@ -109,9 +109,14 @@ module emp_idx_chk (
             endproperty
             a_head_hold: assert property (p_head_hold);
 
+            wire [RM_W-1:0]   head_meta = idx_row_meta[q*RM_W+:RM_W];
+            wire [KIND_W-1:0] head_kind = head_meta[RM_KIND_LSB+:KIND_W];
+            wire              head_read = (head_kind == KIND_ROW) || (head_kind == KIND_GRAD) ||
+                                          (head_kind == KIND_UPD);
+
             property p_row_shape;
                 @(posedge clk) disable iff (!rst_n)
-                idx_row_valid[q] && (idx_row_meta[q*RM_W+RM_KIND_LSB+:KIND_W] == KIND_ROW) |->
+                idx_row_valid[q] && head_read |->
                     (idx_row_meta[q*RM_W+RM_NLINES_LSB+:ROW_LINES_W] >= 6'd1) &&
                     (idx_row_meta[q*RM_W+RM_NLINES_LSB+:ROW_LINES_W] <= MAX_ROW_LINES) &&
                     (idx_row_split[q*ROW_LINES_W+:ROW_LINES_W] >= 6'd1) &&
@@ -122,7 +127,7 @@ module emp_idx_chk (
 
             property p_kind_legal;
                 @(posedge clk) disable iff (!rst_n)
-                idx_row_valid[q] |-> (idx_row_meta[q*RM_W+RM_KIND_LSB+:KIND_W] <= KIND_END);
+                idx_row_valid[q] |-> (head_kind <= KIND_UPD);
             endproperty
             a_kind_legal: assert property (p_kind_legal);
 
@@ -134,15 +139,17 @@ module emp_idx_chk (
             endproperty
             a_cache_row: assert property (p_cache_row);
 
-            // Mean rows carry RN(1/len), which lies in (0, 1]
+            // Mean rows carry RN(1/len), which lies in (0, 1]. The length field
+            // of an update item holds its entry, so only gathers check it.
             property p_mean_weight;
                 @(posedge clk) disable iff (!rst_n)
                 idx_row_valid[q] && (idx_row_meta[q*RM_W+RM_MODE_LSB+:MODE_W] == MODE_MEAN) &&
-                    (idx_row_meta[q*RM_W+RM_KIND_LSB+:KIND_W] <= KIND_ZERO) |->
+                    ((head_kind <= KIND_ZERO) || (head_kind == KIND_UPD)) |->
                     (idx_row_meta[q*RM_W+RM_WEIGHT_LSB+:FP_W] != 32'd0) &&
                     (idx_row_meta[q*RM_W+RM_WEIGHT_LSB+:FP_W] <= 32'h3F80_0000) &&
-                    ((idx_row_meta[q*RM_W+RM_WEIGHT_LSB+:FP_W] == 32'h3F80_0000) ==
-                     (idx_row_meta[q*RM_W+RM_LEN_LSB+:LEN_W] == 24'd1));
+                    (head_meta[RM_UPD_BIT] ||
+                     ((idx_row_meta[q*RM_W+RM_WEIGHT_LSB+:FP_W] == 32'h3F80_0000) ==
+                      (idx_row_meta[q*RM_W+RM_LEN_LSB+:LEN_W] == 24'd1)));
             endproperty
             a_mean_weight: assert property (p_mean_weight);
 
@@ -181,10 +188,76 @@ module emp_idx_chk (
 
             property p_marker_weight;
                 @(posedge clk) disable iff (!rst_n)
-                idx_row_valid[q] && (idx_row_meta[q*RM_W+RM_KIND_LSB+:KIND_W] >= KIND_EMPTY) |->
+                idx_row_valid[q] && (head_kind >= KIND_EMPTY) && (head_kind != KIND_UPD) |->
                     (idx_row_meta[q*RM_W+RM_WEIGHT_LSB+:FP_W] == 32'h3F80_0000);
             endproperty
             a_marker_weight: assert property (p_marker_weight);
+
+            // Update fields: GRAD and UPD only in update jobs, no EMPTY there,
+            // STATE only with UPD, and no update table entry before emp_sched
+            property p_update_kinds;
+                @(posedge clk) disable iff (!rst_n)
+                idx_row_valid[q] |->
+                    (head_meta[RM_UPD_BIT] ? (head_kind != KIND_EMPTY) && (head_kind != KIND_ROW) :
+                                             (head_kind != KIND_GRAD) && (head_kind != KIND_UPD)) &&
+                    (!head_meta[RM_STATE_BIT] || head_meta[RM_UPD_BIT]) &&
+                    (head_meta[RM_ENT_LSB+:ENT_W] == {ENT_W{1'b0}});
+            endproperty
+            a_update_kinds: assert property (p_update_kinds);
+
+            property p_grad_shape;
+                @(posedge clk) disable iff (!rst_n)
+                idx_row_valid[q] && (head_kind == KIND_GRAD) |->
+                    (head_meta[RM_FMT_LSB+:FMT_W] == FMT_GRAD) && !head_meta[RM_LAST_BIT] &&
+                    (idx_row_addr[q*ADDR_W+:4] == 4'd0);
+            endproperty
+            a_grad_shape: assert property (p_grad_shape);
+
+            // In an update job every bag's UPD and ZERO items follow its GRAD,
+            // and their entries count up by one from the GRAD's entry. The
+            // next bag's GRAD continues the count, because an empty bag has
+            // no entries.
+            wire                   pop_update = sched_row_pop[q] && head_meta[RM_UPD_BIT];
+            wire                   pop_grad = pop_update && (head_kind == KIND_GRAD);
+            wire                   pop_position = pop_update && ((head_kind == KIND_UPD) || (head_kind == KIND_ZERO));
+            wire [IDX_ENTRY_W-1:0] pop_entry = head_meta[RM_ENTRY_LSB+:IDX_ENTRY_W];
+            reg                    grad_open;
+            reg  [BAG_W-1:0]       grad_bag;
+            reg                    entry_known;
+            reg  [IDX_ENTRY_W-1:0] entry_next;
+
+            always @(posedge clk or negedge rst_n) begin
+                if (!rst_n) begin
+                    grad_open <= 1'b0;
+                    grad_bag <= {BAG_W{1'b0}};
+                    entry_known <= 1'b0;
+                    entry_next <= {IDX_ENTRY_W{1'b0}};
+                end else if (sched_row_pop[q] && (pop_kind == KIND_END)) begin
+                    grad_open <= 1'b0;
+                    entry_known <= 1'b0;
+                end else if (pop_grad) begin
+                    grad_open <= 1'b1;
+                    grad_bag <= head_meta[RM_BAG_LSB+:BAG_W];
+                    entry_known <= 1'b1;
+                    entry_next <= pop_entry;
+                end else if (pop_position) begin
+                    grad_open <= !head_meta[RM_LAST_BIT];
+                    entry_next <= pop_entry + 1'b1;
+                end
+            end
+
+            property p_grad_first;
+                @(posedge clk) disable iff (!rst_n)
+                pop_position |-> grad_open && (head_meta[RM_BAG_LSB+:BAG_W] == grad_bag) &&
+                                 (pop_entry == entry_next);
+            endproperty
+            a_grad_first: assert property (p_grad_first);
+
+            property p_grad_once;
+                @(posedge clk) disable iff (!rst_n)
+                pop_grad |-> !grad_open && (!entry_known || (pop_entry == entry_next));
+            endproperty
+            a_grad_once: assert property (p_grad_once);
         end
     endgenerate
 

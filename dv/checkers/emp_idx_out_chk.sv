@@ -8,6 +8,8 @@ module emp_idx_out_chk #(
     parameter int KIND_LSB    = 0,
     parameter int KIND_W      = 3,
     parameter int KIND_ROW    = 0,
+    parameter int KIND_GRAD   = 5,
+    parameter int KIND_UPD    = 6,
     parameter int DETAIL_LSB  = 0,
     parameter int DEPTH       = 4,
     parameter int CNT_W       = 3
@@ -68,10 +70,12 @@ module emp_idx_out_chk #(
     a_held: assert property (@(posedge clk) disable iff (!rst_n)
                              int'(shown) + int'(in_s1) + int'(push) <= DEPTH);
 
+    logic read;
+
+    assign read = meta[KIND_LSB+:KIND_W] inside {KIND_W'(KIND_ROW), KIND_W'(KIND_GRAD), KIND_W'(KIND_UPD)};
+
     a_head_addr: assert property (@(posedge clk) disable iff (!rst_n)
-                                  idx_row_valid[q] |->
-                                  addr == ((meta[KIND_LSB+:KIND_W] == KIND_W'(KIND_ROW)) ?
-                                           meta[DETAIL_LSB+:ADDR_W] : '0));
+                                  idx_row_valid[q] |-> addr == (read ? meta[DETAIL_LSB+:ADDR_W] : '0));
 
     // Internal state of the buffer, as the k-induction uses it. The entries
     // behind the head must match the entries expected, in order.
@@ -104,6 +108,8 @@ bind emp_idx_out emp_idx_out_chk #(
     .KIND_LSB   (RM_KIND_LSB),
     .KIND_W     (KIND_W),
     .KIND_ROW   (KIND_ROW),
+    .KIND_GRAD  (KIND_GRAD),
+    .KIND_UPD   (KIND_UPD),
     .DETAIL_LSB (RM_DETAIL_LSB),
     .DEPTH      (ROWQ_DEPTH),
     .CNT_W      (ROWQ_CNT_W)

@@ -154,8 +154,9 @@ module emp_idx_out_fv (
     // Followed entry at the head and in the buffer
     wire [ENTRY_W-1:0] head = {idx_row_meta[queue*RM_W+:RM_W], idx_row_split[queue*ROW_LINES_W+:ROW_LINES_W]};
     wire [ADDR_W-1:0]  head_addr = idx_row_addr[queue*ADDR_W+:ADDR_W];
-    wire               value_row = value[ROW_LINES_W+RM_KIND_LSB+:KIND_W] == KIND_ROW;
-    wire [ADDR_W-1:0]  value_addr = value_row ? value[ROW_LINES_W+RM_DETAIL_LSB+:ADDR_W] : '0;
+    wire [KIND_W-1:0]  value_kind = value[ROW_LINES_W+RM_KIND_LSB+:KIND_W];
+    wire               value_read = value_kind == KIND_ROW || value_kind == KIND_GRAD || value_kind == KIND_UPD;
+    wire [ADDR_W-1:0]  value_addr = value_read ? value[ROW_LINES_W+RM_DETAIL_LSB+:ADDR_W] : '0;
     wire [CNT_W:0]     slot = ahead + (CNT_W + 1)'(pop_late[queue]);
 
     logic stored_ok;
