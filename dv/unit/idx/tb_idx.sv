@@ -63,6 +63,9 @@ module tb_idx;
     logic [NUM_QUEUES*ADDR_W-1:0]      idx_row_addr;
     logic [NUM_QUEUES*ROW_LINES_W-1:0] idx_row_split;
     logic [NUM_QUEUES-1:0]             sched_row_pop;
+    logic                              dfetch_job_update;
+    logic                              dfetch_job_adagrad;
+    logic [ADDR_W-1:0]                 dfetch_job_out_addr;
 
     emp_idx dut (
         .clk                   (clk),
@@ -108,7 +111,10 @@ module tb_idx;
         .idx_row_meta          (idx_row_meta),
         .idx_row_addr          (idx_row_addr),
         .idx_row_split         (idx_row_split),
-        .sched_row_pop         (sched_row_pop)
+        .sched_row_pop         (sched_row_pop),
+        .dfetch_job_update     (dfetch_job_update),
+        .dfetch_job_adagrad    (dfetch_job_adagrad),
+        .dfetch_job_out_addr   (dfetch_job_out_addr)
     );
 
     // ------------------------------------------------------------------
@@ -167,6 +173,7 @@ module tb_idx;
         longint unsigned addr;
         int              nlines;
         int              split;
+        int              fmt;
     } item_t;
 
     class job_c;
@@ -191,6 +198,9 @@ module tb_idx;
         longint unsigned ia;
         longint unsigned oa;
         longint unsigned wa;
+        bit              update;
+        bit              adagrad;
+        longint unsigned ga;
         item_t           exp[$];
         int              pos;
         int              cur_bag;
@@ -198,6 +208,7 @@ module tb_idx;
         bit              stop_cut;
         bit              fault_seen;
         bit              aborted;
+        longint unsigned cut_entry;
         longint          first_read = -1;
         longint          first_pop = -1;
         longint          end_pop = -1;
@@ -217,6 +228,18 @@ module tb_idx;
         it.addr = 0;
         it.nlines = 0;
         it.split = 0;
+        it.fmt = -1;
+        return it;
+    endfunction
+
+    // Line count and first burst of a read of the given bytes
+    function automatic item_t shape(item_t it, longint unsigned a, int bytes);
+        int ofs = int'(a % 64);
+        int to_page = 64 - int'((a % 4096) / 64);
+        it.addr = a;
+        it.detail = a;
+        it.nlines = (ofs + bytes + 63) / 64;
+        it.split = (to_page < it.nlines) ? to_page : it.nlines;
         return it;
     endfunction
 
@@ -242,18 +265,33 @@ module tb_idx;
         return 2 * dim;
     endfunction
 
-    // Reference model of one job's row stream
+    // A job's fault ends its stream. In an update job both items carry the
+    // stop point in the length field.
+    function automatic void stop_at(job_c j, int code, longint unsigned bag, longint unsigned detail,
+                                    longint unsigned entry);
+        item_t it = mk(KIND_FAULT, bag);
+        item_t e = mk(KIND_END, 0);
+        it.code = code;
+        it.detail = detail;
+        if (j.update) begin
+            it.len = entry;
+            e.len = entry;
+        end
+        j.exp.push_back(it);
+        j.exp.push_back(e);
+    endfunction
+
+    // Reference model of one job's row stream. An update job has no EMPTY, a
+    // GRAD ahead of every other bag, UPD in place of ROW, and the index entry
+    // of each item in its length field.
     function automatic void model(job_c j);
         int isz = j.idx64 ? 8 : 4;
         int osz = j.off64 ? 8 : 4;
+        longint unsigned below = 0;
         item_t it;
         j.exp.delete();
         if (j.code != 0) begin
-            it = mk(KIND_FAULT, 0);
-            it.code = j.code;
-            it.detail = j.detail;
-            j.exp.push_back(it);
-            j.exp.push_back(mk(KIND_END, 0));
+            stop_at(j, j.code, 0, j.detail, 0);
             return;
         end
         for (longint unsigned b = 0; b < j.nb; b++) begin
@@ -261,11 +299,7 @@ module tb_idx;
             longint unsigned ahi = alo + osz;
             longint unsigned lo, hi;
             if (is_err(alo) || is_err(ahi)) begin
-                it = mk(KIND_FAULT, b);
-                it.code = CODE_ARRAY_READ;
-                it.detail = (is_err(alo) ? alo : ahi) & ~64'd63;
-                j.exp.push_back(it);
-                j.exp.push_back(mk(KIND_END, 0));
+                stop_at(j, CODE_ARRAY_READ, b, (is_err(alo) ? alo : ahi) & ~64'd63, below);
                 return;
             end
             lo = rdn(alo, osz);
@@ -275,19 +309,24 @@ module tb_idx;
                 hi = longint'(int'(hi[31:0]));
             end
             if (lo > hi || hi > j.ni) begin
-                it = mk(KIND_FAULT, b);
-                it.code = CODE_BAD_OFFSETS;
-                it.detail = b;
-                j.exp.push_back(it);
-                j.exp.push_back(mk(KIND_END, 0));
+                stop_at(j, CODE_BAD_OFFSETS, b, b, below);
                 return;
             end
+            below = hi;
             if (lo == hi) begin
+                if (j.update) continue;
                 it = mk(KIND_EMPTY, b);
                 it.first = 1;
                 it.last = 1;
                 j.exp.push_back(it);
                 continue;
+            end
+            if (j.update) begin
+                it = mk(KIND_GRAD, b);
+                it.len = lo;
+                it.fmt = FMT_FP32;
+                it = shape(it, (j.ga + 4 * b * j.dim) & ADDR_MASK, 4 * j.dim);
+                j.exp.push_back(it);
             end
             for (longint unsigned p = 0; p < hi - lo; p++) begin
                 longint unsigned i = lo + p;
@@ -296,52 +335,36 @@ module tb_idx;
                 longint unsigned v;
                 bit oob;
                 if (is_err(ai)) begin
-                    it = mk(KIND_FAULT, b);
-                    it.code = CODE_ARRAY_READ;
-                    it.detail = ai & ~64'd63;
-                    j.exp.push_back(it);
-                    j.exp.push_back(mk(KIND_END, 0));
+                    stop_at(j, CODE_ARRAY_READ, b, ai & ~64'd63, i);
                     return;
                 end
                 v = rdn(ai, isz);
                 if (!j.idx64) v = longint'(int'(v[31:0]));
                 oob = (v >= longint'(j.rows));
                 if (oob && j.oob) begin
-                    it = mk(KIND_FAULT, b);
-                    it.code = CODE_INDEX_OOB;
-                    it.detail = v;
-                    j.exp.push_back(it);
-                    j.exp.push_back(mk(KIND_END, 0));
+                    stop_at(j, CODE_INDEX_OOB, b, v, i);
                     return;
                 end
                 if (j.mode == MODE_WSUM && is_err(aw)) begin
-                    it = mk(KIND_FAULT, b);
-                    it.code = CODE_ARRAY_READ;
-                    it.detail = aw & ~64'd63;
-                    j.exp.push_back(it);
-                    j.exp.push_back(mk(KIND_END, 0));
+                    stop_at(j, CODE_ARRAY_READ, b, aw & ~64'd63, i);
                     return;
                 end
-                it = mk(oob ? KIND_ZERO : KIND_ROW, b);
-                it.len = hi - lo;
+                it = mk(oob ? KIND_ZERO : j.update ? KIND_UPD : KIND_ROW, b);
+                it.len = j.update ? i : hi - lo;
                 it.part = int'(p % 4);
                 it.first = (p < 4);
                 it.last = (p == hi - lo - 1);
+                it.fmt = j.fmt;
                 if (j.mode == MODE_WSUM) it.weight = int'(rdn(aw, 4));
                 if (j.mode == MODE_MEAN) it.weight = recip_bits(hi - lo);
-                if (!oob) begin
-                    longint unsigned a = (j.row_base + v * j.stride) & ADDR_MASK;
-                    int ofs = int'(a % 64);
-                    int to_page = 64 - int'((a % 4096) / 64);
-                    it.addr = a;
-                    it.detail = a;
-                    it.nlines = (ofs + row_bytes(j.fmt, j.dim) + 63) / 64;
-                    it.split = (to_page < it.nlines) ? to_page : it.nlines;
-                end
+                if (!oob) it = shape(it, (j.row_base + v * j.stride) & ADDR_MASK,
+                                     row_bytes(j.fmt, j.dim) + ((j.update && j.adagrad) ? 4 : 0));
                 j.exp.push_back(it);
             end
         end
-        j.exp.push_back(mk(KIND_END, 0));
+        it = mk(KIND_END, 0);
+        if (j.update) it.len = below;
+        j.exp.push_back(it);
     endfunction
 
     // ------------------------------------------------------------------
@@ -354,6 +377,17 @@ module tb_idx;
     int malformed_pct = 5;
     int max_bags = 8;
     int max_len = 40;
+    int upd_pct = 0;
+
+    // Update job fields: no max pooling and no INT8, and a 16-byte aligned
+    // gradient array
+    function automatic void make_update(job_c j, bit adagrad);
+        j.update = 1;
+        j.adagrad = adagrad;
+        if (j.mode == MODE_MAX) j.mode = $urandom % 3;
+        if (j.fmt == FMT_INT8) j.fmt = $urandom % 3;
+        j.ga = ((longint'($urandom) << 16) ^ longint'($urandom)) & 64'h0000_7FFF_FFFF_FFF0;
+    endfunction
 
     function automatic job_c new_job(int q);
         job_c j = new();
@@ -430,6 +464,10 @@ module tb_idx;
                 default: line_err[(j.wa + ($urandom % (j.ni + 1)) * 4) >> 6] = 1;
             endcase
         end
+        // No draw at all while updates are off, so the gather phases keep their stimulus
+        if (upd_pct != 0) begin
+            if ($urandom % 100 < upd_pct) make_update(j, $urandom % 2);
+        end
         if ($urandom % 100 < malformed_pct) begin
             j.code = CODE_BAD_SLOT + $urandom % 5;
             j.detail = (longint'($urandom) << 6) & ADDR_MASK;
@@ -486,6 +524,15 @@ module tb_idx;
     longint aborts_seen = 0;
     longint stops_seen = 0;
     longint aborts_unstarted = 0;
+    longint grads_seen = 0;
+    longint grad_splits_seen = 0;
+    longint upds_seen = 0;
+    longint states_seen = 0;
+    longint upd_zeros_seen = 0;
+    longint upd_faults_seen = 0;
+    longint upd_mid_aborts = 0;
+    longint upd_aborts_seen = 0;
+    longint upd_stops_seen = 0;
     longint starved = 0;
     int     mean_lens[$] = '{1, 2, 3, 0, 5, 7, 1, 1, 10, 33, 1000, 4, 6};
     int     track_q = -1;
@@ -523,12 +570,25 @@ module tb_idx;
         $fatal(1, "cycle %0d: %s", cycle, msg);
     endfunction
 
+    // The entry an update job may report when it is cut before its first
+    // item: zero, or offsets[0] once that has been read
+    function automatic bit unstarted_entry(job_c j, longint unsigned entry);
+        int osz = j.off64 ? 8 : 4;
+        longint unsigned first;
+        if (entry == 0) return 1;
+        if (j.code != 0 || is_err(j.oa)) return 0;
+        first = rdn(j.oa, osz);
+        if (!j.off64) first = longint'(int'(first[31:0]));
+        return first < (64'd1 << 24) && entry == first;
+    endfunction
+
     // Compare one popped item against the job's expected stream
     function automatic void check_item(int q, logic [RM_W-1:0] m, longint unsigned addr, int split);
-        job_c  j;
-        item_t e;
-        int    kind = int'(mf(m, RM_KIND_LSB, KIND_W));
-        bit    match;
+        job_c            j;
+        item_t           e;
+        int              kind = int'(mf(m, RM_KIND_LSB, KIND_W));
+        longint unsigned len = mf(m, RM_LEN_LSB, LEN_W);
+        bit              match;
         if (live[q].size() == 0) fail($sformatf("queue %0d: item kind %0d with no live job", q, kind));
         j = live[q][0];
         if (mf(m, RM_JSLOT_LSB, JSLOT_W) != j.jslot || mf(m, RM_DOMAIN_LSB, DOMAIN_W) != j.domain)
@@ -547,31 +607,36 @@ module tb_idx;
         if (m[RM_CACHE_BIT] != (kind == KIND_ROW && j.cacheable))
             fail($sformatf("queue %0d: cache bit %0d on kind %0d of a job with cacheable %0d", q, m[RM_CACHE_BIT],
                            kind, j.cacheable));
+        if (m[RM_UPD_BIT] != j.update || m[RM_STATE_BIT] != (j.update && j.adagrad) ||
+            mf(m, RM_ENT_LSB, ENT_W) != 0)
+            fail($sformatf("queue %0d: update bits %0d/%0d entry slot %0d on kind %0d, expected %0d/%0d/0", q,
+                           m[RM_UPD_BIT], m[RM_STATE_BIT], mf(m, RM_ENT_LSB, ENT_W), kind, j.update,
+                           j.update && j.adagrad));
         items_checked++;
         if (j.aborted) begin
             if (kind != KIND_END) fail($sformatf("queue %0d: expected END after ABORTED, got %0d", q, kind));
+            if (j.update && len != j.cut_entry)
+                fail($sformatf("queue %0d: END entry %0d after ABORTED at entry %0d", q, len, j.cut_entry));
             finish_job(q);
             return;
         end
         e = j.exp[j.pos];
-        match = (kind == e.kind);
+        match = (kind == e.kind) && (len == e.len);
         if (match) begin
             case (kind)
-                KIND_ROW, KIND_ZERO: begin
-                    match = mf(m, RM_BAG_LSB, BAG_W) == e.bag && mf(m, RM_LEN_LSB, LEN_W) == e.len &&
-                            mf(m, RM_PART_LSB, 2) == e.part && m[RM_FIRST_BIT] == e.first &&
-                            m[RM_LAST_BIT] == e.last && mf(m, RM_WEIGHT_LSB, FP_W) == e.weight &&
-                            mf(m, RM_DIM_LSB, DIM_W) == j.dim && mf(m, RM_FMT_LSB, FMT_W) == j.fmt &&
-                            mf(m, RM_MODE_LSB, MODE_W) == j.mode;
-                    if (kind == KIND_ROW)
+                KIND_ROW, KIND_ZERO, KIND_UPD, KIND_GRAD: begin
+                    match = mf(m, RM_BAG_LSB, BAG_W) == e.bag && mf(m, RM_PART_LSB, 2) == e.part &&
+                            m[RM_FIRST_BIT] == e.first && m[RM_LAST_BIT] == e.last &&
+                            mf(m, RM_WEIGHT_LSB, FP_W) == e.weight && mf(m, RM_DIM_LSB, DIM_W) == j.dim &&
+                            mf(m, RM_FMT_LSB, FMT_W) == e.fmt && mf(m, RM_MODE_LSB, MODE_W) == j.mode;
+                    if (kind != KIND_ZERO)
                         match = match && addr == e.addr && mf(m, RM_DETAIL_LSB, DETAIL_W) == e.addr &&
                                 mf(m, RM_SKIP_LSB, 4) == (e.addr >> 2) % 16 &&
                                 mf(m, RM_NLINES_LSB, ROW_LINES_W) == e.nlines && split == e.split;
                 end
                 KIND_EMPTY: begin
-                    match = mf(m, RM_BAG_LSB, BAG_W) == e.bag && mf(m, RM_LEN_LSB, LEN_W) == 0 &&
-                            m[RM_LAST_BIT] == 1 && mf(m, RM_DIM_LSB, DIM_W) == j.dim &&
-                            mf(m, RM_MODE_LSB, MODE_W) == j.mode;
+                    match = mf(m, RM_BAG_LSB, BAG_W) == e.bag && m[RM_LAST_BIT] == 1 &&
+                            mf(m, RM_DIM_LSB, DIM_W) == j.dim && mf(m, RM_MODE_LSB, MODE_W) == j.mode;
                 end
                 KIND_FAULT: begin
                     match = mf(m, RM_BAG_LSB, BAG_W) == e.bag && mf(m, RM_CODE_LSB, CODE_W) == e.code &&
@@ -584,33 +649,56 @@ module tb_idx;
             if (kind == KIND_FAULT) begin
                 j.fault_seen = 1;
                 faults_seen++;
+                if (j.update) upd_faults_seen++;
             end
             if (kind == KIND_ZERO) zeros_seen++;
+            if (kind == KIND_ZERO && j.update) upd_zeros_seen++;
             if (kind == KIND_EMPTY) empties_seen++;
-            if (kind == KIND_ROW && split < e.nlines) splits_seen++;
-            if (kind == KIND_EMPTY || ((kind == KIND_ROW || kind == KIND_ZERO) && e.last)) j.cur_bag = int'(e.bag) + 1;
-            else if (kind == KIND_ROW || kind == KIND_ZERO) j.cur_bag = int'(e.bag);
+            if (kind == KIND_GRAD) grads_seen++;
+            if (kind == KIND_GRAD && split < e.nlines) grad_splits_seen++;
+            if (kind == KIND_UPD) upds_seen++;
+            if (kind == KIND_UPD && j.adagrad) states_seen++;
+            if ((kind == KIND_ROW || kind == KIND_UPD) && split < e.nlines) splits_seen++;
+            if (kind == KIND_EMPTY || ((kind == KIND_ROW || kind == KIND_ZERO || kind == KIND_UPD) && e.last))
+                j.cur_bag = int'(e.bag) + 1;
+            else if (kind == KIND_ROW || kind == KIND_ZERO || kind == KIND_UPD || kind == KIND_GRAD)
+                j.cur_bag = int'(e.bag);
             j.pos++;
             if (kind == KIND_END) finish_job(q);
             return;
         end
-        // Cut by an abort or a reorder buffer stop
+        // Cut by an abort or a reorder buffer stop. An update job skips its
+        // empty bags without an item, so its walker may already be past
+        // cur_bag, but never past the next expected item. Its stop point is
+        // the entry of the next expected item.
         if (j.abort_cut && !j.fault_seen && kind == KIND_FAULT && mf(m, RM_CODE_LSB, CODE_W) == CODE_ABORTED &&
-            mf(m, RM_DETAIL_LSB, DETAIL_W) == 0 && mf(m, RM_BAG_LSB, BAG_W) == j.cur_bag) begin
+            mf(m, RM_DETAIL_LSB, DETAIL_W) == 0 && cut_bag_ok(j, mf(m, RM_BAG_LSB, BAG_W), e) &&
+            (!j.update || len == e.len || (j.pos == 0 && unstarted_entry(j, len)))) begin
             j.aborted = 1;
+            j.cut_entry = len;
             aborts_seen++;
+            if (j.update) upd_aborts_seen++;
             if (j.pos == 0) aborts_unstarted++;
+            if (j.update && (e.kind == KIND_UPD || e.kind == KIND_ZERO) && !(e.first && e.part == 0))
+                upd_mid_aborts++;
             return;
         end
-        if (kind == KIND_END && (j.stop_cut || (j.abort_cut && j.fault_seen))) begin
+        if (kind == KIND_END && (j.stop_cut || (j.abort_cut && j.fault_seen)) && (!j.update || len == e.len)) begin
             stops_seen++;
+            if (j.update) upd_stops_seen++;
             finish_job(q);
             return;
         end
-        fail($sformatf("queue %0d jslot %0d item %0d: got kind %0d bag %0d code %0h detail %0h addr %0h split %0d, expected kind %0d bag %0d code %0h detail %0h addr %0h split %0d (cut %0d/%0d)",
-                       q, j.jslot, j.pos, kind, mf(m, RM_BAG_LSB, BAG_W), mf(m, RM_CODE_LSB, CODE_W),
-                       mf(m, RM_DETAIL_LSB, DETAIL_W), addr, split, e.kind, e.bag, e.code, e.detail, e.addr,
+        fail($sformatf("queue %0d jslot %0d item %0d: got kind %0d bag %0d len %0d code %0h detail %0h addr %0h split %0d, expected kind %0d bag %0d len %0d code %0h detail %0h addr %0h split %0d (cut %0d/%0d)",
+                       q, j.jslot, j.pos, kind, mf(m, RM_BAG_LSB, BAG_W), len, mf(m, RM_CODE_LSB, CODE_W),
+                       mf(m, RM_DETAIL_LSB, DETAIL_W), addr, split, e.kind, e.bag, e.len, e.code, e.detail, e.addr,
                        e.split, j.abort_cut, j.stop_cut));
+    endfunction
+
+    function automatic bit cut_bag_ok(job_c j, longint unsigned bag, item_t e);
+        longint unsigned ahead = (e.kind == KIND_END) ? longint'(j.nb) : e.bag;
+        if (!j.update) return bag == j.cur_bag;
+        return bag >= j.cur_bag && bag <= ahead;
     endfunction
 
     function automatic void finish_job(int q);
@@ -717,6 +805,10 @@ module tb_idx;
                 dfetch_job_index_addr <= ADDR_W'(offer.ia);
                 dfetch_job_offset_addr <= ADDR_W'(offer.oa);
                 dfetch_job_weight_addr <= ADDR_W'(offer.wa);
+                dfetch_job_update <= offer.update;
+                dfetch_job_adagrad <= offer.adagrad;
+                // A gather's output address must not reach its items
+                dfetch_job_out_addr <= ADDR_W'(offer.update ? offer.ga : offer.ia ^ offer.oa ^ 64'h5A5A_0000_0040);
             end else begin
                 dfetch_job_jslot <= JSLOT_W'($urandom);
                 dfetch_job_detail <= {$urandom, $urandom};
@@ -812,7 +904,8 @@ module tb_idx;
     // A directed job: offsets, indices and weights given as lists
     function automatic job_c directed(int q, bit idx64, bit off64, int mode, bit oob, int unsigned rows,
                                       int unsigned stride, int fmt, int dim, longint unsigned base,
-                                      longint unsigned offs[$], longint unsigned idxs[$]);
+                                      longint unsigned offs[$], longint unsigned idxs[$], bit update = 0,
+                                      bit adagrad = 0);
         job_c j = new();
         int isz = idx64 ? 8 : 4;
         int osz = off64 ? 8 : 4;
@@ -841,13 +934,14 @@ module tb_idx;
             wrn(j.ia + k * isz, idxs[k], isz);
             wrn(j.wa + k * 4, 32'h3F00_0000 + k, 4);
         end
+        if (update) make_update(j, adagrad);
         return j;
     endfunction
 
     // Rate run: njobs jobs on each of the first nq queues, all BF16 at
     // dimension 128
     task automatic rate_run(string name, int nq, int nbags, int every, int mode = MODE_SUM, int bag_len = 32,
-                            output real rate, input int njobs = 1);
+                            output real rate, input int njobs = 1, input bit update = 0);
         longint t0, t1, items0;
         for (int q = 0; q < nq; q++) begin
             for (int k = 0; k < njobs; k++) begin
@@ -856,7 +950,7 @@ module tb_idx;
                 for (int b = 0; b <= nbags; b++) offs.push_back(bag_len * b);
                 for (int i = 0; i < bag_len * nbags; i++) idxs.push_back($urandom % (1 << 20));
                 send_q[q].push_back(directed(q, 0, 0, mode, 0, 1 << 20, 256, FMT_BF16, 128,
-                                             64'h0000_0200_0000_0000, offs, idxs));
+                                             64'h0000_0200_0000_0000, offs, idxs, update));
             end
         end
         pop_every = every;
@@ -895,6 +989,9 @@ module tb_idx;
         sched_idx_room = '0;
         dfetch_job_slot = '0;
         dfetch_job_cacheable = 1'b0;
+        dfetch_job_update = 1'b0;
+        dfetch_job_adagrad = 1'b0;
+        dfetch_job_out_addr = '0;
         sched_row_pop = '0;
         rdq_stage_valid = 1'b0;
         rob_stop_valid = 1'b0;
@@ -1131,8 +1228,171 @@ module tb_idx;
             rate_run("rate, eight queues, pop every cycle", 8, 16, 1, MODE_SUM, 32, rate);
         end
 
+        // Update jobs, directed. Knobs back to the defaults of the random phases.
+        lat_min = 5;
+        lat_max = 60;
+        pop_pct = 60;
+        room_drain_pct = 70;
+        beat_pct = 80;
+        offer_pct = 50;
+        // Offsets from 3, empty bags, a bag of one, zero-policy skips, and the
+        // gradient of bag 2 across a 4 KB page; then the fault policy, which
+        // stops at entry 5
+        offs = '{3, 3, 4, 9, 9, 12};
+        idxs = '{0, 0, 0, 7, 99, 100, 5, 0, 1, 2, 100, 4, 8};
+        j = directed(0, 0, 0, MODE_SUM, 0, 100, 64, FMT_FP32, 16, 64'h10_0000, offs, idxs, 1, 0);
+        j.ga = 64'h123_2F60;
+        send_q[0].push_back(j);
+        j = directed(0, 0, 0, MODE_SUM, 1, 100, 64, FMT_FP16, 16, 64'h10_0000, offs, idxs, 1, 1);
+        j.ga = 64'h123_2F60;
+        send_q[0].push_back(j);
+        // int64 indices and offsets, weighted sum, Adagrad rows of 132 bytes
+        send_q[1].push_back(directed(1, 1, 1, MODE_WSUM, 0, 1000, 196, FMT_BF16, 64, 64'h20_0000,
+                                     '{0, 2, 2, 5}, '{999, 1, 1000, 3, 64'hFFFF_FFFF_FFFF_FFFF}, 1, 1));
+        // Mean, a negative int32 index, FP32 dim 512 rows from byte 60 of a
+        // line: 33 lines with or without the state word
+        send_q[2].push_back(directed(2, 0, 1, MODE_MEAN, 0, 50, 2112, FMT_FP32, 512, 64'h30_003C,
+                                     '{0, 3}, '{1, 32'hFFFF_FFFB, 2}, 1, 1));
+        send_q[2].push_back(directed(2, 0, 1, MODE_MEAN, 1, 50, 2112, FMT_FP32, 512, 64'h30_003C,
+                                     '{0, 3}, '{1, 32'hFFFF_FFFB, 2}, 1, 0));
+        // Offsets faults: bag 0 decreasing, bag 2 decreasing, negative
+        // offsets[0], past num_indices in bag 1, and two empty bags first
+        send_q[3].push_back(directed(3, 0, 0, MODE_SUM, 0, 10, 64, FMT_FP32, 8, 64'h40_0000,
+                                     '{5, 2, 6}, '{1, 2, 3, 4, 5, 6, 7, 8}, 1, 0));
+        send_q[3].push_back(directed(3, 0, 0, MODE_SUM, 0, 10, 64, FMT_FP32, 8, 64'h40_0000,
+                                     '{0, 2, 3, 1}, '{1, 2, 3, 4}, 1, 1));
+        send_q[3].push_back(directed(3, 0, 0, MODE_SUM, 0, 10, 64, FMT_FP32, 8, 64'h40_0000,
+                                     '{32'hFFFF_FFFF, 2}, '{1, 2, 3, 4}, 1, 0));
+        send_q[3].push_back(directed(3, 0, 1, MODE_WSUM, 0, 10, 64, FMT_FP32, 8, 64'h40_0000,
+                                     '{1, 2, 5}, '{1, 2, 3, 4}, 1, 0));
+        send_q[3].push_back(directed(3, 1, 0, MODE_MEAN, 0, 10, 64, FMT_BF16, 8, 64'h40_0000,
+                                     '{0, 0, 0, 3}, '{1, 2, 3, 4}, 1, 1));
+        // Array read errors: offsets[0], an offsets line in the middle, an
+        // index line, a weight line
+        j = directed(6, 0, 0, MODE_SUM, 0, 100, 64, FMT_FP32, 8, 64'h70_0000, '{2, 4, 6}, '{1, 2, 3, 4, 5, 6}, 1, 0);
+        line_err[j.oa >> 6] = 1;
+        send_q[6].push_back(j);
+        offs.delete();
+        idxs.delete();
+        for (int b = 0; b <= 20; b++) offs.push_back(b);
+        for (int i = 0; i < 20; i++) idxs.push_back(i);
+        j = directed(6, 0, 1, MODE_SUM, 0, 100, 64, FMT_FP32, 8, 64'h70_0000, offs, idxs, 1, 1);
+        line_err[(j.oa + 17 * 8) >> 6] = 1;
+        send_q[6].push_back(j);
+        j = directed(6, 0, 0, MODE_MEAN, 0, 100, 64, FMT_FP16, 8, 64'h70_0000, '{0, 10, 40}, '{}, 1, 0);
+        for (int i = 0; i < 60; i++) wrn(j.ia + i * 4, i, 4);
+        j.ni = 60;
+        line_err[(j.ia + 20 * 4) >> 6] = 1;
+        send_q[6].push_back(j);
+        j = directed(7, 0, 0, MODE_WSUM, 0, 100, 64, FMT_FP32, 8, 64'h80_0000, '{0, 30, 40}, '{}, 1, 1);
+        for (int i = 0; i < 40; i++) begin
+            wrn(j.ia + i * 4, i, 4);
+            wrn(j.wa + i * 4, 32'h4000_0000 + i, 4);
+        end
+        j.ni = 40;
+        line_err[(j.wa + 33 * 4) >> 6] = 1;
+        send_q[7].push_back(j);
+        // A malformed update job between two good ones
+        j = new_job(8);
+        make_update(j, 1);
+        j.code = CODE_BAD_RANGE;
+        j.detail = 64'h1234_5678_9AC0;
+        send_q[8].push_back(directed(8, 0, 0, MODE_SUM, 0, 100, 64, FMT_FP32, 8, 64'h90_0000, '{0, 2}, '{5, 6}, 1, 0));
+        send_q[8].push_back(j);
+        send_q[8].push_back(directed(8, 0, 0, MODE_SUM, 0, 100, 64, FMT_FP32, 8, 64'h90_0000, '{0, 2}, '{5, 6}, 1, 1));
+        // Gathers and updates in turn on one queue, weighted sum changing the
+        // staging layout, and mean bags of every length class
+        offs.delete();
+        idxs.delete();
+        offs.push_back(0);
+        foreach (mean_lens[k]) begin
+            offs.push_back(offs[offs.size() - 1] + mean_lens[k]);
+            for (int i = 0; i < mean_lens[k]; i++) idxs.push_back(($urandom % 8 == 0) ? 100 + i : $urandom % 100);
+        end
+        send_q[9].push_back(directed(9, 0, 0, MODE_MEAN, 0, 100, 64, FMT_BF16, 32, 64'h90_0000, offs, idxs, 1, 1));
+        send_q[9].push_back(directed(9, 1, 0, MODE_WSUM, 0, 100, 64, FMT_FP32, 8, 64'h90_0000, offs, idxs));
+        send_q[9].push_back(directed(9, 0, 1, MODE_WSUM, 0, 100, 64, FMT_FP32, 8, 64'h90_0000, offs, idxs, 1, 0));
+        send_q[9].push_back(directed(9, 1, 1, MODE_MEAN, 0, 100, 64, FMT_FP32, 8, 64'h90_0000, offs, idxs));
+        drain("update directed", 400_000);
+        if (grads_seen < 20 || grad_splits_seen < 1 || upds_seen < 20 || states_seen < 5 || upd_zeros_seen < 5 ||
+            upd_faults_seen < 11)
+            fail($sformatf("update coverage short: %0d GRAD, %0d split GRAD, %0d UPD, %0d with state, %0d ZERO, %0d faults",
+                           grads_seen, grad_splits_seen, upds_seen, states_seen, upd_zeros_seen, upd_faults_seen));
+
+        // Updates mixed with gathers on every queue: random, with reorder
+        // buffer stops, and with aborts
+        upd_pct = 50;
+        for (int q = 0; q < NUM_QUEUES; q++) for (int k = 0; k < 12; k++) send_q[q].push_back(new_job(q));
+        drain("update random", 1_000_000);
+        begin
+            longint stops0;
+            stops0 = upd_stops_seen;
+            stop_pct = 20;
+            for (int q = 0; q < NUM_QUEUES; q++) for (int k = 0; k < 6; k++) send_q[q].push_back(new_job(q));
+            drain("update rob stop", 1_000_000);
+            stop_pct = 0;
+            if (upd_stops_seen == stops0) fail("no stop of an update job was exercised");
+        end
+        begin
+            longint aborts0;
+            aborts0 = upd_aborts_seen;
+            for (int q = 0; q < NUM_QUEUES; q++) for (int k = 0; k < 6; k++) send_q[q].push_back(new_job(q));
+            for (int n = 0; n < 12; n++) begin
+                int q;
+                repeat (100 + $urandom % 400) @(negedge clk);
+                q = $urandom % NUM_QUEUES;
+                if (live[q].size() > 0 && !abort_lvl[q]) begin
+                    abort_lvl[q] = 1;
+                    foreach (live[q][k]) live[q][k].abort_cut = 1;
+                    if (offering && offer.q == q) offer.abort_cut = 1;
+                end
+            end
+            drain("update abort", 1_000_000);
+            if (upd_aborts_seen == aborts0) fail("no abort of an update job was exercised");
+        end
+        upd_pct = 0;
+
+        // Abort in the middle of a long update bag: the ABORTED fault names
+        // the first entry not emitted, and the job behind it is cut unstarted
+        begin
+            longint mid0;
+            longint unstarted0;
+            unstarted0 = aborts_unstarted;
+            mid0 = upd_mid_aborts;
+            for (int k = 0; k < 2; k++) begin
+                offs = '{7, 307};
+                idxs.delete();
+                for (int i = 0; i < 307; i++) idxs.push_back($urandom % 1000);
+                send_q[12].push_back(directed(12, k, k, (k == 0) ? MODE_WSUM : MODE_MEAN, 0, 1000, 64, FMT_FP32, 8,
+                                              64'hC0_0000, offs, idxs, 1, k));
+            end
+            pop_pct = 20;
+            wait (live[12].size() == 2 && live[12][0].pos > 30);
+            @(negedge clk);
+            abort_lvl[12] = 1;
+            foreach (live[12][k]) live[12][k].abort_cut = 1;
+            drain("update abort mid-bag", 200_000);
+            pop_pct = 60;
+            if (upd_mid_aborts == mid0) fail("the update abort did not land inside the bag");
+            if (aborts_unstarted - unstarted0 != 1)
+                fail($sformatf("%0d update jobs behind the aborted one were cut unstarted, expected 1",
+                               aborts_unstarted - unstarted0));
+        end
+
+        // One queue of updates still issues one item per cycle, GRAD included
+        begin
+            real rate;
+            offer_pct = 100;
+            rate_run("rate, one queue, update bags of 32", 1, 64, 1, MODE_SUM, 32, rate, 1, 1);
+            if (rate < 0.95) fail("one queue of updates issues less than one item per cycle");
+            offer_pct = 50;
+        end
+
         $display("items %0d, jobs %0d, faults %0d, zeros %0d, empties %0d, splits %0d, aborts %0d, stops %0d",
                  items_checked, jobs_done, faults_seen, zeros_seen, empties_seen, splits_seen, aborts_seen, stops_seen);
+        $display("update items: %0d GRAD (%0d split), %0d UPD (%0d with state), %0d ZERO, %0d faults, %0d aborts (%0d mid-bag), %0d stops",
+                 grads_seen, grad_splits_seen, upds_seen, states_seen, upd_zeros_seen, upd_faults_seen,
+                 upd_aborts_seen, upd_mid_aborts, upd_stops_seen);
         $display("TEST PASSED");
         $finish;
     end
