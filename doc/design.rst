@@ -213,11 +213,19 @@ Interfaces
      - cache, sched
      - One tag returned per cycle, with its domain: a line that hit, or a
        merged waiter whose fill resolved without a read of its own.
-   * - ``regs_s_inval``, ``cache_s_inval_pending``
+   * - ``regs_inval_*``, ``cache_inval_ready``
      - regs, cache
-     - A pulse per slot starting an invalidation, in the first cycle the
-       slot's new register values are visible, and a level per slot until its
-       sweep is done.
+     - One pending slot offered for a sweep: ``slot`` and the ``first`` and
+       ``last`` line address of its extent. The offer holds until the cache
+       takes it, which it does only while no sweep runs.
+   * - ``cache_inval_done``
+     - cache, regs
+     - A one-cycle pulse when the walk of the offer taken last is over.
+   * - ``regs_s_inval_pending``
+     - regs, cache
+     - A level per slot, from the first cycle its new register values are
+       visible (or the cycle after its CACHE_INVAL write) until the done
+       pulse of its last sweep. Lookups of a pending slot bypass the cache.
    * - ``rob_bag_*``, ``wr_d_room``
      - rob wr, wr rob
      - A pulse with domain, job slot and dimension for every bag whose first
@@ -590,9 +598,7 @@ clear pins. Valid and busy bits, states, counters, pointers and credits are
 reset, and so are the counts and modes that end or steer an operation even
 where they are loaded together with its busy bit (``alloc_lines`` of
 emp_rob_alloc, ``job_num_bags`` of emp_idx_walk, the row shape of emp_deq).
-The stride count ``mplier`` of the emp_cache_sweep multiplier is the one
-exception: it is loaded by ``start`` and read only in the multiply state, so
-it keeps no reset. The flops in the table
+The flops in the table
 below have no reset. None of them is used before it has been written, so no
 behaviour depends on its value at power-up. ``dv/xcheck/unreset.txt`` lists
 them by module and register name in these groups, and ``make xcheck`` fails
@@ -631,10 +637,10 @@ must fit one of these rows and join the list, or get a reset.
        slot domain and written bits, row count per job slot
      - Written when the entry is taken and read only while its reset busy bit
        is set.
-   * - emp_rob_alloc, emp_cache_sweep, emp_idx_walk, emp_deq
+   * - emp_rob_alloc, emp_cache_sweep, emp_regs, emp_idx_walk, emp_deq
      - Addresses, line numbers and data of the operation in progress (burst
-       addresses, sweep extent and stride count, job base and stride, row
-       scale, bias and weight)
+       addresses, sweep extent and slot, invalidation offer operands and
+       lines, job base and stride, row scale, bias and weight)
      - Loaded when the operation starts and used only while its reset busy
        bit or state says it runs.
    * - emp_regs_apb, emp_regs
@@ -767,10 +773,24 @@ count at its first line can drop by two in one cycle, once for R and once for
 the cache.
 
 Invalidation. A slot is invalidated when any of its registers is written and
-when software writes its bit to CACHE_INVAL. ``regs_s_inval`` sets the slot's
-pending bit. The sweep takes one pending slot at a time, computes its extent
-from the slot registers as they are at the start, and then walks the 256 sets
-through the tag read port, clearing every valid line in the extent. The walk
+when software writes its bit to CACHE_INVAL. emp_regs keeps the invalidation
+state, so the cache needs no copy of the slot table. Each request sets the
+slot's pending bit (``regs_s_inval_pending``) at the edge that makes the new
+register values visible. When no offer is out, emp_regs picks a pending slot
+round robin and forms its extent in lines from the slot registers, with the
+multiplier that also checks SLOT_CFG writes. That takes three cycles (capture
+the registers, multiply, add), plus one for every cycle in which a SLOT_CFG
+write holds the multiplier for its own check. The multiplier gets the row
+bytes (with the state word of a STATE slot) less one, so its sum is the last
+byte of the extent. A slot with no rows is offered as its first line alone,
+and an extent that ends past 2\ :sup:`48` as every line from the base to the
+top. A request for the slot while its extent is being formed starts the
+forming again, so an offer never carries registers older than the cycle it
+goes out.
+
+The cache takes an offer only while its sweep is idle, walks the 256 sets
+through the tag read port, clearing every valid line from ``first`` to
+``last``, and pulses ``cache_inval_done`` when the walk is over. The walk
 uses lookup cycles that are otherwise idle. Idle cycles alone would let a
 steady lookup stream hold a sweep off indefinitely, so after three cycles
 without one the walk takes the fourth. The walk of one slot therefore ends
@@ -781,9 +801,19 @@ extent. Installs wait until the last mark has landed, because an install of a
 fill not yet marked could otherwise land in a set the walk has already passed.
 A marked MSHR delivers its fill to its waiters but never installs it and takes
 no new waiter. While a slot's pending bit is set, lookups of that slot go
-uncached, starting in the cycle of the request. A new request for a slot whose
-sweep is running keeps its pending bit set and runs the sweep again, so the
-last sweep always sees the final registers.
+uncached, starting in the cycle of the request.
+
+Each slot also has a second bit, set by a request that arrives while the
+slot's offer is out or taken. On the done pulse a slot with the second bit set
+stays pending, loses the second bit and is offered again with its current
+extent, and a slot without it leaves the pending bits. A request in the cycle
+of the done pulse keeps the slot pending in the same way. Only the slot on
+offer can have the second bit. For example, software moves a slot with four
+writes (BASE_LO, ROWS, STRIDE, SLOT_CFG) a few cycles apart. The first write
+starts an offer over the new base with the old rows, and the other three find
+that offer out, so the slot is swept again over its final extent once the first
+walk ends. A job posted after the last write reads the new contents, because
+the slot stays pending until that second walk is done.
 
 Tags. The scheduler charges a cacheable ROW ``nlines`` tags at grant. Every
 write that emp_rob takes on ``cache_wr_*`` (a hit, a replay or an error for a

@@ -37,8 +37,8 @@ lint_off -rule UNUSEDPARAM -file "*/emp_idx_defs.vh" -match "*"
 lint_off -rule UNUSEDSIGNAL -file "*/emp_cache.v" -match "*'rdq_in_ready'*"
 lint_off -rule UNUSEDSIGNAL -file "*/emp_cache_mshr.v" -match "*'rq_in_ready'*"
 lint_off -rule UNUSEDSIGNAL -file "*/emp_cache_mshr.v" -match "*'rq_count'*"
-// emp_cache_sweep: the extent ends on a line, so the byte offset of its end drops
-lint_off -rule UNUSEDSIGNAL -file "*/emp_cache_sweep.v" -match "*'end_bytes'[5:0]*"
+// emp_cache_sweep: the slot number of the offer is kept for the bound checker
+lint_off -rule UNUSEDSIGNAL -file "*/emp_cache_sweep.v" -match "*'slot'*"
 
 // emp_regs: PREADY is the synchronized reset gated by the SLOT_CFG wait
 // state, so the synchronizer output also drives the APB handshake as data.

@@ -1003,3 +1003,102 @@ bind emp_cache emp_cache_answer_chk u_cache_answer_chk (
     .cur_next             (u_mshr.cur_next),
     .cur_count            (u_mshr.cur_count)
 );
+
+// Invalidation offers: one slot at a time, taken only while the sweep is
+// idle, each answered by exactly one done pulse within the walk bound
+module emp_cache_inval_chk (
+    clk,
+    rst_n,
+    regs_inval_valid,
+    cache_inval_ready,
+    regs_inval_slot,
+    regs_inval_first,
+    regs_inval_last,
+    cache_inval_done,
+    regs_s_inval_pending,
+    sweep_slot
+);
+
+  `include "emp_defs.vh"
+
+  // Four cycles a set when lookups never pause, then the last marks
+  localparam int SWEEP_LIMIT = 4 * CACHE_SETS + NUM_MSHRS + 16;
+
+  input logic clk;
+  input logic rst_n;
+  input logic regs_inval_valid;
+  input logic cache_inval_ready;
+  input logic [SLOT_ID_W-1:0] regs_inval_slot;
+  input logic [LINE_ADDR_W-1:0] regs_inval_first;
+  input logic [LINE_ADDR_W-1:0] regs_inval_last;
+  input logic cache_inval_done;
+  input logic [NUM_SLOTS-1:0] regs_s_inval_pending;
+  input logic [SLOT_ID_W-1:0] sweep_slot;
+
+  wire take = regs_inval_valid && cache_inval_ready;
+
+  logic sweeping;
+  int   sweep_age;
+
+  always_ff @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      sweeping  <= 1'b0;
+      sweep_age <= 0;
+    end else begin
+      if (take) begin
+        sweeping  <= 1'b1;
+        sweep_age <= 0;
+      end else if (cache_inval_done) begin
+        sweeping <= 1'b0;
+      end else if (sweeping) begin
+        sweep_age <= sweep_age + 1;
+      end
+    end
+  end
+
+  // Handshake
+  a_offer_hold:   assert property (@(posedge clk) disable iff (!rst_n)
+                                   regs_inval_valid && !cache_inval_ready |=>
+                                       regs_inval_valid &&
+                                       $stable({regs_inval_slot, regs_inval_first, regs_inval_last}))
+    else $error("cache: invalidation offer dropped or changed while waiting");
+  a_ready_hold:   assert property (@(posedge clk) disable iff (!rst_n)
+                                   cache_inval_ready && !regs_inval_valid |=> cache_inval_ready)
+    else $error("cache: invalidation ready withdrawn without an offer");
+  a_offer_known:  assert property (@(posedge clk) disable iff (!rst_n)
+                                   !$isunknown({regs_inval_valid, cache_inval_ready, cache_inval_done}))
+    else $error("cache: unknown invalidation handshake");
+  a_offer_order:  assert property (@(posedge clk) disable iff (!rst_n)
+                                   regs_inval_valid |-> regs_inval_first <= regs_inval_last)
+    else $error("cache: invalidation offer ends below its first line");
+  a_offer_pend:   assert property (@(posedge clk) disable iff (!rst_n)
+                                   regs_inval_valid |-> regs_s_inval_pending[regs_inval_slot])
+    else $error("cache: offer of slot %0d, which is not pending", regs_inval_slot);
+
+  // One sweep at a time, one done pulse for each, and its slot pending until then
+  a_sweep_busy:   assert property (@(posedge clk) disable iff (!rst_n) sweeping |-> !cache_inval_ready)
+    else $error("cache: invalidation ready while a sweep runs");
+  a_done_taken:   assert property (@(posedge clk) disable iff (!rst_n) cache_inval_done |-> sweeping)
+    else $error("cache: done pulse with no offer taken");
+  a_done_pulse:   assert property (@(posedge clk) disable iff (!rst_n) cache_inval_done |=> !cache_inval_done)
+    else $error("cache: done longer than one cycle");
+  a_sweep_slot:   assert property (@(posedge clk) disable iff (!rst_n)
+                                   sweeping |-> regs_s_inval_pending[sweep_slot])
+    else $error("cache: slot %0d left pending while its sweep runs", sweep_slot);
+  a_sweep_bound:  assert property (@(posedge clk) disable iff (!rst_n) sweeping |-> sweep_age <= SWEEP_LIMIT)
+    else $error("cache: sweep of slot %0d past %0d cycles", sweep_slot, SWEEP_LIMIT);
+
+endmodule
+
+bind emp_cache emp_cache_inval_chk u_cache_inval_chk (
+    .clk                 (clk),
+    .rst_n               (rst_n),
+    .regs_inval_valid    (regs_inval_valid),
+    .cache_inval_ready   (cache_inval_ready),
+    .regs_inval_slot     (regs_inval_slot),
+    .regs_inval_first    (regs_inval_first),
+    .regs_inval_last     (regs_inval_last),
+    .cache_inval_done    (cache_inval_done),
+    .regs_s_inval_pending(regs_s_inval_pending),
+    .sweep_slot          (u_sweep.slot)
+);

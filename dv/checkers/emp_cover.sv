@@ -160,6 +160,7 @@ module emp_cover (
   c_out_bf16:      cover property (@(posedge clk) disable iff (!rst_n) pack_data && wr_pack_bf16);
   c_cpl_write:     cover property (@(posedge clk) disable iff (!rst_n) wr_take_cpl);
   c_log_overflow:  cover property (@(posedge clk) disable iff (!rst_n) log_dropped);
+  c_inval_again:   cover property (@(posedge clk) disable iff (!rst_n) u_regs.offer_done && |(u_regs.inval_again & u_regs.offer_hot));
 
 endmodule
 

@@ -45,7 +45,15 @@ module emp_regs_chk (
     input logic [783:0] win_end,
     input logic [11:0]  tag_rsv_total,
     input logic [12:0]  line_rsv_total,
-    input logic [10:0]  ent_rsv_total
+    input logic [10:0]  ent_rsv_total,
+    input logic         regs_inval_valid,
+    input logic         cache_inval_ready,
+    input logic [4:0]   regs_inval_slot,
+    input logic [41:0]  regs_inval_first,
+    input logic [41:0]  regs_inval_last,
+    input logic         cache_inval_done,
+    input logic [31:0]  regs_s_inval_pending,
+    input logic [31:0]  inval_again
 );
 
   localparam int NQ = 16;
@@ -74,6 +82,19 @@ module emp_regs_chk (
     else $error("regs: irq is not the OR of status and enable");
   a_log_depth: assert property (@(posedge clk) disable iff (!rst_n) log_count <= 16)
     else $error("regs: log holds more than 16 entries");
+
+  // Invalidation offers: held until taken, only for a pending slot, and the
+  // second bit only on the slot on offer
+  a_offer_hold: assert property (@(posedge clk) disable iff (!rst_n)
+      regs_inval_valid && !cache_inval_ready |=>
+          regs_inval_valid && $stable({regs_inval_slot, regs_inval_first, regs_inval_last}))
+    else $error("regs: invalidation offer dropped or changed while waiting");
+  a_offer_pending: assert property (@(posedge clk) disable iff (!rst_n)
+      regs_inval_valid |-> regs_s_inval_pending[regs_inval_slot])
+    else $error("regs: offer of slot %0d, which is not pending", regs_inval_slot);
+  a_again_slot: assert property (@(posedge clk) disable iff (!rst_n)
+      (inval_again & ~(32'd1 << regs_inval_slot)) == '0 && (inval_again & ~regs_s_inval_pending) == '0)
+    else $error("regs: second invalidation bit %h off the slot on offer", inval_again);
 
   // Quotas stay within the rules
   logic [11:0] tag_sum;
@@ -231,5 +252,13 @@ bind emp_regs emp_regs_chk u_regs_chk (
     .win_end          (win_end),
     .tag_rsv_total    (tag_rsv_total),
     .line_rsv_total   (line_rsv_total),
-    .ent_rsv_total    (ent_rsv_total)
+    .ent_rsv_total    (ent_rsv_total),
+    .regs_inval_valid (regs_inval_valid),
+    .cache_inval_ready(cache_inval_ready),
+    .regs_inval_slot  (regs_inval_slot),
+    .regs_inval_first (regs_inval_first),
+    .regs_inval_last  (regs_inval_last),
+    .cache_inval_done (cache_inval_done),
+    .regs_s_inval_pending(regs_s_inval_pending),
+    .inval_again      (inval_again)
 );

@@ -97,14 +97,19 @@ module emp_cache_fv (
     mark_id,
     mark_index_q,
     mark_line_q,
-    inst_freeze
+    inst_freeze,
+    regs_inval_valid,
+    cache_inval_ready,
+    cache_inval_done
 );
 
 `include "emp_defs.vh"
 
     localparam WCOUNT_W  = WAITER_W + 1;
+    localparam ST_IDLE   = 3'd0;
     localparam ST_BOUNDS = 3'd3;
     localparam ST_WALK   = 3'd4;
+    localparam ST_DONE   = 3'd5;
     localparam RQ_DEPTH  = 4;
     localparam OQ_META_W = 2 * LINE_ID_W + 1;
     localparam WAITER_REC = DOMAIN_W + JSLOT_W + 2 * LINE_ID_W;
@@ -208,6 +213,9 @@ module emp_cache_fv (
     input logic [MSHR_W-1:0]                   mark_index_q;
     input logic [LINE_ADDR_W-1:0]              mark_line_q;
     input logic                                inst_freeze;
+    input logic                                regs_inval_valid;
+    input logic                                cache_inval_ready;
+    input logic                                cache_inval_done;
 
     // Reset in the first cycle only
     logic init = 1'b1;
@@ -437,6 +445,30 @@ module emp_cache_fv (
         free_now && free_count == MSHR_WAITERS && failed[free_mshr]);
     c_swept_fill: cover property (@(posedge clk) disable iff (!rst_n)
         free_now && swept[free_mshr] && !failed[free_mshr]);
+
+    // Invalidation offers. The sweep takes an offer only while idle and
+    // answers each with one done pulse, so emp_regs sees one sweep at a time.
+    logic inval_sweeping;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            inval_sweeping <= 1'b0;
+        end else if (regs_inval_valid && cache_inval_ready) begin
+            inval_sweeping <= 1'b1;
+        end else if (cache_inval_done) begin
+            inval_sweeping <= 1'b0;
+        end
+    end
+
+    a_inval_state: assert property (@(posedge clk) disable iff (!rst_n)
+        inval_sweeping == (sweep_state != ST_IDLE));
+    l_sweep_state: assert property (@(posedge clk) disable iff (!rst_n)
+        sweep_state == ST_IDLE || sweep_state == ST_BOUNDS || sweep_state == ST_WALK || sweep_state == ST_DONE);
+    a_inval_busy: assert property (@(posedge clk) disable iff (!rst_n)
+        !inval_sweeping || !cache_inval_ready);
+    a_inval_done: assert property (@(posedge clk) disable iff (!rst_n)
+        !cache_inval_done || inval_sweeping);
+    c_inval_done: cover property (@(posedge clk) disable iff (!rst_n) cache_inval_done);
 
     // Invariants of the induction, MSHRs. Each MSHR of the RTL matches its
     // shadow, and a held MSHR sits in exactly one place on its way from
@@ -743,5 +775,8 @@ bind emp_cache emp_cache_fv u_cache_fv (
     .mark_id              (mark_id),
     .mark_index_q         (u_sweep.mark_index_q),
     .mark_line_q          (u_sweep.mark_line_q),
-    .inst_freeze          (inst_freeze)
+    .inst_freeze          (inst_freeze),
+    .regs_inval_valid     (regs_inval_valid),
+    .cache_inval_ready    (cache_inval_ready),
+    .cache_inval_done     (cache_inval_done)
 );

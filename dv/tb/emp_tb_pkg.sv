@@ -3049,6 +3049,7 @@ package emp_tb_pkg;
         "cache_random": test_cache_random();
         "cache_reset": test_cache_reset();
         "cache_bursts": test_cache_bursts();
+        "cache_inval_rewrite": test_cache_inval_rewrite();
         "rsv_limit":  test_rsv_limit();
         "inval_active": test_inval_active();
         "stress_long_s1", "stress_long_s2", "stress_long_s3": test_stress_long();

@@ -637,3 +637,116 @@
       check_all();
     endtask
 
+
+    // Slot 0 of domain 0 moves onto a table that slot 1 has cached, whose
+    // rows then change in memory. The slot is rewritten with separate register
+    // writes and a CACHE_INVAL while the sweep that the first write started is
+    // still walking, with domain 1 keeping the lookups busy. The first sweep
+    // covers only rows 0 to 63 of the new table, so rows 64 to 127 come out
+    // right only if the slot is swept again over its final extent.
+    task test_cache_inval_rewrite();
+      desc_t desc;
+      longint pool[$];
+      longint stream[$];
+      longint rows[$];
+      int unsigned lens[$];
+      byte unsigned data[$];
+      logic [47:0] old_base;
+      logic [47:0] new_base;
+      logic [31:0] cfg;
+      int watch;
+      longint unsigned start;
+      longint unsigned first_bytes;
+      longint unsigned pass_bytes;
+      int passes;
+      old_base = table_base(0, 0);
+      new_base = table_base(0, 1);
+      setup_domain(0);
+      setup_domain(1);
+
+      // Domain 0 holds three ways, exactly the three lines a set gets from its
+      // two tables, and domain 1 never evicts them
+      cache_set_way_mask(0, 4'b0111);
+      cache_set_way_mask(1, 4'b1000);
+      setup_slot(0, 0, 64, 256, 128, FMT_BF16, 1'b1, 1'b0, old_base, cacheable(1'b1));
+      setup_slot(0, 1, 128, 256, 128, FMT_BF16, 1'b1, 1'b0, new_base, cacheable(1'b1));
+      setup_slot(1, 0, 256, 256, 128, FMT_BF16, 1'b1, 1'b0, table_base(1, 0), cacheable(1'b1));
+      setup_queue(0, 0, 4);
+      setup_queue(1, 1, 4);
+      watch = mem.watch_reads(new_base, 128 * 256);
+      cache_inval_wait(slot_bit(0, 0) | slot_bit(0, 1) | slot_bit(1, 0));
+
+      // Every row of both tables is read until a pass finds them cached. Lines
+      // that find no free MSHR are read uncached and not installed, so one
+      // pass is not enough.
+      for (passes = 0; passes < 6; passes++) begin
+        start = watched_bytes(watch);
+        for (int first = 0; first < 128; first += 32) begin
+          lens = '{8, 8, 8, 8};
+          rows.delete();
+          for (int r = first; r < first + 32; r++) rows.push_back(longint'(r));
+          build_job(0, 1, MODE_SUM, 1'b0, 1'b0, 1'b0, lens, rows, desc);
+          post_job(desc);
+          if (first < 64) begin
+            build_job(0, 0, MODE_SUM, 1'b0, 1'b0, 1'b0, lens, rows, desc);
+            post_job(desc);
+          end
+        end
+        wait_idle();
+        pass_bytes = watched_bytes(watch) - start;
+        if (passes == 0) first_bytes = pass_bytes;
+        $display("cache_inval_rewrite: pass %0d read %0d bytes of the new table", passes, pass_bytes);
+        if (pass_bytes * 64 <= first_bytes) break;
+      end
+      if (cacheable(1'b1) && pass_bytes * 64 > first_bytes)
+        $fatal(1, "tb: the last pass read %0d bytes, so the new table is not cached", pass_bytes);
+
+      // Domain 1 streams its own table through the rewrite
+      cache_pool(stream, 0, 256);
+      for (int j = 0; j < 6; j++) begin
+        cache_pool_job(1, 0, stream, 24, 16, desc);
+        post_job(desc);
+      end
+
+      // New contents for every row of the new table
+      for (int r = 0; r < 128; r++) begin
+        data.delete();
+        rand_row(data, FMT_BF16, 128, 1'b0);
+        write_row(0, 1, r, data);
+      end
+
+      // The rewrite, with domain 0 idle
+      cache_disable_queue(0);
+      cfg = (32'd1 << SLOT_CFG_VALID_BIT) | (32'(cacheable(1'b1)) << SLOT_CFG_CACHE_BIT) |
+            (32'(FMT_BF16) << SLOT_CFG_FMT_LSB) | (32'd128 << SLOT_CFG_DIM_LSB);
+      start = vif.cycle;
+      apb_write(sreg(0, 0, SREG_BASE_LO), new_base[31:0]);
+      apb_write(REG_CACHE_INVAL, slot_bit(0, 0));
+      apb_write(sreg(0, 0, SREG_BASE_HI), 32'(new_base[47:32]));
+      apb_write(sreg(0, 0, SREG_ROWS), 32'd128);
+      apb_write(sreg(0, 0, SREG_STRIDE), 32'd256);
+      apb_write(sreg(0, 0, SREG_CFG), cfg);
+      cache_expect_pending(slot_bit(0, 0), "the slot rewrite");
+      $display("cache_inval_rewrite: six writes in %0d cycles", vif.cycle - start);
+      slots[0][0].base = new_base;
+      slots[0][0].rows = 128;
+      cache_enable_queue(0);
+
+      // Jobs posted at once, then more after the last sweep, which would hit
+      // stale lines if the final extent had not been swept
+      cache_pool(pool, 0, 128);
+      for (int j = 0; j < 3; j++) begin
+        cache_pool_job(0, 0, pool, 8, 8, desc);
+        post_job(desc);
+      end
+      cache_inval_wait(slot_bit(0, 0));
+      for (int first = 0; first < 128; first += 32) begin
+        lens = '{8, 8, 8, 8};
+        rows.delete();
+        for (int r = first; r < first + 32; r++) rows.push_back(longint'(r));
+        build_job(0, 0, MODE_SUM, 1'b0, 1'b0, 1'b0, lens, rows, desc);
+        post_job(desc);
+      end
+      wait_idle();
+      check_all();
+    endtask

@@ -8,6 +8,7 @@ TOP_TESTS += rsv_limit inval_active stress_long_s1 stress_long_s2 stress_long_s3
 TOP_TESTS += desc_range offset_edges disable_busy cpl_response
 TOP_TESTS += abort_grant
 TOP_TESTS += axi_reads axi_writes quota_caps array_unused freeze_abort write_err long_bags
+TOP_TESTS += cache_inval_rewrite
 
 TOP_TB      := dv/tb/emp_tb_if.sv dv/tb/emp_tb_pkg.sv dv/tb/emp_axi_mem.sv dv/tb/tb_top.sv
 TOP_INC     := $(wildcard dv/tb/*.svh)

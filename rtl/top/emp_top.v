@@ -97,7 +97,11 @@ module emp_top (
     wire [NUM_SLOTS*FMT_W-1:0]        regs_s_fmt;
     wire [NUM_SLOTS-1:0]              regs_s_cacheable;
     wire [NUM_SLOTS-1:0]              regs_s_valid;
-    wire [NUM_SLOTS-1:0]              regs_s_inval;
+    wire                              regs_inval_valid;
+    wire [SLOT_ID_W-1:0]              regs_inval_slot;
+    wire [LINE_ADDR_W-1:0]            regs_inval_first;
+    wire [LINE_ADDR_W-1:0]            regs_inval_last;
+    wire [NUM_SLOTS-1:0]              regs_s_inval_pending;
     wire [NUM_SLOTS-1:0]              regs_s_update;
     wire [NUM_SLOTS-1:0]              regs_s_state;
     wire [NUM_DOMAINS*ENT_CNT_W-1:0]  regs_d_ent_rsv;
@@ -253,7 +257,8 @@ module emp_top (
     wire [LINE_BITS-1:0]              cache_wr_data;
     wire                              cache_tag_free_valid;
     wire [DOMAIN_W-1:0]               cache_tag_free_domain;
-    wire [NUM_SLOTS-1:0]              cache_s_inval_pending;
+    wire                              cache_inval_ready;
+    wire                              cache_inval_done;
 
     // Bag starts, emp_rob to emp_wr
     wire                              rob_bag_valid;
@@ -321,58 +326,63 @@ module emp_top (
     );
 
     emp_regs u_regs (
-        .clk                  (clk),
-        .rst_n                (rst_sync_n),
-        .apb_rst_n            (apb_rst_n),
-        .apb_psel             (apb_psel),
-        .apb_penable          (apb_penable),
-        .apb_pwrite           (apb_pwrite),
-        .apb_paddr            (apb_paddr),
-        .apb_pwdata           (apb_pwdata),
-        .apb_pstrb            (apb_pstrb),
-        .apb_pprot            (apb_pprot),
-        .apb_prdata           (apb_prdata),
-        .apb_pready           (apb_pready),
-        .apb_pslverr          (apb_pslverr),
-        .regs_q_ring_base     (regs_q_ring_base),
-        .regs_q_cpl_base      (regs_q_cpl_base),
-        .regs_q_log2size      (regs_q_log2size),
-        .regs_q_domain        (regs_q_domain),
-        .regs_q_oob_fault     (regs_q_oob_fault),
-        .regs_q_enable        (regs_q_enable),
-        .regs_q_tail          (regs_q_tail),
-        .regs_q_abort         (regs_q_abort),
-        .regs_d_weight        (regs_d_weight),
-        .regs_d_tag_rsv       (regs_d_tag_rsv),
-        .regs_d_tag_max       (regs_d_tag_max),
-        .regs_d_line_rsv      (regs_d_line_rsv),
-        .regs_d_line_max      (regs_d_line_max),
-        .regs_d_way_mask      (regs_d_way_mask),
-        .regs_w_base          (regs_w_base),
-        .regs_w_size          (regs_w_size),
-        .regs_s_base          (regs_s_base),
-        .regs_s_rows          (regs_s_rows),
-        .regs_s_stride        (regs_s_stride),
-        .regs_s_dim           (regs_s_dim),
-        .regs_s_fmt           (regs_s_fmt),
-        .regs_s_cacheable     (regs_s_cacheable),
-        .regs_s_valid         (regs_s_valid),
-        .regs_s_inval         (regs_s_inval),
-        .cache_s_inval_pending(cache_s_inval_pending),
-        .dfetch_q_head        (dfetch_q_head),
-        .dfetch_q_busy        (dfetch_q_busy),
-        .abort_q_stop         (abort_q_stop),
-        .abort_q_done         (abort_q_done),
-        .wr_cpl_valid         (wr_cpl_valid),
-        .wr_cpl_jslot         (wr_cpl_jslot),
-        .wr_cpl_code          (wr_cpl_code),
-        .wr_cpl_cookie        (wr_cpl_cookie),
-        .wr_cpl_detail        (wr_cpl_detail),
-        .irq                  (irq),
-        .regs_s_update        (regs_s_update),
-        .regs_s_state         (regs_s_state),
-        .regs_d_ent_rsv       (regs_d_ent_rsv),
-        .regs_d_ent_max       (regs_d_ent_max)
+        .clk                 (clk),
+        .rst_n               (rst_sync_n),
+        .apb_rst_n           (apb_rst_n),
+        .apb_psel            (apb_psel),
+        .apb_penable         (apb_penable),
+        .apb_pwrite          (apb_pwrite),
+        .apb_paddr           (apb_paddr),
+        .apb_pwdata          (apb_pwdata),
+        .apb_pstrb           (apb_pstrb),
+        .apb_pprot           (apb_pprot),
+        .apb_prdata          (apb_prdata),
+        .apb_pready          (apb_pready),
+        .apb_pslverr         (apb_pslverr),
+        .regs_q_ring_base    (regs_q_ring_base),
+        .regs_q_cpl_base     (regs_q_cpl_base),
+        .regs_q_log2size     (regs_q_log2size),
+        .regs_q_domain       (regs_q_domain),
+        .regs_q_oob_fault    (regs_q_oob_fault),
+        .regs_q_enable       (regs_q_enable),
+        .regs_q_tail         (regs_q_tail),
+        .regs_q_abort        (regs_q_abort),
+        .regs_d_weight       (regs_d_weight),
+        .regs_d_tag_rsv      (regs_d_tag_rsv),
+        .regs_d_tag_max      (regs_d_tag_max),
+        .regs_d_line_rsv     (regs_d_line_rsv),
+        .regs_d_line_max     (regs_d_line_max),
+        .regs_d_way_mask     (regs_d_way_mask),
+        .regs_w_base         (regs_w_base),
+        .regs_w_size         (regs_w_size),
+        .regs_s_base         (regs_s_base),
+        .regs_s_rows         (regs_s_rows),
+        .regs_s_stride       (regs_s_stride),
+        .regs_s_dim          (regs_s_dim),
+        .regs_s_fmt          (regs_s_fmt),
+        .regs_s_cacheable    (regs_s_cacheable),
+        .regs_s_valid        (regs_s_valid),
+        .regs_inval_valid    (regs_inval_valid),
+        .cache_inval_ready   (cache_inval_ready),
+        .regs_inval_slot     (regs_inval_slot),
+        .regs_inval_first    (regs_inval_first),
+        .regs_inval_last     (regs_inval_last),
+        .cache_inval_done    (cache_inval_done),
+        .regs_s_inval_pending(regs_s_inval_pending),
+        .dfetch_q_head       (dfetch_q_head),
+        .dfetch_q_busy       (dfetch_q_busy),
+        .abort_q_stop        (abort_q_stop),
+        .abort_q_done        (abort_q_done),
+        .wr_cpl_valid        (wr_cpl_valid),
+        .wr_cpl_jslot        (wr_cpl_jslot),
+        .wr_cpl_code         (wr_cpl_code),
+        .wr_cpl_cookie       (wr_cpl_cookie),
+        .wr_cpl_detail       (wr_cpl_detail),
+        .irq                 (irq),
+        .regs_s_update       (regs_s_update),
+        .regs_s_state        (regs_s_state),
+        .regs_d_ent_rsv      (regs_d_ent_rsv),
+        .regs_d_ent_max      (regs_d_ent_max)
     );
 
     emp_abort #(
@@ -678,13 +688,13 @@ module emp_top (
         .clk                  (clk),
         .rst_n                (rst_sync_n),
         .regs_d_way_mask      (regs_d_way_mask),
-        .regs_s_base          (regs_s_base),
-        .regs_s_rows          (regs_s_rows),
-        .regs_s_stride        (regs_s_stride),
-        .regs_s_dim           (regs_s_dim),
-        .regs_s_fmt           (regs_s_fmt),
-        .regs_s_inval         (regs_s_inval),
-        .cache_s_inval_pending(cache_s_inval_pending),
+        .regs_inval_valid     (regs_inval_valid),
+        .cache_inval_ready    (cache_inval_ready),
+        .regs_inval_slot      (regs_inval_slot),
+        .regs_inval_first     (regs_inval_first),
+        .regs_inval_last      (regs_inval_last),
+        .cache_inval_done     (cache_inval_done),
+        .regs_s_inval_pending (regs_s_inval_pending),
         .rob_lookup_valid     (rob_lookup_valid),
         .cache_lookup_ready   (cache_lookup_ready),
         .rob_lookup_domain    (rob_lookup_domain),
@@ -716,24 +726,24 @@ module emp_top (
     );
 
     emp_deq u_deq (
-        .clk            (clk),
-        .rst_n          (rst_sync_n),
-        .rob_line_valid (rob_line_valid),
-        .deq_line_ready (deq_line_ready),
-        .rob_line_data  (rob_line_data),
-        .rob_line_meta  (rob_line_meta),
-        .rob_line_first (rob_line_first),
-        .rob_line_last  (rob_line_last),
-        .rob_line_sb    (rob_line_sb),
-        .deq_chunk_valid(deq_chunk_valid),
-        .red_chunk_ready(red_chunk_ready),
-        .deq_chunk_data (deq_chunk_data),
-        .deq_chunk_meta (deq_chunk_meta),
-        .deq_chunk_index(deq_chunk_index),
-        .deq_chunk_last (deq_chunk_last),
+        .clk             (clk),
+        .rst_n           (rst_sync_n),
+        .rob_line_valid  (rob_line_valid),
+        .deq_line_ready  (deq_line_ready),
+        .rob_line_data   (rob_line_data),
+        .rob_line_meta   (rob_line_meta),
+        .rob_line_first  (rob_line_first),
+        .rob_line_last   (rob_line_last),
+        .rob_line_sb     (rob_line_sb),
+        .deq_chunk_valid (deq_chunk_valid),
+        .red_chunk_ready (red_chunk_ready),
+        .deq_chunk_data  (deq_chunk_data),
+        .deq_chunk_meta  (deq_chunk_meta),
+        .deq_chunk_index (deq_chunk_index),
+        .deq_chunk_last  (deq_chunk_last),
         .deq_uchunk_valid(deq_uchunk_valid),
-        .upd_chunk_ready(upd_chunk_ready),
-        .deq_chunk_state(deq_chunk_state)
+        .upd_chunk_ready (upd_chunk_ready),
+        .deq_chunk_state (deq_chunk_state)
     );
 
     emp_upd u_upd (

@@ -7,13 +7,13 @@ module emp_cache (
     clk,
     rst_n,
     regs_d_way_mask,
-    regs_s_base,
-    regs_s_rows,
-    regs_s_stride,
-    regs_s_dim,
-    regs_s_fmt,
-    regs_s_inval,
-    cache_s_inval_pending,
+    regs_inval_valid,
+    cache_inval_ready,
+    regs_inval_slot,
+    regs_inval_first,
+    regs_inval_last,
+    cache_inval_done,
+    regs_s_inval_pending,
     rob_lookup_valid,
     cache_lookup_ready,
     rob_lookup_domain,
@@ -51,13 +51,15 @@ module emp_cache (
 
     // Configuration
     input wire [NUM_DOMAINS*CACHE_WAYS-1:0] regs_d_way_mask;
-    input wire [NUM_SLOTS*ADDR_W-1:0] regs_s_base;
-    input wire [NUM_SLOTS*ROWS_W-1:0] regs_s_rows;
-    input wire [NUM_SLOTS*STRIDE_W-1:0] regs_s_stride;
-    input wire [NUM_SLOTS*DIM_W-1:0] regs_s_dim;
-    input wire [NUM_SLOTS*FMT_W-1:0] regs_s_fmt;
-    input wire [NUM_SLOTS-1:0] regs_s_inval;
-    output wire [NUM_SLOTS-1:0] cache_s_inval_pending;
+
+    // Invalidation
+    input wire regs_inval_valid;
+    output wire cache_inval_ready;
+    input wire [SLOT_ID_W-1:0] regs_inval_slot;
+    input wire [LINE_ADDR_W-1:0] regs_inval_first;
+    input wire [LINE_ADDR_W-1:0] regs_inval_last;
+    output wire cache_inval_done;
+    input wire [NUM_SLOTS-1:0] regs_s_inval_pending;
 
     // Lookups
     input wire rob_lookup_valid;
@@ -170,8 +172,8 @@ module emp_cache (
     wire                   rdq_in_ready;
 
     // A lookup of a slot goes uncached from the cycle its invalidation is
-    // requested.
-    wire [NUM_SLOTS-1:0]   inval_now = cache_s_inval_pending | regs_s_inval;
+    // requested, because emp_regs sets the pending bit with the new values.
+    wire [NUM_SLOTS-1:0]   inval_now = regs_s_inval_pending;
 
     emp_cache_lookup u_lookup (
         .clk               (clk),
@@ -280,26 +282,25 @@ module emp_cache (
     );
 
     emp_cache_sweep u_sweep (
-        .clk          (clk),
-        .rst_n        (rst_n),
-        .regs_s_base  (regs_s_base),
-        .regs_s_rows  (regs_s_rows),
-        .regs_s_stride(regs_s_stride),
-        .regs_s_dim   (regs_s_dim),
-        .regs_s_fmt   (regs_s_fmt),
-        .regs_s_inval (regs_s_inval),
-        .pending      (cache_s_inval_pending),
-        .mark_index   (mark_index),
-        .mark_laddr   (mark_laddr),
-        .mark_busy    (mark_busy),
-        .mark_valid   (mark_valid),
-        .mark_id      (mark_id),
-        .walk_valid   (walk_valid),
-        .walk_set     (walk_set),
-        .walk_take    (walk_take),
-        .walk_lo      (walk_lo),
-        .walk_hi      (walk_hi),
-        .inst_freeze  (inst_freeze)
+        .clk              (clk),
+        .rst_n            (rst_n),
+        .regs_inval_valid (regs_inval_valid),
+        .cache_inval_ready(cache_inval_ready),
+        .regs_inval_slot  (regs_inval_slot),
+        .regs_inval_first (regs_inval_first),
+        .regs_inval_last  (regs_inval_last),
+        .cache_inval_done (cache_inval_done),
+        .mark_index       (mark_index),
+        .mark_laddr       (mark_laddr),
+        .mark_busy        (mark_busy),
+        .mark_valid       (mark_valid),
+        .mark_id          (mark_id),
+        .walk_valid       (walk_valid),
+        .walk_set         (walk_set),
+        .walk_take        (walk_take),
+        .walk_lo          (walk_lo),
+        .walk_hi          (walk_hi),
+        .inst_freeze      (inst_freeze)
     );
 
     // Output queues

@@ -41,8 +41,13 @@ module emp_regs (
     regs_s_fmt,
     regs_s_cacheable,
     regs_s_valid,
-    regs_s_inval,
-    cache_s_inval_pending,
+    regs_inval_valid,
+    cache_inval_ready,
+    regs_inval_slot,
+    regs_inval_first,
+    regs_inval_last,
+    cache_inval_done,
+    regs_s_inval_pending,
     dfetch_q_head,
     dfetch_q_busy,
     abort_q_stop,
@@ -154,8 +159,13 @@ module emp_regs (
     output reg [NUM_SLOTS*FMT_W-1:0] regs_s_fmt;
     output reg [NUM_SLOTS-1:0] regs_s_cacheable;
     output reg [NUM_SLOTS-1:0] regs_s_valid;
-    output reg [NUM_SLOTS-1:0] regs_s_inval;
-    input wire [NUM_SLOTS-1:0] cache_s_inval_pending;
+    output wire regs_inval_valid;
+    input wire cache_inval_ready;
+    output reg [SLOT_ID_W-1:0] regs_inval_slot;
+    output reg [LINE_ADDR_W-1:0] regs_inval_first;
+    output reg [LINE_ADDR_W-1:0] regs_inval_last;
+    input wire cache_inval_done;
+    output reg [NUM_SLOTS-1:0] regs_s_inval_pending;
     input wire [NUM_QUEUES*RING_PTR_W-1:0] dfetch_q_head;
     input wire [NUM_QUEUES-1:0] dfetch_q_busy;
     input wire [NUM_QUEUES-1:0] abort_q_stop;
@@ -240,86 +250,85 @@ module emp_regs (
     wire [ENT_SUM_W-1:0]   ent_others_s1;
 
     emp_regs_apb u_apb (
-        .clk                  (clk),
-        .apb_psel             (apb_psel),
-        .apb_penable          (apb_penable),
-        .apb_pwrite           (apb_pwrite),
-        .apb_paddr            (apb_paddr),
-        .apb_pwdata           (apb_pwdata),
-        .apb_pstrb            (apb_pstrb),
-        .apb_pprot            (apb_pprot),
-        .regs_q_ring_base     (regs_q_ring_base),
-        .regs_q_cpl_base      (regs_q_cpl_base),
-        .regs_q_log2size      (regs_q_log2size),
-        .regs_q_domain        (regs_q_domain),
-        .regs_q_oob_fault     (regs_q_oob_fault),
-        .regs_q_enable        (regs_q_enable),
-        .regs_q_tail          (regs_q_tail),
-        .regs_d_weight        (regs_d_weight),
-        .regs_d_tag_rsv       (regs_d_tag_rsv),
-        .regs_d_tag_max       (regs_d_tag_max),
-        .regs_d_line_rsv      (regs_d_line_rsv),
-        .regs_d_line_max      (regs_d_line_max),
-        .regs_d_way_mask      (regs_d_way_mask),
-        .regs_d_ent_rsv       (regs_d_ent_rsv),
-        .regs_d_ent_max       (regs_d_ent_max),
-        .regs_w_base          (regs_w_base),
-        .regs_w_size          (regs_w_size),
-        .regs_s_base          (regs_s_base),
-        .regs_s_rows          (regs_s_rows),
-        .regs_s_stride        (regs_s_stride),
-        .regs_s_dim           (regs_s_dim),
-        .regs_s_fmt           (regs_s_fmt),
-        .regs_s_cacheable     (regs_s_cacheable),
-        .regs_s_valid         (regs_s_valid),
-        .regs_s_update        (regs_s_update),
-        .regs_s_state         (regs_s_state),
-        .dfetch_q_head        (dfetch_q_head),
-        .dfetch_q_busy        (dfetch_q_busy),
-        .queue_aborting       (queue_aborting),
-        .irq                  (irq),
-        .irq_status           (irq_status),
-        .irq_enable           (irq_enable),
-        .cpl_count            (cpl_count),
-        .log_head_valid       (log_head_valid),
-        .log_head             (log_head),
-        .log_count            (log_count),
-        .log_overflow         (log_overflow),
-        .regs_s_inval         (regs_s_inval),
-        .cache_s_inval_pending(cache_s_inval_pending),
-        .ring_end             (ring_end),
-        .cpl_end              (cpl_end),
-        .win_end              (win_end),
-        .tag_rsv_total        (tag_rsv_total),
-        .line_rsv_total       (line_rsv_total),
-        .ent_rsv_total        (ent_rsv_total),
-        .access_s1            (access_s1),
-        .sel_s1               (sel_s1),
-        .dom_hot_s1           (dom_hot_s1),
-        .win_hot_s1           (win_hot_s1),
-        .slot_hot_s1          (slot_hot_s1),
-        .queue_hot_s1         (queue_hot_s1),
-        .write_s1             (write_s1),
-        .priv_s1              (priv_s1),
-        .read_s1              (read_s1),
-        .merged_s1            (merged_s1),
-        .strobed_s1           (strobed_s1),
-        .wide_new_s1          (wide_new_s1),
-        .win_base_new_s1      (win_base_new_s1),
-        .win_size_new_s1      (win_size_new_s1),
-        .ring_s1              (ring_s1),
-        .cpl_s1               (cpl_s1),
-        .log2_s1              (log2_s1),
-        .qwin_base_s1         (qwin_base_s1),
-        .slot_base_s1         (slot_base_s1),
-        .slot_rows_s1         (slot_rows_s1),
-        .slot_stride_s1       (slot_stride_s1),
-        .ring_end_s1          (ring_end_s1),
-        .cpl_end_s1           (cpl_end_s1),
-        .qwin_end_s1          (qwin_end_s1),
-        .tag_others_s1        (tag_others_s1),
-        .line_others_s1       (line_others_s1),
-        .ent_others_s1        (ent_others_s1)
+        .clk                 (clk),
+        .apb_psel            (apb_psel),
+        .apb_penable         (apb_penable),
+        .apb_pwrite          (apb_pwrite),
+        .apb_paddr           (apb_paddr),
+        .apb_pwdata          (apb_pwdata),
+        .apb_pstrb           (apb_pstrb),
+        .apb_pprot           (apb_pprot),
+        .regs_q_ring_base    (regs_q_ring_base),
+        .regs_q_cpl_base     (regs_q_cpl_base),
+        .regs_q_log2size     (regs_q_log2size),
+        .regs_q_domain       (regs_q_domain),
+        .regs_q_oob_fault    (regs_q_oob_fault),
+        .regs_q_enable       (regs_q_enable),
+        .regs_q_tail         (regs_q_tail),
+        .regs_d_weight       (regs_d_weight),
+        .regs_d_tag_rsv      (regs_d_tag_rsv),
+        .regs_d_tag_max      (regs_d_tag_max),
+        .regs_d_line_rsv     (regs_d_line_rsv),
+        .regs_d_line_max     (regs_d_line_max),
+        .regs_d_way_mask     (regs_d_way_mask),
+        .regs_d_ent_rsv      (regs_d_ent_rsv),
+        .regs_d_ent_max      (regs_d_ent_max),
+        .regs_w_base         (regs_w_base),
+        .regs_w_size         (regs_w_size),
+        .regs_s_base         (regs_s_base),
+        .regs_s_rows         (regs_s_rows),
+        .regs_s_stride       (regs_s_stride),
+        .regs_s_dim          (regs_s_dim),
+        .regs_s_fmt          (regs_s_fmt),
+        .regs_s_cacheable    (regs_s_cacheable),
+        .regs_s_valid        (regs_s_valid),
+        .regs_s_update       (regs_s_update),
+        .regs_s_state        (regs_s_state),
+        .dfetch_q_head       (dfetch_q_head),
+        .dfetch_q_busy       (dfetch_q_busy),
+        .queue_aborting      (queue_aborting),
+        .irq                 (irq),
+        .irq_status          (irq_status),
+        .irq_enable          (irq_enable),
+        .cpl_count           (cpl_count),
+        .log_head_valid      (log_head_valid),
+        .log_head            (log_head),
+        .log_count           (log_count),
+        .log_overflow        (log_overflow),
+        .regs_s_inval_pending(regs_s_inval_pending),
+        .ring_end            (ring_end),
+        .cpl_end             (cpl_end),
+        .win_end             (win_end),
+        .tag_rsv_total       (tag_rsv_total),
+        .line_rsv_total      (line_rsv_total),
+        .ent_rsv_total       (ent_rsv_total),
+        .access_s1           (access_s1),
+        .sel_s1              (sel_s1),
+        .dom_hot_s1          (dom_hot_s1),
+        .win_hot_s1          (win_hot_s1),
+        .slot_hot_s1         (slot_hot_s1),
+        .queue_hot_s1        (queue_hot_s1),
+        .write_s1            (write_s1),
+        .priv_s1             (priv_s1),
+        .read_s1             (read_s1),
+        .merged_s1           (merged_s1),
+        .strobed_s1          (strobed_s1),
+        .wide_new_s1         (wide_new_s1),
+        .win_base_new_s1     (win_base_new_s1),
+        .win_size_new_s1     (win_size_new_s1),
+        .ring_s1             (ring_s1),
+        .cpl_s1              (cpl_s1),
+        .log2_s1             (log2_s1),
+        .qwin_base_s1        (qwin_base_s1),
+        .slot_base_s1        (slot_base_s1),
+        .slot_rows_s1        (slot_rows_s1),
+        .slot_stride_s1      (slot_stride_s1),
+        .ring_end_s1         (ring_end_s1),
+        .cpl_end_s1          (cpl_end_s1),
+        .qwin_end_s1         (qwin_end_s1),
+        .tag_others_s1       (tag_others_s1),
+        .line_others_s1      (line_others_s1),
+        .ent_others_s1       (ent_others_s1)
     );
 
     // ------------------------------------------------------------------
@@ -410,7 +419,9 @@ module emp_regs (
     // Every cycle registers the two half products of rows * stride from the
     // captured operands, the low one with base + row_bytes - stride folded
     // into its adder tree, and the second access cycle adds the two. A row
-    // count of zero is refused on its own, so the sum never wraps.
+    // count of zero is refused on its own, so the sum never wraps. The
+    // invalidation offer borrows the multiplier in any cycle but the first
+    // access cycle of a SLOT_CFG write.
     wire [FMT_W-1:0]       new_fmt    = merged_s1[SLOT_CFG_FMT_LSB +: FMT_W];
     wire                   new_update = merged_s1[SLOT_CFG_UPDATE_BIT];
     wire                   new_state  = merged_s1[SLOT_CFG_STATE_BIT];
@@ -426,16 +437,39 @@ module emp_regs (
 
     wire [ROW_BYTES_W-1:0] row_bytes = data_bytes + (new_state ? STATE_WORD_BYTES : {ROW_BYTES_W{1'b0}});
 
-    wire [PART_W-1:0]   low_product = slot_rows_s1[HALF_ROWS_W-1:0] * slot_stride_s1;
+    reg                    apb_setup;
+    wire                   offer_mul;
+    reg  [ADDR_W-1:0]      offer_base;
+    reg  [ROWS_W-1:0]      offer_rows;
+    reg  [STRIDE_W-1:0]    offer_stride;
+    reg  [ROW_BYTES_W-1:0] offer_bytes;
+
+    // The SLOT_CFG write's first access cycle follows its setup cycle
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            apb_setup <= 1'b0;
+        end else begin
+            apb_setup <= apb_psel && !apb_penable;
+        end
+    end
+
+    wire                   cfg_product = apb_setup && write_s1 && (sel_s1 == SEL_SLOT_CFG);
+    wire                   use_offer   = offer_mul && !cfg_product;
+    wire [ADDR_W-1:0]      mul_base    = use_offer ? offer_base : slot_base_s1;
+    wire [ROWS_W-1:0]      mul_rows    = use_offer ? offer_rows : slot_rows_s1;
+    wire [STRIDE_W-1:0]    mul_stride  = use_offer ? offer_stride : slot_stride_s1;
+    wire [ROW_BYTES_W-1:0] mul_bytes   = use_offer ? offer_bytes : row_bytes;
+
+    wire [PART_W-1:0]   low_product = mul_rows[HALF_ROWS_W-1:0] * mul_stride;
     reg  [EXTENT_W-1:0] extent_lo;
     reg  [PART_W-1:0]   extent_hi;
 
     always @(posedge clk) begin
         extent_lo <= {{(EXTENT_W-PART_W){1'b0}}, low_product} +
-                     {{(EXTENT_W-ADDR_W){1'b0}}, slot_base_s1} +
-                     {{(EXTENT_W-ROW_BYTES_W){1'b0}}, row_bytes} -
-                     {{(EXTENT_W-STRIDE_W){1'b0}}, slot_stride_s1};
-        extent_hi <= slot_rows_s1[ROWS_W-1:HALF_ROWS_W] * slot_stride_s1;
+                     {{(EXTENT_W-ADDR_W){1'b0}}, mul_base} +
+                     {{(EXTENT_W-ROW_BYTES_W){1'b0}}, mul_bytes} -
+                     {{(EXTENT_W-STRIDE_W){1'b0}}, mul_stride};
+        extent_hi <= mul_rows[ROWS_W-1:HALF_ROWS_W] * mul_stride;
     end
 
     wire [EXTENT_W-1:0] extent_end = {{(EXTENT_W-PART_W-HALF_ROWS_W){1'b0}}, extent_hi, {HALF_ROWS_W{1'b0}}} +
@@ -609,20 +643,179 @@ module emp_regs (
     // ------------------------------------------------------------------
     // Cache invalidation
 
-    // The pulse is registered like the slot registers, so it is asserted in
-    // the first cycle the new value is visible. Only strobed bytes of a
-    // CACHE_INVAL write start an invalidation.
-    wire slot_write  = write_go && ((sel_s1 == SEL_SLOT_BASE_LO) || (sel_s1 == SEL_SLOT_BASE_HI) ||
-                                    (sel_s1 == SEL_SLOT_ROWS) || (sel_s1 == SEL_SLOT_STRIDE) ||
-                                    (sel_s1 == SEL_SLOT_CFG));
-    wire inval_write = write_go && (sel_s1 == SEL_CACHE_INVAL);
+    // We keep a pending bit per slot and offer the cache one pending slot at a
+    // time with its extent in lines, formed from the slot registers with the
+    // extent multiplier. A request for the slot on offer, once the offer is
+    // out, sets the slot's second bit, and the done pulse then re-offers the
+    // slot instead of clearing it, so the final registers are always swept.
+
+    // Requests, with only the strobed bytes of a CACHE_INVAL write. The
+    // pending bit is set at the edge that makes the new values visible, so
+    // lookups bypass the cache from that cycle on.
+    wire                 slot_write    = write_go && ((sel_s1 == SEL_SLOT_BASE_LO) || (sel_s1 == SEL_SLOT_BASE_HI) ||
+                                                      (sel_s1 == SEL_SLOT_ROWS) || (sel_s1 == SEL_SLOT_STRIDE) ||
+                                                      (sel_s1 == SEL_SLOT_CFG));
+    wire                 inval_write   = write_go && (sel_s1 == SEL_CACHE_INVAL);
+    wire [NUM_SLOTS-1:0] inval_request = (inval_write ? strobed_s1[NUM_SLOTS-1:0] : {NUM_SLOTS{1'b0}}) |
+                                         (slot_write ? slot_hot_s1 : {NUM_SLOTS{1'b0}});
+
+    // Offer states
+    localparam OFFER_W = 3;
+    localparam [OFFER_W-1:0] OFFER_IDLE = 3'd0;
+    localparam [OFFER_W-1:0] OFFER_LOAD = 3'd1;
+    localparam [OFFER_W-1:0] OFFER_MUL = 3'd2;
+    localparam [OFFER_W-1:0] OFFER_SUM = 3'd3;
+    localparam [OFFER_W-1:0] OFFER_OUT = 3'd4;
+    localparam [OFFER_W-1:0] OFFER_SWEEP = 3'd5;
+
+    reg  [OFFER_W-1:0]   offer_state;
+    reg  [NUM_SLOTS-1:0] inval_again;
+    reg                  offer_empty;
+
+    wire [NUM_SLOTS-1:0] offer_hot  = {{(NUM_SLOTS - 1) {1'b0}}, 1'b1} << regs_inval_slot;
+    wire                 offer_hit  = |(inval_request & offer_hot);
+    wire                 offer_seen = (offer_state == OFFER_OUT) || (offer_state == OFFER_SWEEP);
+    wire                 offer_done = (offer_state == OFFER_SWEEP) && cache_inval_done;
+
+    assign regs_inval_valid = offer_state == OFFER_OUT;
+    assign offer_mul        = offer_state == OFFER_MUL;
+
+    // Slot choice
+    wire [NUM_SLOTS-1:0] pick_grant;
+    wire                 pick_any;
+    reg  [SLOT_ID_W-1:0] pick_slot;
+
+    emp_rr_arb #(
+        .N(NUM_SLOTS)
+    ) u_inval_arb (
+        .clk    (clk),
+        .rst_n  (rst_n),
+        .req    (regs_s_inval_pending),
+        .advance(offer_state == OFFER_IDLE),
+        .grant  (pick_grant),
+        .any    (pick_any)
+    );
+
+    always @* begin
+        pick_slot = {SLOT_ID_W{1'b0}};
+        for (i = 0; i < NUM_SLOTS; i = i + 1) begin
+            pick_slot = pick_slot | ({SLOT_ID_W{pick_grant[i]}} & i[SLOT_ID_W-1:0]);
+        end
+    end
+
+    // A request for the slot while its extent is formed starts the forming
+    // again, so an offer never carries registers older than its first cycle
+    // out.
+    always @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            offer_state     <= OFFER_IDLE;
+            regs_inval_slot <= {SLOT_ID_W{1'b0}};
+        end else begin
+            case (offer_state)
+                OFFER_IDLE: begin
+                    if (pick_any) begin
+                        offer_state     <= OFFER_LOAD;
+                        regs_inval_slot <= pick_slot;
+                    end
+                end
+                OFFER_LOAD: begin
+                    if (!offer_hit) begin
+                        offer_state <= OFFER_MUL;
+                    end
+                end
+                OFFER_MUL: begin
+                    if (offer_hit) begin
+                        offer_state <= OFFER_LOAD;
+                    end else if (use_offer) begin
+                        offer_state <= OFFER_SUM;
+                    end
+                end
+                OFFER_SUM: begin
+                    offer_state <= offer_hit ? OFFER_LOAD : OFFER_OUT;
+                end
+                OFFER_OUT: begin
+                    if (cache_inval_ready) begin
+                        offer_state <= OFFER_SWEEP;
+                    end
+                end
+                default: begin
+                    if (cache_inval_done) begin
+                        offer_state <= OFFER_IDLE;
+                    end
+                end
+            endcase
+        end
+    end
+
+    // Operands of the slot on offer
+    reg  [ADDR_W-1:0]      sel_base;
+    reg  [ROWS_W-1:0]      sel_rows;
+    reg  [STRIDE_W-1:0]    sel_stride;
+    reg  [DIM_W-1:0]       sel_dim;
+    reg  [FMT_W-1:0]       sel_fmt;
+    reg                    sel_state;
+    reg  [ROW_BYTES_W-1:0] sel_data_bytes;
+
+    always @* begin
+        sel_base   = {ADDR_W{1'b0}};
+        sel_rows   = {ROWS_W{1'b0}};
+        sel_stride = {STRIDE_W{1'b0}};
+        sel_dim    = {DIM_W{1'b0}};
+        sel_fmt    = {FMT_W{1'b0}};
+        sel_state  = |(offer_hot & regs_s_state);
+        for (i = 0; i < NUM_SLOTS; i = i + 1) begin
+            sel_base   = sel_base | ({ADDR_W{offer_hot[i]}} & regs_s_base[i*ADDR_W+:ADDR_W]);
+            sel_rows   = sel_rows | ({ROWS_W{offer_hot[i]}} & regs_s_rows[i*ROWS_W+:ROWS_W]);
+            sel_stride = sel_stride | ({STRIDE_W{offer_hot[i]}} & regs_s_stride[i*STRIDE_W+:STRIDE_W]);
+            sel_dim    = sel_dim | ({DIM_W{offer_hot[i]}} & regs_s_dim[i*DIM_W+:DIM_W]);
+            sel_fmt    = sel_fmt | ({FMT_W{offer_hot[i]}} & regs_s_fmt[i*FMT_W+:FMT_W]);
+        end
+        case (sel_fmt)
+            FMT_FP32: sel_data_bytes = {sel_dim, 2'b00};
+            FMT_INT8: sel_data_bytes = {2'b00, sel_dim} + INT8_TAIL_BYTES;
+            default:  sel_data_bytes = {1'b0, sel_dim, 1'b0};
+        endcase
+    end
+
+    wire [ROW_BYTES_W-1:0] sel_row_bytes = sel_data_bytes + (sel_state ? STATE_WORD_BYTES : {ROW_BYTES_W{1'b0}});
+
+    // The multiplier gets the row bytes less one, so its sum is the last byte
+    // of the extent and gives the last line without another adder. A slot
+    // with no rows or no row bytes is offered as its first line alone, and an
+    // end past 2^48 as every line up to the top.
+    always @(posedge clk) begin
+        if (offer_state == OFFER_LOAD) begin
+            offer_base   <= sel_base;
+            offer_rows   <= sel_rows;
+            offer_stride <= sel_stride;
+            offer_bytes  <= sel_row_bytes - 1'b1;
+            offer_empty  <= (sel_rows == {ROWS_W{1'b0}}) || (sel_row_bytes == {ROW_BYTES_W{1'b0}});
+        end
+        if (offer_state == OFFER_SUM) begin
+            regs_inval_first <= offer_base[ADDR_W-1:LINE_OFS_W];
+            if (offer_empty) begin
+                regs_inval_last <= offer_base[ADDR_W-1:LINE_OFS_W];
+            end else if (extent_end[EXTENT_W-1:ADDR_W] != {(EXTENT_W - ADDR_W) {1'b0}}) begin
+                regs_inval_last <= {LINE_ADDR_W{1'b1}};
+            end else begin
+                regs_inval_last <= extent_end[ADDR_W-1:LINE_OFS_W];
+            end
+        end
+    end
+
+    // Pending and second bits. A request in the cycle of the done pulse
+    // keeps the slot pending like a second bit does.
+    wire [NUM_SLOTS-1:0] done_hot  = offer_done ? offer_hot : {NUM_SLOTS{1'b0}};
+    wire [NUM_SLOTS-1:0] seen_hot  = offer_seen ? offer_hot : {NUM_SLOTS{1'b0}};
+    wire [NUM_SLOTS-1:0] inval_end = done_hot & ~inval_again;
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
-            regs_s_inval <= {NUM_SLOTS{1'b0}};
+            regs_s_inval_pending <= {NUM_SLOTS{1'b0}};
+            inval_again          <= {NUM_SLOTS{1'b0}};
         end else begin
-            regs_s_inval <= (inval_write ? strobed_s1[NUM_SLOTS-1:0] : {NUM_SLOTS{1'b0}}) |
-                            (slot_write ? slot_hot_s1 : {NUM_SLOTS{1'b0}});
+            regs_s_inval_pending <= inval_request | (regs_s_inval_pending & ~inval_end);
+            inval_again          <= (inval_again | (inval_request & seen_hot)) & ~done_hot;
         end
     end
 

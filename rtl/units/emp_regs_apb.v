@@ -48,8 +48,7 @@ module emp_regs_apb (
     log_head,
     log_count,
     log_overflow,
-    regs_s_inval,
-    cache_s_inval_pending,
+    regs_s_inval_pending,
     ring_end,
     cpl_end,
     win_end,
@@ -172,8 +171,7 @@ module emp_regs_apb (
     input wire [LOG_ENTRY_W-1:0] log_head;
     input wire [LOG_COUNT_W-1:0] log_count;
     input wire [OVERFLOW_W-1:0] log_overflow;
-    input wire [NUM_SLOTS-1:0] regs_s_inval;
-    input wire [NUM_SLOTS-1:0] cache_s_inval_pending;
+    input wire [NUM_SLOTS-1:0] regs_s_inval_pending;
 
     // Derived ends and totals
     input wire [NUM_QUEUES*END_W-1:0] ring_end;
@@ -510,7 +508,7 @@ module emp_regs_apb (
             SEL_CPL_COUNT:     read_s0 = cur_cpl_count;
             SEL_IRQ_STATUS:    read_s0[IRQ_W-1:0] = cur_status;
             SEL_IRQ_ENABLE:    read_s0[IRQ_W-1:0] = cur_irq_en;
-            SEL_CACHE_INVAL:   read_s0[NUM_SLOTS-1:0] = cache_s_inval_pending | regs_s_inval;
+            SEL_CACHE_INVAL:   read_s0[NUM_SLOTS-1:0] = regs_s_inval_pending;
             default:           read_s0 = {APB_DATA_W{1'b0}};
         endcase
     end

@@ -35,13 +35,13 @@ module tb_cache;
 
   // DUT ports
   logic [NUM_DOMAINS*CACHE_WAYS-1:0] regs_d_way_mask;
-  logic [NUM_SLOTS*ADDR_W-1:0]       regs_s_base;
-  logic [NUM_SLOTS*ROWS_W-1:0]       regs_s_rows;
-  logic [NUM_SLOTS*STRIDE_W-1:0]     regs_s_stride;
-  logic [NUM_SLOTS*DIM_W-1:0]        regs_s_dim;
-  logic [NUM_SLOTS*FMT_W-1:0]        regs_s_fmt;
-  logic [NUM_SLOTS-1:0]              regs_s_inval;
-  logic [NUM_SLOTS-1:0]              cache_s_inval_pending;
+  logic                              regs_inval_valid;
+  wire                               cache_inval_ready;
+  logic [SLOT_ID_W-1:0]              regs_inval_slot;
+  logic [LINE_ADDR_W-1:0]            regs_inval_first;
+  logic [LINE_ADDR_W-1:0]            regs_inval_last;
+  wire                               cache_inval_done;
+  logic [NUM_SLOTS-1:0]              regs_s_inval_pending;
   logic                              rob_lookup_valid;
   logic                              cache_lookup_ready;
   logic [DOMAIN_W-1:0]               rob_lookup_domain;
@@ -75,13 +75,13 @@ module tb_cache;
       .clk                   (clk),
       .rst_n                 (rst_n),
       .regs_d_way_mask       (regs_d_way_mask),
-      .regs_s_base           (regs_s_base),
-      .regs_s_rows           (regs_s_rows),
-      .regs_s_stride         (regs_s_stride),
-      .regs_s_dim            (regs_s_dim),
-      .regs_s_fmt            (regs_s_fmt),
-      .regs_s_inval          (regs_s_inval),
-      .cache_s_inval_pending (cache_s_inval_pending),
+      .regs_inval_valid      (regs_inval_valid),
+      .cache_inval_ready     (cache_inval_ready),
+      .regs_inval_slot       (regs_inval_slot),
+      .regs_inval_first      (regs_inval_first),
+      .regs_inval_last       (regs_inval_last),
+      .cache_inval_done      (cache_inval_done),
+      .regs_s_inval_pending  (regs_s_inval_pending),
       .rob_lookup_valid      (rob_lookup_valid),
       .cache_lookup_ready    (cache_lookup_ready),
       .rob_lookup_domain     (rob_lookup_domain),
@@ -125,13 +125,6 @@ module tb_cache;
   logic [CACHE_WAYS-1:0] way_mask[NUM_DOMAINS];
 
   always_comb begin
-    for (int i = 0; i < NUM_SLOTS; i++) begin
-      regs_s_base[i*ADDR_W +: ADDR_W]       = slot_base[i][ADDR_W-1:0];
-      regs_s_rows[i*ROWS_W +: ROWS_W]       = slot_rows[i];
-      regs_s_stride[i*STRIDE_W +: STRIDE_W] = slot_stride[i][STRIDE_W-1:0];
-      regs_s_dim[i*DIM_W +: DIM_W]          = slot_dim[i][DIM_W-1:0];
-      regs_s_fmt[i*FMT_W +: FMT_W]          = slot_fmt[i][FMT_W-1:0];
-    end
     for (int d = 0; d < NUM_DOMAINS; d++) regs_d_way_mask[d*CACHE_WAYS +: CACHE_WAYS] = way_mask[d];
   end
 
@@ -154,6 +147,84 @@ module tb_cache;
   function automatic longint unsigned slot_lbase(input int sid);
     return slot_base[sid] >> LINE_OFS_W;
   endfunction
+
+  // Register side of the invalidation interface, as emp_regs shows it at its
+  // ports. regs_s_inval is a one-cycle request, driven with the new slot
+  // values. A slot is pending from that cycle until the done pulse of an
+  // offer that went out after its last request. One slot is offered at a
+  // time, after a random delay, with the lines of its extent at the offer:
+  // the first line alone for no rows, and every line up to the top for an
+  // extent past 2**48.
+  logic [NUM_SLOTS-1:0] regs_s_inval;
+  logic [NUM_SLOTS-1:0] inval_pend_q;
+  logic [NUM_SLOTS-1:0] inval_again_q;
+  bit                   offer_busy;
+  bit                   offer_taken;
+  int                   offer_delay;
+  int                   offers_total;
+  int                   reoffers_total;
+
+  assign regs_s_inval_pending = inval_pend_q | regs_s_inval;
+
+  function automatic longint unsigned offer_last(input int sid);
+    longint unsigned row_bytes;
+    longint unsigned end_byte;
+    if (slot_rows[sid] == 0) return slot_lbase(sid);
+    case (slot_fmt[sid])
+      FMT_FP32: row_bytes = 4 * slot_dim[sid];
+      FMT_INT8: row_bytes = slot_dim[sid] + 8;
+      default:  row_bytes = 2 * slot_dim[sid];
+    endcase
+    end_byte = slot_base[sid] + longint'(slot_rows[sid] - 1) * slot_stride[sid] + row_bytes;
+    if (end_byte > (longint'(1) << ADDR_W)) return (longint'(1) << LINE_ADDR_W) - 1;
+    return (end_byte - 1) >> LINE_OFS_W;
+  endfunction
+
+  always @(posedge clk or negedge rst_n) begin
+    if (!rst_n) begin
+      inval_pend_q <= '0;
+      inval_again_q <= '0;
+      regs_inval_valid <= 1'b0;
+      offer_busy = 1'b0;
+      offer_taken = 1'b0;
+    end else begin
+      logic [NUM_SLOTS-1:0] pend;
+      logic [NUM_SLOTS-1:0] again;
+      pend = inval_pend_q | regs_s_inval;
+      again = inval_again_q;
+      if (cache_inval_done && !offer_taken) $fatal(1, "invalidation done pulse with no offer taken");
+      if (offer_busy && (regs_inval_valid || offer_taken)) again |= regs_s_inval & (1 << regs_inval_slot);
+      if (offer_taken && cache_inval_done) begin
+        if (again[regs_inval_slot]) reoffers_total++;
+        else pend[regs_inval_slot] = 1'b0;
+        pend |= regs_s_inval;
+        again[regs_inval_slot] = 1'b0;
+        offer_busy = 1'b0;
+        offer_taken = 1'b0;
+      end
+      if (regs_inval_valid && cache_inval_ready) begin
+        regs_inval_valid <= 1'b0;
+        offer_taken = 1'b1;
+      end else if (offer_busy && !regs_inval_valid && !offer_taken) begin
+        if (offer_delay == 0) begin
+          regs_inval_valid <= 1'b1;
+          regs_inval_first <= slot_lbase(regs_inval_slot);
+          regs_inval_last <= offer_last(regs_inval_slot);
+          offers_total++;
+        end else begin
+          offer_delay--;
+        end
+      end else if (!offer_busy && pend != '0) begin
+        int pick;
+        do pick = $urandom_range(NUM_SLOTS - 1); while (!pend[pick]);
+        regs_inval_slot <= pick;
+        offer_busy = 1'b1;
+        offer_delay = ($urandom_range(3) == 0) ? $urandom_range(6) : 0;
+      end
+      inval_pend_q <= pend;
+      inval_again_q <= again;
+    end
+  end
 
   // Slot 0 of every domain covers one shared table, slot 1 a table of its own,
   // slot 2 a shared INT8 table of 17 lines and slot 3 a BF16 table with a
@@ -331,7 +402,7 @@ module tb_cache;
         lk[line].sent = 1'b1;
         lk[line].issue_cycle = cycle;
         lk[line].ver = version_of(lk[line].laddr);
-        lk[line].pend_all = cache_s_inval_pending[slot_id(lk[line].domain, lk[line].slot)];
+        lk[line].pend_all = regs_s_inval_pending[slot_id(lk[line].domain, lk[line].slot)];
         recent_q.push_back(line);
         if (trace) $display("[%0d] lookup %s", cycle, line_str(line));
         looked[lk[line].seq] = 1'b1;
@@ -474,7 +545,7 @@ module tb_cache;
         int line;
         line = recent_q[i];
         if (lk[line].busy && !lk[line].read)
-          lk[line].pend_all &= cache_s_inval_pending[slot_id(lk[line].domain, lk[line].slot)];
+          lk[line].pend_all &= regs_s_inval_pending[slot_id(lk[line].domain, lk[line].slot)];
       end
 
       // Fill beat forwarded the cycle after its R beat
@@ -711,9 +782,9 @@ module tb_cache;
       end
     end
     start = cycle;
-    while (cache_s_inval_pending != 0) begin
+    while (regs_s_inval_pending != 0) begin
       @(posedge clk);
-      if (cycle - start > SWEEP_CYCLES) $fatal(1, "invalidation still pending (%h) on an idle cache", cache_s_inval_pending);
+      if (cycle - start > SWEEP_CYCLES) $fatal(1, "invalidation still pending (%h) on an idle cache", regs_s_inval_pending);
     end
     events = events_total;
     repeat (20) @(posedge clk);
@@ -755,7 +826,7 @@ module tb_cache;
     clear_model();
     repeat (cycles) @(negedge clk);
     clear_model();
-    if (cache_s_inval_pending != 0) $fatal(1, "invalidation pending in reset");
+    if (regs_s_inval_pending != 0) $fatal(1, "invalidation pending in reset");
     rst_n = 1'b1;
   endtask
 
@@ -838,8 +909,8 @@ module tb_cache;
     regs_s_inval = '0;
     look_pause = 1'b0;
     @(negedge clk);
-    if ((cache_s_inval_pending & slots) != slots)
-      $fatal(1, "invalidation of %h not pending two cycles after the request (%h)", slots, cache_s_inval_pending);
+    if ((regs_s_inval_pending & slots) != slots)
+      $fatal(1, "invalidation of %h not pending two cycles after the request (%h)", slots, regs_s_inval_pending);
   endtask
 
   function automatic logic [NUM_SLOTS-1:0] all_domains_slot(input int slot);
@@ -1185,7 +1256,7 @@ module tb_cache;
     lines = '{x};
     rewrite(lines, 1 << slot_id(0, 1), -1, 0);
     start = cycle;
-    while (cache_s_inval_pending != 0) begin
+    while (regs_s_inval_pending != 0) begin
       @(posedge clk);
       if (cycle - start > SWEEP_CYCLES) $fatal(1, "marked_mshr: sweep not done while the fill waits");
     end
@@ -1204,7 +1275,7 @@ module tb_cache;
     wait_outcome(a, "marked_mshr, rewrite");
     lines = '{x};
     rewrite(lines, 1 << slot_id(2, 3), slot_id(2, 3), 110);
-    while (cache_s_inval_pending != 0) @(posedge clk);
+    while (regs_s_inval_pending != 0) @(posedge clk);
     b = look(2, jslot_of(2, 0, 1), 3, x);
     wait_outcome(b, "marked_mshr, slot rewrite, request merged into the marked MSHR");
     expect_out(b, OUT_UNCACHED, "marked_mshr, slot rewrite");
@@ -1387,16 +1458,16 @@ module tb_cache;
 
     rewrite(lines, 1 << sid, sid, 1000);
     start = cycle;
-    while (cache_s_inval_pending[sid] && cycle - start <= SWEEP_BOUND) @(posedge clk);
-    if (cache_s_inval_pending[sid])
+    while (regs_s_inval_pending[sid] && cycle - start <= SWEEP_BOUND) @(posedge clk);
+    if (regs_s_inval_pending[sid])
       $fatal(1, "extent_end: sweep of an extent past 2**48 not done in %0d cycles", SWEEP_BOUND);
     wait_done();
     foreach (lines[i]) look_alone(6, 3, lines[i], OUT_FILL, "extent_end, line below 2**48 swept");
 
     rewrite(none, 1 << sid, sid, 0);
     start = cycle;
-    while (cache_s_inval_pending[sid] && cycle - start <= SWEEP_BOUND) @(posedge clk);
-    if (cache_s_inval_pending[sid])
+    while (regs_s_inval_pending[sid] && cycle - start <= SWEEP_BOUND) @(posedge clk);
+    if (regs_s_inval_pending[sid])
       $fatal(1, "extent_end: sweep of a slot with no rows not done in %0d cycles", SWEEP_BOUND);
     rewrite(none, 1 << sid, sid, 20);
     wait_done();
@@ -1642,8 +1713,8 @@ module tb_cache;
     repeat (100) @(posedge clk);
     rewrite(lines, 1 << slot_id(2, 0), -1, 0);
     start = cycle;
-    while (cache_s_inval_pending[slot_id(2, 0)] && cycle - start <= SWEEP_BOUND) @(posedge clk);
-    if (cache_s_inval_pending[slot_id(2, 0)])
+    while (regs_s_inval_pending[slot_id(2, 0)] && cycle - start <= SWEEP_BOUND) @(posedge clk);
+    if (regs_s_inval_pending[slot_id(2, 0)])
       $fatal(1, "sweep_load: sweep under full lookup load not done in %0d cycles (%0d lookups still queued)",
              SWEEP_BOUND, row_q.size());
     wait_done();
@@ -1671,7 +1742,7 @@ module tb_cache;
       // First request on the old registers
       rewrite(none, 1 << sid, -1, 0);
       repeat (delays[round]) @(posedge clk);
-      if (!cache_s_inval_pending[sid])
+      if (!regs_s_inval_pending[sid])
         $fatal(1, "tb: sweep_rerequest, first sweep done within %0d cycles", delays[round]);
 
       // The slot moves and its new extent changes in memory while the first sweep runs
@@ -1688,7 +1759,7 @@ module tb_cache;
       // Lookups through the moved slot go uncached until the last sweep is done
       foreach (moved[i]) void'(look(3, jslot_of(3, 0, i % 4), 1, moved[i]));
       start = cycle;
-      while (cache_s_inval_pending[sid]) begin
+      while (regs_s_inval_pending[sid]) begin
         @(posedge clk);
         if (cycle - start > SWEEP_CYCLES) $fatal(1, "sweep_rerequest: invalidation still pending");
       end
@@ -1766,6 +1837,8 @@ module tb_cache;
     $display("%0d lookups: %0d cache writes without error, %0d fills, %0d uncached reads, %0d errors delivered",
              next_seq, hits_total, fills_total, uncached_total, errors_total);
     $display("%0d cycles in which a cache write waited for an R beat written into its bank", bank_waits);
+    $display("%0d invalidation offers, %0d of them offered again", offers_total, reoffers_total);
+    if (test_name == "" && reoffers_total == 0) $fatal(1, "no slot was offered again");
     $display("TEST PASSED");
     $finish;
   end

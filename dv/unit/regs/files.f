@@ -1,5 +1,6 @@
 +incdir+rtl/include
 rtl/common/emp_fifo.v
+rtl/common/emp_rr_arb.v
 rtl/units/emp_regs_log.v
 rtl/units/emp_regs_apb.v
 rtl/units/emp_regs.v

@@ -54,8 +54,13 @@ module tb_regs;
   wire [NS-1:0]             regs_s_valid;
   wire [NS-1:0]             regs_s_update;
   wire [NS-1:0]             regs_s_state;
-  wire [NS-1:0]             regs_s_inval;
-  logic [NS-1:0]            cache_s_inval_pending = '0;
+  wire                      regs_inval_valid;
+  logic                     cache_inval_ready = 1'b0;
+  wire [SLOT_ID_W-1:0]      regs_inval_slot;
+  wire [LINE_ADDR_W-1:0]    regs_inval_first;
+  wire [LINE_ADDR_W-1:0]    regs_inval_last;
+  logic                     cache_inval_done = 1'b0;
+  wire [NS-1:0]             regs_s_inval_pending;
   logic [NQ*RING_PTR_W-1:0] dfetch_q_head = '0;
   logic [NQ-1:0]            dfetch_q_busy = '0;
   logic [NQ-1:0]            abort_q_stop = '0;
@@ -104,8 +109,13 @@ module tb_regs;
     .regs_s_fmt       (regs_s_fmt),
     .regs_s_cacheable (regs_s_cacheable),
     .regs_s_valid     (regs_s_valid),
-    .regs_s_inval     (regs_s_inval),
-    .cache_s_inval_pending(cache_s_inval_pending),
+    .regs_inval_valid (regs_inval_valid),
+    .cache_inval_ready(cache_inval_ready),
+    .regs_inval_slot  (regs_inval_slot),
+    .regs_inval_first (regs_inval_first),
+    .regs_inval_last  (regs_inval_last),
+    .cache_inval_done (cache_inval_done),
+    .regs_s_inval_pending(regs_s_inval_pending),
     .dfetch_q_head    (dfetch_q_head),
     .dfetch_q_busy    (dfetch_q_busy),
     .abort_q_stop     (abort_q_stop),
@@ -173,7 +183,15 @@ module tb_regs;
   int unsigned      m_overflow;
   bit [NS-1:0]      m_inval;
   bit [NS-1:0]      m_pend;
-  bit [NS-1:0]      inval_seen;
+  bit [NS-1:0]      m_again;
+  bit               sweeping;
+  int               sweep_left;
+  int               sweep_slot;
+  bit               offer_stale;
+  int unsigned      offers_taken;
+  int unsigned      offers_checked;
+  int unsigned      offers_again;
+  int unsigned      offers_waited;
   int unsigned      pend_reads;
   int unsigned      inval_writes;
   int unsigned      inval_slot_writes;
@@ -199,6 +217,9 @@ module tb_regs;
     m_overflow = 0;
     m_inval = '0;
     m_pend = '0;
+    m_again = '0;
+    sweeping = 0;
+    offer_stale = 0;
   endfunction
 
   function automatic dec_t decode(bit [15:0] a);
@@ -368,6 +389,22 @@ module tb_regs;
       default: row_bytes = 2 * cfg[9:0];
     endcase
     return row_bytes + (cfg[26] ? 4 : 0);
+  endfunction
+
+  // Lines of a slot's extent as an invalidation offer gives them: the first
+  // line alone without rows or row bytes, every line up to the top past 2^48
+  function automatic bit [LINE_ADDR_W-1:0] offer_first(int s);
+    return m_sbase[s][47:6];
+  endfunction
+
+  function automatic bit [LINE_ADDR_W-1:0] offer_last(int s);
+    longint unsigned span;
+    longint unsigned end_byte;
+    span = cfg_row_bytes(m_sdim[s] | (m_sfmt[s] << 16) | (m_sstate[s] << 26));
+    if (m_srows[s] == 0 || span == 0) return m_sbase[s][47:6];
+    end_byte = m_sbase[s] + longint'(m_srows[s] - 1) * m_sstride[s] + span;
+    if (end_byte > ADDR_TOP) return '1;
+    return LINE_ADDR_W'((end_byte - 1) >> 6);
   endfunction
 
   // End of a slot's extent with the DIM, FORMAT and STATE of a SLOT_CFG value,
@@ -616,23 +653,55 @@ module tb_regs;
       if (regs_s_state[s] != m_sstate[s]) fail($sformatf("slot state %0d", s));
     end
     if (irq !== model_irq()) fail($sformatf("irq %h expected %h", irq, model_irq()));
-    if (regs_s_inval !== m_inval) fail($sformatf("invalidation pulses %h expected %h", regs_s_inval, m_inval));
+    if (regs_s_inval_pending !== m_pend)
+      fail($sformatf("pending invalidations %h expected %h", regs_s_inval_pending, m_pend));
+    if (regs_inval_valid === 1'b1) begin
+      if (sweeping) fail("invalidation offer while a sweep runs");
+      if (!m_pend[regs_inval_slot]) fail($sformatf("offer of slot %0d, which is not pending", regs_inval_slot));
+      if (!offer_stale) begin
+        if (regs_inval_first !== offer_first(regs_inval_slot) || regs_inval_last !== offer_last(regs_inval_slot))
+          fail($sformatf("offer of slot %0d lines %h to %h, expected %h to %h", regs_inval_slot, regs_inval_first,
+                         regs_inval_last, offer_first(regs_inval_slot), offer_last(regs_inval_slot)));
+        offers_checked++;
+      end
+    end else if (regs_inval_valid !== 1'b0) begin
+      fail("unknown invalidation offer");
+    end
   endtask
 
-  // Cache stand-in. A slot is pending from the cycle after its pulse until
-  // its sweep ends some cycles later, and a sweep never ends while a pulse
-  // for the slot is in flight.
+  // Cache stand-in. It takes an offer whenever it is idle and ready, which
+  // it is at random, and answers with the done pulse some cycles later.
   task automatic cache_stand_in();
-    bit [NS-1:0] finish = '0;
     if (!rst_n) begin
-      cache_s_inval_pending = '0;
-      inval_seen = '0;
+      cache_inval_ready = 0;
+      cache_inval_done = 0;
       return;
     end
-    if ($urandom_range(99) < 10) finish = NS'($urandom) & ~regs_s_inval & ~inval_seen;
-    cache_s_inval_pending = inval_seen | (cache_s_inval_pending & ~finish);
-    m_pend &= ~finish;
-    inval_seen = regs_s_inval;
+    cache_inval_done = sweeping && sweep_left == 0;
+    if (sweeping && sweep_left > 0) sweep_left--;
+    cache_inval_ready = !sweeping && $urandom_range(99) < 70;
+  endtask
+
+  // Second bits, offers taken and done pulses, after the requests of the cycle
+  task automatic model_offers();
+    for (int s = 0; s < NS; s++) begin
+      if (m_inval[s] && ((regs_inval_valid && regs_inval_slot == s) || (sweeping && sweep_slot == s))) m_again[s] = 1;
+    end
+    if (regs_inval_valid && m_inval[regs_inval_slot]) offer_stale = 1;
+    if (cache_inval_done) begin
+      if (m_again[sweep_slot]) offers_again++;
+      else m_pend[sweep_slot] = 0;
+      m_again[sweep_slot] = 0;
+      sweeping = 0;
+    end
+    if (regs_inval_valid && cache_inval_ready) begin
+      if (offer_stale) offers_waited++;
+      sweeping = 1;
+      sweep_slot = regs_inval_slot;
+      sweep_left = ($urandom_range(3) == 0) ? $urandom_range(300) : $urandom_range(12);
+      offer_stale = 0;
+      offers_taken++;
+    end
   endtask
 
   // Drive inputs for the cycle that starts now
@@ -694,10 +763,11 @@ module tb_regs;
     if (!rst_n) begin
       if (apb_pready !== 1'b0) fail("PREADY high in reset");
       if (irq !== '0) fail("irq high in reset");
-      if (regs_s_inval !== '0) fail("invalidation pulse in reset");
+      if (regs_s_inval_pending !== '0 || regs_inval_valid !== 1'b0) fail("invalidation pending in reset");
       snap_data = model_read(apb_paddr);
       last_done = 0;
-      cfg_waited = 0;
+      // An access phase that starts in reset has had its wait state when reset ends
+      cfg_waited = (apb_state == 2);
       return;
     end
     // Only the first access cycle of a SLOT_CFG write is a wait state
@@ -729,6 +799,7 @@ module tb_regs;
       end
     end
     snap_next = model_read(apb_paddr);
+    model_offers();
 
     // Events of this cycle, after the write so that they win
     for (int q = 0; q < NQ; q++) begin
@@ -1299,8 +1370,11 @@ module tb_regs;
              inval_refused, inval_slot_writes);
     $display("%0d CACHE_INVAL reads with slots pending", pend_reads);
     $display("%0d privileged CACHE_INVAL writes accepted with domain 1 active", inval_active);
+    $display("%0d offers taken, %0d checked against the registers, %0d requested again, %0d with a request while waiting",
+             offers_taken, offers_checked, offers_again, offers_waited);
     if (inval_writes < 20 || inval_refused < 5 || inval_slot_writes < 100 || pend_reads < 16 || inval_active < 4)
-      fail("invalidation pulses not exercised");
+      fail("invalidation requests not exercised");
+    if (offers_taken < 100 || offers_again < 20 || offers_waited < 5) fail("invalidation offers not exercised");
     $display("TEST PASSED");
     $finish;
   end
