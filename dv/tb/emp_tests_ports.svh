@@ -610,7 +610,7 @@
       int unsigned aborted;
       int unsigned started;
       int watch_rows;
-      int unavailable [5] = '{16'h0004, 16'h1018, 16'h2030, 16'h1002, 16'h3000};
+      int unavailable [5] = '{16'h0004, 16'h10C0, 16'h2030, 16'h1002, 16'h3000};
 
       setup_domain(0);
       setup_domain(1);
