@@ -809,10 +809,11 @@ stays pending, loses the second bit and is offered again with its current
 extent, and a slot without it leaves the pending bits. A request in the cycle
 of the done pulse keeps the slot pending in the same way. Only the slot on
 offer can have the second bit. For example, software moves a slot with four
-writes (BASE_LO, ROWS, STRIDE, SLOT_CFG) a few cycles apart. The first write
-starts an offer over the new base with the old rows, and the other three find
-that offer out, so the slot is swept again over its final extent once the first
-walk ends. A job posted after the last write reads the new contents, because
+writes (BASE_LO, ROWS, STRIDE, SLOT_CFG) some tens of cycles apart. The first
+write starts an offer over the new base with the old rows, and the other three
+find that offer out, so the slot is swept again over its final extent once the
+first walk ends. Writes only a few cycles apart restart the forming instead,
+and the one offer then carries the final extent. A job posted after the last write reads the new contents, because
 the slot stays pending until that second walk is done.
 
 Tags. The scheduler charges a cacheable ROW ``nlines`` tags at grant. Every

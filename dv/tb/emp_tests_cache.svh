@@ -715,19 +715,27 @@
         write_row(0, 1, r, data);
       end
 
-      // The rewrite, with domain 0 idle
+      // The rewrite, with domain 0 idle. The writes are spaced so that the
+      // offer of the first one is out before the next arrives, because a
+      // request while an offer is being formed only restarts the forming.
       cache_disable_queue(0);
       cfg = (32'd1 << SLOT_CFG_VALID_BIT) | (32'(cacheable(1'b1)) << SLOT_CFG_CACHE_BIT) |
             (32'(FMT_BF16) << SLOT_CFG_FMT_LSB) | (32'd128 << SLOT_CFG_DIM_LSB);
       start = vif.cycle;
       apb_write(sreg(0, 0, SREG_BASE_LO), new_base[31:0]);
+      wait_cycles(8 + urand(24));
       apb_write(REG_CACHE_INVAL, slot_bit(0, 0));
+      wait_cycles(8 + urand(24));
       apb_write(sreg(0, 0, SREG_BASE_HI), 32'(new_base[47:32]));
+      wait_cycles(8 + urand(24));
       apb_write(sreg(0, 0, SREG_ROWS), 32'd128);
+      wait_cycles(8 + urand(24));
       apb_write(sreg(0, 0, SREG_STRIDE), 32'd256);
+      wait_cycles(8 + urand(24));
       apb_write(sreg(0, 0, SREG_CFG), cfg);
       cache_expect_pending(slot_bit(0, 0), "the slot rewrite");
       $display("cache_inval_rewrite: six writes in %0d cycles", vif.cycle - start);
+      if (vif.cycle - start > 256) $fatal(1, "tb: the rewrite took longer than the shortest sweep");
       slots[0][0].base = new_base;
       slots[0][0].rows = 128;
       cache_enable_queue(0);
