@@ -1420,7 +1420,9 @@ rules of the neighbouring units:
   are free, so any number of reads may be in flight and a burst may end on
   any beat. The properties hold whatever the burst length, so the proof does
   not tie RLAST to ARLEN.
-* emp_rob sees items with a legal kind, ``nlines`` and ``split``, a tag per
+* emp_rob sees items with a legal kind, ``nlines`` and ``split``, gradient
+  and update items with ``RM_UPD`` set and ``RM_CACHE`` clear, a UPD only
+  with an update table entry that no other UPD holds, a tag per
   burst that no burst in flight holds, and row beats only for bursts in
   flight with RLAST on the last one. At most four bursts are in flight,
   the cache's one-beat reads included. The cache side is free: lookups may
@@ -1479,13 +1481,19 @@ emp_rob
    lines (512 at full size). A line is
    taken only while free and freed only while held, so no line is held by two
    items. The items of a domain are released in the order in which they were
-   granted.
+   granted. The entry of a UPD is either announced with the row on
+   ``rob_urow_*`` or freed on ``rob_ent_free_*``, once and never both, and a
+   row is announced only after a pick made while its queue's row room bit was
+   set.
 
    At the reduced size these properties are proved unbounded, by k-induction
    over two steps with invariants on the internal state added as assertions.
    Every line is in exactly one place, from the free list through the item
    being allocated and the domain lists to the release walk, and each
-   domain's list holds its rows in grant order.
+   domain's list holds its rows in grant order. The fields that tell the pick
+   what a head waits on match the meta of the row they describe, and the
+   entries held are those of the UPDs not yet past the pick, with a dropped
+   UPD's entry held until its free pulse.
 
 emp_sched
    A grant goes only to a domain whose row or control read fits its line and

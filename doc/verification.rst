@@ -1015,7 +1015,11 @@ picked row, so the list then starts at the row link that the pick read. The
 rows of a list carry consecutive grant numbers from the next one to be
 released, and the lists and the item being allocated account for every grant
 not yet released. The pointers and count of the row queue agree, and the
-queue has room for the picked row.
+queue has room for the picked row. The head fields of each domain, and the
+same fields beside every row link of its list, match the meta of the row they
+name, and a UPD's meta carries ``RM_UPD``. The update table entries held are
+exactly those of the UPDs being allocated, in a list or picked, together with
+the entry of a free pulse in flight, each once.
 
 The emp_sched_acct proof at the reduced size is unbounded. It adds these
 invariants as assertions. In the cycle after reset every count, reservation
@@ -1051,17 +1055,19 @@ static.
      - Pass
    * - ``rob_small``
      - Held plus free is four, one owner per line, release order per domain,
-       with the invariants
+       one announce or free per update entry, row room at the pick, with the
+       invariants
      - k-induction, smtbmc bitwuzla
      - Unbounded
-     - 11 s
+     - 24 s
      - Pass
    * - ``rob_small_cover``
      - A line taken again after it was freed (step 9), the third item of a
-       domain released (step 9)
+       domain released (step 9), an update row announced (step 7), an entry
+       freed (step 8)
      - Cover, smtbmc yices
      - 12 cycles
-     - 7 s
+     - 10 s
      - Pass
    * - ``sched_acct_small_tags``, ``sched_acct_small_lines``
      - Maximum, total, no underflow, exact counts, with the invariants
@@ -1073,9 +1079,8 @@ static.
 The table lists the tasks at the reduced sizes. The CPU column gives the
 seconds of each task in one run of ``make formal JOBS=2`` on fb2ff97, which
 passed all 18 tasks in 710 CPU seconds and took 6 minutes of wall time on a
-busy shared machine, except the two emp_rob rows, which come from a run with
-the emp_rob invariants that passed all 18 tasks in 530 CPU seconds. Neither
-run had both changes.
+busy shared machine, except the two emp_rob rows, which come from runs of
+those two tasks alone with the update job properties.
 
 Within its 12 cycles ``rob_small_cover`` frees a line and takes it again,
 which ``rob_full`` never reaches, because the 512 lines are first handed out

@@ -36,7 +36,14 @@ module emp_rob_fv (
     free_push_line,
     sel_fire,
     sel_domain,
-    sel_line
+    sel_line,
+    pick_valid,
+    pick_meta,
+    wr_q_uroom,
+    rob_urow_valid,
+    rob_urow_jslot,
+    rob_ent_free_valid,
+    rob_ent_free_idx
 );
 
 `include "emp_defs.vh"
@@ -82,6 +89,13 @@ module emp_rob_fv (
     input logic                     sel_fire;
     input logic [DOMAIN_W-1:0]      sel_domain;
     input logic [LINE_ID_W-1:0]     sel_line;
+    input logic                     pick_valid;
+    input logic [RM_W-1:0]          pick_meta;
+    input logic [NUM_QUEUES-1:0]    wr_q_uroom;
+    input logic                     rob_urow_valid;
+    input logic [JSLOT_W-1:0]       rob_urow_jslot;
+    input logic                     rob_ent_free_valid;
+    input logic [ENT_W-1:0]         rob_ent_free_idx;
 
     // Reset in the first cycle only
     logic init = 1'b1;
@@ -103,6 +117,9 @@ module emp_rob_fv (
     always_comb begin
         if (sched_row_valid) begin
             assume (in_kind <= KIND_UPD);
+            if (in_kind == KIND_GRAD || in_kind == KIND_UPD) begin
+                assume (sched_row_meta[RM_UPD_BIT] && !sched_row_meta[RM_CACHE_BIT]);
+            end
             if (in_reads) begin
                 assume (in_nlines >= 1 && in_nlines <= MAX_ROW_LINES);
                 assume (sched_row_split >= 1 && sched_row_split <= in_nlines);
@@ -274,6 +291,57 @@ module emp_rob_fv (
         end
     end
 
+    // Update table entries. emp_sched grants an entry only while it is free,
+    // and here an entry is live from the grant of its UPD until the row is
+    // announced on rob_urow or the entry is freed, so neither happens twice
+    // and a row announced never frees its entry.
+    wire [ENT_W-1:0]  in_ent = sched_row_meta[RM_ENT_LSB +: ENT_W];
+    wire              pick_urow = pick_valid && pick_meta[RM_KIND_LSB +: KIND_W] == KIND_UPD;
+    wire [ENT_W-1:0]  pick_ent = pick_meta[RM_ENT_LSB +: ENT_W];
+    wire [QUEUE_W-1:0] urow_queue = rob_urow_jslot[JSEQ_W +: QUEUE_W];
+
+    logic [NUM_ENTS-1:0]   ent_live;
+    logic                  pick_fired;
+    logic [NUM_QUEUES-1:0] pick_uroom;
+
+    always_comb begin
+        if (accept && in_kind == KIND_UPD) begin
+            assume (!ent_live[in_ent]);
+        end
+    end
+
+    always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) begin
+            ent_live   <= '0;
+            pick_fired <= 1'b0;
+            pick_uroom <= '0;
+        end else begin
+            if (rob_urow_valid) begin
+                ent_live[pick_ent] <= 1'b0;
+            end
+            if (rob_ent_free_valid) begin
+                ent_live[rob_ent_free_idx] <= 1'b0;
+            end
+            if (accept && in_kind == KIND_UPD) begin
+                ent_live[in_ent] <= 1'b1;
+            end
+            pick_fired <= sel_fire;
+            pick_uroom <= wr_q_uroom;
+        end
+    end
+
+    a_ent_free_once: assert property (@(posedge clk) disable iff (!rst_n)
+        !rob_ent_free_valid || ent_live[rob_ent_free_idx]);
+    a_urow_once: assert property (@(posedge clk) disable iff (!rst_n)
+        !rob_urow_valid || (pick_urow && ent_live[pick_ent]));
+
+    // A row is announced only after a pick made while its queue had room
+    a_urow_room: assert property (@(posedge clk) disable iff (!rst_n)
+        !rob_urow_valid || (pick_fired && pick_uroom[urow_queue]));
+
+    c_ent_freed: cover property (@(posedge clk) disable iff (!rst_n) rob_ent_free_valid);
+    c_urow: cover property (@(posedge clk) disable iff (!rst_n) rob_urow_valid);
+
     c_line_reused: cover property (@(posedge clk) disable iff (!rst_n)
         alloc_step && freed_once[alloc_line]);
     c_third_release: cover property (@(posedge clk) disable iff (!rst_n)
@@ -318,5 +386,12 @@ bind emp_rob emp_rob_fv u_rob_fv (
     .free_push_line (free_push_line),
     .sel_fire       (sel_fire),
     .sel_domain     (sel_domain),
-    .sel_line       (sel_line)
+    .sel_line       (sel_line),
+    .pick_valid     (u_release.pick_valid_s1),
+    .pick_meta      (u_release.pick_meta),
+    .wr_q_uroom     (wr_q_uroom),
+    .rob_urow_valid (rob_urow_valid),
+    .rob_urow_jslot (rob_urow_jslot),
+    .rob_ent_free_valid (rob_ent_free_valid),
+    .rob_ent_free_idx   (rob_ent_free_idx)
 );

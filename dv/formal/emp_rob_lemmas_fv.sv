@@ -42,7 +42,16 @@ module emp_rob_lemmas_fv (
     rowq_wr_ptr,
     rowq_used,
     walk_index,
-    walk_next_line
+    walk_next_line,
+    head_upd,
+    head_urow,
+    head_queue,
+    head_next_info,
+    ent_live,
+    pick_fired,
+    pick_uroom,
+    rob_ent_free_valid,
+    rob_ent_free_idx
 );
 
 `include "emp_defs.vh"
@@ -53,7 +62,8 @@ module emp_rob_lemmas_fv (
     localparam ROWQ_DEPTH = 3;
     localparam ROWQ_CNT_W = 2;
     localparam ACT_W      = 2;
-    localparam LINK_W     = 2 + QUEUE_W + LINE_ID_W;
+    localparam HEAD_W     = 2 + QUEUE_W;
+    localparam LINK_W     = HEAD_W + LINE_ID_W;
     localparam ROWQ_W     = DOMAIN_W + LINE_ID_W + RM_W + ACT_W + ROW_LINES_W + SB_CNT_W + 2 * LINE_ID_W;
 
     input logic                     clk;
@@ -107,6 +117,17 @@ module emp_rob_lemmas_fv (
     input logic [ROW_LINES_W-1:0]   walk_index;
     input logic [LINE_ID_W-1:0]     walk_next_line;
 
+    // What each head waits on, and the update table entries
+    input logic [NUM_DOMAINS-1:0]   head_upd;
+    input logic [NUM_DOMAINS-1:0]   head_urow;
+    input logic [NUM_DOMAINS*QUEUE_W-1:0] head_queue;
+    input logic [HEAD_W-1:0]        head_next_info;
+    input logic [NUM_ENTS-1:0]      ent_live;
+    input logic                     pick_fired;
+    input logic [NUM_QUEUES-1:0]    pick_uroom;
+    input logic                     rob_ent_free_valid;
+    input logic [ENT_W-1:0]         rob_ent_free_idx;
+
     // Every reorder line is in exactly one place: the free list (the lines
     // not yet handed out, the free RAM and its head register), the item being
     // allocated, a row of a domain's list, the picked row, or the part of a
@@ -130,6 +151,20 @@ module emp_rob_lemmas_fv (
         end else begin
             item_lines = 1;
         end
+    endfunction
+
+    function automatic logic [HEAD_W-1:0] head_info(input logic [RM_W-1:0] meta);
+        head_info = {meta[RM_UPD_BIT], meta[RM_KIND_LSB +: KIND_W] == KIND_UPD,
+                     meta[RM_JSLOT_LSB + JSEQ_W +: QUEUE_W]};
+    endfunction
+
+    function automatic logic is_urow(input logic [RM_W-1:0] meta);
+        is_urow = meta[RM_KIND_LSB +: KIND_W] == KIND_UPD;
+    endfunction
+
+    // A UPD always carries RM_UPD, so its head waits for row room
+    function automatic logic urow_ok(input logic [RM_W-1:0] meta);
+        urow_ok = !is_urow(meta) || meta[RM_UPD_BIT];
     endfunction
 
     // Marks count lines of a chain from first on in {twice, seen}, where
@@ -162,6 +197,10 @@ module emp_rob_lemmas_fv (
     logic [NUM_DOMAINS-1:0] order_ok;
     logic                  pick_ok;
     logic                  rowq_ok;
+    logic [NUM_DOMAINS-1:0] info_ok;
+    logic [NUM_ENTS-1:0]   ents;
+    logic                  ents_ok;
+    logic                  room_ok;
 
     always_comb begin
         logic [LINE_ID_W-1:0]   line;
@@ -177,6 +216,8 @@ module emp_rob_lemmas_fv (
         seen       = '0;
         seen_twice = '0;
         held_ones  = '0;
+        ents       = '0;
+        ents_ok    = 1'b1;
 
         // Free list
         free_ok = init_line <= ROB_LINES && free_ram_count <= ROB_LINES &&
@@ -196,6 +237,10 @@ module emp_rob_lemmas_fv (
         free_seen = seen;
 
         // Item being allocated
+        if (alloc_busy && is_urow(alloc_meta)) begin
+            ents[alloc_meta[RM_ENT_LSB +: ENT_W]] = 1'b1;
+        end
+        ents_ok = !alloc_busy || urow_ok(alloc_meta);
         alloc_ok = alloc_busy ?
                    (alloc_count < alloc_lines && {1'b0, alloc_lines} == item_lines(alloc_meta) &&
                     alloc_is_row == item_reads(alloc_meta) &&
@@ -224,16 +269,27 @@ module emp_rob_lemmas_fv (
             list_ok[d]  = list_wait[d] == (pick_valid && pick_domain == d) &&
                           (!list_advance[d] || (list_wait[d] && list_valid[d]));
             order_ok[d] = 1'b1;
+            info_ok[d]  = !going ||
+                          (list_advance[d] ? head_next_info == head_info(meta_mem[row][RM_W-1:0]) :
+                           {head_upd[d], head_urow[d], head_queue[d*QUEUE_W +: QUEUE_W]} ==
+                           head_info(meta_mem[row][RM_W-1:0]));
             for (int r = 0; r < ROB_LINES; r++) begin
                 if (going) begin
                     order_ok[d] = order_ok[d] && line_seq[row] == leave_seq[d] + rows;
                     size       = item_lines(meta_mem[row][RM_W-1:0]);
                     list_ok[d] = list_ok[d] && size != 0;
                     {seen_twice, seen} = mark_chain({seen_twice, seen}, row, size);
+                    ents_ok = ents_ok && urow_ok(meta_mem[row][RM_W-1:0]);
+                    if (is_urow(meta_mem[row][RM_W-1:0])) begin
+                        ents_ok = ents_ok && !ents[meta_mem[row][RM_ENT_LSB +: ENT_W]];
+                        ents[meta_mem[row][RM_ENT_LSB +: ENT_W]] = 1'b1;
+                    end
                     rows = rows + 1'b1;
                     if (row == list_tail[d*LINE_ID_W +: LINE_ID_W]) begin
                         going = 1'b0;
                     end else begin
+                        info_ok[d] = info_ok[d] && row_link_mem[row][LINK_W-1:LINE_ID_W] ==
+                                     head_info(meta_mem[row_link_mem[row][LINE_ID_W-1:0]][RM_W-1:0]);
                         row = row_link_mem[row][LINE_ID_W-1:0];
                     end
                 end
@@ -249,6 +305,21 @@ module emp_rob_lemmas_fv (
         if (pick_valid) begin
             {seen_twice, seen} = mark_chain({seen_twice, seen}, pick_line, size);
         end
+
+        // Entries: each UPD not yet announced or freed holds its own, and a
+        // dropped UPD holds it until its free pulse is seen
+        if (pick_valid && is_urow(meta_rdata[RM_W-1:0])) begin
+            ents_ok = ents_ok && urow_ok(meta_rdata[RM_W-1:0]) && !ents[meta_rdata[RM_ENT_LSB +: ENT_W]];
+            ents[meta_rdata[RM_ENT_LSB +: ENT_W]] = 1'b1;
+        end
+        if (rob_ent_free_valid) begin
+            ents_ok = ents_ok && !ents[rob_ent_free_idx];
+            ents[rob_ent_free_idx] = 1'b1;
+        end
+        ents_ok = ents_ok && ents == ent_live;
+        room_ok = pick_fired == pick_valid &&
+                  (!pick_valid || !is_urow(meta_rdata[RM_W-1:0]) ||
+                   pick_uroom[meta_rdata[RM_JSLOT_LSB + JSEQ_W +: QUEUE_W]]);
 
         // Row queue. The head row has walk_index lines freed, and
         // its next line is the one the walk read last.
@@ -290,6 +361,9 @@ module emp_rob_lemmas_fv (
     l_order: assert property (@(posedge clk) disable iff (!rst_n) &order_ok);
     l_pick: assert property (@(posedge clk) disable iff (!rst_n) pick_ok);
     l_rowq: assert property (@(posedge clk) disable iff (!rst_n) rowq_ok);
+    l_info: assert property (@(posedge clk) disable iff (!rst_n) &info_ok);
+    l_ents: assert property (@(posedge clk) disable iff (!rst_n) ents_ok);
+    l_room: assert property (@(posedge clk) disable iff (!rst_n) room_ok);
 
 endmodule
 
@@ -335,5 +409,14 @@ bind emp_rob emp_rob_lemmas_fv u_rob_lemmas_fv (
     .rowq_wr_ptr      (u_release.u_rowq.wr_ptr),
     .rowq_used        (u_release.u_rowq.used),
     .walk_index       (u_release.walk_index),
-    .walk_next_line   (walk_next_line)
+    .walk_next_line   (walk_next_line),
+    .head_upd         (u_release.head_upd),
+    .head_urow        (u_release.head_urow),
+    .head_queue       (u_release.head_queue),
+    .head_next_info   (u_release.head_next_info),
+    .ent_live         (u_rob_fv.ent_live),
+    .pick_fired       (u_rob_fv.pick_fired),
+    .pick_uroom       (u_rob_fv.pick_uroom),
+    .rob_ent_free_valid (rob_ent_free_valid),
+    .rob_ent_free_idx   (rob_ent_free_idx)
 );

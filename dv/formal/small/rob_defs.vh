@@ -33,6 +33,7 @@ localparam ROW_LINES_W    = 2;
 localparam BURST_BEATS_W  = 2;
 localparam LINE_ADDR_W    = ADDR_W - LINE_OFS_W;
 localparam MSHR_W         = 1;
+localparam NUM_ENTS       = 4;
 localparam ENT_W          = 2;
 
 // Fields
