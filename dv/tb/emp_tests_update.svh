@@ -453,8 +453,8 @@
       setup_slot(0, 0, UTIL_ROWS, 64, 16, FMT_FP32, 1'b0, 1'b0, SLOW_TABLE, 1'b0, 1'b1, 1'b0);
       mem.add_write_latency_region(SLOW_TABLE, 49'(UTIL_ROWS) * 64, 2000, 2000);
       setup_queue(0, 0, 4);
-      setup_queue(1, 1, 4);
-      for (int j = 0; j < 12; j++) begin
+      setup_queue(1, 1, 5);
+      for (int j = 0; j < 20; j++) begin
         util_job(1, 32, desc);
         post_job(desc, 1'b0);
       end
