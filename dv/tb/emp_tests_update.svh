@@ -364,7 +364,11 @@
         if (expect_bytes($sformatf("record %0d", i), q_cpl[q] + 48'(16 * i), 16, 1'b0) != 0)
           $fatal(1, "tb: queue %0d wrote a record for job %0d, which never started", q, i);
       check_record_writes(q, 0, started);
-      check_all();
+
+      // TAIL still holds the aborted doorbell, so the registers are compared after the re-enable
+      wait_idle();
+      check_log();
+      check_memory();
 
       // The same rows again from the re-enabled queue
       apb_write(qreg(q, QREG_CTRL), 32'd1 << QCTRL_ENABLE_BIT);
