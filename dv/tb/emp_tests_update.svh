@@ -364,7 +364,11 @@
         if (expect_bytes($sformatf("record %0d", i), q_cpl[q] + 48'(16 * i), 16, 1'b0) != 0)
           $fatal(1, "tb: queue %0d wrote a record for job %0d, which never started", q, i);
       check_record_writes(q, 0, started);
-      check_all();
+
+      // TAIL still holds the aborted doorbell, so the registers are compared after the re-enable
+      wait_idle();
+      check_log();
+      check_memory();
 
       // The same rows again from the re-enabled queue
       apb_write(qreg(q, QREG_CTRL), 32'd1 << QCTRL_ENABLE_BIT);
@@ -453,8 +457,8 @@
       setup_slot(0, 0, UTIL_ROWS, 64, 16, FMT_FP32, 1'b0, 1'b0, SLOW_TABLE, 1'b0, 1'b1, 1'b0);
       mem.add_write_latency_region(SLOW_TABLE, 49'(UTIL_ROWS) * 64, 2000, 2000);
       setup_queue(0, 0, 4);
-      setup_queue(1, 1, 4);
-      for (int j = 0; j < 12; j++) begin
+      setup_queue(1, 1, 5);
+      for (int j = 0; j < 20; j++) begin
         util_job(1, 32, desc);
         post_job(desc, 1'b0);
       end
