@@ -22,7 +22,7 @@ models=$(echo syn/models/*.v)
 
 # Stimulus and expected memory from the reference model
 gcc -O2 -std=c11 -ffp-contract=off -fno-fast-math -Wall -Isw -o "$out/xcheck_job" \
-  dv/xcheck/xcheck_job.c dv/model/emp_model.c
+  dv/xcheck/xcheck_job.c dv/model/emp_model.c -lm
 "$out/xcheck_job" "$out"
 
 if [ ${#netlists[@]} -eq 0 ]; then

@@ -166,10 +166,16 @@ module emp_sched_upd (
             ent_free2_valid  <= 1'b0;
             ent_free2_domain <= {DOMAIN_W{1'b0}};
         end else begin
-            ent_free_valid   <= free_a_q;
-            ent_free_domain  <= ent_domain[free_a_idx_q];
-            ent_free2_valid  <= free_b_q;
-            ent_free2_domain <= ent_domain[free_b_idx_q];
+            ent_free_valid  <= free_a_q;
+            ent_free2_valid <= free_b_q;
+
+            // Loaded only on a free, because entries never written hold X
+            if (free_a_q) begin
+                ent_free_domain <= ent_domain[free_a_idx_q];
+            end
+            if (free_b_q) begin
+                ent_free2_domain <= ent_domain[free_b_idx_q];
+            end
         end
     end
 
