@@ -1320,6 +1320,15 @@ Rows removed, with the proofs and the waivers that went with them:
 
    * - Id
      - Reason
+   * - M60
+     - emp_cache no longer takes the slot table, and the line that masked
+       the invalidation pulses with it is gone.
+   * - M65
+     - The sweep takes its extent from the offer of emp_regs, so the line
+       that cleared the picked stride is gone.
+   * - M104
+     - The push condition of emp_idx_split also pushes the offsets[0] record
+       of an update job, and the drawn line no longer occurs.
    * - M06
      - The settle counter of emp_abort became one register per queue in a
        generate block, and the drawn line no longer occurs in the unit. Its
