@@ -270,6 +270,16 @@ The cores are fixed-latency pipelines without back-pressure. ``out_valid`` is
      - ``clk``, ``rst_n``, ``in_valid``, ``len[23:0]``, ``out_valid``,
        ``recip[31:0]``, the correctly rounded ``1 / len`` (len of 1 or more)
      - parameter ``LATENCY``, 27 or 28
+   * - ``emp_fp32_sqrt``
+     - ``clk``, ``rst_n``, ``in_valid``, ``a[31:0]``, ``out_valid``,
+       ``root[31:0]``, the correctly rounded square root (``sqrt(-0)`` is
+       -0, a negative input gives NaN)
+     - 27
+   * - ``emp_fp32_rcp``
+     - ``clk``, ``rst_n``, ``in_valid``, ``a[31:0]``, ``out_valid``,
+       ``recip[31:0]``, the correctly rounded ``1 / a`` for every binary32
+       input, subnormal results included
+     - 28
 
 emp_i8f32_mul applies the INT8 scale. Because q has eight bits, the product
 of ``|q|`` and the 24-bit significand of ``b`` is exact in 32 bits, and the
@@ -1048,6 +1058,17 @@ the cycle of a lookup is never missed: a lookup that matches an entry freed in
 the same cycle finds the head clear, and a grant of the same address in the
 lookup cycle blocks it. The entry's number goes out in ``RM_ENT`` of
 ``sched_row_meta``.
+
+In emp_sched_upd the lookup port is shared by the domains round robin and
+compares a new UPD head against the table and against the grant of the cycle
+before, which reaches the table a cycle late. A grant compares against the
+other domains' heads through a pairwise address matrix kept in flops. A free
+reads the entry, clears its valid bit, releases a head blocked on that row two
+cycles later, and returns the entry to the counters a cycle after that. So a
+domain issues at most one UPD every three cycles (grant, gap, lookup), which
+is below the rate of any row of two lines or more. While the turn holder is
+short only of entries, the other domains' rows may still use the line and tag
+pools.
 
 emp_rob treats GRAD and UPD like ROW for lines, bursts and release. For a UPD
 with ``RM_STATE`` it first sends the line holding the state word with ``sb``

@@ -125,8 +125,10 @@ Read bursts are one beat for a descriptor, one to four beats for a piece of an
 offset, index or weight array, and as many beats as the 64-byte lines a row
 touches for a row (one to 33), split in two where the row crosses a 4 KB
 boundary. Rows of a cacheable slot are read one line per burst, and a line
-served by the row cache is not read at all. Write bursts carry pooled vectors (up to 16 beats) and completion
-records (one beat, 16 strobed bytes).
+served by the row cache is not read at all. Write bursts carry pooled vectors
+(up to 16 beats), rows of update jobs (one to 33 beats, split in two where the
+row crosses a 4 KB boundary) and completion records (one beat, 16 strobed
+bytes).
 
 Clock and reset
 ---------------
