@@ -1066,7 +1066,7 @@ other domains' heads through a pairwise address matrix kept in flops. A free
 reads the entry, clears its valid bit, releases a head blocked on that row two
 cycles later, and returns the entry to the counters a cycle after that. So a
 domain issues at most one UPD every three cycles (grant, gap, lookup), which
-is below the rate of any row of two lines or more. While the turn holder is
+limits a domain on its own only for rows of one or two lines. While the turn holder is
 short only of entries, the other domains' rows may still use the line and tag
 pools.
 
