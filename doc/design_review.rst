@@ -549,7 +549,15 @@ Update jobs and the narrow invalidation interface
 
 The update path and the narrow cache invalidation interface were reviewed
 before their RTL, from the requirements, the plan and the specification and
-design documents of the released block. The reading found UR-1 to UR-5.
+design documents of the released block. The reading found UR-1 to UR-5. The
+specification and design of the update path were then read the same way, from
+the requirements and the changed documents without the RTL, and that reading
+found UJ-1 to UJ-5. It also found eight places where two careful readers could
+build different behaviour (the stop point of an abort before ``offsets[0]`` is
+known, the rank of a gradient read error at a bag's first position, the FP16
+overflow threshold, rows named by two domains, an SGD job's EPS, memory after
+a reset in mid-update, and an UPDATE slot's stride rewritten after SLOT_CFG),
+and the specification now answers each of them.
 
 .. list-table::
    :header-rows: 1
@@ -567,9 +575,9 @@ design documents of the released block. The reading found UR-1 to UR-5.
        and emp_upd and emp_deq stop, so domain 1 stops for 2,000 cycles.
        Counting the whole bag instead deadlocks the domain.
      - high
-     - emp_rob checks the domain's room before each update row and reports it
-       at release with a bound of two bursts. The table of writes waiting for
-       B is sized from release, about 48 entries.
+     - emp_rob checks the queue's room before each update row and reports it
+       at release with a bound of two bursts. Each queue's table of writes
+       waiting for B is sized from release, with 56 entries for update rows.
      - ``top-upd_slow_wr`` (domain 1 must keep at least half the read rate
        it has alone)
    * - UR-2
@@ -613,3 +621,57 @@ design documents of the released block. The reading found UR-1 to UR-5.
        resource, and a domain is skipped for entries only at its ENT_MAX.
      - ``top-upd_fairness`` (75% and 25% of read bytes within 3 points over
        200,000 cycles)
+   * - UJ-1
+     - A head's lookup and a grant or a free meet in one cycle. (a) emp_wr
+       frees domain 1's entry for row 7 in the cycle domain 0's head becomes
+       UPD(7). The lookup still sees the entry and blocks the head, and the
+       free found no blocked head, so nothing releases it. (b) Domain 1's
+       UPD(7) is granted in the cycle domain 0's UPD(7) is looked up. The
+       lookup misses the entry written a cycle later, and two updates of row
+       7 are in flight.
+     - high
+     - The lookup also compares against the grant of the cycle before, a
+       grant compares against every other domain's head through a pairwise
+       address matrix, and a free releases a blocked head two cycles after
+       the entry leaves the table. The emp_sched checker asserts unique
+       addresses and no UPD granted while its address is held.
+     - ``unit-sched`` (random rounds with frees on both ports and repeated
+       rows), ``top-upd_repeat``, ``make formal`` (``sched_upd``, unbounded
+       at two domains and four entries)
+   * - UJ-2
+     - Queue 5 runs SGD on one-line rows with 2,000-cycle write responses and
+       fills its write table, then starts an FP32 dimension-512 gather. The
+       bag room counted only bag bursts, so the gather's bags are released,
+       the packer waits for table entries, and every domain's output stops.
+     - high
+     - Each queue's table has a budget for bag bursts and records (20
+       entries) and one for update rows (56 entries), and each room bit
+       counts only its own budget.
+     - ``unit-wr`` (gather and update jobs in one queue with slow responses)
+   * - UJ-3
+     - emp_rob sends ``rob_bag_*`` for an update bag's GRAD, as for a gather
+       bag. The bag never reaches the packer, its load is never returned, and
+       after three update bags the domain's bag room stays low for good.
+     - medium
+     - No item of an update job sends ``rob_bag_*`` or waits on the bag
+       room. Only UPD items check the update row room.
+     - ``unit-rob``, ``top-upd_sgd``, ``top-upd_stress``
+   * - UJ-4
+     - The plan's Adagrad chain uses the existing reciprocal core, which only
+       takes an integer. The chain with a binary32 reciprocal is about 73
+       cycles, and ``G`` is ready about 31 cycles after a GRAD's last chunk,
+       so a row queue sized for the chain alone stalls emp_upd and emp_deq at
+       the start of every Adagrad bag.
+     - medium
+     - A new binary32 reciprocal core (``emp_fp32_rcp``, 28 cycles). The row
+       queue holds 128 lines, more than the chain and the wait for ``G``.
+     - ``py-test_fp_cores``, ``unit-fpcores``, ``unit-upd`` (throughput of
+       back-to-back rows), ``top-upd_util_adagrad``
+   * - UJ-5
+     - The specification said rows below about eight lines are limited by
+       the update table. At about 580 cycles from grant to write response
+       the 128 entries bind below about five lines, and a single queue's
+       write budget binds first, below about nine lines.
+     - low
+     - The Performance section of the specification states both limits.
+     - None (analysis only).
