@@ -3102,6 +3102,7 @@ package emp_tb_pkg;
         "upd_rowerr": test_upd_rowerr();
         "upd_graderr": test_upd_graderr();
         "upd_werr":   test_upd_werr();
+        "upd_split_werr": test_upd_split_werr();
         "upd_abort":  test_upd_abort();
         "upd_repeat": test_upd_repeat();
         "upd_slow_wr": test_upd_slow_wr();

@@ -287,6 +287,51 @@
       check_all();
     endtask
 
+    // A row that crosses a 4 KB page is written in two bursts, and only the second one gets SLVERR.
+    // The row's entry must come back at that second response, so the same row named again in the
+    // next job is read, and the job with the error completes WRITE_ERR with WERR at its last entry.
+    task test_upd_split_werr();
+      desc_t desc;
+      int unsigned lens[$];
+      longint rows[$];
+      logic [63:0] cookie;
+      logic [31:0] status;
+      logic [31:0] entry;
+      logic [47:0] page;
+      longint split_row;
+      setup_domain(0);
+      setup_slot(0, 0, 400, 72, 16, FMT_FP32, 1'b0, 1'b0, '0, 1'b0, 1'b1, 1'b1);
+      fill_update_slot(0, 0, 1'b0);
+      setup_queue(0, 0, 4);
+      mem.write_log = 1'b1;
+
+      // Row 341 starts at byte 4072 of a page and its data runs 40 bytes into the next one
+      split_row = 341;
+      page = (row_addr(0, 0, split_row) + 48'd4095) & ~48'd4095;
+      if (row_addr(0, 0, split_row) + 48'd68 <= page) $fatal(1, "tb: row %0d does not cross a page", split_row);
+      inject_write_error(page, 64, AXI_RESP_SLVERR);
+
+      lens = '{2, 2};
+      rows = '{5, split_row, 9, 11};
+      build_update(0, 0, MODE_SUM, 1'b0, lens, rows, LR_SCATTER, 32'd0, GRAD_INTEGER, desc);
+      post_job(desc);
+      expect_update(0, CODE_WRITE_ERR, 4, "second burst of a split row");
+
+      // Repeats of the split row, with Adagrad reading and writing its state word across the page
+      lens = '{3, 1};
+      rows = '{split_row, split_row, 5, split_row};
+      build_update(0, 0, MODE_SUM, 1'b1, lens, rows, 32'h3C23_D70A, EPS_SMALL, GRAD_INTEGER, desc);
+      post_job(desc);
+      expect_update(0, CODE_WRITE_ERR, 4, "split row repeated after its write error");
+      check_all();
+      tb_record(0, 0, cookie, status, entry);
+      if (status[7:0] != CODE_WRITE_ERR || !status[8] || entry != 4)
+        $fatal(1, "tb: split row record STATUS %h ENTRY %0d, WRITE_ERR with WERR at entry 4 expected", status, entry);
+      tb_record(0, 1, cookie, status, entry);
+      if (status[7:0] != CODE_WRITE_ERR || !status[8] || entry != 4)
+        $fatal(1, "tb: repeat record STATUS %h ENTRY %0d, WRITE_ERR with WERR at entry 4 expected", status, entry);
+    endtask
+
     // Abort
 
     // An update queue is aborted in mid-bag. The model then runs the started jobs with their
