@@ -77,7 +77,7 @@ module emp_fp32_sqrt (
                                 {{(SEXP_W-EXP_W){1'b0}}, a_exp};
 
     // Exponent plus bias lies in 105 to 381, so its top bit is always clear.
-    // An even sum means an odd true exponent, so the significand is doubled
+    // An odd sum means an odd true exponent, so the significand is doubled
     // and the result exponent is the floor of the half.
     /* verilator lint_off UNUSEDSIGNAL */
     wire [SEXP_W-1:0] exp_sum = exp_eff + EXP_BIAS;
