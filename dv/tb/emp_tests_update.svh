@@ -501,7 +501,8 @@
     endtask
 
     // Two update domains weighted 3:1 on one-line rows with small reservations, so update table
-    // entries run out before the bus does
+    // entries run out before the bus does. The two queues of a domain update separate halves of
+    // its table, because the order of their updates of one row is free.
     task test_upd_fairness();
       desc_t desc;
       int unsigned lens[$];
@@ -529,7 +530,7 @@
           rows.delete();
           for (int b = 0; b < 16; b++) begin
             lens.push_back(32);
-            for (int i = 0; i < 32; i++) rows.push_back(urand(UTIL_ROWS));
+            for (int i = 0; i < 32; i++) rows.push_back((q % 2) * (UTIL_ROWS / 2) + urand(UTIL_ROWS / 2));
           end
           foreach (rows[i]) model_take_pattern(row_addr(q / 2, 0, rows[i]), 64);
           build_update(q, 0, MODE_SUM, 1'b0, lens, rows, 32'h3C23_D70A, 32'd0, GRAD_RANDOM, desc);
@@ -590,8 +591,8 @@
       ring_doorbell(0);
       ring_doorbell(1);
       measure_utilization(total_beats, utilization);
-      $display("read-bus utilization: %.1f%% for FP32 dimension 128 %s updates", utilization,
-               adagrad ? "row-wise Adagrad" : "SGD");
+      if (adagrad) $display("read-bus utilization: %.1f%% for FP32 dimension 128 row-wise Adagrad updates", utilization);
+      else $display("read-bus utilization: %.1f%% for FP32 dimension 128 SGD updates", utilization);
       check_all();
       if (utilization < floor)
         $fatal(1, "tb: read-bus utilization %.1f%% is below %.0f%%", utilization, floor);
