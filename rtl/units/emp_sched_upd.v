@@ -132,9 +132,12 @@ module emp_sched_upd (
     // ------------------------------------------------------------------
     // Table
 
-    reg [NUM_ENTS-1:0]    ent_valid;
-    reg [WORD_ADDR_W-1:0] ent_addr   [0:NUM_ENTS-1];
-    reg [DOMAIN_W-1:0]    ent_domain [0:NUM_ENTS-1];
+    // The addresses sit in one flop per entry and are read through a net
+    // array. Held as one array variable, the 5,888 bits would be inferred as
+    // a memory, which the synthesis flow refuses above 4,096 bits.
+    reg  [NUM_ENTS-1:0]    ent_valid;
+    wire [WORD_ADDR_W-1:0] ent_addr   [0:NUM_ENTS-1];
+    reg  [DOMAIN_W-1:0]    ent_domain [0:NUM_ENTS-1];
 
     wire [NUM_ENTS-1:0] grant_ent_hot = grant_q ? (ONE_ENT << grant_ent_q) : {NUM_ENTS{1'b0}};
     wire [NUM_ENTS-1:0] free_a_hot = free_a_q ? (ONE_ENT << free_a_idx_q) : {NUM_ENTS{1'b0}};
@@ -150,12 +153,16 @@ module emp_sched_upd (
 
     generate
         for (ge = 0; ge < NUM_ENTS; ge = ge + 1) begin : g_ent
+            reg [WORD_ADDR_W-1:0] addr_q;
+
             always @(posedge clk) begin
                 if (grant_ent_hot[ge]) begin
-                    ent_addr[ge]   <= grant_addr_q;
+                    addr_q         <= grant_addr_q;
                     ent_domain[ge] <= grant_domain_q;
                 end
             end
+
+            assign ent_addr[ge] = addr_q;
         end
     endgenerate
 
