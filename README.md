@@ -6,8 +6,10 @@ recommendation-inference accelerator. Software posts 64-byte job descriptors to
 and weight arrays and the embedding rows they name over one 512-bit AXI4 port,
 pools every bag of rows in 32 FP32 lanes in a fixed summation order, and
 writes the pooled vectors and a completion record back over the same port.
-Rows of cacheable tables can be served from a 64 KB row cache. Results are
-bit-exact whatever order memory answers in.
+Rows of cacheable tables can be served from a 64 KB row cache. Update jobs
+apply a training step's gradients to a table's rows (scatter-add, SGD or
+row-wise Adagrad) and write the rows back. Results are bit-exact whatever
+order memory answers in.
 
 ```
  APB ──> emp_regs ──config──> emp_dfetch ──jobs──> emp_idx ──row stream──┐
@@ -20,8 +22,11 @@ bit-exact whatever order memory answers in.
             │                  AXI AR / R ─── R beats ──────>  │ rows in issue order  64 KB, 4 ways,
             │                                                  v                      32 MSHRs
             └──── completions ── emp_wr <── emp_red <──── emp_deq
-                                AXI AW/W/B   32 lanes,    widen, INT8,
-                                             finisher     weights
+                                AXI AW/W/B   32 lanes,  ^  widen, INT8,
+                                   ^         finisher   |  weights
+                                   └────── emp_upd <────┘  update jobs
+                                         gradients, SGD and Adagrad,
+                                         16 update lanes
 ```
 
 The interface (ports, registers, descriptor and completion formats, numerics
@@ -123,6 +128,19 @@ Working and covered by the tests of `make test`:
   formed as soon as the offsets give a bag's length.
 - Job faults (bad index, bad offsets, read errors) taken in position order,
   queue abort with every started job completed, write errors reported.
+- Update jobs on FP32, FP16 and BF16 tables of slots marked UPDATE: a gradient
+  per bag, applied to the bag's rows in sum, weighted sum or mean with SGD
+  (scatter-add is SGD with a learning rate of -1.0) or row-wise Adagrad with
+  its state word beside each row, in position order, rows written back with
+  byte strobes in one burst (two across 4 KB). A table of 128 rows in flight
+  keeps two updates of one row apart, from one job, two queues or two domains,
+  as a third quota resource with reserved and maximum counts and the
+  turn-holding claim. Write room is counted per update row, so slow write
+  responses hold back only their own queue. Faults stop a job at a precise
+  index entry, reported in the completion with a flag for write errors.
+- Cache invalidation is offered to the cache one slot at a time with its
+  extent, and a slot rewritten during its sweep is swept again over its final
+  extent.
 
 ## Measured results
 
