@@ -1097,11 +1097,12 @@ until it is taken, and a reorder line has at most one lookup open. The way
 masks stay fixed, because WAY_MASK is refused while the domain is active. A
 fill beat comes only for an MSHR whose fill read emp_rob has taken, once and
 one cycle or more after the read, with any response. The read and write ports
-of emp_rob may refuse in any cycle, and the slot registers and invalidation
-requests are free.
+of emp_rob may refuse in any cycle, and the invalidation offers of emp_regs
+(slot, first and last line, and the pending bits) are free.
 
-Under these rules a lookup taken is answered at most once, and only while it
-is open. The answer is one read on ``cache_rd_*`` (its own fill, an uncached
+Under these rules the sweep takes an offer only while idle and answers each
+taken offer with exactly one done pulse, so emp_regs sees one sweep at a time.
+A lookup taken is answered at most once, and only while it is open. The answer is one read on ``cache_rd_*`` (its own fill, an uncached
 read or a re-issue after a failed fill) or one write that emp_rob takes on
 ``cache_wr_*`` (a hit, a replay or an error). It carries the lookup's own
 reorder line and row, and a read also carries its domain and line address.
