@@ -216,29 +216,43 @@ the commit whose RTL was synthesized.
 
 | Unit | Cells | RAM macros | Flops | WNS (ps) | Register to register (ps) | Levels | Synthesis time | Command | Version |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- | --- |
-| emp_regs | 81,737 | 0 | 13,747 | +442.7 | +1,441.8 | 29 | 2.7 min | `make synth SYNTH_TOP=emp_regs NUM_CORES=2` | 67d0530 |
+| emp_regs | 89,075 | 0 | 14,234 | +420.9 | +1,201.1 | 35 | 4.3 min | `make synth SYNTH_TOP=emp_regs NUM_CORES=2` | c9d98cc |
 | emp_abort | 255 | 0 | 64 | +1,621.1 | +2,281.5 | 3 | 0.3 min | `make synth SYNTH_TOP=emp_abort NUM_CORES=2` | f0d6de6 |
-| emp_dfetch | 36,446 | 12 | 3,015 | +322.9 | +947.7 | 24 | 2.5 min | `make synth SYNTH_TOP=emp_dfetch NUM_CORES=2` | f0d6de6 |
-| emp_sched | 57,097 | 0 | 5,117 | +528.0 | +1,216.6 | 28 | 2.2 min | `make synth SYNTH_TOP=emp_sched NUM_CORES=2` | f0d6de6 |
-| emp_idx | 448,447 | 25 | 65,577 | +285.7 | +300.1 | 29 | 28.8 min | `make synth SYNTH_TOP=emp_idx SYNTH_HIERARCHICAL=1 NUM_CORES=2` | cc8177b |
+| emp_dfetch | 37,575 | 12 | 3,213 | +287.7 | +919.8 | 29 | 1.7 min | `make synth SYNTH_TOP=emp_dfetch NUM_CORES=2` | c9d98cc |
+| emp_sched | 104,847 | 0 | 12,351 | +54.2 | +683.5 | 43 | 8.0 min | `make synth SYNTH_TOP=emp_sched NUM_CORES=2` | c9d98cc |
+| emp_idx | 466,296 | 26 | 67,467 | +280.7 | +299.6 | 34 | 20.2 min | `make synth SYNTH_TOP=emp_idx SYNTH_HIERARCHICAL=1 NUM_CORES=2` | c9d98cc |
 | emp_rdq | 48,031 | 0 | 7,033 | +663.4 | +1,297.5 | 34 | 1.8 min | `make synth SYNTH_TOP=emp_rdq NUM_CORES=2` | 67d0530 |
-| emp_rob | 82,308 | 66 | 12,182 | +448.8 | +448.8 | 11 | 8.8 min | `make synth SYNTH_TOP=emp_rob NUM_CORES=2` | cc8177b |
-| emp_cache | 65,261 | 42 | 8,497 | +799.3 | +799.3 | 14 | 2.1 min | `make synth SYNTH_TOP=emp_cache NUM_CORES=2` | f0d6de6 |
-| emp_deq | 409,371 | 23 | 24,055 | +999.1 | +1,220.6 | 34 | 19.8 min | `make synth SYNTH_TOP=emp_deq SYNTH_HIERARCHICAL=1 NUM_CORES=2` | cc8177b |
+| emp_rob | 83,542 | 66 | 12,320 | +184.4 | +628.3 | 11 | 3.8 min | `make synth SYNTH_TOP=emp_rob NUM_CORES=2` | c9d98cc |
+| emp_cache | 59,624 | 42 | 8,187 | +815.6 | +831.8 | 14 | 4.1 min | `make synth SYNTH_TOP=emp_cache NUM_CORES=2` | c9d98cc |
+| emp_deq | 414,556 | 23 | 24,803 | +965.4 | +1,186.7 | 31 | 15.6 min | `make synth SYNTH_TOP=emp_deq SYNTH_HIERARCHICAL=1 NUM_CORES=2` | c9d98cc |
 | emp_red | 269,741 | 160 | 26,392 | +447.2 | +907.8 | 39 | 13.8 min | `make synth SYNTH_TOP=emp_red NUM_CORES=1` | f0d6de6 |
-| emp_wr | 53,834 | 31 | 8,415 | +973.7 | +1,177.8 | 29 | 1.6 min | `make synth SYNTH_TOP=emp_wr NUM_CORES=2` | 67d0530 |
+| emp_wr | 101,931 | 47 | 14,799 | +930.7 | +996.0 | 23 | 3.7 min | `make synth SYNTH_TOP=emp_wr NUM_CORES=2` | c9d98cc |
 | emp_fp32_mul | 5,454 | 0 | 187 | +720.6 | +1,211.1 | 32 | 0.6 min | `make synth SYNTH_TOP=emp_fp32_mul NUM_CORES=2` | f0d6de6 |
 | emp_fp32_add | 2,244 | 0 | 211 | +1,013.4 | +1,340.2 | 29 | 0.5 min | `make synth SYNTH_TOP=emp_fp32_add NUM_CORES=2` | f0d6de6 |
 | emp_fp32_recip | 9,118 | 0 | 1,826 | +1,230.3 | +1,885.3 | 18 | 0.7 min | `make synth SYNTH_TOP=emp_fp32_recip NUM_CORES=2` | f0d6de6 |
+| emp_upd | 340,573 | 65 | 38,418 | +300.2 | +300.2 | 15 | 19.9 min | `make synth SYNTH_TOP=emp_upd NUM_CORES=2` | a091f51 |
+| emp_fp32_sqrt | 6,264 | 0 | 1,449 | +1,195.3 | +1,839.0 | 14 | 0.6 min | `make synth SYNTH_TOP=emp_fp32_sqrt NUM_CORES=2` | a091f51 |
+| emp_fp32_rcp | 9,589 | 0 | 1,935 | +1,219.8 | +1,907.9 | 14 | 0.5 min | `make synth SYNTH_TOP=emp_fp32_rcp NUM_CORES=2` | a091f51 |
 
 Every unit and core meets the clock on its own. The RTL of every unit is
 unchanged in logic since the version in its row: the synthesis of the other
 eight units at 531bb55 for the whole-block runs gave the same cells, flops
 and slacks as their rows. Times are wall-clock times on a shared
-machine, two units at a time. For the rows of 67d0530 and cc8177b they are
-the sum of the flow's synthesis stages, and the cc8177b rows ran beside a
-layout and a CI run. At cc8177b emp_idx, emp_rob and emp_deq reset some
-control registers that had none before (design document, Reset).
+machine, two units at a time. For the rows of 67d0530, cc8177b, a091f51 and
+c9d98cc they are the sum of the flow's synthesis stages, and the cc8177b rows
+ran beside a layout and a CI run. At cc8177b emp_idx, emp_rob and emp_deq
+reset some control registers that had none before (design document, Reset).
+
+The rows of a091f51 and c9d98cc are of the update path. The RTL of emp_upd
+and the two new cores is the same at c9d98cc (later commits change a comment
+only). emp_upd was synthesized flat, and ABC peaked at 6.6 GB, so beside a
+layout it may need `SYNTH_HIERARCHICAL=1`. emp_sched has the least slack of
+any unit, +54.2 ps at an output (`sched_row_pop`), and its update table of
+128 addresses is kept one flop per entry, because as an array it was taken
+for a memory above the flow's 4,096-bit limit. The worst path of emp_rob
+starts at the `wr_q_uroom` input, where one unbuffered inverter drives 25
+loads before placement. The whole block (`make sta-top`) has not been timed
+again with the update path.
 
 Three rows changed with work that removed area the job does not need:
 
