@@ -37,12 +37,18 @@ the register map for software is `sw/emp_regs.h`.
 
 ## Release 1.0
 
-This README describes version 1.0 of the block. Every feature of the
-interface specification is built and covered by the tests of `make test`
-(Features), and no data corruption or hang is known. The table gives each
-sign-off item of the requirements with its result at this version. Layout is met
-for emp_rdq. emp_wr and emp_cache are misses after two attempts each (Place
-and route, Known issues).
+Version 1.0 of the block has every gather feature of the interface
+specification, built and covered by the tests of `make test`, with no known
+data corruption or hang. The table gives each sign-off item of the
+requirements with its result at 1.0. Layout is met for emp_rdq. emp_wr and
+emp_cache are misses after two attempts each (Place and route, Known issues).
+
+The main branch has moved on from 1.0 with update jobs and the narrow cache
+invalidation interface (Features). They pass every CI check, and their
+synthesis rows are in the Synthesis table, but they are not yet a release:
+the whole-block timing, the layouts of the changed units, mutants drawn from
+the new lines, cover points for the update test plan and the other seeds are
+still to be run (Known issues).
 
 | Item | Target | Result at 1.0 | Command |
 | --- | --- | --- | --- |
