@@ -528,3 +528,34 @@ it is laid out.
   own choice.
 - Verilator counts line coverage only in procedural blocks, so continuous
   assignments are not part of the line figure.
+- The update path is not yet closed as release 1.0 was. The whole block has
+  not been timed again (`make sta-top`), no layout of a changed unit has been
+  run (emp_wr, emp_dfetch and emp_abort, and emp_cache on its narrowed
+  interface), no mutant has been drawn from the new lines, the update test
+  plan has no cover points in the coverage count (the emp_sched checker's
+  cover points for a blocked head released by a freed entry and for an entry
+  claim under DWRR are checked only by the sched unit test), and the update
+  tests ran on seed 1 in CI only (with a few more seeds by hand: `upd_stress`
+  on two, `upd_adagrad` and `upd_split_werr` on more, `unit-upd` on 1 to 8).
+- Updates of one row from two queues or two domains are checked at the top
+  level only with values whose result does not depend on their order (small
+  integer gradients under scatter-add), because the order is free. A reset
+  while a row is written in two bursts is not checked at the top level.
+  `upd_reset` takes the memory that the reset left as the model's new image.
+- The specification leaves a failed row write's bytes unspecified, and the
+  reference model keeps the old bytes, as the testbench memory does. A design
+  that wrote something else there would be within the specification and still
+  fail the memory check.
+- A stream of writes to one slot's registers, each within about four cycles
+  of the last, keeps restarting the formation of that slot's invalidation
+  extent and so delays its offer to the cache. Lookups in the slot bypass the
+  cache meanwhile, so no stale line hits.
+- emp_upd holds a new GRAD back while an Adagrad gradient's squares are still
+  being reduced (about 45 cycles after its last line) if the new one is also
+  Adagrad or of the same domain. Only bags shorter than that lose throughput.
+  A domain issues at most one update row every three cycles, which limits a
+  domain alone on rows of one or two lines.
+- The gather rate check of `unit-idx` (one queue, mean bags of 2) was seen to
+  fall to 0.861 items a cycle, below its 0.9 limit, under another random
+  history of the released RTL and testbench. It passes on the committed seed,
+  and the cause was not traced.
