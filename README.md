@@ -535,8 +535,9 @@ it is laid out.
   plan has no cover points in the coverage count (the emp_sched checker's
   cover points for a blocked head released by a freed entry and for an entry
   claim under DWRR are checked only by the sched unit test), and the update
-  tests ran on seed 1 in CI only (with a few more seeds by hand: `upd_stress`
-  on two, `upd_adagrad` and `upd_split_werr` on more, `unit-upd` on 1 to 8).
+  tests ran on seed 1 in CI only (by hand also `upd_stress` on two more
+  seeds, `upd_adagrad` on one, `upd_split_werr` on three and `unit-upd` on
+  seven).
 - Updates of one row from two queues or two domains are checked at the top
   level only with values whose result does not depend on their order (small
   integer gradients under scatter-add), because the order is free. A reset
