@@ -399,10 +399,11 @@ emp_dfetch
 emp_sched
    One grant per cycle. Control reads and row stream items; DWRR in bytes
    between domains with the turn-holding claim on the shared pool; round robin
-   between a domain's queues at bag boundaries; tag and line quotas with
-   registered counters updated in the selection cycle. The row candidates
-   sit in emp_sched_cand, the control-read holding FIFOs in emp_sched_ctl and
-   the counters in emp_sched_acct.
+   between a domain's queues at bag boundaries; tag, line and update entry
+   quotas with registered counters updated in the selection cycle. The row
+   candidates sit in emp_sched_cand, the control-read holding FIFOs in
+   emp_sched_ctl, the counters in emp_sched_acct and the update table in
+   emp_sched_upd.
 
 emp_idx
    Per-queue offset, index and weight streams into 16 staging lines per queue,
@@ -456,6 +457,11 @@ emp_deq
 emp_red
    32 FP32 lanes, the four-bank accumulator, the finish buffer and the
    finisher.
+
+emp_upd
+   Update numerics: two gradient slots per domain with the sum of squares
+   and ``G`` of each Adagrad gradient, a 128-line row queue, the scalar step
+   pipeline and 16 update lanes. See `Update jobs`_.
 
 emp_wr
    Output rounding, beat packing per job behind a two-entry skid buffer,
@@ -565,6 +571,26 @@ the value it stands for.
      - 16 KB
      - 1R1W
      - emp_red
+   * - Gradient slots
+     - 512 x 512
+     - 1R1W
+     - emp_upd
+   * - Update row queue
+     - 128 x 512
+     - 1R1W
+     - emp_upd
+   * - Step requests, steps, update items
+     - 128 x 133, 128 x 64, 128 x 205
+     - 1R1W
+     - emp_upd
+   * - LR and EPS per job slot
+     - 64 x 64
+     - 1R1W
+     - emp_upd
+   * - Updated row output queue
+     - 16 x 754
+     - 1R1W
+     - emp_upd
    * - Partial beats
      - 64 x 512
      - 1R1W
@@ -629,8 +655,10 @@ must fit one of these rows and join the list, or get a reset.
    * - Unit
      - Registers
      - Why no reset
-   * - emp_fp32_add, emp_fp32_mul, emp_fp32_recip, emp_i8f32_mul
-     - Stage registers
+   * - emp_fp32_add, emp_fp32_mul, emp_fp32_recip, emp_i8f32_mul,
+       emp_fp32_sqrt, emp_fp32_rcp, emp_upd_grad, emp_upd_scalar,
+       emp_upd_lanes
+     - Stage registers and operand delay lines
      - Each stage has a reset valid bit beside it, and results are used only
        under ``out_valid``.
    * - emp_ram_1r1w, emp_ram_1rw, the macro models, emp_rob_lines
@@ -638,7 +666,7 @@ must fit one of these rows and join the list, or get a reset.
      - A RAM holds no reset. The read row is loaded with every read, and read
        data are used only after a read.
    * - emp_fifo, emp_idx_buf, emp_idx_out, emp_idx_split, emp_cache_outq,
-       emp_deq
+       emp_deq, emp_upd_fifo
      - Queue and buffer entries
      - Read only below the reset fill count.
    * - Every unit
@@ -647,10 +675,13 @@ must fit one of these rows and join the list, or get a reset.
        ``meta_s`` of emp_red, ``open_line`` of emp_wr_pack)
      - Loaded in the cycle their reset valid bit is set, or on every edge
        beside a reset valid pipe, and used only while that bit is set.
-   * - emp_cache_mshr, emp_idx_fill, emp_rob_lines, emp_rdq, emp_red, emp_idx
+   * - emp_cache_mshr, emp_idx_fill, emp_rob_lines, emp_rdq, emp_red, emp_idx,
+       emp_idx_walk, emp_sched_upd, emp_upd, emp_upd_grad
      - Per-entry records: MSHR line and owner, staging line records, row
        arrival counts and error flags, tag class, destination and link, finish
-       slot domain and written bits, row count per job slot
+       slot domain and written bits, row count per job slot, the walked job's
+       gradient address, update table addresses and domains, ``G`` per gradient
+       slot, the partials of the sum of squares and ``RN(1/dim)``
      - Written when the entry is taken and read only while its reset busy bit
        is set.
    * - emp_rob_alloc, emp_cache_sweep, emp_regs, emp_idx_walk, emp_deq
@@ -1102,12 +1133,14 @@ emp_upd keeps two gradient slots per domain in one RAM of 512 x 512 bits
 (32 KB), a per-job-slot table of LR and EPS, a scalar pipeline and 16 update
 lanes. The existing reciprocal core takes an integer, so the scalar pipeline
 has a general binary32 reciprocal core (``emp_fp32_rcp``) beside the new
-square root core (``emp_fp32_sqrt``). The row FIFO must cover the scalar chain
-plus the time from a GRAD's last chunk to its ``G`` (the Q tree and one
-multiply), about 100 lines for Adagrad, or the first row of every Adagrad bag
-stalls emp_upd and with it emp_deq. A GRAD's chunks are written into the domain's next gradient slot while
+square root core (``emp_fp32_sqrt``). The scalar chain takes 72 cycles for
+both optimizers, so rows leave it in order. The row queue must cover that
+chain plus the time from a GRAD's last chunk to its ``G`` (the Q tree and one
+multiply, about 43 cycles), about 120 lines for Adagrad, or the first row of
+every Adagrad bag stalls emp_upd and with it emp_deq. It therefore holds 128
+lines. A GRAD's chunks are written into the domain's next gradient slot while
 its squares are summed in the order of the interface specification, and ``G``
-is formed once the last chunk is in. A UPD's chunks wait in a row FIFO while
+is formed once the last chunk is in. A UPD's chunks wait in the row queue while
 the scalar pipeline forms the row's step from ``s``, ``LR``, ``EPS``, ``G`` and
 ``v``. The lanes then read the gradient slot and update one FP32 line per
 cycle. A gradient slot is reused only when no UPD of its bag is left in the
@@ -1172,14 +1205,18 @@ can therefore always be written, and emp_deq, emp_upd and emp_wr never wait on
 one queue's write responses. The bound checker accepts a pulse when the bit of
 its queue is set in that cycle or the cycle before.
 
-The 56 entries come from the update budget of FP32 rows at dimension 128,
-which arrive one every 8 cycles. A row counts two for about 68 cycles (60 of
-pipeline from release to emp_wr and 8 to pack it), which is 17 entries, and
-one for the 250 cycles of the slowest write response, which is 32 more. The
-two rows of room add 4, so 53 entries keep such a stream at full rate and 56
-leave a small margin. Rows shorter than 8 lines cost more entries per line, but
-their rate is bounded by the 128 entries of the update table in emp_sched.
-Together with the 20 entries for bag bursts and records, a queue's table has
+The 56 entries are sized for one queue's update stream. A row counts two
+from its release until it is packed, which takes well over 100 cycles because
+the scalar chain alone is 72, and one for up to 250 cycles of write response.
+For FP32 rows of dimension 128, which arrive one every 8 cycles, we take about
+118 cycles to packing, which gives about 30 entries, and 32 more for the
+responses. With the 4 of the two rows of room, one queue would need about 66
+entries to take such rows at the full bus rate, so 56 hold it to about 85% of
+that rate. Rows of about nine lines or more keep the bus busy from one
+queue, which is the limit the interface specification gives, and two queues
+that update together each need only part of the bus. Rows shorter than 8
+lines cost more entries per line, but their rate is bounded by the 128
+entries of the update table in emp_sched. Together with the 20 entries for bag bursts and records, a queue's table has
 76 entries.
 
 Gather bags and update rows share the queue's write ID and its table, but
