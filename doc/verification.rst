@@ -10,8 +10,8 @@ specification leaves an order free (completions and log entries of different
 queues, which bags an abort lets through), the testbench accepts any allowed
 order. NumPy with ml-dtypes cross-checks the model's numerics in the stated
 summation order (``dv/py/test_model_numpy.py``), and SoftFloat checks the
-adder, the multiplier, the INT8 scale multiplier and the reciprocal core bit
-for bit (``dv/py/test_fp_cores.py``).
+adder, the multiplier, the INT8 scale multiplier, both reciprocal cores and
+the square root core bit for bit (``dv/py/test_fp_cores.py``).
 
 Every simulation runs on Verilator from random initial state, with the bound
 checkers in ``dv/checkers`` asserting the handshakes, FIFO rules and unit
@@ -350,8 +350,13 @@ codes of update jobs.
      - The UR-4 case. Bag 0 = [5, 9], bag 1 = [3, 40], row 9's write fails
        and row 40's read fails later. The record must carry ROW_READ, WERR and
        ENTRY 3. A write error alone gives WRITE_ERR with WERR.
+   * - ``upd_split_werr``
+     - A row that crosses a 4 KB page, whose second write burst alone gets
+       SLVERR. The row's entry must be freed at that second response, so
+       the same row named again in the next job (Adagrad, state word across
+       the page) is read, and both jobs complete WRITE_ERR with WERR.
    * - ``upd_abort``
-     - An Adagrad queue is aborted once five rows are written. Every started
+     - An Adagrad queue is aborted once it has issued five row writes. Every started
        job's rows must match the model stopped at the reported ENTRY, then a
        job over the same rows must read what was written.
    * - ``upd_repeat``
@@ -526,8 +531,8 @@ and the RAM wrappers. ``make test`` runs each bench as ``unit-<name>``.
        a reset in mid-traffic, and emp_rst_sync with the PREADY copy of its
        last stage on the same clock.
    * - ``fpcores``
-     - emp_fp32_add, emp_fp32_mul, emp_i8f32_mul and emp_fp32_recip against
-       double-precision references.
+     - emp_fp32_add, emp_fp32_mul, emp_i8f32_mul, emp_fp32_recip,
+       emp_fp32_sqrt and emp_fp32_rcp against double-precision references.
    * - ``idx``
      - emp_idx with array reads answered by a reordering memory model and
        its row streams checked against a model of the specification.
@@ -549,7 +554,12 @@ and the RAM wrappers. ``make test`` runs each bench as ``unit-<name>``.
        queue.
    * - ``sched``
      - emp_sched between models of the index heads, the read queue and the
-       reorder buffer, with tags and lines returned after random latencies.
+       reorder buffer, with tags and lines returned after random latencies
+       and update table entries freed on both ports.
+   * - ``upd``
+     - emp_upd against a C model of the update numerics, over random GRAD,
+       UPD, FAULT and END streams of several domains, with back-pressure, a
+       rate phase of back-to-back FP32 rows and resets with rows inside.
    * - ``wr``
      - emp_wr with an AXI write slave and a reference memory image.
 
