@@ -162,10 +162,10 @@ The performance figures below come from the run of `bash .ci/run` on ee00bcf.
 | Victim's read share while an aggressor's write responses wait 2,000 cycles | at least 50%, a job every 5,000 cycles | read beats on 91.1% of cycles | `make run-top-wr_slow` |
 | Mean bags of 1 to 3 rows, dimension 128 | no target | 61.7 bags per 1,000 cycles | `make run-top-mean_short` |
 | Table bytes read for hot rows, cache off against cache on | at most a quarter with the cache on | 294,912 against 5,632 | `make run-top-cache_hot` |
-| Read-bus utilization, update jobs, FP32 dim 128, SGD, bags of 32 uniform random indices over 1,048,576 rows, read and write latency 150 to 250 cycles, two queues in two domains | at least 85% (plan) | 100.0% | `make run-top-upd_util_sgd` |
-| The same with row-wise Adagrad | at least 75% (plan) | 91.3% | `make run-top-upd_util_adagrad` |
+| Read-bus utilization, update jobs, FP32 dim 128, SGD, bags of 32 uniform random indices over 1,048,576 rows, read and write latency 150 to 250 cycles, two queues in two domains | at least 85% | 100.0% | `make run-top-upd_util_sgd` |
+| The same with row-wise Adagrad | at least 75% | 91.3% | `make run-top-upd_util_adagrad` |
 | Two update domains weighted 3:1 on one-line rows with small reservations, share of read bytes over 200,000 cycles | 75% / 25% within 3 points | 74.69% / 25.31% | `make run-top-upd_fairness` |
-| A gathering domain's read rate while another domain's update rows wait 2,000 cycles for write responses, against its rate alone | at least 50% | 96.6% (0.966 against 1.000 beats a cycle) | `make run-top-upd_slow_wr` |
+| A gathering domain's read rate while another domain's update rows wait 2,000 cycles for write responses, against its rate alone | at least 50% (the test's own bound) | 96.6% (0.966 against 1.000 beats a cycle) | `make run-top-upd_slow_wr` |
 
 The checks come from the same run, on a clean clone of 5572465 with an empty
 HOME, which passed in 54 minutes.
