@@ -94,9 +94,9 @@ still to be run (Known issues).
 | `bash .ci/run` | What CI runs: installs the Python packages, and gcc, make and Icarus Verilog where missing, checks for the other tools, then runs `make ci` |
 
 The test command is `make ci` (lint, elab, xcheck, test, formal, mutants and
-coverage), which took 54 minutes on 8 cores in a run through
-`bash .ci/run` on 5572465 beside a layout at lower priority (38 minutes on
-a01a722 with the machine to itself). The tools expected on the machine are Verilator 5.052, slang,
+coverage), which took 59 minutes on 8 cores in a run through
+`bash .ci/run` on ee00bcf beside two small synthesis runs at lower priority
+(38 minutes on a01a722 with the machine to itself, before the update path). The tools expected on the machine are Verilator 5.052, slang,
 Verible, Icarus Verilog, Yosys with `read_slang`, SymbiYosys with yices and
 bitwuzla, gcc and Python 3 with pip. The flow targets (`synth`, `sta-top`,
 `pnr`, `gls`, `xcheck-gl`) also need the OpenROAD flow scripts in `FLOW_HOME`.
@@ -167,17 +167,20 @@ The performance figures below come from the run of `bash .ci/run` on ee00bcf.
 | Two update domains weighted 3:1 on one-line rows with small reservations, share of read bytes over 200,000 cycles | 75% / 25% within 3 points | 74.69% / 25.31% | `make run-top-upd_fairness` |
 | A gathering domain's read rate while another domain's update rows wait 2,000 cycles for write responses, against its rate alone | at least 50% (the test's own bound) | 96.6% (0.966 against 1.000 beats a cycle) | `make run-top-upd_slow_wr` |
 
-The checks come from the same run, on a clean clone of 5572465 with an empty
-HOME, which passed in 54 minutes.
+The checks come from the same run, on a clean clone of ee00bcf with an empty
+HOME. Every step passed but the last: coverage met its figures and then
+failed on an exclusion whose lines had moved in emp_idx_walk. With the
+exclusion moved (1b70123, its only change), `make coverage` passed in the
+same clone in 7 minutes, and the coverage rows are of that run.
 
 | Check | Target | Result | Command |
 | --- | --- | --- | --- |
-| Line coverage of rtl/units and rtl/common | 90% | 100.0% (1,651 points) | `make coverage` |
-| Branch coverage | 90% | 100.0% (1,258 points) | `make coverage` |
-| Cover points of the test plan | all hit | 30 of 30 | `make coverage` |
-| Formal proofs | all pass | 18 tasks pass: 9 unbounded, 4 bounded at 8 to 11 cycles (emp_rdq at full size 11, up to a second burst on one ID), 5 covers reached | `make formal` |
-| Mutants (deliberate test bugs on copies) | every one killed or proved equivalent, at most 2 waived | 108 run, 102 killed, 6 proved equivalent, none waived | `make mutants` |
-| Reset from all-X in Icarus Verilog | registers and arrays without reset exactly as listed, every reset flop and output known, one job exact | pass (463 registers and arrays without reset, 2,148 reset flops) | `make xcheck` |
+| Line coverage of rtl/units and rtl/common | 90% | 100.0% (2,014 points) | `make coverage` |
+| Branch coverage | 90% | 100.0% (1,580 points) | `make coverage` |
+| Cover points of the test plan | all hit | 31 of 31 | `make coverage` |
+| Formal proofs | all pass | 20 tasks pass: 10 unbounded, 4 bounded at 8 to 11 cycles (emp_rdq at full size 11, up to a second burst on one ID), 6 covers reached | `make formal` |
+| Mutants (deliberate test bugs on copies) | every one killed or proved equivalent, at most 2 waived | 105 run, 99 killed, 6 proved equivalent, none waived | `make mutants` |
+| Reset from all-X in Icarus Verilog | registers and arrays without reset exactly as listed, every reset flop and output known, one job exact | pass (579 registers and arrays without reset, 2,439 reset flops) | `make xcheck` |
 
 Outside CI, the synthesized emp_top (1,552,535 cells, the unit netlists of the
 whole-block timing run of cc8177b) passes the same reset and job check from
