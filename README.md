@@ -46,7 +46,7 @@ emp_cache are misses after two attempts each (Place and route, Known issues).
 The main branch has moved on from 1.0 with update jobs and the narrow cache
 invalidation interface (Features). They pass every CI check, and their
 synthesis rows are in the Synthesis table, but they are not yet a release:
-the whole-block timing, the layouts of the changed units, mutants drawn from
+the layouts of the changed units, mutants drawn from
 the new lines, cover points for the update test plan and the other seeds are
 still to be run (Known issues).
 
@@ -264,8 +264,12 @@ any unit, +54.2 ps at an output (`sched_row_pop`), and its update table of
 128 addresses is kept one flop per entry, because as an array it was taken
 for a memory above the flow's 4,096-bit limit. The worst path of emp_rob
 starts at the `wr_q_uroom` input, where one unbuffered inverter drives 25
-loads before placement. The whole block (`make sta-top`) has not been timed
-again with the update path.
+loads before placement. `make sta-top NUM_CORES=2` on the RTL of ee00bcf
+(the unit netlists of the rows above, with emp_upd as part of the top's
+netlist) times the whole block with the update path at 2,019,004 cells, 441
+RAM macros and 229,554 flops: WNS +299.6 ps, TNS 0, no failing endpoint,
+worst paths inside emp_idx. The path from `sched_row_pop` into emp_idx meets
+with +749.5 ps.
 
 Three rows changed with work that removed area the job does not need:
 
@@ -535,8 +539,7 @@ it is laid out.
   own choice.
 - Verilator counts line coverage only in procedural blocks, so continuous
   assignments are not part of the line figure.
-- The update path is not yet closed as release 1.0 was. The whole block has
-  not been timed again (`make sta-top`), no layout of a changed unit has been
+- The update path is not yet closed as release 1.0 was. No layout of a changed unit has been
   run (emp_wr, emp_dfetch and emp_abort, and emp_cache on its narrowed
   interface), no mutant has been drawn from the new lines, the update test
   plan has no cover points in the coverage count (the emp_sched checker's
