@@ -36,15 +36,16 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # Floorplan
 # Core utilization counts the macros as well as the standard cells. At 40%
 # the largest units keep room for the hold buffers and the macro channels.
-# emp_cache stacks its tag and MSHR RAMs in columns at the core edge where
-# its several thousand per-slot configuration inputs enter. With a 2 um halo
-# those columns touch, the RAMs block M1 to M4, and the only horizontal layer
-# left over them is M6, which the power straps share, so global routing
-# overflowed there at 40%. It gets the platform's 10 um halo, which leaves
-# channels between the columns, and a larger core.
+# emp_cache stacks its tag and MSHR RAMs in columns at the core edge. When it
+# took the whole slot table as inputs, those several thousand pins had to
+# cross the columns on M6, which the power straps share, and global routing
+# overflowed at 40% with a 2 um halo; a 10 um halo on a 30% core routed
+# globally but was too large for detailed routing in this machine's memory.
+# Narrowed to one offered slot extent, emp_cache has about 1,300 pins, so it
+# gets a 5 um halo, which still leaves channels between the columns, on the
+# common 40% core.
 ifeq ($(DESIGN_NAME),emp_cache)
-export CORE_UTILIZATION  ?= 30
-export MACRO_PLACE_HALO   = 10 10
+export MACRO_PLACE_HALO   = 5 5
 endif
 export CORE_UTILIZATION  ?= 40
 export CORE_ASPECT_RATIO  = 1
