@@ -448,8 +448,7 @@ configuration inputs (`regs_s_rows`, `regs_s_stride`, `regs_s_base`,
 `regs_s_dim`) had to cross them on M6, which the power straps share.
 
 The second attempt, on the shipped RTL (cc8177b, the same emp_cache files),
-gives emp_cache the platform's 10 um macro halo and a 30% core
-(`syn/config.mk`). The RAMs were then placed in two columns with 20 um
+gave emp_cache the platform's 10 um macro halo and a 30% core. The RAMs were then placed in two columns with 20 um
 channels between them, the worst setup slack after CTS was +98.5 ps at WC,
 and global routing converged after 3 extra iterations with no overflow on any
 layer (16.6% of the routing resources used). Detailed routing did not fit the
@@ -457,12 +456,16 @@ machine's memory. With `NUM_CORES=6` the router was stopped by a 16 GB memory
 limit at 16.7 GB, as its first iteration began, and run again with
 `NUM_CORES=4` it was stopped at 22.0 GB, 10% into that iteration, with no
 violation counted yet. emp_rdq, on about an eighth of the core area, needed 15.1 GB for
-its whole detailed route. emp_cache is therefore a miss after two attempts,
+its whole detailed route. emp_cache was therefore a miss after two attempts,
 and its best figures are those of the globally routed design of the second
 attempt: 80,076 cells and 42 RAM macros on a core of 120,262 um2 at 31.8%
 utilization, no routing overflow, and in the flow's estimate from the global
 routes a worst setup slack of +11.5 ps at WC and a worst hold slack of
 +10.0 ps.
+
+The narrowed emp_cache (one offered slot extent, about 1,300 pins) has not
+been laid out yet. `syn/config.mk` now gives it a 5 um halo on the common
+40% core for that run.
 
 emp_wr has had its two attempts, both stopped before routing (the first in
 hold repair on the old input delays, the second in global placement for
