@@ -450,8 +450,9 @@ configuration inputs (`regs_s_rows`, `regs_s_stride`, `regs_s_base`,
 The second attempt, on the shipped RTL (cc8177b, the same emp_cache files),
 gave emp_cache the platform's 10 um macro halo and a 30% core. The RAMs
 were then placed in two columns with 20 um channels between them, the
-worst setup slack after CTS was +98.5 ps at WC, and global routing converged after 3 extra iterations with no overflow on any
-layer (16.6% of the routing resources used). Detailed routing did not fit the
+worst setup slack after CTS was +98.5 ps at WC, and global routing
+converged after 3 extra iterations with no overflow on any layer (16.6% of
+the routing resources used). Detailed routing did not fit the
 machine's memory. With `NUM_CORES=6` the router was stopped by a 16 GB memory
 limit at 16.7 GB, as its first iteration began, and run again with
 `NUM_CORES=4` it was stopped at 22.0 GB, 10% into that iteration, with no
