@@ -115,8 +115,9 @@ cannot hold up another domain's responses. Write IDs are ``{2'b00, queue}``,
 so all writes of a queue, its completion records included, share one ID and
 their responses return in issue order.
 
-``rready`` and ``bready`` are held high outside reset, because the landing
-space of every read is reserved before it is issued. Memory may reorder
+``rready`` and ``bready`` are high from the third rising edge of ``clk`` after
+``rst_n`` rises until the next reset, because the landing space of every read
+is reserved before it is issued. Memory may reorder
 responses between IDs and must keep order within an ID, as AXI4 requires.
 An error response (SLVERR or DECERR) on any beat is handled as described in
 `Errors`_, and the remaining beats of the burst are still accepted.
@@ -134,8 +135,9 @@ Clock and reset
 ---------------
 
 There is a single clock domain. ``rst_n`` clears every control register of
-the block at once. While ``rst_n`` is low, and for the two cycles after it
-rises while the synchronizer releases, the block is in reset:
+the block at once. The block is in reset while ``rst_n`` is low and until the
+second rising edge of ``clk`` after it rises, while the synchronizer releases.
+In that time:
 
 * ``apb_pready``, ``axi_arvalid``, ``axi_awvalid``, ``axi_wvalid``,
   ``axi_rready``, ``axi_bready`` and every ``irq`` bit are low;
@@ -143,6 +145,9 @@ rises while the synchronizer releases, the block is in reset:
   and completes normally once reset ends, so an access in the first cycle
   after ``rst_n`` rises is safe;
 * no AXI handshake is accepted or offered.
+
+PREADY can be high from that second edge on, and ``rready`` and ``bready``
+are high from the edge after it.
 
 Reset in the middle of traffic drops everything in flight. AXI transactions
 outstanding at reset are forgotten, so the memory interconnect must be reset
@@ -241,8 +246,12 @@ Registers are 32 bits wide at 4-byte aligned addresses. Unlisted addresses and
 addresses with bits 1:0 set read as zero and return PSLVERR on any access. A
 write to a read-only register is refused.
 Bytes whose PSTRB bit is clear keep their old value, and every rule below is
-checked against the merged value. A refused write returns PSLVERR and changes
-nothing.
+checked against the merged value. Where a write acts rather than stores
+(IRQ_STATUS, LOG_CTRL, CACHE_INVAL and the ABORT bit of CTRL), such a byte is
+taken as zero, so it clears, pops, invalidates or aborts nothing. A refused
+write returns PSLVERR and changes nothing. A write takes effect at the clock
+edge that completes its access, and a read returns the registers as they
+stood in the access's setup cycle.
 
 Privilege
 ~~~~~~~~~
@@ -697,6 +706,8 @@ it zeroed sees a new record when PHASE differs from the previous pass.
 The record is written only after every output write of its job has an OKAY
 (or error) response. Records of one queue are written in ring order, and their
 responses, CPL_COUNT, IRQ_STATUS and the error log follow the same order.
+CPL_COUNT, IRQ_STATUS (and ``irq``) and the log take a record's response at
+the third rising edge of ``clk`` after its B handshake.
 Between queues the order is free.
 
 Codes
@@ -768,8 +779,8 @@ Codes
 The error log holds 16 entries. Each completion with a non-zero code adds one
 entry of code, queue, cookie and detail, in completion order. When the log is
 full the entry is dropped and OVERFLOW counts it. If the write of a completion
-record itself returns an error, the completion still counts, IRQ_STATUS.ERR is
-set and the job's single log entry carries WRITE_ERR, the job's cookie and the
+record itself returns an error, the completion still counts, IRQ_STATUS.CPL
+and ERR are both set and the job's single log entry carries WRITE_ERR, the job's cookie and the
 record's address in place of the job's own code and detail.
 
 Errors
@@ -934,8 +945,9 @@ wrote, so the result is exactly as if the positions ran one after the other.
 Update writes and completion
 ~~~~~~~~~~~~~~~~~~~~~~~~~~~~
 
-A row is written in one write burst from its 4-byte aligned address with byte
-strobes on exactly its bytes (two bursts when it crosses a 4 KB boundary). An
+A row is written in one write burst from the 64-byte line that holds its
+first byte, with byte strobes on exactly its bytes (two bursts when it crosses
+a 4 KB boundary). An
 Adagrad row's burst also carries the state word. No other byte of the slot is
 written, and nothing is written for a skipped index. Writes carry the queue's
 write ID like every other write of the queue.

@@ -538,9 +538,9 @@ it is laid out.
   crashes. `make elab` and `make xcheck` run Yosys on one thread for this
   reason. The flow's synthesis still runs it threaded, and whether it is
   affected there has not been tested.
-- `cpl_response` allows 16 cycles between a record's write response and its
-  IRQ_STATUS bit. The interface gives no bound, so the figure is the test's
-  own choice.
+- `cpl_response` checks IRQ_STATUS against the record responses with 16
+  cycles of slack, looser than the three clock edges of the interface
+  specification (Completion record).
 - Verilator counts line coverage only in procedural blocks, so continuous
   assignments are not part of the line figure.
 - The update path is not yet closed as release 1.0 was. No layout of a changed unit has been
