@@ -121,22 +121,65 @@ foreach name {period setup_wns setup_tns setup_fast hold_wns hold_slow} {
         fail "no number for $name: [set $name]"
     }
 }
+
+# Recovery and removal at both corners
+# Every clear or preset pin that is not tied off must have both checks. The
+# synchronizer's own clears in emp_top are left out, because the constraints
+# false-path rst_n there.
+set clears {}
+foreach pin [all_registers -async_pins] {
+    set name [get_full_name $pin]
+    if {[sta::pin_sim_logic_value $pin] eq "X" && ![string match "u_rst_sync*" $name]} {
+        lappend clears $name
+    }
+}
+if {[llength $clears] == 0} {
+    fail "no clear or preset pin to check"
+}
+proc async_wns {delay scene check} {
+    set paths [find_timing_paths -path_group asynchronous -path_delay $delay -scene $scene \
+        -sort_by_slack -group_path_count 1000000 -endpoint_path_count 1]
+    set checked {}
+    foreach path $paths {
+        dict set checked [get_full_name [get_property $path endpoint]] 1
+    }
+    set missing 0
+    foreach name $::clears {
+        if {![dict exists $checked $name]} {
+            incr missing
+        }
+    }
+    if {$missing > 0} {
+        fail "$missing of [llength $::clears] clear and preset pins have no $check check at $scene"
+    }
+    if {[llength $paths] == 0} {
+        return none
+    }
+    return [get_property [lindex $paths 0] slack]
+}
+set recovery_wns [async_wns max WC recovery]
+set recovery_fast [async_wns max BC recovery]
+set removal_wns [async_wns min BC removal]
+set removal_slow [async_wns min WC removal]
 if {[llength $failures] > 0} {
     exit 1
 }
-set met [expr {min($setup_wns, $setup_fast, $hold_wns, $hold_slow) >= 0 ? "yes" : "no"}]
+set met [expr {min($setup_wns, $setup_fast, $hold_wns, $hold_slow, $recovery_wns,
+                   $recovery_fast, $removal_wns, $removal_slow) >= 0 ? "yes" : "no"}]
 set clean [expr {$drc_count == 0 && $unrouted == 0 ? "yes" : "no"}]
 
 puts ""
-puts "| Unit | Cells | RAM macros | Core area (um2) | Utilization | Setup WNS at WC (ps) | Setup TNS at WC (ps) | Hold WNS at BC (ps) | Hold WNS at WC (ps) | Router DRC | Unrouted nets | Clock period (ps) | Met | Version |"
-puts "| --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- | --- |"
-puts [format "| %s | %d | %d | %.0f | %.1f%% | %+.1f | %.1f | %+.1f | %+.1f | %d | %d | %.0f | %s | %s |" \
+puts "| Unit | Cells | RAM macros | Core area (um2) | Utilization | Setup WNS at WC (ps) | Setup TNS at WC (ps) | Hold WNS at BC (ps) | Hold WNS at WC (ps) | Recovery WNS at WC (ps) | Removal WNS at BC (ps) | Removal WNS at WC (ps) | Router DRC | Unrouted nets | Clock period (ps) | Met | Version |"
+puts "| --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- | --- |"
+puts [format "| %s | %d | %d | %.0f | %.1f%% | %+.1f | %.1f | %+.1f | %+.1f | %+.1f | %+.1f | %+.1f | %d | %d | %.0f | %s | %s |" \
     $design $cells $macros $core_area [expr {100.0 * $utilization}] \
-    $setup_wns $setup_tns $hold_wns $hold_slow $drc_count $unrouted $period $met $commit]
+    $setup_wns $setup_tns $hold_wns $hold_slow $recovery_wns $removal_wns $removal_slow \
+    $drc_count $unrouted $period $met $commit]
+puts [format "Recovery and removal checked at %d clear and preset pins" [llength $clears]]
 puts ""
 
-# A layout that misses the clock or the routing is a failed run. Setup at BC
-# is not in the table but counts towards Met.
+# A layout that misses the clock or the routing is a failed run. Setup and
+# recovery at BC are not in the table but count towards Met.
 if {$met ne "yes" || $clean ne "yes"} {
     puts "pnr_report: $design misses its layout targets"
     exit 1

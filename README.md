@@ -385,10 +385,14 @@ OpenROAD flow scripts on ASAP7. Every unit uses the same `syn/config.mk` and
 `make pnr PNR_TOP=<unit>` runs the flow to the final stage and prints one row
 of the table below from the routed database, with propagated clocks and
 extracted parasitics. The report fails unless every signal net is routed, the
-detailed router ends with no violation, and setup and hold slack are
-non-negative at both corners. `make pnr-report PNR_TOP=<unit>` prints the row
-again from a finished run. A copy of the repository without git history gives
-its RTL version in `PNR_COMMIT`.
+detailed router ends with no violation, and setup, hold, recovery and removal
+slack are non-negative at both corners. It also fails if any clear or preset
+pin that is not tied off lacks a recovery or a removal check at either corner.
+In a unit run `rst_n` stands for the synchronized reset and keeps the port
+budget, so these checks time the unit's own reset tree.
+`make pnr-report PNR_TOP=<unit>` prints the row again from a finished run. A
+copy of the repository without git history gives its RTL version in
+`PNR_COMMIT`.
 
 Input delays are measured from the clock arrival at one of the unit's own
 register clock pins, because the blocks that drive a unit sit on the same
