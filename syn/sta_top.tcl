@@ -8,8 +8,11 @@ foreach netlist $::env(STA_NETLISTS) {
 link_design emp_top
 read_sdc $::env(STA_SDC)
 
-# The reset tree is one unbuffered net until placement, so we time data pins
-# only and leave recovery and removal to the layout flow.
+# The reset tree is one unbuffered net until placement, and this OpenSTA
+# accepts set_ideal_network but ignores it, so the net cannot be made ideal.
+# We time data pins only. A unit's layout report times recovery and removal
+# from its rst_n port, and the top's reset tree from u_rst_sync to the units
+# is timed in no run.
 set sta_recovery_removal_checks_enabled 0
 
 set report [open $::env(STA_REPORT) w]

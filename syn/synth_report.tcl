@@ -6,8 +6,9 @@ read_verilog $::env(RESULTS_DIR)/1_2_yosys.v
 link_design $::env(DESIGN_NAME)
 read_sdc $::env(RESULTS_DIR)/1_2_yosys.sdc
 
-# The reset tree is one unbuffered net until placement, so we time data pins
-# only and leave recovery and removal to the layout flow.
+# The reset tree is one unbuffered net until placement, and this OpenSTA
+# accepts set_ideal_network but ignores it, so the net cannot be made ideal.
+# We time data pins only. The layout report times recovery and removal.
 set sta_recovery_removal_checks_enabled 0
 
 # Logic levels of a path, counted as cell outputs after the startpoint

@@ -220,12 +220,14 @@ Each unit is synthesized on its own with `make synth SYNTH_TOP=<unit>`, which
 runs the OpenROAD flow's Yosys synthesis for ASAP7 and times the netlist in
 OpenSTA at the WC corner against the 2,500 ps clock. Technology mapping uses
 the ABC area script (`ABC_AREA` in `syn/config.mk`). Only data pins are timed,
-because the reset net is not buffered before placement, and there is no wire
-load yet, so layout will take some of the slack. Every unit port carries the
-750 ps external budget of `syn/constraints.sdc`, so the worst path of a unit
-often starts or ends at a port, and the register-to-register figure is given
-as well. Levels are counted on that register-to-register path. The version is
-the commit whose RTL was synthesized.
+because the reset net is not buffered before placement and OpenSTA here
+accepts `set_ideal_network` but ignores it, so recovery and removal are left
+to the layout report (Place and route). There is no wire load yet, so layout
+will take some of the slack. Every unit port carries the 750 ps external
+budget of `syn/constraints.sdc`, so the worst path of a unit often starts or
+ends at a port, and the register-to-register figure is given as well. Levels
+are counted on that register-to-register path. The version is the commit whose
+RTL was synthesized.
 
 | Unit | Cells | RAM macros | Flops | WNS (ps) | Register to register (ps) | Levels | Synthesis time | Command | Version |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- | --- |
@@ -318,7 +320,11 @@ it to the flop that captures it, and the 750 ps budgets of
 synthesized again only when its RTL is newer than its netlist. The timing run
 itself needs about 6 GB of memory, and the run below took 17 minutes on two
 threads on a machine shared with other jobs. As in the unit runs, only data
-pins are timed and there is no wire load.
+pins are timed and there is no wire load. Recovery and removal are checked
+only in a unit's layout, from the unit's `rst_n` port against the port
+budget, so the reset tree from the synchronizer in emp_top to the units is
+timed in no run, and neither are the clear pins of units that have not been
+laid out.
 
 | Figure | Result |
 | --- | ---: |
