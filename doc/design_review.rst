@@ -525,15 +525,15 @@ the design answers it and which test or run covers it. Tests are named as
      - An APB write waits through reset and the copy rises at edge k. PREADY
        is high before edge k+1, where the write completes, so the registers of
        emp_regs must be out of reset at k+1. That is the recovery check of
-       their clear pins, the same requirement as today, because PREADY also
-       hangs on one leaf of the tree today. Recovery is timed only by a
-       layout of the whole top, since the synthesis report switches it off
-       and unit runs false-path ``rst_n``.
+       their clear pins.
      - none
-     - None needed in the RTL. The whole-top layout must keep the recovery
-       checks of the reset tree, which OpenSTA runs by default.
-     - ``top-reset``, ``unit-regs`` (an access waiting through reset). None
-       yet for recovery.
+     - None needed in the RTL. In a unit run ``rst_n`` keeps the port's input
+       delays, so a unit's layout report checks recovery and removal at every
+       clear pin of the unit at WC and BC, and fails if any pin has no check.
+     - ``top-reset``, ``unit-regs`` (an access waiting through reset). The
+       recovery of emp_regs itself is not yet checked, because emp_regs has
+       not been laid out. The reset tree of the whole top, from the
+       synchronizer to the units' ``rst_n`` ports, is timed in no run.
    * - DR-56
      - ``rst_n`` rises just before a clock edge and ``sync[0]`` goes
        metastable. The copy and ``sync[1]`` can load different values only if

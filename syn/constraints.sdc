@@ -32,11 +32,11 @@ set_driving_cell -lib_cell BUFx2_ASAP7_75t_R -pin Y $data_inputs
 set_load 2.0 [all_outputs]
 
 # Reset
-# In emp_top, rst_n reaches only the clear pins of emp_rst_sync, which
-# releases the internal reset on the clock, so the port has no timed path.
-# In a unit run rst_n stands for that synchronized reset, launched by a flop
-# on clk, so it keeps the input delays above and recovery and removal are
-# checked at every clear pin it reaches.
+# In emp_top, rst_n is asynchronous to clk and reaches only the clear pins of
+# emp_rst_sync, which releases the internal reset on the clock, so the port
+# is false-pathed. In a unit run rst_n stands for that synchronized reset,
+# launched by a flop on clk, so it keeps the input delays above and the
+# layout report checks recovery and removal at every clear pin it reaches.
 if {[llength [get_cells -quiet u_rst_sync*]] > 0} {
     set_false_path -from [get_ports rst_n]
 }
