@@ -242,6 +242,29 @@ the model.
        that bags span many index, weight and offset pieces. An index at the
        row count at position 850 of bag 2 must end the job with INDEX_OOB
        at bag 2.
+   * - ``zero_weight``
+     - Zero rows (indices at or above the row count under the zero policy)
+       in weighted sum, with weights of +inf, -inf, 0x7FC00000 and the
+       signaling NaN 0x7F800001, on an FP32 slot of ten rows at dimension 16
+       and on FP16 and BF16 slots at dimension 512, in FP32 and BF16 output.
+       Every bag that holds such a zero row must give 0x7FC00000 (0x7FC0) in
+       every element, and the test checks that the model does so before it
+       compares the outputs. Negative finite weights on zero rows give -0
+       products, and a bag of such rows must give +0. Mean and max jobs then
+       run on the same queue with zero rows beside -0 and -1.0 rows. Their
+       bags of zero and -0 rows, and every max bag, must give +0.
+   * - ``slot_extent``
+     - Writes to SLOT_BASE_LO, SLOT_BASE_HI, SLOT_ROWS and SLOT_STRIDE of a
+       valid slot that would leave its extent ending above 2\ :sup:`48`, its
+       rows or stride zero, or an UPDATE stride below the row and its state
+       word. Each must be refused and read back unchanged, with the two
+       halves of the base written in either order and under partial strobes,
+       while extents that end exactly at 2\ :sup:`48` are accepted. A slot
+       without VALID takes every such write until SLOT_CFG sets VALID. Jobs
+       then run on two slots that were refused a base or rows write past
+       2\ :sup:`48`, and their row reads must be exactly the rows named in
+       bounds, so a row address taken modulo 2\ :sup:`48` (near address zero)
+       fails. The wait states of these writes are not checked.
    * - ``init_states``
      - ``bf16_sum`` from 16 random initial states (Verilator seeds 1 to 16).
        It passes only if every run passes. Every other test starts from the

@@ -3014,6 +3014,7 @@ package emp_tb_pkg;
     `include "emp_tests_abort.svh"
     `include "emp_tests_ports.svh"
     `include "emp_tests_update.svh"
+    `include "emp_tests_faults.svh"
 
     // Test selection and the first reset
     task run();
@@ -3096,6 +3097,8 @@ package emp_tb_pkg;
         "freeze_abort": test_freeze_abort();
         "write_err":  test_write_err();
         "long_bags":  test_long_bags();
+        "zero_weight": test_zero_weight();
+        "slot_extent": test_slot_extent();
         "upd_sgd":    test_upd_numerics(1'b0);
         "upd_adagrad": test_upd_numerics(1'b1);
         "upd_stride72": test_upd_stride72();
