@@ -2855,6 +2855,19 @@ package emp_tb_pkg;
                window, da, a, share, db, b, 100.0 - share, 100.0 * real'(a + b) / 64.0 / real'(window));
     endtask
 
+    // Reservations and maximums of a domain as the block holds them, for the log line
+    task quota_text(input int d, output string text);
+      logic [31:0] tag_rsv;
+      logic [31:0] line_rsv;
+      logic [31:0] tag_max;
+      logic [31:0] line_max;
+      read_reg(dreg(d, DREG_TAG_RSV), tag_rsv);
+      read_reg(dreg(d, DREG_LINE_RSV), line_rsv);
+      read_reg(dreg(d, DREG_TAG_MAX), tag_max);
+      read_reg(dreg(d, DREG_LINE_MAX), line_max);
+      text = $sformatf("TAG_RSV %0d, LINE_RSV %0d, TAG_MAX %0d, LINE_MAX %0d", tag_rsv, line_rsv, tag_max, line_max);
+    endtask
+
     // The split means something only if the domain still had descriptors waiting
     task check_backlog(input int queues[$], input string who);
       logic [31:0] head;
@@ -2923,8 +2936,9 @@ package emp_tb_pkg;
 
     // A victim with half the weight against an aggressor with slow 33-line rows, half out of bounds.
     // The aggressor reads zero rows for its out-of-bounds indices and is aborted after the window,
-    // so its outputs are not checked.
-    task test_isolation();
+    // so its outputs are not checked. Without victim_reserves every quota register keeps its reset
+    // value.
+    task test_isolation(input bit victim_reserves = 1'b1, input int warmup = 20000, input int window = 200000);
       desc_t desc;
       logic [47:0] base;
       logic [47:0] aggressor_table;
@@ -2933,6 +2947,8 @@ package emp_tb_pkg;
       real share;
       int queues[$];
       int count;
+      string victim_quota;
+      string aggressor_quota;
       base = 48'h0040_0000_0000;
       aggressor_table = base + 48'h1000_0000;
       mem.set_backpressure(1'b0);
@@ -2944,8 +2960,12 @@ package emp_tb_pkg;
       setup_slot(1, 0, 1 << 20, 2052, 512, FMT_FP32, 1'b0, 1'b0, aggressor_table);
 
       // The victim reserves what a 250-cycle latency window needs at the full read rate
-      apb_write(dreg(0, DREG_TAG_RSV), 32'd64);
-      apb_write(dreg(0, DREG_LINE_RSV), 32'd256);
+      if (victim_reserves) begin
+        apb_write(dreg(0, DREG_TAG_RSV), 32'd64);
+        apb_write(dreg(0, DREG_LINE_RSV), 32'd256);
+      end
+      quota_text(0, victim_quota);
+      quota_text(1, aggressor_quota);
       mem.add_latency_region(aggressor_table, 49'(2052) << 20, 2000, 2000);
       mem.add_latency_region(WIN0_BASE + WIN0_SIZE, 49'(WIN0_SIZE), 2000, 2000);
       setup_queue(0, 0, 7);
@@ -2973,7 +2993,7 @@ package emp_tb_pkg;
       ring_doorbell_raw(2);
       ring_doorbell_raw(3);
 
-      measure_split(20000, 200000, 0, 1, share);
+      measure_split(warmup, window, 0, 1, share);
       queues = '{0, 1};
       check_backlog(queues, "the victim");
       queues = '{2, 3};
@@ -3003,7 +3023,8 @@ package emp_tb_pkg;
         apb_write(REG_LOG_CTRL, 32'd1 << LOG_CTRL_POP_BIT, USER);
       end
       check_all();
-      $display("isolation: victim %.2f%%, aggressor %.2f%% of read bytes", share, 100.0 - share);
+      $display("%s: victim %s, aggressor %s, %0d cycles after %0d: victim %.2f%%, aggressor %.2f%% of read bytes",
+               test_name, victim_quota, aggressor_quota, window, warmup, share, 100.0 - share);
       if (share < 45.0) $fatal(1, "tb: victim kept %.2f%% of read bytes, below 45%%", share);
     endtask
 
@@ -3014,6 +3035,7 @@ package emp_tb_pkg;
     `include "emp_tests_abort.svh"
     `include "emp_tests_ports.svh"
     `include "emp_tests_update.svh"
+    `include "emp_tests_quota.svh"
 
     // Test selection and the first reset
     task run();
@@ -3112,6 +3134,9 @@ package emp_tb_pkg;
         "upd_util_adagrad": test_upd_util(1'b1);
         "upd_validate": test_upd_validate();
         "upd_stress": test_upd_stress();
+        "isolation_rst": test_isolation_rst();
+        "wr_slow_rst": test_wr_slow_rst();
+        "upd_slow_wr_rows": test_upd_slow_wr_rows();
         default: $fatal(1, "tb: unknown test %s", test_name);
       endcase
       $display("TEST PASSED");

@@ -88,7 +88,8 @@
     // A victim keeps reading and completing while an aggressor in another domain writes many short
     // bags whose write responses take 2,000 cycles. Equal weights give the victim at least half the
     // read bus even against a saturating aggressor, and it must finish a job in every slice.
-    task test_wr_slow();
+    // Without victim_reserves every quota register keeps its reset value.
+    task test_wr_slow(input bit victim_reserves = 1'b1);
       localparam int SLICES = 10;
       localparam int SLICE_CYCLES = 5000;
       desc_t desc;
@@ -102,12 +103,20 @@
       longint unsigned cycle0;
       real share;
       bit waiting;
+      int idle_slices;
+      int first_idle;
+      string victim_quota;
+      string aggressor_quota;
       util_setup(0);
       setup_domain(1);
       setup_slot(1, 0, 256, 256, 128, FMT_BF16);
       setup_slot(1, 1, 256, 128, 32, FMT_FP32);
-      apb_write(dreg(0, DREG_TAG_RSV), 32'd64);
-      apb_write(dreg(0, DREG_LINE_RSV), 32'd256);
+      if (victim_reserves) begin
+        apb_write(dreg(0, DREG_TAG_RSV), 32'd64);
+        apb_write(dreg(0, DREG_LINE_RSV), 32'd256);
+      end
+      quota_text(0, victim_quota);
+      quota_text(1, aggressor_quota);
       mem.add_write_latency_region(WIN0_BASE + WIN0_SIZE, 49'(WIN0_SIZE), 2000, 2000);
       victim = '{0, 1};
       aggressor = '{2, 3};
@@ -136,26 +145,36 @@
       end
       for (int q = 0; q < 4; q++) ring_doorbell(q);
 
-      // Victim read rate and completions per slice, after the aggressor's first responses are due
+      // Victim read rate and completions per slice, after the aggressor's first responses are due.
+      // A slice without a job fails the test only after the model has checked every output.
       wait_cycles(10000);
       beats0 = mem.r_beats_dom[0];
       cycle0 = vif.cycle;
       count_completions(victim, done0);
+      idle_slices = 0;
+      first_idle = -1;
       for (int s = 0; s < SLICES; s++) begin
         wait_cycles(SLICE_CYCLES);
         count_completions(victim, done1);
-        if (done1 == done0)
-          $fatal(1, "tb: victim finished no job in cycles %0d to %0d (%0d jobs done, %0d read beats)",
-                 vif.cycle - SLICE_CYCLES, vif.cycle, done1, mem.r_beats_dom[0]);
+        if (done1 == done0) begin
+          $display("tb: victim finished no job in cycles %0d to %0d (%0d jobs done, %0d read beats)",
+                   vif.cycle - SLICE_CYCLES, vif.cycle, done1, mem.r_beats_dom[0]);
+          if (first_idle < 0) first_idle = s;
+          idle_slices++;
+        end
         done0 = done1;
       end
       share = 100.0 * real'(mem.r_beats_dom[0] - beats0) / real'(vif.cycle - cycle0);
       any_backlog(aggressor, waiting);
       if (!waiting) $fatal(1, "tb: the aggressor ran out of posted jobs inside the window");
-      $display("wr_slow: victim read beats on %.1f%% of %0d cycles, aggressor writes in flight %0d %0d", share,
-               vif.cycle - cycle0, mem.wr_out_q[2], mem.wr_out_q[3]);
+      $display("%s: victim %s, aggressor %s: victim read beats on %.1f%% of %0d cycles, a job in %0d of %0d slices of %0d cycles, aggressor writes in flight %0d %0d",
+               test_name, victim_quota, aggressor_quota, share, vif.cycle - cycle0, SLICES - idle_slices, SLICES,
+               SLICE_CYCLES, mem.wr_out_q[2], mem.wr_out_q[3]);
       check_all();
       if (share < 50.0) $fatal(1, "tb: victim read on %.1f%% of cycles, below 50%%", share);
+      if (idle_slices != 0)
+        $fatal(1, "tb: victim finished no job in %0d of %0d slices, the first from cycle %0d of the window",
+               idle_slices, SLICES, first_idle * SLICE_CYCLES);
     endtask
 
     // A domain held at its tag maximum by slow reads, with queues waiting for descriptor and array

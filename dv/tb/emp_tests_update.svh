@@ -483,9 +483,10 @@
 
     // Shared read port
 
-    // Domain 0 runs SGD on one-line FP32 rows whose write responses take 2,000 cycles while
-    // domain 1 gathers. Domain 1 must keep at least half the read rate it has alone.
-    task test_upd_slow_wr();
+    // Domain 0 runs SGD on FP32 rows of dim elements whose write responses take 2,000 cycles while
+    // domain 1 gathers. Domain 1 must keep at least half the read rate it has alone. Every quota
+    // register keeps its reset value.
+    task test_upd_slow_wr(input int unsigned dim = 16);
       localparam int WINDOW = 20000;
       localparam logic [47:0] SLOW_TABLE = UTIL_TABLE + 48'h1000_0000;
       desc_t desc;
@@ -496,11 +497,20 @@
       real alone;
       real shared;
       int gathering[$];
+      int unsigned stride;
+      string update_quota;
+      string gather_quota;
+      string lines;
+      stride = 4 * dim;
+      if (stride == 64) lines = "1 line";
+      else lines = $sformatf("%0d lines", stride / 64);
       util_setup(1);
-      mem.set_pattern(1'b1, UTIL_TABLE, 49'h1000_0000 + 49'(UTIL_ROWS) * 64);
+      mem.set_pattern(1'b1, UTIL_TABLE, 49'h1000_0000 + 49'(UTIL_ROWS) * 49'(stride));
       setup_domain(0);
-      setup_slot(0, 0, UTIL_ROWS, 64, 16, FMT_FP32, 1'b0, 1'b0, SLOW_TABLE, 1'b0, 1'b1, 1'b0);
-      mem.add_write_latency_region(SLOW_TABLE, 49'(UTIL_ROWS) * 64, 2000, 2000);
+      setup_slot(0, 0, UTIL_ROWS, stride, dim, FMT_FP32, 1'b0, 1'b0, SLOW_TABLE, 1'b0, 1'b1, 1'b0);
+      mem.add_write_latency_region(SLOW_TABLE, 49'(UTIL_ROWS) * 49'(stride), 2000, 2000);
+      quota_text(0, update_quota);
+      quota_text(1, gather_quota);
       setup_queue(0, 0, 4);
       setup_queue(1, 1, 5);
       for (int j = 0; j < 20; j++) begin
@@ -524,7 +534,7 @@
           lens.push_back(32);
           for (int i = 0; i < 32; i++) rows.push_back(urand(UTIL_ROWS));
         end
-        foreach (rows[i]) model_take_pattern(row_addr(0, 0, rows[i]), 64);
+        foreach (rows[i]) model_take_pattern(row_addr(0, 0, rows[i]), stride);
         build_update(0, 0, MODE_SUM, 1'b0, lens, rows, 32'h3C23_D70A, 32'd0, GRAD_RANDOM, desc);
         post_job(desc, 1'b0);
       end
@@ -537,8 +547,8 @@
       if (mem.r_beats_dom[0] == 0) $fatal(1, "tb: the update domain read nothing in the window");
       gathering = '{1};
       check_backlog(gathering, "the gathering domain");
-      $display("upd_slow_wr: gathering domain reads %.3f beats a cycle alone and %.3f beside slow updates (%.1f%%)",
-               alone, shared, 100.0 * shared / alone);
+      $display("%s: update rows FP32 dim %0d (%s), update domain %s, gathering domain %s: gathering domain reads %.3f beats a cycle alone and %.3f beside slow updates (%.1f%%)",
+               test_name, dim, lines, update_quota, gather_quota, alone, shared, 100.0 * shared / alone);
       check_all();
       if (shared < alone / 2.0)
         $fatal(1, "tb: gathering domain kept %.1f%% of its read rate beside slow updates, below 50%%",
