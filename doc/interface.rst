@@ -1053,6 +1053,14 @@ elements per cycle, so bags shorter than four rows are limited by the finisher
 rather than by the lanes: a BF16 bag of one row at dimension 128 takes 16
 cycles to finish against 4 in the lanes.
 
+A domain keeps its read rate beside a slow domain only when its TAG_RSV and
+LINE_RSV cover its own latency window (the bursts and lines it reads in its
+longest latency), because otherwise a domain with slow reads or slow write
+responses can take the shared tags and lines and hold them for its own
+latency. For example, a domain reading four-line BF16 rows at one beat a
+cycle with latencies up to 250 cycles needs about 63 tags and 250 lines, and
+the isolation test reserves 64 and 256.
+
 Update jobs share the read port and the quotas with gathers. A gradient is
 read like an FP32 row of ``dim`` elements and takes tags, reorder lines and
 DWRR bytes like one. The update lanes take one FP32 line (16 elements) per

@@ -123,14 +123,24 @@ the model.
        4-line against 33-line rows.
    * - ``isolation``
      - A victim at half the weight of an aggressor with FP32 dimension 512
-       rows, 2,000-cycle latency and half its indices out of bounds.
+       rows, 2,000-cycle latency and half its indices out of bounds. The
+       victim reserves 64 tags and 256 lines, and its share of read bytes is
+       taken over 200,000 cycles after a 20,000-cycle warm-up.
+   * - ``isolation_rst``
+     - The ``isolation`` workload with every quota register at its reset
+       value, over 25,000 cycles after a 15,000-cycle warm-up. The victim
+       must keep 45% of read bytes.
    * - ``util_one_queue``
      - The ``util`` workload posted to a single queue, once as jobs of 64 bags
        and once as jobs of 4 bags. Each must reach 90% read-bus utilization.
    * - ``wr_slow``
      - An aggressor writes short bags whose write responses take 2,000
-       cycles. A victim in another domain with the same weight must keep at
-       least half of the read bus and finish a job in every 5,000 cycles.
+       cycles. A victim in another domain with the same weight, reserving 64
+       tags and 256 lines, must keep at least half of the read bus and finish
+       a job in every 5,000 cycles.
+   * - ``wr_slow_rst``
+     - The ``wr_slow`` workload and targets with every quota register at its
+       reset value.
    * - ``ctl_blocked``
      - One domain held at its tag maximum by slow reads, with twelve queues
        waiting for descriptor and array reads. Jobs of two other domains
@@ -364,8 +374,12 @@ codes of update jobs.
        queues in two domains on the same rows at once (UR-2).
    * - ``upd_slow_wr``
      - The UR-1 case. Domain 1 gathers alone for 20,000 cycles, then beside
-       domain 0's SGD on one-line rows whose write responses take 2,000
-       cycles. Domain 1 must keep at least half its read rate.
+       domain 0's SGD on one-line rows (FP32 dimension 16) whose write
+       responses take 2,000 cycles. Domain 1 must keep at least half its read
+       rate. Every quota register keeps its reset value.
+   * - ``upd_slow_wr_rows``
+     - The ``upd_slow_wr`` workload on FP32 dimension 128 rows, eight lines a
+       row.
    * - ``upd_fairness``
      - The UR-5 case. Two update domains weighted 3:1 on one-line rows, with
        four reserved entries each, must get 75% and 25% of read bytes within
@@ -392,7 +406,8 @@ codes of update jobs.
 
 On seed 1 the update tests measured a read-bus utilization of 100.0% for SGD
 and 91.3% for row-wise Adagrad. In ``upd_slow_wr`` the gathering domain read
-1.000 beats a cycle alone and 0.966 beside the slow updates (96.6%), and in
+1.000 beats a cycle alone and 0.966 beside the slow updates (96.6%), in
+``upd_slow_wr_rows`` 0.200 beside them (20.0%, below its bound), and in
 ``upd_fairness`` the two update domains got 74.69% and 25.31% of read bytes.
 The update tests have not been run on other seeds yet.
 

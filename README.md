@@ -40,7 +40,11 @@ the register map for software is `sw/emp_regs.h`.
 Version 1.0 of the block has every gather feature of the interface
 specification, built and covered by the tests of `make test`, with no known
 data corruption or hang. The table gives each sign-off item of the
-requirements with its result at 1.0. Layout is met for emp_rdq. emp_wr and
+requirements with its result at 1.0. The requirements' isolation target is
+met only when the victim domain reserves tags and reorder lines for its own
+latency window (TAG_RSV 64 and LINE_RSV 256 in the test). With every quota
+register at its reset value the same workload misses it (Known issues).
+Layout is met for emp_rdq. emp_wr and
 emp_cache are misses after two attempts each (Place and route, Known issues).
 
 The main branch has moved on from 1.0 with update jobs and the narrow cache
@@ -53,7 +57,7 @@ still to be run (Known issues).
 | Item | Target | Result at 1.0 | Command |
 | --- | --- | --- | --- |
 | CI checks | lint, elab, xcheck, test, formal, mutants and coverage pass | pass, figures under Measured results | `bash .ci/run` |
-| Performance targets | as stated under Measured results | all met | `make run-top-<test>` |
+| Performance targets | as stated under Measured results | all met in the configurations stated there, the isolation target only with the victim's reservation of 64 tags and 256 lines. The rows of `isolation_rst`, `wr_slow_rst` and `upd_slow_wr_rows` miss | `make run-top-<test>` |
 | Other seeds | no failure | 474 runs, none failed (Seeds) | `make regress` |
 | Unit synthesis at 2,500 ps, WC | no negative slack | met by every unit and core | `make synth SYNTH_TOP=<unit>` |
 | Whole block before layout, WC | no negative slack | WNS +300.1 ps | `make sta-top` |
@@ -116,7 +120,9 @@ Working and covered by the tests of `make test`:
   descriptor and array sources offer only queues whose domain has room for
   one more control read, and a domain's bags leave the reorder buffer only
   while the writer has burst room for them, so slow write responses hold back
-  only their own domain.
+  only their own domain's output. A domain without a reservation covering its
+  latency window can still lose its read share to a slow domain that holds
+  the shared tags and lines (interface specification, Performance).
 - Offset, index and weight streams (int32 and int64), bag splitting, empty
   bags, bounds checks with the zero-row and fault policies, rows at any
   4-byte-aligned stride, rows split at 4 KB. A queue fetches its next job's
@@ -142,7 +148,9 @@ Working and covered by the tests of `make test`:
   keeps two updates of one row apart, from one job, two queues or two domains,
   as a third quota resource with reserved and maximum counts and the
   turn-holding claim. Write room is counted per update row, so slow write
-  responses hold back only their own queue. Faults stop a job at a precise
+  responses hold back only their own queue's output, while a gathering domain
+  without a reservation can still lose its read rate to a slow update domain
+  that holds the shared tags and lines. Faults stop a job at a precise
   index entry, reported in the completion with a flag for write errors.
 - Cache invalidation is offered to the cache one slot at a time with its
   extent, and a slot rewritten during its sweep is swept again over its final
@@ -151,6 +159,10 @@ Working and covered by the tests of `make test`:
 ## Measured results
 
 The performance figures below come from the run of `bash .ci/run` on ee00bcf.
+The rows of `isolation_rst`, `wr_slow_rst` and `upd_slow_wr_rows` come from
+`make run-top-<test>` on 0f5abcf, where `isolation`, `wr_slow` and
+`upd_slow_wr` gave the same figures as on ee00bcf. These six tests print the
+reservations and maximums of both domains as read back from the block.
 
 | Figure | Target | Measured | Command |
 | --- | --- | --- | --- |
@@ -158,14 +170,17 @@ The performance figures below come from the run of `bash .ci/run` on ee00bcf.
 | The same workload from one queue, jobs of 64 bags and jobs of 4 bags | at least 90% | 100.0% and 100.0% | `make run-top-util_one_queue` |
 | Two saturating domains weighted 3:1, share of read bytes over 200,000 cycles | 75% / 25% within 3 points | 75.00% / 25.00% | `make run-top-fairness` |
 | The same with 4-line rows against 33-line rows | 75% / 25% within 3 points | 75.01% / 24.99% | `make run-top-fairness_mixed` |
-| Victim at half the aggressor's weight, aggressor FP32 dim 512, 2,000-cycle latency, half its indices out of bounds | at least 45% | 88.52% | `make run-top-isolation` |
-| Victim's read share while an aggressor's write responses wait 2,000 cycles | at least 50%, a job every 5,000 cycles | read beats on 91.1% of cycles | `make run-top-wr_slow` |
+| Victim at half the aggressor's weight, aggressor FP32 dim 512, 2,000-cycle latency, half its indices out of bounds, victim reserving 64 tags and 256 lines (TAG_RSV, LINE_RSV), share over 200,000 cycles after 20,000 | at least 45% | 88.52% | `make run-top-isolation` |
+| The same with every quota register at its reset value, share over 25,000 cycles after 15,000 | at least 45% | 37.83%, a miss | `make run-top-isolation_rst` |
+| Victim's read share while an aggressor's write responses wait 2,000 cycles, victim reserving 64 tags and 256 lines | at least 50%, a job every 5,000 cycles | read beats on 91.1% of cycles, a job in each of 10 slices | `make run-top-wr_slow` |
+| The same with every quota register at its reset value | at least 50%, a job every 5,000 cycles | read beats on 4.5% of cycles, no job in 50,000 cycles, a miss | `make run-top-wr_slow_rst` |
 | Mean bags of 1 to 3 rows, dimension 128 | no target | 61.7 bags per 1,000 cycles | `make run-top-mean_short` |
 | Table bytes read for hot rows, cache off against cache on | at most a quarter with the cache on | 294,912 against 5,632 | `make run-top-cache_hot` |
 | Read-bus utilization, update jobs, FP32 dim 128, SGD, bags of 32 uniform random indices over 1,048,576 rows, read and write latency 150 to 250 cycles, two queues in two domains | at least 85% | 100.0% | `make run-top-upd_util_sgd` |
 | The same with row-wise Adagrad | at least 75% | 91.3% | `make run-top-upd_util_adagrad` |
 | Two update domains weighted 3:1 on one-line rows with small reservations, share of read bytes over 200,000 cycles | 75% / 25% within 3 points | 74.69% / 25.31% | `make run-top-upd_fairness` |
-| A gathering domain's read rate while another domain's update rows wait 2,000 cycles for write responses, against its rate alone | at least 50% (the test's own bound) | 96.6% (0.966 against 1.000 beats a cycle) | `make run-top-upd_slow_wr` |
+| A gathering domain's read rate while another domain's one-line update rows (FP32 dim 16) wait 2,000 cycles for write responses, against its rate alone, every quota register at its reset value | at least 50% (the test's own bound) | 96.6% (0.966 against 1.000 beats a cycle) | `make run-top-upd_slow_wr` |
+| The same with eight-line update rows (FP32 dim 128) | at least 50% (the test's own bound) | 20.0% (0.200 against 1.000 beats a cycle), a miss | `make run-top-upd_slow_wr_rows` |
 
 The checks come from the same run, on a clean clone of ee00bcf with an empty
 HOME. Every step passed but the last: coverage met its figures and then
@@ -525,6 +540,17 @@ it is laid out.
   a port during the one job, in the RTL run and in the netlist run of
   `make xcheck-gl` alike, and Icarus takes the else branch of an `if` on X, so
   some X that a netlist would show can vanish in the RTL run.
+- With every quota register at its reset value the victim of the isolation
+  workload keeps 37.83% of read bytes, below the requirements' 45%
+  (`isolation_rst`), because the slow aggressor takes the shared tags and
+  lines and holds them for its latency. A victim whose reservation covers its
+  latency window meets the target (interface specification, Performance).
+- With every quota register at its reset value the victim of the `wr_slow`
+  workload reads on 4.5% of cycles and finishes no job in 50,000 cycles,
+  against 50% and a job every 5,000 cycles (`wr_slow_rst`).
+- Beside another domain's eight-line update rows whose write responses take
+  2,000 cycles, a gathering domain without a reservation keeps 20.0% of its
+  read rate alone, below 50% (`upd_slow_wr_rows`).
 - In the long random tests, the domain with 300 to 2,000 cycle table latency
   reads far less than its maximums over the mean latency (0.083 beats a cycle
   on seed 1 and 0.040 on seed 15 while the rounds run). In-order release and
