@@ -207,16 +207,22 @@ module tb_red #(
     return v;
   endfunction
 
-  // One bag: rows go to the domain's list, results to its expected queue
+  // One bag: rows go to the domain's list, results to its expected queue.
+  // Positions in zero_mask, and zero_pct of the rest, are ZERO rows of weight
+  // zero_weight, sent as one item when zero_single is 1, whole when it is 0
+  // and either way at random when it is -1.
   typedef enum int {V_RANDOM, V_NEG_ZERO, V_SPECIAL, V_BF16} vals_t;
 
   task automatic add_bag(int domain, int jslot, int bag, logic [MODE_W-1:0] mode, int dim, int len,
-                         vals_t vals, int zero_pct = 0, int fault_pos = -1);
+                         vals_t vals, int zero_pct = 0, int fault_pos = -1, int zero_mask = 0,
+                         logic [31:0] zero_weight = 32'h3F80_0000, int zero_single = -1);
     logic [31:0] elem[][];
     logic [31:0] partial[4][];
     bit written[4];
     bit is_zero[];
     int nchunks = (dim + 31) / 32;
+    // emp_deq weights a zero row like any other row
+    logic [31:0] zero_value = (mode == MODE_WSUM) ? fmul(zero_weight, 32'h0) : 32'h0;
     elem = new[len];
     is_zero = new[len];
     for (int k = 0; k < 4; k++) begin
@@ -227,7 +233,7 @@ module tb_red #(
     // Row values
     for (int p = 0; p < len; p++) begin
       elem[p] = new[dim];
-      is_zero[p] = ($urandom_range(0, 99) < zero_pct);
+      is_zero[p] = ($urandom_range(0, 99) < zero_pct) || (p < 32 && zero_mask[p]);
       for (int e = 0; e < dim; e++) begin
         case (vals)
           V_NEG_ZERO: elem[p][e] = 32'h8000_0000;
@@ -235,7 +241,7 @@ module tb_red #(
           V_BF16:     elem[p][e] = rand_value(0) & 32'hFFFF_0000;
           default:    elem[p][e] = rand_value(2);
         endcase
-        if (is_zero[p]) elem[p][e] = 32'h0;
+        if (is_zero[p]) elem[p][e] = zero_value;
       end
     end
 
@@ -249,16 +255,17 @@ module tb_red #(
       for (int c = 0; c < nchunks; c++) begin
         chunk_t ch;
         ch.meta = make_meta(kind, domain, jslot, bag, len, p, p == len - 1, dim, mode);
+        if (is_zero[p] && mode == MODE_WSUM) ch.meta[RM_WEIGHT_LSB+:FP_W] = zero_weight;
         ch.index = CHUNK_ID_W'(c);
         ch.last = (c == nchunks - 1);
         ch.data = '0;
         for (int l = 0; l < LANES; l++) begin
-          if (32 * c + l < dim) ch.data[l*FP_W+:FP_W] = is_zero[p] ? $urandom : elem[p][32*c+l];
+          if (32 * c + l < dim) ch.data[l*FP_W+:FP_W] = elem[p][32*c+l];
         end
         row.push_back(ch);
       end
       // A ZERO row also comes as a single item
-      if (is_zero[p] && $urandom_range(0, 1)) begin
+      if (is_zero[p] && ((zero_single < 0) ? ($urandom_range(0, 1) != 0) : (zero_single != 0))) begin
         chunk_t single = row[0];
         single.last = 1'b1;
         row = {single};
@@ -560,6 +567,31 @@ module tb_red #(
     add_bag(4, 5, 3, MODE_SUM, 512, 6, V_NEG_ZERO, 50);
     add_marker(4, 5, 4, KIND_END, 8, MODE_SUM);
     run_phase("empty and zero rows");
+
+    // Zero rows under special and negative weights, whole and as one item,
+    // alone and among other rows, then max and mean bags with zero rows
+    begin
+      logic [31:0] zero_weights[5] = '{32'h7F80_0000, 32'hFF80_0000, 32'h7FC0_0000, 32'h7F80_0001, 32'hC040_0000};
+      int bag = 0;
+      foreach (zero_weights[w]) begin
+        add_bag(6, 30, bag++, MODE_WSUM, 16, 1, V_RANDOM, 0, -1, 'b1, zero_weights[w], 0);
+        add_bag(6, 30, bag++, MODE_WSUM, 16, 3, V_RANDOM, 0, -1, 'b010, zero_weights[w], 0);
+        for (int single = 0; single < 2; single++) begin
+          add_bag(6, 30, bag++, MODE_WSUM, 72, 1, V_RANDOM, 0, -1, 'b1, zero_weights[w], single);
+          add_bag(6, 30, bag++, MODE_WSUM, 72, 3, V_RANDOM, 0, -1, 'b010, zero_weights[w], single);
+          add_bag(6, 30, bag++, MODE_WSUM, 512, 6, V_RANDOM, 0, -1, 'b100001, zero_weights[w], single);
+        end
+      end
+      for (int single = 0; single < 2; single++) begin
+        add_bag(6, 30, bag++, MODE_MAX, 72, 1, V_RANDOM, 0, -1, 'b1, 32'h7F80_0000, single);
+        add_bag(6, 30, bag++, MODE_MAX, 72, 2, V_RANDOM, 0, -1, 'b10, 32'h7F80_0000, single);
+        add_bag(6, 30, bag++, MODE_MAX, 72, 6, V_NEG_ZERO, 0, -1, 'b001010, 32'h7FC0_0000, single);
+        add_bag(6, 30, bag++, MODE_MEAN, 72, 1, V_RANDOM, 0, -1, 'b1, 32'h7F80_0000, single);
+        add_bag(6, 30, bag++, MODE_MEAN, 72, 5, V_RANDOM, 0, -1, 'b01010, 32'hFF80_0000, single);
+        add_bag(6, 30, bag++, MODE_SUM, 72, 3, V_RANDOM, 0, -1, 'b100, 32'h7F80_0001, single);
+      end
+      run_phase("weighted zero rows");
+    end
 
     // FAULT in mid-bag, then the same domain's next bag
     add_bag(5, 6, 0, MODE_SUM, 64, 7, V_RANDOM);
