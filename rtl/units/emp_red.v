@@ -59,11 +59,14 @@ module emp_red (
     localparam OUT = ADD_LAT + 1;
 
     // ZERO expansion
-    // A ZERO row may arrive as one item. We replay it as zero chunks up to the
-    // row's last chunk, holding off the input meanwhile.
+    // A ZERO row may arrive as one item. We replay it up to the row's last
+    // chunk, holding off the input meanwhile. Every element of a ZERO row is
+    // emp_deq's weighted +0, so each replayed lane takes the item's lane 0
+    // (lanes past the row's end too, which are never read out).
     reg                  expand_active;
     reg [CHUNK_ID_W-1:0] expand_index;
     reg [RM_W-1:0]       expand_meta;
+    reg [FP_W-1:0]       expand_value;
 
     wire                  in_valid = expand_active || deq_chunk_valid;
     wire [RM_W-1:0]       in_meta  = expand_active ? expand_meta : deq_chunk_meta;
@@ -86,7 +89,7 @@ module emp_red (
     wire in_row      = (in_kind == KIND_ROW) || in_zero_row;
     wire zero_short  = !expand_active && in_zero_row && deq_chunk_last && (deq_chunk_index != last_chunk);
     wire in_last     = expand_active ? (expand_index == last_chunk) : (deq_chunk_last && !zero_short);
-    wire [CHUNK_W-1:0] in_data = in_zero_row ? {CHUNK_W{1'b0}} : deq_chunk_data;
+    wire [CHUNK_W-1:0] in_data = expand_active ? {LANES{expand_value}} : deq_chunk_data;
 
     // Domain contexts
     wire [LEN_W-1:0]       rows_left [0:NUM_DOMAINS-1];
@@ -194,7 +197,8 @@ module emp_red (
 
     always @(posedge clk) begin
         if (accept && zero_short) begin
-            expand_meta <= deq_chunk_meta;
+            expand_meta  <= deq_chunk_meta;
+            expand_value <= deq_chunk_data[FP_W-1:0];
         end
     end
 
