@@ -102,6 +102,26 @@ module emp_deq_chk (
                                    (out_any && out_rows) |->
                                    (deq_chunk_last == ((int'(deq_chunk_index) + 1) * LANES >= int'(out_dim))));
 
+  // A ZERO row chunk holds one value in the row's lanes and +0 past its end.
+  // The value is +0 unless weighted, and emp_red replays it when a ZERO row
+  // comes as one item.
+  logic [FP_W-1:0] zero_value;
+  logic            zero_chunk_ok;
+
+  always_comb begin
+    zero_value    = deq_chunk_data[FP_W-1:0];
+    zero_chunk_ok = (deq_chunk_meta[RM_MODE_LSB +: MODE_W] == MODE_WSUM) || (zero_value == '0);
+    for (int lane = 0; lane < LANES; lane++) begin
+      if (int'(deq_chunk_index) * LANES + lane < int'(out_dim))
+        zero_chunk_ok &= (deq_chunk_data[lane*FP_W +: FP_W] == zero_value);
+      else
+        zero_chunk_ok &= (deq_chunk_data[lane*FP_W +: FP_W] == '0);
+    end
+  end
+
+  a_zero_row:     assert property (@(posedge clk) disable iff (!rst_n)
+                                   (deq_chunk_valid && out_kind == KIND_ZERO) |-> zero_chunk_ok);
+
   // The pipeline never overruns the buffer
   a_buf_range:    assert property (@(posedge clk) disable iff (!rst_n) buf_done <= buf_used && buf_used <= BUF_DEPTH);
   a_alloc_room:   assert property (@(posedge clk) disable iff (!rst_n) alloc |-> buf_used < BUF_DEPTH);
