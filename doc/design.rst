@@ -51,7 +51,7 @@ issue order. Each item carries a row meta word (``RM_*`` fields):
        start, ``skip`` is the start's 4-byte word inside the first line.
    * - ZERO
      - An out-of-bounds index under the zero policy. One marker line, no read.
-       Its elements are +0.
+       Its elements are +0 before the weight.
    * - EMPTY
      - A bag with no indices. One marker line. Gives a vector of +0.
    * - FAULT
@@ -175,8 +175,10 @@ Interfaces
      - deq, red
      - 32 FP32 element values of chunk ``index`` of a row (weight applied),
        ``last`` on the row's last chunk. Markers pass as one item with zero
-       data, index 0 and ``last``. A ZERO row is sent as its chunks of +0
-       (weighted), though emp_red also accepts it as one item.
+       data, index 0 and ``last``. A ZERO row is sent as its chunks, every
+       element the same. emp_red also accepts it as one item (chunk 0 with
+       ``last``) and replays that chunk's lane 0 value up to the row's last
+       chunk.
    * - ``red_out_*``
      - red, wr
      - Eight finished elements ``group`` of a bag, ``last`` on the bag's last
@@ -450,13 +452,18 @@ emp_deq
    the hold stage never misses a cycle. Each chunk goes through an
    emp_i8f32_mul for the scale (other formats multiply by q = 1), an
    emp_fp32_add for the bias (other formats and zero rows add -0, which leaves
-   every value unchanged, -0 included) and an emp_fp32_mul for the weight. Chunks wait
-   for emp_red in a 16-entry output buffer whose RAM read register is the
-   output stage, so an entry is read only when the output is empty or taken.
+   every value unchanged, -0 included) and an emp_fp32_mul for the weight. A
+   zero row enters the cores as +0 in every lane, so its elements leave as
+   ``RN(w * +0)`` in weighted sum (NaN for an infinite or NaN ``w``, -0 for a
+   negative finite one) and as +0 in the other modes, which weight by 1.0.
+   Chunks wait for emp_red in a 16-entry output buffer whose RAM read register
+   is the output stage, so an entry is read only when the output is empty or
+   taken.
 
 emp_red
    32 FP32 lanes, the four-bank accumulator, the finish buffer and the
-   finisher.
+   finisher. A ZERO row is accumulated as a ROW is, with the values emp_deq
+   gives it.
 
 emp_upd
    Update numerics: two gradient slots per domain with the sum of squares
