@@ -40,7 +40,7 @@ lint_off -rule UNUSEDSIGNAL -file "*/emp_cache_mshr.v" -match "*'rq_count'*"
 // emp_cache_sweep: the slot number of the offer is kept for the bound checker
 lint_off -rule UNUSEDSIGNAL -file "*/emp_cache_sweep.v" -match "*'slot'*"
 
-// emp_regs: PREADY is the synchronized reset gated by the SLOT_CFG wait
-// state, so the synchronizer output also drives the APB handshake as data.
+// emp_regs: PREADY is the synchronized reset gated by the slot register
+// wait state, so the synchronizer output also drives the APB handshake as data.
 // An access held through reset must complete in the first cycle after it.
 lint_off -rule SYNCASYNCNET -file "*rtl/common/emp_rst_sync.v" -match "*'emp_top.u_rst_sync.sync'*"

@@ -165,18 +165,37 @@ module emp_regs_chk (
       else $error("regs: window %0d end register out of step", w);
   end
 
+  function automatic logic [63:0] row_bytes_of(logic [9:0] dim, logic [1:0] fmt, logic state);
+    logic [63:0] bytes;
+    case (fmt)
+      2'd0:    bytes = 64'(dim) * 4;
+      2'd3:    bytes = 64'(dim) + 8;
+      default: bytes = 64'(dim) * 2;
+    endcase
+    return bytes + (state ? 64'd4 : 64'd0);
+  endfunction
+
+  // Every write to a VALID slot is checked, so the SLOT_CFG rules hold for as
+  // long as VALID is set
   for (genvar s = 0; s < 4 * ND; s++) begin : g_slot
+    wire [63:0] row_bytes = row_bytes_of(regs_s_dim[10*s +: 10], regs_s_fmt[2*s +: 2], regs_s_state[s]);
+    wire [63:0] extent_end = 64'(regs_s_base[48*s +: 48]) +
+                             (64'(regs_s_rows[32*s +: 32]) - 64'd1) * 64'(regs_s_stride[20*s +: 20]) + row_bytes;
+
     a_slot_dim: assert property (@(posedge clk) disable iff (!rst_n)
         regs_s_valid[s] |-> regs_s_dim[10*s +: 3] == 0 && regs_s_dim[10*s +: 10] >= 8 && regs_s_dim[10*s +: 10] <= 512)
       else $error("regs: valid slot %0d with a bad dimension", s);
     a_slot_align: assert property (@(posedge clk) disable iff (!rst_n)
         regs_s_base[48*s +: 6] == 0 && regs_s_stride[20*s +: 2] == 0)
       else $error("regs: slot %0d misaligned", s);
-    // The stride is checked only on the SLOT_CFG write, so only the fields
-    // of that write are an invariant
+    a_slot_extent: assert property (@(posedge clk) disable iff (!rst_n)
+        regs_s_valid[s] |-> regs_s_rows[32*s +: 32] != 0 && regs_s_stride[20*s +: 20] != 0 &&
+                            extent_end <= 64'h1_0000_0000_0000)
+      else $error("regs: valid slot %0d without rows or stride, or with its extent past 2^48", s);
     a_slot_update: assert property (@(posedge clk) disable iff (!rst_n)
-        regs_s_valid[s] && regs_s_update[s] |-> !regs_s_cacheable[s] && regs_s_fmt[2*s +: 2] != 2'd3)
-      else $error("regs: update slot %0d cacheable or INT8", s);
+        regs_s_valid[s] && regs_s_update[s] |-> !regs_s_cacheable[s] && regs_s_fmt[2*s +: 2] != 2'd3 &&
+                                                64'(regs_s_stride[20*s +: 20]) >= row_bytes)
+      else $error("regs: update slot %0d cacheable, INT8 or with rows sharing bytes", s);
   end
 
   for (genvar q = 0; q < NQ; q++) begin : g_queue

@@ -3,7 +3,8 @@
 // data, the merged write value and the operands of the refusal rules. Here the
 // access phase evaluates the rules against current queue and domain activity
 // and commits. Every access completes in its first access cycle except a
-// SLOT_CFG write, which takes one wait state for the slot extent check.
+// write to a slot register, which takes one wait state for the slot extent
+// check.
 module emp_regs (
     clk,
     rst_n,
@@ -242,6 +243,7 @@ module emp_regs (
     wire [ADDR_W-1:0]      slot_base_s1;
     wire [ROWS_W-1:0]      slot_rows_s1;
     wire [STRIDE_W-1:0]    slot_stride_s1;
+    wire [APB_DATA_W-1:0]  slot_cfg_s1;
     wire [END_W-1:0]       ring_end_s1;
     wire [END_W-1:0]       cpl_end_s1;
     wire [2*END_W-1:0]     qwin_end_s1;
@@ -323,6 +325,7 @@ module emp_regs (
         .slot_base_s1        (slot_base_s1),
         .slot_rows_s1        (slot_rows_s1),
         .slot_stride_s1      (slot_stride_s1),
+        .slot_cfg_s1         (slot_cfg_s1),
         .ring_end_s1         (ring_end_s1),
         .cpl_end_s1          (cpl_end_s1),
         .qwin_end_s1         (qwin_end_s1),
@@ -335,13 +338,16 @@ module emp_regs (
     // Access phase: refusal rules
 
     // PREADY follows the synchronized reset rather than a flop, so an access
-    // held through reset completes once reset ends. A SLOT_CFG write is held
-    // for one wait state while the slot extent product is formed, that is in
-    // the first access cycle after its setup cycle.
-    wire cfg_first   = apb_psel && apb_penable && !access_s1 && write_s1 && (sel_s1 == SEL_SLOT_CFG);
-    wire access      = apb_psel && apb_penable && !cfg_first;
+    // held through reset completes once reset ends. A slot register write is
+    // held for one wait state while the slot extent product is formed, that
+    // is in the first access cycle after its setup cycle. It waits whether or
+    // not the slot is VALID, so the timing follows from the address alone.
+    wire slot_sel    = (sel_s1 == SEL_SLOT_BASE_LO) || (sel_s1 == SEL_SLOT_BASE_HI) || (sel_s1 == SEL_SLOT_ROWS) ||
+                       (sel_s1 == SEL_SLOT_STRIDE) || (sel_s1 == SEL_SLOT_CFG);
+    wire slot_first  = apb_psel && apb_penable && !access_s1 && write_s1 && slot_sel;
+    wire access      = apb_psel && apb_penable && !slot_first;
 
-    assign apb_pready = apb_rst_n && !cfg_first;
+    assign apb_pready = apb_rst_n && !slot_first;
     assign apb_prdata = read_s1;
 
     reg  cls_domain_frozen;
@@ -408,8 +414,8 @@ module emp_regs (
     wire [ADDR_W:0] win_end_new  = {1'b0, win_base_new_s1} + {1'b0, win_size_new_s1};
     wire            win_end_bad  = win_end_new[ADDR_W] && (win_end_new[ADDR_W-1:0] != {ADDR_W{1'b0}});
 
-    // Slot checks
-    wire [DIM_W-1:0] new_dim   = merged_s1[SLOT_CFG_DIM_LSB +: DIM_W];
+    // Slot checks, on the slot as the write would leave it
+    wire [DIM_W-1:0] new_dim   = slot_cfg_s1[SLOT_CFG_DIM_LSB +: DIM_W];
     wire             dim_bad   = (new_dim[DIM_ALIGN_W-1:0] != {DIM_ALIGN_W{1'b0}}) ||
                                  (new_dim < DIM_LOW) || (new_dim > DIM_TOP);
     wire             slot_empty = (slot_rows_s1 == {ROWS_W{1'b0}}) || (slot_stride_s1 == {STRIDE_W{1'b0}});
@@ -421,10 +427,10 @@ module emp_regs (
     // into its adder tree, and the second access cycle adds the two. A row
     // count of zero is refused on its own, so the sum never wraps. The
     // invalidation offer borrows the multiplier in any cycle but the first
-    // access cycle of a SLOT_CFG write.
-    wire [FMT_W-1:0]       new_fmt    = merged_s1[SLOT_CFG_FMT_LSB +: FMT_W];
-    wire                   new_update = merged_s1[SLOT_CFG_UPDATE_BIT];
-    wire                   new_state  = merged_s1[SLOT_CFG_STATE_BIT];
+    // access cycle of a slot register write.
+    wire [FMT_W-1:0]       new_fmt    = slot_cfg_s1[SLOT_CFG_FMT_LSB +: FMT_W];
+    wire                   new_update = slot_cfg_s1[SLOT_CFG_UPDATE_BIT];
+    wire                   new_state  = slot_cfg_s1[SLOT_CFG_STATE_BIT];
     reg  [ROW_BYTES_W-1:0] data_bytes;
 
     always @* begin
@@ -444,7 +450,7 @@ module emp_regs (
     reg  [STRIDE_W-1:0]    offer_stride;
     reg  [ROW_BYTES_W-1:0] offer_bytes;
 
-    // The SLOT_CFG write's first access cycle follows its setup cycle
+    // A slot register write's first access cycle follows its setup cycle
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
             apb_setup <= 1'b0;
@@ -453,12 +459,12 @@ module emp_regs (
         end
     end
 
-    wire                   cfg_product = apb_setup && write_s1 && (sel_s1 == SEL_SLOT_CFG);
-    wire                   use_offer   = offer_mul && !cfg_product;
-    wire [ADDR_W-1:0]      mul_base    = use_offer ? offer_base : slot_base_s1;
-    wire [ROWS_W-1:0]      mul_rows    = use_offer ? offer_rows : slot_rows_s1;
-    wire [STRIDE_W-1:0]    mul_stride  = use_offer ? offer_stride : slot_stride_s1;
-    wire [ROW_BYTES_W-1:0] mul_bytes   = use_offer ? offer_bytes : row_bytes;
+    wire                   slot_product = apb_setup && write_s1 && slot_sel;
+    wire                   use_offer    = offer_mul && !slot_product;
+    wire [ADDR_W-1:0]      mul_base     = use_offer ? offer_base : slot_base_s1;
+    wire [ROWS_W-1:0]      mul_rows     = use_offer ? offer_rows : slot_rows_s1;
+    wire [STRIDE_W-1:0]    mul_stride   = use_offer ? offer_stride : slot_stride_s1;
+    wire [ROW_BYTES_W-1:0] mul_bytes    = use_offer ? offer_bytes : row_bytes;
 
     wire [PART_W-1:0]   low_product = mul_rows[HALF_ROWS_W-1:0] * mul_stride;
     reg  [EXTENT_W-1:0] extent_lo;
@@ -477,9 +483,9 @@ module emp_regs (
     wire                extent_bad = extent_end > EXTENT_TOP;
 
     // Rows of an update slot never share a byte, and its lines never enter the cache
-    wire update_bad = new_update && (merged_s1[SLOT_CFG_CACHE_BIT] || (new_fmt == FMT_INT8) ||
+    wire update_bad = new_update && (slot_cfg_s1[SLOT_CFG_CACHE_BIT] || (new_fmt == FMT_INT8) ||
                                      (slot_stride_s1 < {{(STRIDE_W-ROW_BYTES_W){1'b0}}, row_bytes}));
-    wire cfg_bad    = merged_s1[SLOT_CFG_VALID_BIT] && (dim_bad || slot_empty || extent_bad || update_bad);
+    wire slot_bad   = slot_cfg_s1[SLOT_CFG_VALID_BIT] && (dim_bad || slot_empty || extent_bad || update_bad);
 
     // Enable checks: both rings inside a window of the queue's domain
     reg              ring_fits;
@@ -531,11 +537,13 @@ module emp_regs (
             SEL_WIN_SIZE_LO:  rule_bad = (merged_s1[BASE_ALIGN_W-1:0] != {BASE_ALIGN_W{1'b0}}) || win_end_bad;
             SEL_WIN_BASE_HI,
             SEL_WIN_SIZE_HI:  rule_bad = win_end_bad;
-            SEL_SLOT_BASE_LO,
             SEL_RING_LO,
             SEL_CPL_LO:       rule_bad = merged_s1[BASE_ALIGN_W-1:0] != {BASE_ALIGN_W{1'b0}};
-            SEL_SLOT_STRIDE:  rule_bad = merged_s1[STRIDE_ALIGN_W-1:0] != {STRIDE_ALIGN_W{1'b0}};
-            SEL_SLOT_CFG:     rule_bad = cfg_bad;
+            SEL_SLOT_BASE_LO: rule_bad = (merged_s1[BASE_ALIGN_W-1:0] != {BASE_ALIGN_W{1'b0}}) || slot_bad;
+            SEL_SLOT_STRIDE:  rule_bad = (merged_s1[STRIDE_ALIGN_W-1:0] != {STRIDE_ALIGN_W{1'b0}}) || slot_bad;
+            SEL_SLOT_BASE_HI,
+            SEL_SLOT_ROWS,
+            SEL_SLOT_CFG:     rule_bad = slot_bad;
             SEL_QCTRL:        rule_bad = enable_bad;
             SEL_TAIL:         rule_bad = tail_bad;
             default:          rule_bad = 1'b0;
@@ -652,9 +660,7 @@ module emp_regs (
     // Requests, with only the strobed bytes of a CACHE_INVAL write. The
     // pending bit is set at the edge that makes the new values visible, so
     // lookups bypass the cache from that cycle on.
-    wire                 slot_write    = write_go && ((sel_s1 == SEL_SLOT_BASE_LO) || (sel_s1 == SEL_SLOT_BASE_HI) ||
-                                                      (sel_s1 == SEL_SLOT_ROWS) || (sel_s1 == SEL_SLOT_STRIDE) ||
-                                                      (sel_s1 == SEL_SLOT_CFG));
+    wire                 slot_write    = write_go && slot_sel;
     wire                 inval_write   = write_go && (sel_s1 == SEL_CACHE_INVAL);
     wire [NUM_SLOTS-1:0] inval_request = (inval_write ? strobed_s1[NUM_SLOTS-1:0] : {NUM_SLOTS{1'b0}}) |
                                          (slot_write ? slot_hot_s1 : {NUM_SLOTS{1'b0}});

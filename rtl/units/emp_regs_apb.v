@@ -77,6 +77,7 @@ module emp_regs_apb (
     slot_base_s1,
     slot_rows_s1,
     slot_stride_s1,
+    slot_cfg_s1,
     ring_end_s1,
     cpl_end_s1,
     tag_others_s1,
@@ -204,6 +205,7 @@ module emp_regs_apb (
     output reg [ADDR_W-1:0] slot_base_s1;
     output reg [ROWS_W-1:0] slot_rows_s1;
     output reg [STRIDE_W-1:0] slot_stride_s1;
+    output reg [APB_DATA_W-1:0] slot_cfg_s1;
     output reg [END_W-1:0] ring_end_s1;
     output reg [END_W-1:0] cpl_end_s1;
     output reg [TAG_SUM_W-1:0] tag_others_s1;
@@ -445,6 +447,19 @@ module emp_regs_apb (
         end
     end
 
+    // SLOT_CFG of the addressed slot
+    reg [APB_DATA_W-1:0] cur_slot_cfg;
+
+    always @* begin
+        cur_slot_cfg                          = {APB_DATA_W{1'b0}};
+        cur_slot_cfg[SLOT_CFG_DIM_LSB+:DIM_W] = cur_slot_dim;
+        cur_slot_cfg[SLOT_CFG_FMT_LSB+:FMT_W] = cur_slot_fmt;
+        cur_slot_cfg[SLOT_CFG_CACHE_BIT]      = cur_slot_cacheable;
+        cur_slot_cfg[SLOT_CFG_UPDATE_BIT]     = cur_slot_update;
+        cur_slot_cfg[SLOT_CFG_STATE_BIT]      = cur_slot_state;
+        cur_slot_cfg[SLOT_CFG_VALID_BIT]      = cur_slot_valid;
+    end
+
     // Read data
     reg [APB_DATA_W-1:0] read_s0;
 
@@ -481,14 +496,7 @@ module emp_regs_apb (
             SEL_SLOT_BASE_HI:  read_s0[HALF_W-1:0] = cur_slot_base[ADDR_W-1:APB_DATA_W];
             SEL_SLOT_ROWS:     read_s0 = cur_slot_rows;
             SEL_SLOT_STRIDE:   read_s0[STRIDE_W-1:0] = cur_slot_stride;
-            SEL_SLOT_CFG: begin
-                read_s0[SLOT_CFG_DIM_LSB +: DIM_W] = cur_slot_dim;
-                read_s0[SLOT_CFG_FMT_LSB +: FMT_W] = cur_slot_fmt;
-                read_s0[SLOT_CFG_CACHE_BIT]        = cur_slot_cacheable;
-                read_s0[SLOT_CFG_UPDATE_BIT]       = cur_slot_update;
-                read_s0[SLOT_CFG_STATE_BIT]        = cur_slot_state;
-                read_s0[SLOT_CFG_VALID_BIT]        = cur_slot_valid;
-            end
+            SEL_SLOT_CFG:      read_s0 = cur_slot_cfg;
             SEL_RING_LO:       read_s0 = cur_ring[APB_DATA_W-1:0];
             SEL_RING_HI:       read_s0[HALF_W-1:0] = cur_ring[ADDR_W-1:APB_DATA_W];
             SEL_CPL_LO:        read_s0 = cur_cpl[APB_DATA_W-1:0];
@@ -543,9 +551,12 @@ module emp_regs_apb (
     wire [ADDR_W-1:0] wide_new_s0 = lo_half_s0 ? {wide_cur_s0[ADDR_W-1:APB_DATA_W], merged_s0}
                                                : {merged_s0[HALF_W-1:0], wide_cur_s0[APB_DATA_W-1:0]};
     wire              win_base_sel_s0 = (sel_s0 == SEL_WIN_BASE_LO) || (sel_s0 == SEL_WIN_BASE_HI);
+    wire              slot_base_sel_s0 = (sel_s0 == SEL_SLOT_BASE_LO) || (sel_s0 == SEL_SLOT_BASE_HI);
 
     // Captured every cycle, so an access whose setup phase fell in reset
-    // still sees the reset values of the registers.
+    // still sees the reset values of the registers. The slot operands carry
+    // the written register's new value, so a write to any slot register is
+    // checked against the slot rules as it would leave the slot.
     always @(posedge clk) begin
         access_s1       <= apb_psel && apb_penable;
         sel_s1          <= sel_s0;
@@ -566,9 +577,10 @@ module emp_regs_apb (
         log2_s1         <= cur_log2;
         qwin_base_s1    <= cur_qwin_base;
         qwin_end_s1     <= cur_qwin_end;
-        slot_base_s1    <= cur_slot_base;
-        slot_rows_s1    <= cur_slot_rows;
-        slot_stride_s1  <= cur_slot_stride;
+        slot_base_s1    <= slot_base_sel_s0 ? wide_new_s0 : cur_slot_base;
+        slot_rows_s1    <= (sel_s0 == SEL_SLOT_ROWS) ? merged_s0[ROWS_W-1:0] : cur_slot_rows;
+        slot_stride_s1  <= (sel_s0 == SEL_SLOT_STRIDE) ? merged_s0[STRIDE_W-1:0] : cur_slot_stride;
+        slot_cfg_s1     <= (sel_s0 == SEL_SLOT_CFG) ? merged_s0 : cur_slot_cfg;
         ring_end_s1     <= cur_ring_end;
         cpl_end_s1      <= cur_cpl_end;
         tag_others_s1   <= tag_rsv_total - {{DOMAIN_W{1'b0}}, cur_tag_rsv};

@@ -150,7 +150,8 @@ module tb_regs;
     R_OK, R_ADDR, R_PRIV, R_FROZEN_DOMAIN, R_FROZEN_QUEUE, R_WEIGHT, R_TAG_RSV_MAX, R_TAG_RSV_SUM,
     R_TAG_MAX_RANGE, R_TAG_MAX_RSV, R_LINE_RSV_MAX, R_LINE_RSV_SUM, R_LINE_MAX_RANGE,
     R_LINE_MAX_RSV, R_ENT_RSV_MAX, R_ENT_RSV_SUM, R_ENT_MAX_RANGE, R_ENT_MAX_RSV, R_ALIGN, R_WIN_END, R_STRIDE,
-    R_CFG_DIM, R_CFG_EMPTY, R_CFG_EXTENT, R_CFG_UPD_CACHE, R_CFG_UPD_INT8, R_CFG_UPD_STRIDE, R_EN_LOG2, R_EN_BUSY,
+    R_CFG_DIM, R_CFG_EMPTY, R_CFG_EXTENT, R_CFG_UPD_CACHE, R_CFG_UPD_INT8, R_CFG_UPD_STRIDE,
+    R_SLOT_EMPTY, R_SLOT_EXTENT, R_SLOT_UPD_STRIDE, R_EN_LOG2, R_EN_BUSY,
     R_EN_RING, R_EN_CPL, R_TAIL, R_READ_ONLY, R_COUNT
   } reason_e;
 
@@ -197,6 +198,7 @@ module tb_regs;
   int unsigned      inval_slot_writes;
   int unsigned      inval_refused;
   int unsigned      inval_active;
+  int unsigned      slot_refused_idle;
   int unsigned      reason_hits[R_COUNT];
 
   function automatic void model_reset();
@@ -317,6 +319,15 @@ module tb_regs;
     return r;
   endfunction
 
+  function automatic bit slot_reg(kind_e k);
+    return k inside {K_SLOT_BASE_LO, K_SLOT_BASE_HI, K_SLOT_ROWS, K_SLOT_STRIDE, K_SLOT_CFG};
+  endfunction
+
+  function automatic bit [31:0] slot_cfg(int s);
+    return m_sdim[s] | (m_sfmt[s] << 16) | (m_scache[s] << 24) | (m_supdate[s] << 25) | (m_sstate[s] << 26) |
+           (m_svalid[s] << 31);
+  endfunction
+
   function automatic bit [31:0] model_read(bit [15:0] a);
     dec_t  r = decode(a);
     bit [31:0] v = 0;
@@ -346,8 +357,7 @@ module tb_regs;
       K_SLOT_BASE_HI:  v = m_sbase[r.s][47:32];
       K_SLOT_ROWS:     v = m_srows[r.s];
       K_SLOT_STRIDE:   v = m_sstride[r.s];
-      K_SLOT_CFG:      v = m_sdim[r.s] | (m_sfmt[r.s] << 16) | (m_scache[r.s] << 24) | (m_supdate[r.s] << 25) |
-                           (m_sstate[r.s] << 26) | (m_svalid[r.s] << 31);
+      K_SLOT_CFG:      v = slot_cfg(r.s);
       K_RING_LO:       v = m_ring[r.q][31:0];
       K_RING_HI:       v = m_ring[r.q][47:32];
       K_CPL_LO:        v = m_cpl[r.q][31:0];
@@ -409,10 +419,24 @@ module tb_regs;
 
   // End of a slot's extent with the DIM, FORMAT and STATE of a SLOT_CFG value,
   // rounded up to a line
-  function automatic longint unsigned slot_end(int s, bit [31:0] cfg);
+  function automatic longint unsigned slot_end(longint unsigned base, int unsigned rows, int unsigned stride,
+                                               bit [31:0] cfg);
     longint unsigned last;
-    last = m_sbase[s] + longint'(m_srows[s] - 1) * m_sstride[s] + cfg_row_bytes(cfg);
+    last = base + longint'(rows - 1) * stride + cfg_row_bytes(cfg);
     return (last + 63) & ~64'd63;
+  endfunction
+
+  // Rules of a VALID slot, checked on a SLOT_CFG write with VALID set and on a
+  // base, rows or stride write to a VALID slot, each with the new values
+  function automatic reason_e slot_check(longint unsigned base, int unsigned rows, int unsigned stride,
+                                         bit [31:0] cfg, bit on_cfg);
+    if (cfg[9:0] % 8 != 0 || cfg[9:0] < 8 || cfg[9:0] > 512) return R_CFG_DIM;
+    if (rows == 0 || stride == 0) return on_cfg ? R_CFG_EMPTY : R_SLOT_EMPTY;
+    if (slot_end(base, rows, stride, cfg) > ADDR_TOP) return on_cfg ? R_CFG_EXTENT : R_SLOT_EXTENT;
+    if (cfg[25] && cfg[24]) return R_CFG_UPD_CACHE;
+    if (cfg[25] && cfg[17:16] == 3) return R_CFG_UPD_INT8;
+    if (cfg[25] && stride < cfg_row_bytes(cfg)) return on_cfg ? R_CFG_UPD_STRIDE : R_SLOT_UPD_STRIDE;
+    return R_OK;
   endfunction
 
   function automatic reason_e model_check(bit [15:0] a, bit [31:0] data, bit [3:0] strb, bit [2:0] prot,
@@ -420,6 +444,7 @@ module tb_regs;
     dec_t r = decode(a);
     bit [31:0] mask, old;
     longint unsigned nb, ns, sum;
+    int unsigned nr, nst;
     bit privileged_reg;
     for (int b = 0; b < 4; b++) mask[8*b +: 8] = strb[b] ? 8'hFF : 8'h00;
     old = model_read(a);
@@ -480,18 +505,22 @@ module tb_regs;
         if ((r.kind == K_WIN_BASE_LO || r.kind == K_WIN_SIZE_LO) && merged[5:0] != 0) return R_ALIGN;
         if (nb + ns > ADDR_TOP) return R_WIN_END;
       end
-      K_SLOT_BASE_LO, K_RING_LO, K_CPL_LO: if (merged[5:0] != 0) return R_ALIGN;
-      K_SLOT_STRIDE: if (merged[1:0] != 0) return R_STRIDE;
-      K_SLOT_CFG: begin
-        if (merged[31]) begin
-          if (merged[9:0] % 8 != 0 || merged[9:0] < 8 || merged[9:0] > 512) return R_CFG_DIM;
-          if (m_srows[r.s] == 0 || m_sstride[r.s] == 0) return R_CFG_EMPTY;
-          if (slot_end(r.s, merged) > ADDR_TOP) return R_CFG_EXTENT;
-          if (merged[25] && merged[24]) return R_CFG_UPD_CACHE;
-          if (merged[25] && merged[17:16] == 3) return R_CFG_UPD_INT8;
-          if (merged[25] && m_sstride[r.s] < cfg_row_bytes(merged)) return R_CFG_UPD_STRIDE;
-        end
+      K_RING_LO, K_CPL_LO: if (merged[5:0] != 0) return R_ALIGN;
+      K_SLOT_BASE_LO, K_SLOT_BASE_HI, K_SLOT_ROWS, K_SLOT_STRIDE: begin
+        nb = m_sbase[r.s];
+        nr = m_srows[r.s];
+        nst = m_sstride[r.s];
+        case (r.kind)
+          K_SLOT_BASE_LO: nb = {nb[47:32], merged};
+          K_SLOT_BASE_HI: nb = {merged[15:0], nb[31:0]};
+          K_SLOT_ROWS:    nr = merged;
+          default:        nst = merged[19:0];
+        endcase
+        if (r.kind == K_SLOT_BASE_LO && merged[5:0] != 0) return R_ALIGN;
+        if (r.kind == K_SLOT_STRIDE && merged[1:0] != 0) return R_STRIDE;
+        if (m_svalid[r.s]) return slot_check(nb, nr, nst, slot_cfg(r.s), 0);
       end
+      K_SLOT_CFG: if (merged[31]) return slot_check(m_sbase[r.s], m_srows[r.s], m_sstride[r.s], merged, 1);
       K_QCTRL: begin
         if (!(merged[1] && q_active(r.q)) && merged[0] && !m_en[r.q]) begin
           if (m_log2[r.q] < 1 || m_log2[r.q] > 12) return R_EN_LOG2;
@@ -586,7 +615,11 @@ module tb_regs;
     bit [3:0]  strb;
     bit [2:0]  prot;
     int        collide;
+    int        intent;
+    int        gap;
   } op_t;
+
+  localparam int INTENT_NONE = -1;
 
   localparam int COLLIDE_NONE = 0;
   localparam int COLLIDE_CPL = 1;
@@ -597,7 +630,7 @@ module tb_regs;
   op_t   cur;
   int    apb_state = 0;   // 0 idle, 1 setup, 2 access
   bit    last_done = 0;
-  bit    cfg_waited = 0;
+  bit    waited = 0;
   bit [31:0] snap_data;
   int    reset_cycles = 0;
   bit    start_on_release = 0;
@@ -755,6 +788,7 @@ module tb_regs;
   task automatic model_step();
     bit [31:0] merged;
     reason_e why;
+    reason_e intent;
     bit [31:0] snap_next;
     for (int q = 0; q < NQ; q++) begin abort_next[q] = 0; status_clear[q] = 0; end
     log_pop = 0;
@@ -767,13 +801,13 @@ module tb_regs;
       snap_data = model_read(apb_paddr);
       last_done = 0;
       // An access phase that starts in reset has had its wait state when reset ends
-      cfg_waited = (apb_state == 2);
+      waited = (apb_state == 2);
       return;
     end
-    // Only the first access cycle of a SLOT_CFG write is a wait state
-    if (apb_pready !== !(apb_state == 2 && cur.write && decode(cur.addr).kind == K_SLOT_CFG && !cfg_waited))
-      fail($sformatf("PREADY %b in access cycle %0d of %h", apb_pready, cfg_waited + 1, apb_paddr));
-    cfg_waited = (apb_state == 2) && !apb_pready;
+    // Only the first access cycle of a slot register write is a wait state
+    if (apb_pready !== !(apb_state == 2 && cur.write && slot_reg(decode(cur.addr).kind) && !waited))
+      fail($sformatf("PREADY %b in access cycle %0d of %h", apb_pready, waited + 1, apb_paddr));
+    waited = (apb_state == 2) && !apb_pready;
     check_outputs();
     m_inval = '0;
 
@@ -789,6 +823,14 @@ module tb_regs;
       end else begin
         why = model_check(apb_paddr, apb_pwdata, apb_pstrb, apb_pprot, merged);
         reason_hits[why]++;
+        if (cur.intent != INTENT_NONE) begin
+          intent = reason_e'(cur.intent);
+          if (why != intent)
+            fail($sformatf("write %h data %h strb %h: model reason %s where the rules give %s", apb_paddr, apb_pwdata,
+                           apb_pstrb, why.name(), intent.name()));
+        end
+        if (why inside {R_SLOT_EMPTY, R_SLOT_EXTENT, R_SLOT_UPD_STRIDE} && !m_pend[decode(apb_paddr).s])
+          slot_refused_idle++;
         if (apb_pslverr !== (why != R_OK))
           fail($sformatf("write %h data %h strb %h prot %0d: PSLVERR %b, model reason %s",
                          apb_paddr, apb_pwdata, apb_pstrb, apb_pprot, apb_pslverr, why.name()));
@@ -854,7 +896,8 @@ module tb_regs;
         apb_state = 2;
         apb_penable = 1;
       end else if (apb_state == 0) begin
-        if (ops.size() > 0 && (!start_on_release || rst_n)) begin
+        if (ops.size() > 0 && ops[0].gap > 0 && rst_n) ops[0].gap--;
+        if (ops.size() > 0 && ops[0].gap == 0 && (!start_on_release || rst_n)) begin
           cur = ops.pop_front();
           apb_state = 1;
           apb_psel = 1;
@@ -932,12 +975,22 @@ module tb_regs;
                          bit [2:0] prot = 3'b001, int collide = COLLIDE_NONE);
     op_t o;
     o.write = write; o.addr = addr; o.data = data; o.strb = strb; o.prot = prot; o.collide = collide;
+    o.intent = INTENT_NONE;
+    o.gap = 0;
     ops.push_back(o);
   endtask
 
   task automatic wr(bit [15:0] addr, bit [31:0] data, bit [3:0] strb = 4'hF, bit [2:0] prot = 3'b001,
                     int collide = COLLIDE_NONE);
     push_op(1, addr, data, strb, prot, collide);
+  endtask
+
+  // A privileged write whose outcome the rules give, checked against the
+  // model's, after gap idle bus cycles
+  task automatic wr_rule(bit [15:0] addr, bit [31:0] data, reason_e why, bit [3:0] strb = 4'hF, int gap = 0);
+    push_op(1, addr, data, strb);
+    ops[$].intent = why;
+    ops[$].gap = gap;
   endtask
 
   task automatic rd(bit [15:0] addr);
@@ -952,6 +1005,18 @@ module tb_regs;
       if (guard > 100000) fail("APB queue stuck");
     end
     @(posedge clk);
+  endtask
+
+  // Drain, then wait until no slot is pending, so that a refused slot write
+  // that started an invalidation would show
+  task automatic wait_inval_idle();
+    int guard = 0;
+    drain();
+    while (m_pend != '0 || sweeping) begin
+      @(posedge clk);
+      guard++;
+      if (guard > 100000) fail("invalidations stuck");
+    end
   endtask
 
   task automatic read_all();
@@ -989,6 +1054,38 @@ module tb_regs;
       default:       return $urandom;
     endcase
   endfunction
+
+  // A slot register value that often keeps a slot VALID and often takes it
+  // near or past 2^48
+  function automatic bit [31:0] slot_data(kind_e k);
+    int r = $urandom_range(99);
+    case (k)
+      K_SLOT_BASE_LO: return (r < 10) ? $urandom : (r < 40) ? (32'hFFFF_FFC0 - 64 * $urandom_range(64)) :
+                             ($urandom & 32'hFFFF_FFC0);
+      K_SLOT_BASE_HI: return (r < 40) ? 32'h0000_FFFF : (r < 70) ? $urandom_range(16'hFFFF, 16'hFFF0) :
+                             $urandom_range(255);
+      K_SLOT_ROWS:    return (r < 10) ? 0 : (r < 60) ? $urandom_range(256, 1) : (r < 90) ? $urandom_range(1 << 20, 1) :
+                             $urandom;
+      K_SLOT_STRIDE:  return (r < 10) ? 0 : (r < 15) ? $urandom : (r < 70) ? 4 * $urandom_range(512, 1) :
+                             4 * $urandom_range(18'h3FFFF, 1);
+      default:        return (r < 80) ? ((1 << 31) | 8 * $urandom_range(64, 1) | ($urandom_range(3) << 16) |
+                                         (($urandom_range(3) == 0) ? (1 << 25) : 0) |
+                                         (($urandom_range(3) == 0) ? (1 << 26) : 0) |
+                                         (($urandom_range(9) == 0) ? (1 << 24) : 0))
+                                      : $urandom;
+    endcase
+  endfunction
+
+  // Slot register writes with every domain idle, most of them to the four
+  // slots of domain 6 so that writes often meet an offer of their own slot
+  task automatic random_slot_ops(int n);
+    for (int i = 0; i < n; i++) begin
+      kind_e k = kind_e'($urandom_range(K_SLOT_CFG, K_SLOT_BASE_LO));
+      int s = ($urandom_range(3) == 0) ? $urandom_range(NS - 1) : 24 + $urandom_range(3);
+      if ($urandom_range(9) == 0) rd(addr_of(k, s));
+      else wr(addr_of(k, s), slot_data(k), ($urandom_range(4) == 0) ? 4'($urandom) : 4'hF);
+    end
+  endtask
 
   // Configure a domain with two windows and its queues with rings inside them
   task automatic setup_domain(int d, int q);
@@ -1157,8 +1254,11 @@ module tb_regs;
     wr(addr_of(K_SLOT_ROWS, 13), 3);
     wr(addr_of(K_SLOT_STRIDE, 13), 1024);
     wr(addr_of(K_SLOT_CFG, 13), 32'h8000_0200);
-    wr(addr_of(K_SLOT_STRIDE, 13), 1028);
-    wr(addr_of(K_SLOT_CFG, 13), 32'h8000_0200);
+    // One stride step more, refused while VALID is set and then by SLOT_CFG
+    wr_rule(addr_of(K_SLOT_STRIDE, 13), 1028, R_SLOT_EXTENT);
+    wr_rule(addr_of(K_SLOT_CFG, 13), 32'h0000_0200, R_OK);
+    wr_rule(addr_of(K_SLOT_STRIDE, 13), 1028, R_OK);
+    wr_rule(addr_of(K_SLOT_CFG, 13), 32'h8000_0200, R_CFG_EXTENT);
     wr(addr_of(K_SLOT_CFG, 13), 32'h8001_0200);
     wr(addr_of(K_SLOT_CFG, 13), 32'h8003_01F8);
     wr(addr_of(K_SLOT_CFG, 13), 32'h8003_0200);
@@ -1170,8 +1270,10 @@ module tb_regs;
     wr(addr_of(K_SLOT_ROWS, 13), 2);
     wr(addr_of(K_SLOT_STRIDE, 13), 2048);
     wr(addr_of(K_SLOT_CFG, 13), 32'h8000_0200);
-    wr(addr_of(K_SLOT_STRIDE, 13), 2052);
-    wr(addr_of(K_SLOT_CFG, 13), 32'h8000_0200);
+    wr_rule(addr_of(K_SLOT_STRIDE, 13), 2052, R_SLOT_EXTENT);
+    wr_rule(addr_of(K_SLOT_CFG, 13), 32'h0000_0200, R_OK);
+    wr_rule(addr_of(K_SLOT_STRIDE, 13), 2052, R_OK);
+    wr_rule(addr_of(K_SLOT_CFG, 13), 32'h8000_0200, R_CFG_EXTENT);
     // The state word counts in the extent: 2,048 + 4 bytes pass 2^48
     wr(addr_of(K_SLOT_STRIDE, 13), 2048);
     wr(addr_of(K_SLOT_CFG, 13), 32'h8400_0200);
@@ -1194,8 +1296,10 @@ module tb_regs;
     rd(addr_of(K_SLOT_CFG, 10));
     wr(addr_of(K_SLOT_CFG, 10), 32'h8503_0010);
     wr(addr_of(K_SLOT_CFG, 10), 32'h8602_0020);
-    wr(addr_of(K_SLOT_STRIDE, 10), 64);
-    wr(addr_of(K_SLOT_CFG, 10), 32'h8602_0020);
+    wr_rule(addr_of(K_SLOT_STRIDE, 10), 64, R_SLOT_UPD_STRIDE);
+    wr_rule(addr_of(K_SLOT_CFG, 10), 32'h0602_0020, R_OK);
+    wr_rule(addr_of(K_SLOT_STRIDE, 10), 64, R_OK);
+    wr_rule(addr_of(K_SLOT_CFG, 10), 32'h8602_0020, R_CFG_UPD_STRIDE);
     wr(addr_of(K_SLOT_CFG, 10), 32'h8601_0010);
     wr(addr_of(K_SLOT_CFG, 10), 32'h8202_0020);
     wr(addr_of(K_SLOT_CFG, 10), 32'h8200_0020);
@@ -1206,14 +1310,161 @@ module tb_regs;
     wr(addr_of(K_SLOT_BASE_LO, 14), 32'h0000_0000);
     wr(addr_of(K_SLOT_STRIDE, 14), 32'h000F_FFFC);
     wr(addr_of(K_SLOT_ROWS, 14), 32'h1000_0401);
-    wr(addr_of(K_SLOT_CFG, 14), 32'h8000_0200);
-    wr(addr_of(K_SLOT_BASE_LO, 14), 32'h0000_1000);
-    wr(addr_of(K_SLOT_CFG, 14), 32'h8000_0200);
+    wr_rule(addr_of(K_SLOT_CFG, 14), 32'h8000_0200, R_OK);
+    // 4 KB higher the extent ends 2 KB past 2^48
+    wr_rule(addr_of(K_SLOT_BASE_LO, 14), 32'h0000_1000, R_SLOT_EXTENT);
+    wr_rule(addr_of(K_SLOT_CFG, 14), 32'h0000_0200, R_OK);
+    wr_rule(addr_of(K_SLOT_BASE_LO, 14), 32'h0000_1000, R_OK);
+    wr_rule(addr_of(K_SLOT_CFG, 14), 32'h8000_0200, R_CFG_EXTENT);
     wr(addr_of(K_SLOT_CFG, 14), 32'h8002_0200);
     wr(addr_of(K_SLOT_ROWS, 14), 32'hFFFF_FFFF);
     wr(addr_of(K_SLOT_CFG, 14), 32'h8000_0008);
     wr(addr_of(K_SLOT_ROWS, 14), 32'h0001_0000);
-    wr(addr_of(K_SLOT_CFG, 14), 32'h8000_0008);
+    wr_rule(addr_of(K_SLOT_CFG, 14), 32'h8000_0008, R_OK);
+    wr_rule(addr_of(K_SLOT_ROWS, 14), 32'hFFFF_FFFF, R_SLOT_EXTENT);
+    drain();
+
+    // Base, rows and stride writes to a VALID slot meet the SLOT_CFG rules
+    // on their merged value. Slot 0 is moved to 640 bytes past 2^48 by its
+    // high half and then its low half, and is refused at the second.
+    wr(addr_of(K_SLOT_BASE_LO, 0), 32'h0000_0000);
+    wr(addr_of(K_SLOT_BASE_HI, 0), 32'h0000_0010);
+    wr(addr_of(K_SLOT_ROWS, 0), 20);
+    wr(addr_of(K_SLOT_STRIDE, 0), 64);
+    wr_rule(addr_of(K_SLOT_CFG, 0), 32'h8000_0010, R_OK);
+    wait_inval_idle();
+    wr_rule(addr_of(K_SLOT_BASE_HI, 0), 32'h0000_FFFF, R_OK);
+    wait_inval_idle();
+    wr_rule(addr_of(K_SLOT_BASE_LO, 0), 32'hFFFF_FD80, R_SLOT_EXTENT);
+    wr_rule(addr_of(K_SLOT_BASE_LO, 0), 32'hFFFF_FB40, R_SLOT_EXTENT);
+    wr_rule(addr_of(K_SLOT_BASE_LO, 0), 32'hFFFF_FB00, R_OK);
+    wr_rule(addr_of(K_SLOT_BASE_LO, 0), 32'h0000_0040, R_SLOT_EXTENT, 4'b0001);
+    wr_rule(addr_of(K_SLOT_BASE_LO, 0), 32'h0000_0000, R_OK, 4'b0010);
+    rd(addr_of(K_SLOT_BASE_LO, 0));
+    // The same move low half first
+    wr(addr_of(K_SLOT_BASE_LO, 21), 32'h0000_0000);
+    wr(addr_of(K_SLOT_BASE_HI, 21), 32'h0000_0010);
+    wr(addr_of(K_SLOT_ROWS, 21), 20);
+    wr(addr_of(K_SLOT_STRIDE, 21), 64);
+    wr_rule(addr_of(K_SLOT_CFG, 21), 32'h8000_0010, R_OK);
+    wr_rule(addr_of(K_SLOT_BASE_LO, 21), 32'hFFFF_FD80, R_OK);
+    wait_inval_idle();
+    wr_rule(addr_of(K_SLOT_BASE_HI, 21), 32'h0000_FFFF, R_SLOT_EXTENT);
+    wr_rule(addr_of(K_SLOT_BASE_HI, 21), 32'h0000_FFFE, R_OK);
+    wait_inval_idle();
+    wr_rule(addr_of(K_SLOT_BASE_HI, 21), 32'h0000_00FF, R_SLOT_EXTENT, 4'b0001);
+    wr_rule(addr_of(K_SLOT_BASE_HI, 21), 32'hFFFF_0000, R_OK, 4'b1100);
+    wr_rule(addr_of(K_SLOT_BASE_HI, 21), 32'h0001_0000, R_OK);
+    rd(addr_of(K_SLOT_BASE_HI, 21));
+    // Without VALID the registers take any value, and SLOT_CFG checks them
+    wr_rule(addr_of(K_SLOT_CFG, 21), 32'h0000_0010, R_OK);
+    wr_rule(addr_of(K_SLOT_ROWS, 21), 0, R_OK);
+    wr_rule(addr_of(K_SLOT_STRIDE, 21), 0, R_OK);
+    wr_rule(addr_of(K_SLOT_BASE_HI, 21), 32'h0000_FFFF, R_OK);
+    wr_rule(addr_of(K_SLOT_CFG, 21), 32'h8000_0010, R_CFG_EMPTY);
+    wr_rule(addr_of(K_SLOT_ROWS, 21), 20, R_OK);
+    wr_rule(addr_of(K_SLOT_STRIDE, 21), 64, R_OK);
+    wr_rule(addr_of(K_SLOT_CFG, 21), 32'h8000_0010, R_CFG_EXTENT);
+    wr_rule(addr_of(K_SLOT_BASE_LO, 21), 32'hFFFF_FB00, R_OK);
+    wr_rule(addr_of(K_SLOT_CFG, 21), 32'h8000_0010, R_OK);
+    // Slot 22 sits 2^36 below the top with rows of 64 bytes at a stride of
+    // 512 KB, so it may hold 2^17 rows
+    wr(addr_of(K_SLOT_BASE_LO, 22), 32'h0000_0000);
+    wr(addr_of(K_SLOT_BASE_HI, 22), 32'h0000_FFF0);
+    wr(addr_of(K_SLOT_ROWS, 22), 16);
+    wr(addr_of(K_SLOT_STRIDE, 22), 32'h0008_0000);
+    wr_rule(addr_of(K_SLOT_CFG, 22), 32'h8000_0010, R_OK);
+    wait_inval_idle();
+    wr_rule(addr_of(K_SLOT_ROWS, 22), 32'h0010_0000, R_SLOT_EXTENT);
+    // Behind a write of the same slot, the rows check meets the forming of
+    // that write's invalidation offer, which shares the multiplier
+    for (int gap = 0; gap < 6; gap++) begin
+      wait_inval_idle();
+      wr_rule(addr_of(K_SLOT_STRIDE, 22), 32'h0008_0000, R_OK);
+      wr_rule(addr_of(K_SLOT_ROWS, 22), 32'h0010_0000, R_SLOT_EXTENT, 4'hF, gap);
+    end
+    wr_rule(addr_of(K_SLOT_ROWS, 22), 32'h0002_0001, R_SLOT_EXTENT);
+    wr_rule(addr_of(K_SLOT_ROWS, 22), 0, R_SLOT_EMPTY);
+    wr_rule(addr_of(K_SLOT_ROWS, 22), 32'h0002_0000, R_OK);
+    wait_inval_idle();
+    wr_rule(addr_of(K_SLOT_ROWS, 22), 32'h0100_0000, R_SLOT_EXTENT, 4'b1000);
+    wr_rule(addr_of(K_SLOT_ROWS, 22), 32'h0001_0000, R_OK, 4'b0100);
+    wr_rule(addr_of(K_SLOT_ROWS, 22), 32'h0000_0001, R_OK, 4'b0001);
+    wr_rule(addr_of(K_SLOT_ROWS, 22), 32'h0002_0000, R_OK);
+    // At 2^17 rows a stride 4 bytes longer ends 60 bytes past 2^48
+    wait_inval_idle();
+    wr_rule(addr_of(K_SLOT_STRIDE, 22), 32'h0008_0004, R_SLOT_EXTENT);
+    wr_rule(addr_of(K_SLOT_STRIDE, 22), 0, R_SLOT_EMPTY);
+    wr_rule(addr_of(K_SLOT_STRIDE, 22), 32'h0008_0002, R_STRIDE);
+    wr_rule(addr_of(K_SLOT_STRIDE, 22), 32'h0004_0000, R_OK);
+    wr_rule(addr_of(K_SLOT_STRIDE, 22), 32'h0008_0000, R_OK, 4'b0100);
+    wr_rule(addr_of(K_SLOT_STRIDE, 22), 32'h0000_0004, R_SLOT_EXTENT, 4'b0001);
+    wr_rule(addr_of(K_SLOT_STRIDE, 22), 32'hFF00_0000, R_OK, 4'b1000);
+    rd(addr_of(K_SLOT_STRIDE, 22));
+    // An UPDATE slot keeps a stride of at least the row and its state word
+    wr(addr_of(K_SLOT_BASE_LO, 23), 32'h0000_0000);
+    wr(addr_of(K_SLOT_BASE_HI, 23), 32'h0000_0020);
+    wr(addr_of(K_SLOT_ROWS, 23), 8);
+    wr(addr_of(K_SLOT_STRIDE, 23), 260);
+    wr_rule(addr_of(K_SLOT_CFG, 23), 32'h8600_0040, R_OK);
+    wait_inval_idle();
+    wr_rule(addr_of(K_SLOT_STRIDE, 23), 256, R_SLOT_UPD_STRIDE);
+    wr_rule(addr_of(K_SLOT_STRIDE, 23), 32'h0000_0000, R_SLOT_UPD_STRIDE, 4'b0001);
+    wr_rule(addr_of(K_SLOT_STRIDE, 23), 264, R_OK);
+    wr_rule(addr_of(K_SLOT_STRIDE, 23), 260, R_OK);
+    wr_rule(addr_of(K_SLOT_ROWS, 23), 0, R_SLOT_EMPTY);
+    wr_rule(addr_of(K_SLOT_ROWS, 23), 32'h0100_0001, R_OK);
+    wr_rule(addr_of(K_SLOT_CFG, 23), 32'h8200_0040, R_OK);
+    wr_rule(addr_of(K_SLOT_STRIDE, 23), 256, R_OK);
+    wr_rule(addr_of(K_SLOT_STRIDE, 23), 252, R_SLOT_UPD_STRIDE);
+    // 2^24 + 1 rows of 256 bytes from 2^48 - 2^32 end 256 bytes past the top
+    wr_rule(addr_of(K_SLOT_BASE_HI, 23), 32'h0000_FFFF, R_SLOT_EXTENT);
+    wr_rule(addr_of(K_SLOT_BASE_HI, 23), 32'h0000_FFFE, R_OK);
+
+    // Each write is checked with the other registers as they stand, so a
+    // legal final slot can be refused on the way in one order. Clearing
+    // VALID first always works. Slot 26 goes from 16 rows of 512 KB near the
+    // top to 2^20 FP16 rows of 16 bytes.
+    wr(addr_of(K_SLOT_BASE_LO, 26), 32'h0000_0000);
+    wr(addr_of(K_SLOT_BASE_HI, 26), 32'h0000_FFF0);
+    wr(addr_of(K_SLOT_ROWS, 26), 16);
+    wr(addr_of(K_SLOT_STRIDE, 26), 32'h0008_0000);
+    wr_rule(addr_of(K_SLOT_CFG, 26), 32'h8000_0010, R_OK);
+    wr_rule(addr_of(K_SLOT_ROWS, 26), 32'h0010_0000, R_SLOT_EXTENT);
+    wr_rule(addr_of(K_SLOT_STRIDE, 26), 16, R_OK);
+    wr_rule(addr_of(K_SLOT_CFG, 26), 32'h8001_0008, R_OK);
+    wr_rule(addr_of(K_SLOT_STRIDE, 26), 32'h0008_0000, R_OK);
+    wr_rule(addr_of(K_SLOT_CFG, 26), 32'h0001_0008, R_OK);
+    wr_rule(addr_of(K_SLOT_ROWS, 26), 32'h0010_0000, R_OK);
+    wr_rule(addr_of(K_SLOT_STRIDE, 26), 16, R_OK);
+    wr_rule(addr_of(K_SLOT_CFG, 26), 32'h8001_0008, R_OK);
+    rd(addr_of(K_SLOT_ROWS, 26));
+    // Slot 27 moves 2 MB of rows from 0x1_FFF0_0000 to 0xFFFF_0000_0000,
+    // refused high half first and accepted low half first
+    wr(addr_of(K_SLOT_BASE_LO, 27), 32'hFFF0_0000);
+    wr(addr_of(K_SLOT_BASE_HI, 27), 32'h0000_0001);
+    wr(addr_of(K_SLOT_ROWS, 27), 32);
+    wr(addr_of(K_SLOT_STRIDE, 27), 32'h0001_0000);
+    wr_rule(addr_of(K_SLOT_CFG, 27), 32'h8000_0010, R_OK);
+    wr_rule(addr_of(K_SLOT_BASE_HI, 27), 32'h0000_FFFF, R_SLOT_EXTENT);
+    wr_rule(addr_of(K_SLOT_BASE_LO, 27), 32'h0000_0000, R_OK);
+    wr_rule(addr_of(K_SLOT_BASE_HI, 27), 32'h0000_FFFF, R_OK);
+    rd(addr_of(K_SLOT_BASE_HI, 27));
+    // Slot 25, an UPDATE slot with STATE, shrinks from DIM 128 at a stride of
+    // 516 to DIM 64 at 260: SLOT_CFG has to come first
+    wr(addr_of(K_SLOT_BASE_LO, 25), 32'h0000_0000);
+    wr(addr_of(K_SLOT_BASE_HI, 25), 32'h0000_0030);
+    wr(addr_of(K_SLOT_ROWS, 25), 64);
+    wr(addr_of(K_SLOT_STRIDE, 25), 516);
+    wr_rule(addr_of(K_SLOT_CFG, 25), 32'h8600_0080, R_OK);
+    wr_rule(addr_of(K_SLOT_STRIDE, 25), 260, R_SLOT_UPD_STRIDE);
+    wr_rule(addr_of(K_SLOT_CFG, 25), 32'h8600_0040, R_OK);
+    wr_rule(addr_of(K_SLOT_STRIDE, 25), 260, R_OK);
+    wr_rule(addr_of(K_SLOT_CFG, 25), 32'h8600_0080, R_CFG_UPD_STRIDE);
+    read_all();
+    drain();
+    random_slot_ops(3000);
+    read_all();
     drain();
 
     // CACHE_INVAL: strobed bytes only, privileged, and a read right behind
@@ -1375,6 +1626,8 @@ module tb_regs;
     if (inval_writes < 20 || inval_refused < 5 || inval_slot_writes < 100 || pend_reads < 16 || inval_active < 4)
       fail("invalidation requests not exercised");
     if (offers_taken < 100 || offers_again < 20 || offers_waited < 5) fail("invalidation offers not exercised");
+    $display("%0d slot writes refused by the VALID slot rules with the slot not pending", slot_refused_idle);
+    if (slot_refused_idle < 8) fail("refused slot writes not seen with the slot idle");
     $display("TEST PASSED");
     $finish;
   end
