@@ -369,11 +369,16 @@ emp_regs
    decodes the domain, window, slot and queue of the address into one-hot
    vectors, which it registers for the access phase. Every per-entry field is
    read through an AND-OR over such a vector and written under its own
-   enable, so no select shifts a whole register vector by an index. A SLOT_CFG
-   write takes one wait state for its extent check. The first access cycle
-   registers the two halves of rows times stride, the low half with base plus
-   row bytes less one stride added in, and the second adds the two and
-   compares the end with 2\ :sup:`48`. The ends of every ring and window and
+   enable, so no select shifts a whole register vector by an index. A write to
+   any of the five slot registers takes one wait state for the slot checks.
+   The setup phase captures the slot's base, rows, stride and SLOT_CFG with
+   the written register's merged value in place, so a SLOT_BASE_HI write, for
+   example, is checked with the new high half and the stored low half, rows,
+   stride, DIM, FORMAT and STATE. The first access cycle registers the two
+   halves of rows times stride, the low half with base plus row bytes less one
+   stride added in, and the second adds the two and compares the end with
+   2\ :sup:`48`. The checks count only when the slot's VALID (the new one for
+   SLOT_CFG) is set, but the wait state does not depend on it. The ends of every ring and window and
    the tag and line reservation totals are kept in registers of their own,
    written with the registers they derive from, so the ring fit and
    reservation rules start from flops. For example, a QCFG write that sets
@@ -825,9 +830,9 @@ state, so the cache needs no copy of the slot table. Each request sets the
 slot's pending bit (``regs_s_inval_pending``) at the edge that makes the new
 register values visible. When no offer is out, emp_regs picks a pending slot
 round robin and forms its extent in lines from the slot registers, with the
-multiplier that also checks SLOT_CFG writes. That takes three cycles (capture
-the registers, multiply, add), plus one for every cycle in which a SLOT_CFG
-write holds the multiplier for its own check. The multiplier gets the row
+multiplier that also checks slot register writes. That takes three cycles
+(capture the registers, multiply, add), plus one for every cycle in which a
+slot register write holds the multiplier for its own check. The multiplier gets the row
 bytes (with the state word of a STATE slot) less one, so its sum is the last
 byte of the extent. A slot with no rows is offered as its first line alone,
 and an extent that ends past 2\ :sup:`48` as every line from the base to the

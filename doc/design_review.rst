@@ -252,10 +252,11 @@ the design answers it and which test or run covers it. Tests are named as
      - A slot whose extent ends past 2\ :sup:`48` wraps, so a row read goes to
        address 0 and the sweep clears nothing.
      - medium
-     - A SLOT_CFG write with VALID set is refused when the extent ends above
-       2\ :sup:`48`.
+     - A SLOT_CFG write with VALID set, and a base, rows or stride write to a
+       VALID slot, is refused when the extent would end above 2\ :sup:`48`.
      - ``unit-regs`` (slot extents ending exactly at and 4 bytes past
-       2\ :sup:`48`), ``unit-cache`` (``extent_end``)
+       2\ :sup:`48`, reached through each slot register), ``unit-cache``
+       (``extent_end``)
    * - DR-28
      - Queue 3's row buffer holds A, B and C, and emp_sched pops A in
        cycle 10. In cycle 11 ``idx_row_*`` shows B while A still sits in

@@ -63,8 +63,9 @@ All ports are synchronous to ``clk``.
      - out
      - 1
      - High in the access phase once the block is out of reset. A write to
-       SLOT_CFG takes one wait state, so PREADY is low in its first access
-       cycle.
+       SLOT_BASE_LO, SLOT_BASE_HI, SLOT_ROWS, SLOT_STRIDE or SLOT_CFG takes
+       one wait state, accepted or refused, so PREADY is low in its first
+       access cycle.
    * - ``apb_pslverr``
      - out
      - 1
@@ -440,16 +441,17 @@ slot is cacheable, and a line that hits in the cache gives its tag back at
 once. Only rows take reorder lines, one for each 64-byte line they touch.
 
 Other refusals. Bits that must be zero in a base or size, a window whose end
-``base + size`` exceeds 2\ :sup:`48`, a stride that is not a multiple of 4, and
-a SLOT_CFG write with VALID set whose DIM is not a multiple of 8 in 8 to 512,
-whose slot has a row count of zero or a stride of zero, or whose extent
-(from the new DIM, FORMAT and STATE) ends above 2\ :sup:`48` are refused. A
-SLOT_CFG write with VALID and UPDATE set is also refused if CACHEABLE is set,
-if FORMAT is INT8, or if the stride is below the row bytes plus 4 when STATE
-is set (plus 0 when it is clear), so rows of an update slot never share a
-byte. The rows and stride checks are made only on that SLOT_CFG write, so
-software sets VALID last. Reserved
-bits are ignored on write and read as zero.
+``base + size`` exceeds 2\ :sup:`48` and a stride that is not a multiple of 4
+are refused. A write that would leave a slot with VALID set breaking a slot
+rule is refused too. The slot rules are that DIM is a multiple of 8 in 8 to
+512, that the row count and the stride are not zero, and that the extent ends
+at or below 2\ :sup:`48`. An UPDATE slot must also have CACHEABLE clear and a
+FORMAT other than INT8, and a stride of at least the row bytes plus 4 when
+STATE is set (plus 0 when it is clear), so its rows never share a byte. The
+rules are checked on a SLOT_CFG write with VALID set and on a SLOT_BASE_LO,
+SLOT_BASE_HI, SLOT_ROWS or SLOT_STRIDE write to a slot whose VALID is set, each
+time on the slot as the write would leave it. Writes to a slot without VALID
+are not checked. Reserved bits are ignored on write and read as zero.
 
 Queue registers
 ~~~~~~~~~~~~~~~
@@ -1032,10 +1034,13 @@ Where requests meet
    * - Extents of two UPDATE slots overlap with different row start addresses
      - Results are unspecified, because rows are told apart by their start
        address only.
-   * - SLOT_ROWS or SLOT_STRIDE of an UPDATE slot rewritten after SLOT_CFG,
-       so that its rows share bytes
-     - Results of update jobs on the slot are unspecified, because the
-       stride rule is checked only on the SLOT_CFG write.
+   * - Registers of a VALID slot rewritten one at a time, with a slot
+       between two writes that breaks a slot rule (for example ROWS raised
+       before STRIDE is lowered, at the top of the address space)
+     - The write that would make that slot is refused and the slot keeps
+       its registers, even when the later writes would make it legal. To
+       change a valid slot, write SLOT_CFG with VALID clear first, then the
+       other registers, then SLOT_CFG with VALID set.
    * - Abort while an update job's rows are in flight
      - The job stops at a position that is free. Rows of earlier positions
        are written, later ones are not, and the completion gives the stop

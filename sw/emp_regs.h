@@ -82,12 +82,15 @@
 #define EMP_SREG_CFG(d, s)          (EMP_DOMAIN(d) + 0x40u + (s) * 0x20u + 0x10u)
 
 /*
- * A SLOT_CFG write with VALID set is refused unless DIM is a multiple of 8
- * from EMP_DIM_MIN to EMP_DIM_MAX, the slot's rows and stride are non-zero
- * and its extent, base + (rows - 1) * stride + row bytes (plus the 4-byte
- * state word with STATE), ends at or below EMP_ADDR_TOP. With UPDATE it is
- * also refused for a CACHEABLE or INT8 slot, or a stride below the row bytes
- * plus the state word. Write base, rows and stride first.
+ * A write that would leave a VALID slot breaking these rules is refused: DIM
+ * a multiple of 8 from EMP_DIM_MIN to EMP_DIM_MAX, rows and stride non-zero,
+ * and the extent, base + (rows - 1) * stride + row bytes (plus the 4-byte
+ * state word with STATE), ending at or below EMP_ADDR_TOP. An UPDATE slot
+ * must also be neither CACHEABLE nor INT8, with a stride of at least the row
+ * bytes plus the state word. The check covers SLOT_CFG with VALID set and
+ * base, rows and stride writes to a VALID slot. To change a valid slot,
+ * write SLOT_CFG with VALID clear, then base, rows and stride, then
+ * SLOT_CFG with VALID set.
  */
 #define EMP_ADDR_TOP                (1ull << 48)
 #define EMP_DIM_MIN                 8u

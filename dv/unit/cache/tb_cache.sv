@@ -1438,7 +1438,7 @@ module tb_cache;
   endtask
 
   // A slot at the top of the address space whose ROWS is rewritten so that its
-  // extent runs past 2**48. The rows check is made only on a SLOT_CFG write, so
+  // extent runs past 2**48. Writes to a slot without VALID are not checked, so
   // the sweep sees such an extent and must still clear the lines from the base
   // up. A rewrite to zero rows must end its sweep as well.
   task automatic phase_extent_end();
