@@ -1652,6 +1652,26 @@ static int quotas_legal(void)
     return tag_sum <= RSV_TAG_LIMIT && line_sum <= RSV_LINE_LIMIT && ent_sum <= RSV_ENT_LIMIT;
 }
 
+// Rules of a VALID slot: DIM, rows and stride, the extent against 2^48, and
+// for an UPDATE slot no CACHEABLE, no INT8 and a stride covering the row
+static int slot_legal(const domain_state *dom, int s)
+{
+    uint32_t cfg = dom->slot_cfg[s];
+    uint32_t dim = cfg & SLOT_CFG_DIM_MASK;
+    uint32_t format = (cfg >> SLOT_CFG_FMT_LSB) & 3;
+    uint32_t state = (cfg & SLOT_CFG_STATE) ? STATE_BYTES : 0;
+
+    if ((dim % MIN_DIM) || dim < MIN_DIM || dim > MAX_DIM || dom->slot_rows[s] == 0 || dom->slot_stride[s] == 0)
+        return 0;
+    if (dom->slot_base[s] + (uint64_t)(dom->slot_rows[s] - 1) * dom->slot_stride[s] + row_bytes_of(format, dim) +
+            state > (1ULL << ADDR_W))
+        return 0;
+    if ((cfg & SLOT_CFG_UPDATE) &&
+        ((cfg & SLOT_CFG_CACHEABLE) || format == FMT_INT8 || dom->slot_stride[s] < row_bytes_of(format, dim) + state))
+        return 0;
+    return 1;
+}
+
 static int write_domain(reg_ref ref, uint32_t value)
 {
     domain_state *dom = &domains[ref.unit];
@@ -1728,26 +1748,18 @@ static int write_domain(reg_ref ref, uint32_t value)
         break;
     case R_SLOT_CFG:
         dom->slot_cfg[s] = value & SLOT_CFG_MASK;
-        if (value & SLOT_CFG_VALID) {
-            uint32_t dim = value & SLOT_CFG_DIM_MASK;
-            uint32_t format = (value >> SLOT_CFG_FMT_LSB) & 3;
-            uint32_t state = (value & SLOT_CFG_STATE) ? STATE_BYTES : 0;
-            if ((dim % MIN_DIM) || dim < MIN_DIM || dim > MAX_DIM || dom->slot_rows[s] == 0 ||
-                dom->slot_stride[s] == 0)
-                refused = 1;
-            else if (dom->slot_base[s] + (uint64_t)(dom->slot_rows[s] - 1) * dom->slot_stride[s] +
-                         row_bytes_of(format, dim) + state > (1ULL << ADDR_W))
-                refused = 1;
-            else if ((value & SLOT_CFG_UPDATE) &&
-                     ((value & SLOT_CFG_CACHEABLE) || format == FMT_INT8 ||
-                      dom->slot_stride[s] < row_bytes_of(format, dim) + state))
-                refused = 1;
-        }
         break;
     default:
         refused = 1;
         break;
     }
+
+    // Any slot write that leaves the slot VALID is checked on the slot as it
+    // would be left
+    if ((ref.kind == R_SLOT_BASE_LO || ref.kind == R_SLOT_BASE_HI || ref.kind == R_SLOT_ROWS ||
+         ref.kind == R_SLOT_STRIDE || ref.kind == R_SLOT_CFG) &&
+        (dom->slot_cfg[s] & SLOT_CFG_VALID) && !slot_legal(dom, s))
+        refused = 1;
 
     if (refused)
         *dom = saved;
