@@ -368,18 +368,18 @@ emp_regs
    phase (decode, read data, PSTRB merge) sits in emp_regs_apb. It also
    decodes the domain, window, slot and queue of the address into one-hot
    vectors, which it registers for the access phase. Every per-entry field is
-   read through an AND-OR over such a vector and written under its own
-   enable, so no select shifts a whole register vector by an index. A write to
-   any of the five slot registers takes one wait state for the slot checks.
-   The setup phase captures the slot's base, rows, stride and SLOT_CFG with
-   the written register's merged value in place, so a SLOT_BASE_HI write, for
-   example, is checked with the new high half and the stored low half, rows,
-   stride, DIM, FORMAT and STATE. The first access cycle registers the two
-   halves of rows times stride, the low half with base plus row bytes less one
-   stride added in, and the second adds the two and compares the end with
-   2\ :sup:`48`. The checks count only when the slot's VALID (the new one for
-   SLOT_CFG) is set, but the wait state does not depend on it. The ends of every ring and window and
-   the tag and line reservation totals are kept in registers of their own,
+   read through an AND-OR over such a vector and written under its own enable,
+   so no select shifts a whole register vector by an index. A write to any of
+   the five slot registers takes one wait state for the slot checks. The setup
+   phase captures the slot's base, rows, stride and SLOT_CFG with the written
+   register's merged value in place, so a SLOT_BASE_HI write, for example, is
+   checked with the new high half and the stored low half, rows, stride, DIM,
+   FORMAT and STATE. The first access cycle registers the two halves of rows
+   times stride, the low half with base plus row bytes less one stride added
+   in, and the second adds the two and compares the end with 2\ :sup:`48`. The
+   checks count only when the slot's VALID (the new one for SLOT_CFG) is set,
+   but the wait state does not depend on it. The ends of every ring and window
+   and the tag and line reservation totals are kept in registers of their own,
    written with the registers they derive from, so the ring fit and
    reservation rules start from flops. For example, a QCFG write that sets
    LOG2_SIZE to 4 also writes RING base plus 1 KB and CPL base plus 256 bytes
@@ -832,13 +832,13 @@ register values visible. When no offer is out, emp_regs picks a pending slot
 round robin and forms its extent in lines from the slot registers, with the
 multiplier that also checks slot register writes. That takes three cycles
 (capture the registers, multiply, add), plus one for every cycle in which a
-slot register write holds the multiplier for its own check. The multiplier gets the row
-bytes (with the state word of a STATE slot) less one, so its sum is the last
-byte of the extent. A slot with no rows is offered as its first line alone,
-and an extent that ends past 2\ :sup:`48` as every line from the base to the
-top. A request for the slot while its extent is being formed starts the
-forming again, so an offer never carries registers older than the cycle it
-goes out.
+slot register write holds the multiplier for its own check. The multiplier
+gets the row bytes (with the state word of a STATE slot) less one, so its sum
+is the last byte of the extent. A slot with no rows is offered as its first
+line alone, and an extent that ends past 2\ :sup:`48` as every line from the
+base to the top. A request for the slot while its extent is being formed
+starts the forming again, so an offer never carries registers older than the
+cycle it goes out.
 
 The cache takes an offer only while its sweep is idle, walks the 256 sets
 through the tag read port, clearing every valid line from ``first`` to
