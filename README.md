@@ -180,7 +180,7 @@ same clone in 7 minutes, and the coverage rows are of that run.
 | Cover points of the test plan | all hit | 31 of 31 | `make coverage` |
 | Formal proofs | all pass | 20 tasks pass: 10 unbounded, 4 bounded at 8 to 11 cycles (emp_rdq at full size 11, up to a second burst on one ID), 6 covers reached | `make formal` |
 | Mutants (deliberate test bugs on copies) | every one killed or proved equivalent, at most 2 waived | 105 run, 99 killed, 6 proved equivalent, none waived | `make mutants` |
-| Reset from all-X in Icarus Verilog | registers and arrays without reset exactly as listed, every reset flop and output known, one job exact | pass (579 registers and arrays without reset, 2,439 reset flops) | `make xcheck` |
+| Reset from all-X in Icarus Verilog | registers and arrays without reset exactly as listed, every reset flop and output known, one job exact | pass (580 registers and arrays without reset, 2,439 reset flops) | `make xcheck` |
 
 Outside CI, the synthesized emp_top (1,552,535 cells, the unit netlists of the
 whole-block timing run of cc8177b) passes the same reset and job check from
