@@ -228,8 +228,8 @@ the model.
        and 1 of int64 offsets across a line).
    * - ``freeze_abort``
      - Register rules seen at the top: unlisted addresses read zero with
-       PSLVERR, one wait state on SLOT_CFG writes, at most one on the other
-       slot registers and none elsewhere, rules checked on the value merged
+       PSLVERR, one wait state on every write to a slot register and none
+       elsewhere, rules checked on the value merged
        under PSTRB, window and slot extents that end at 2\ :sup:`48` and one
        step past it, TAIL at the ring size refused,
        enables refused for a bad LOG2_SIZE or a ring outside one window, and

@@ -565,21 +565,17 @@
       end
     endtask
 
-    // Only the first access cycle of a SLOT_CFG write is a wait state. A write to SLOT_BASE_LO,
-    // SLOT_BASE_HI, SLOT_ROWS or SLOT_STRIDE may take one as well, since it is checked against
-    // the extent like SLOT_CFG.
+    // The first access cycle of a write to any slot register (base, rows, stride or SLOT_CFG),
+    // accepted or refused, is a wait state, and no other access waits.
     task check_waits(input bit write, input logic [15:0] addr, input string what);
       int expected;
-      bit either;
       expected = 0;
-      either = 1'b0;
-      if (write && addr >= DOMAIN_BASE && addr < DOMAIN_BASE + NUM_DOMAINS * DOMAIN_STRIDE &&
+      if (write && addr[1:0] == 2'b00 && addr >= DOMAIN_BASE && addr < DOMAIN_BASE + NUM_DOMAINS * DOMAIN_STRIDE &&
           ((addr - DOMAIN_BASE) % DOMAIN_STRIDE) >= DREG_SLOT_BASE &&
-          ((addr - DOMAIN_BASE) % DOMAIN_STRIDE) < DREG_SLOT_BASE + SLOTS_PER_DOMAIN * DREG_SLOT_STRIDE) begin
-        if (((addr - DOMAIN_BASE - DREG_SLOT_BASE) % DREG_SLOT_STRIDE) == SREG_CFG) expected = 1;
-        else if (((addr - DOMAIN_BASE - DREG_SLOT_BASE) % DREG_SLOT_STRIDE) < SREG_CFG) either = 1'b1;
-      end
-      if (apb_waits != expected && !(either && apb_waits == 1))
+          ((addr - DOMAIN_BASE) % DOMAIN_STRIDE) < DREG_SLOT_BASE + SLOTS_PER_DOMAIN * DREG_SLOT_STRIDE &&
+          ((addr - DOMAIN_BASE - DREG_SLOT_BASE) % DREG_SLOT_STRIDE) <= SREG_CFG)
+        expected = 1;
+      if (apb_waits != expected)
         $fatal(1, "tb: %s (%s %h) took %0d wait states, %0d expected", what, write ? "write" : "read", addr,
                apb_waits, expected);
     endtask
