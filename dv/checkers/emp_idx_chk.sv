@@ -19,6 +19,7 @@ module emp_idx_chk (
     idx_row_addr,
     idx_row_split,
     sched_row_pop,
+    abort_s1,
     pending_flat
 );
 
@@ -45,7 +46,16 @@ module emp_idx_chk (
     input logic [NUM_QUEUES*ADDR_W-1:0]    idx_row_addr;
     input logic [NUM_QUEUES*ROW_LINES_W-1:0] idx_row_split;
     input logic [NUM_QUEUES-1:0]           sched_row_pop;
+    input logic [NUM_QUEUES-1:0]           abort_s1;
     input logic [NUM_QUEUES*USE_W-1:0]     pending_flat;
+
+    // Registered stop of the cycle before
+    logic [NUM_QUEUES-1:0] abort_prev;
+
+    always_ff @(posedge clk or negedge rst_n) begin
+        if (!rst_n) abort_prev <= '0;
+        else abort_prev <= abort_s1;
+    end
 
 
     // Array read offer
@@ -75,6 +85,14 @@ module emp_idx_chk (
     endproperty
     a_rd_room: assert property (p_rd_room);
 
+    // Reads of a stopped queue: an array read is offered at the latest in
+    // the first cycle of the registered stop, and is taken in that cycle
+    property p_rd_stop;
+        @(posedge clk) disable iff (!rst_n)
+        idx_rd_valid |-> !(abort_s1[idx_rd_queue] && abort_prev[idx_rd_queue]);
+    endproperty
+    a_rd_stop: assert property (p_rd_stop);
+
     // No beat lands for a queue with nothing in flight
     property p_land_expected;
         @(posedge clk) disable iff (!rst_n)
@@ -91,19 +109,24 @@ module emp_idx_chk (
         .ready(idx_job_ready)
     );
 
-    // Row heads: pops only with a head, and a head holds until popped
+    // Row heads: pops only with a head, and a head holds until popped. In
+    // the cycle the registered stop rises or drops the head is hidden with
+    // its payload held, and a pop may still take it there.
     genvar q;
     generate
         for (q = 0; q < NUM_QUEUES; q = q + 1) begin : g_q
+            wire stop_change = abort_s1[q] != abort_prev[q];
+
             property p_pop_valid;
                 @(posedge clk) disable iff (!rst_n)
-                sched_row_pop[q] |-> idx_row_valid[q];
+                sched_row_pop[q] |-> idx_row_valid[q] || (stop_change && $past(idx_row_valid[q] &&
+                                                                                 !sched_row_pop[q]));
             endproperty
             a_pop_valid: assert property (p_pop_valid);
 
             property p_head_hold;
                 @(posedge clk) disable iff (!rst_n)
-                idx_row_valid[q] && !sched_row_pop[q] |=> idx_row_valid[q] &&
+                idx_row_valid[q] && !sched_row_pop[q] |=> (idx_row_valid[q] || stop_change) &&
                     $stable(idx_row_meta[q*RM_W+:RM_W]) && $stable(idx_row_addr[q*ADDR_W+:ADDR_W]) &&
                     $stable(idx_row_split[q*ROW_LINES_W+:ROW_LINES_W]);
             endproperty
@@ -113,6 +136,14 @@ module emp_idx_chk (
             wire [KIND_W-1:0] head_kind = head_meta[RM_KIND_LSB+:KIND_W];
             wire              head_read = (head_kind == KIND_ROW) || (head_kind == KIND_GRAD) ||
                                           (head_kind == KIND_UPD);
+
+            // No row read of a stopped queue is popped after the first cycle
+            // of the registered stop
+            property p_pop_stop;
+                @(posedge clk) disable iff (!rst_n)
+                sched_row_pop[q] && abort_s1[q] && abort_prev[q] |-> !head_read;
+            endproperty
+            a_pop_stop: assert property (p_pop_stop);
 
             property p_row_shape;
                 @(posedge clk) disable iff (!rst_n)
@@ -283,6 +314,7 @@ bind emp_idx emp_idx_chk u_emp_idx_chk (
     .idx_row_addr      (idx_row_addr),
     .idx_row_split     (idx_row_split),
     .sched_row_pop     (sched_row_pop),
+    .abort_s1          (abort_s1),
     .pending_flat      (u_fetch.pending)
 );
 

@@ -49,7 +49,8 @@ module emp_sched_chk #(
       (idx_rd_valid && sched_idx_room[idx_rd_domain]) |-> sched_idx_rd_ready);
 
   a_pop_onehot: assert property (@(posedge clk) disable iff (!rst_n) $onehot0(sched_row_pop));
-  a_pop_valid: assert property (@(posedge clk) disable iff (!rst_n) (sched_row_pop & ~idx_row_valid) == 16'd0);
+  // A pop takes the candidate registered from the heads of the cycle before
+  a_pop_valid: assert property (@(posedge clk) disable iff (!rst_n) (sched_row_pop & ~$past(idx_row_valid)) == 16'd0);
 
   // Outputs hold under backpressure
   a_ctl_hold: assert property (@(posedge clk) disable iff (!rst_n)

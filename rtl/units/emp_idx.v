@@ -662,6 +662,7 @@ module emp_idx (
         .item_meta    (item_meta),
         .item_base    (item_base),
         .item_stride  (item_stride),
+        .abort        (abort_s1),
         .idx_row_valid(idx_row_valid),
         .idx_row_meta (idx_row_meta),
         .idx_row_addr (idx_row_addr),

@@ -4,6 +4,9 @@
 // four-entry buffer, enough for one item per cycle through the two stages.
 // A pop from emp_sched is only registered and shifts the buffer in the next
 // cycle, while idx_row_* already shows the entry behind the popped one.
+// While a queue's abort stop is up, a read at the head is shown as
+// FAULT(ABORTED) at its own position, and once that is popped the rest of its
+// job up to the END is dropped here.
 module emp_idx_out (
     clk,
     rst_n,
@@ -12,6 +15,7 @@ module emp_idx_out (
     item_meta,
     item_base,
     item_stride,
+    abort,
     idx_row_valid,
     idx_row_meta,
     idx_row_addr,
@@ -28,6 +32,7 @@ module emp_idx_out (
     input wire [NUM_QUEUES*RM_W-1:0] item_meta;
     input wire [NUM_QUEUES*ADDR_W-1:0] item_base;
     input wire [NUM_QUEUES*STRIDE_W-1:0] item_stride;
+    input wire [NUM_QUEUES-1:0] abort;
     output wire [NUM_QUEUES-1:0] idx_row_valid;
     output wire [NUM_QUEUES*RM_W-1:0] idx_row_meta;
     output wire [NUM_QUEUES*ADDR_W-1:0] idx_row_addr;
@@ -45,6 +50,8 @@ module emp_idx_out (
     localparam [PAGE_LINES_W-1:0] PAGE_LINES = 7'd64;
     localparam [ROW_BYTES_W-1:0] INT8_TAIL_BYTES = 12'd8;
     localparam [ROW_BYTES_W-1:0] STATE_WORD_BYTES = STATE_BYTES;
+    localparam [FP_W-1:0] FP32_ONE = 32'h3F80_0000;
+    localparam [ROW_LINES_W-1:0] ONE_LINE = 1;
 
     reg                    s1_valid;
     reg  [QUEUE_W-1:0]     s1_queue;
@@ -181,18 +188,42 @@ module emp_idx_out (
             wire [ROWQ_DEPTH*ROWQ_W-1:0] entries;
             reg  [ROWQ_CNT_W-1:0]        used;
             reg                          pop_late;
+            reg                          stop_seen;
+            reg                          cut;
             wire                         push = s2_valid && (s2_queue == g);
             wire [ROWQ_CNT_W-1:0]        shown = used - {{(ROWQ_CNT_W - 1) {1'b0}}, pop_late};
             wire                         head_valid = (shown != {ROWQ_CNT_W{1'b0}});
             wire [ROWQ_W-1:0]            head = pop_late ? entries[ROWQ_W+:ROWQ_W] : entries[0+:ROWQ_W];
+            wire [RM_W-1:0]              head_meta = head[ROWQ_W-1-:RM_W];
+            wire [KIND_W-1:0]            head_kind = head_meta[RM_KIND_LSB+:KIND_W];
+            wire                         head_read = (head_kind == KIND_ROW) || (head_kind == KIND_GRAD) ||
+                                                     (head_kind == KIND_UPD);
+            wire                         head_end = (head_kind == KIND_END);
+
+            // The head is hidden for one cycle when the stop rises or drops,
+            // because emp_sched registers its candidate from the head a cycle
+            // ahead and takes the payload at the grant. A pop in that cycle
+            // still takes the head as it was shown in the cycle before.
+            wire                         gap = abort[g] ^ stop_seen;
+            wire                         convert = stop_seen && head_read;
+            wire                         drop = cut && head_valid && !head_end;
+            wire                         take = sched_row_pop[g] && head_valid;
 
             always @(posedge clk or negedge rst_n) begin
                 if (!rst_n) begin
-                    used     <= {ROWQ_CNT_W{1'b0}};
-                    pop_late <= 1'b0;
+                    used      <= {ROWQ_CNT_W{1'b0}};
+                    pop_late  <= 1'b0;
+                    stop_seen <= 1'b0;
+                    cut       <= 1'b0;
                 end else begin
-                    used     <= shown + {{(ROWQ_CNT_W - 1) {1'b0}}, push};
-                    pop_late <= sched_row_pop[g] && head_valid;
+                    used      <= shown + {{(ROWQ_CNT_W - 1) {1'b0}}, push};
+                    pop_late  <= take || drop;
+                    stop_seen <= abort[g];
+                    if (take && convert) begin
+                        cut <= 1'b1;
+                    end else if (take && head_end) begin
+                        cut <= 1'b0;
+                    end
                 end
             end
 
@@ -220,18 +251,37 @@ module emp_idx_out (
                 assign entries[k*ROWQ_W+:ROWQ_W] = data;
             end
 
+            // A read cut by the stop, shown as a FAULT at its own position. An
+            // update item keeps its index entry.
+            reg [RM_W-1:0] fault_meta;
+            always @(*) begin
+                fault_meta = {RM_W{1'b0}};
+                fault_meta[RM_KIND_LSB+:KIND_W] = KIND_FAULT;
+                fault_meta[RM_JSLOT_LSB+:JSLOT_W] = head_meta[RM_JSLOT_LSB+:JSLOT_W];
+                fault_meta[RM_DOMAIN_LSB+:DOMAIN_W] = head_meta[RM_DOMAIN_LSB+:DOMAIN_W];
+                fault_meta[RM_BAG_LSB+:BAG_W] = head_meta[RM_BAG_LSB+:BAG_W];
+                fault_meta[RM_WEIGHT_LSB+:FP_W] = FP32_ONE;
+                fault_meta[RM_DIM_LSB+:DIM_W] = head_meta[RM_DIM_LSB+:DIM_W];
+                fault_meta[RM_FMT_LSB+:FMT_W] = head_meta[RM_FMT_LSB+:FMT_W];
+                fault_meta[RM_MODE_LSB+:MODE_W] = head_meta[RM_MODE_LSB+:MODE_W];
+                fault_meta[RM_NLINES_LSB+:ROW_LINES_W] = ONE_LINE;
+                fault_meta[RM_CODE_LSB+:CODE_W] = CODE_ABORTED;
+                fault_meta[RM_SLOT_LSB+:SLOT_W] = head_meta[RM_SLOT_LSB+:SLOT_W];
+                fault_meta[RM_UPD_BIT] = head_meta[RM_UPD_BIT];
+                fault_meta[RM_STATE_BIT] = head_meta[RM_STATE_BIT];
+                if (head_meta[RM_UPD_BIT]) begin
+                    fault_meta[RM_ENTRY_LSB+:IDX_ENTRY_W] = head_meta[RM_ENTRY_LSB+:IDX_ENTRY_W];
+                end
+            end
+
             assign count_all[g*ROWQ_CNT_W+:ROWQ_CNT_W] = shown;
-            assign idx_row_valid[g] = head_valid;
+            assign idx_row_valid[g] = head_valid && !gap && !drop;
 
             // A ROW, GRAD or UPD carries its address in the detail field
-            wire [KIND_W-1:0] head_kind = head[ROW_LINES_W+RM_KIND_LSB+:KIND_W];
-            wire              head_read = (head_kind == KIND_ROW) || (head_kind == KIND_GRAD) ||
-                                          (head_kind == KIND_UPD);
-
-            assign idx_row_meta[g*RM_W+:RM_W] = head[ROWQ_W-1-:RM_W];
-            assign idx_row_addr[g*ADDR_W+:ADDR_W] = head_read ? head[ROW_LINES_W+RM_DETAIL_LSB+:ADDR_W] :
-                                                                {ADDR_W{1'b0}};
-            assign idx_row_split[g*ROW_LINES_W+:ROW_LINES_W] = head[ROW_LINES_W-1:0];
+            assign idx_row_meta[g*RM_W+:RM_W] = convert ? fault_meta : head_meta;
+            assign idx_row_addr[g*ADDR_W+:ADDR_W] = (head_read && !convert) ? head_meta[RM_DETAIL_LSB+:ADDR_W] :
+                                                                              {ADDR_W{1'b0}};
+            assign idx_row_split[g*ROW_LINES_W+:ROW_LINES_W] = convert ? ONE_LINE : head[ROW_LINES_W-1:0];
         end
     endgenerate
 

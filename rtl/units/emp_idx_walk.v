@@ -105,7 +105,6 @@ module emp_idx_walk #(
     reg  [LEN_W-1:0]       pos;
     reg  [CODE_W-1:0]      fault_code;
     reg  [DETAIL_W-1:0]    fault_detail;
-    reg                    fault_sent;
     reg  [IDX_ENTRY_W-1:0] entry;
     reg                    first_bag;
     reg                    grad_sent;
@@ -169,10 +168,15 @@ module emp_idx_walk #(
     assign ix_pop = (item_grant && row_ready) || (draining && ix_mine);
     assign wt_pop = (item_grant && row_ready && job_wsum) || (draining && wt_mine);
 
-    // Cuts
+    // Cuts. An abort adds no FAULT once the item of the job's last position
+    // has been handed over, because emp_idx_out then decides at each read
+    // whether it was issued, and none over a fault already found at the
+    // current position, which is still emitted.
     wire stop_hit = rob_stop_valid && (rob_stop_jslot == job_jslot) &&
                     (running || draining) && !grant_end;
-    wire abort_hit = abort && (running || draining) && !fault_sent && !grant_end && !grant_fault;
+    wire fault_due = (running && rec_ready && rec_fault) || (row_ready && row_fault);
+    wire last_handed = (grant_bag_end || quiet_bag_end) && bag_last;
+    wire abort_hit = abort && running && !fault_due && !last_handed;
 
     // An offsets fault in bag 0 reports entry 0, because no position was applied
     wire [IDX_ENTRY_W-1:0] item_entry = (running && rec_fault && first_bag) ? {IDX_ENTRY_W{1'b0}} : entry;
@@ -304,7 +308,6 @@ module emp_idx_walk #(
             pos <= {LEN_W{1'b0}};
             fault_code <= CODE_OK;
             fault_detail <= {DETAIL_W{1'b0}};
-            fault_sent <= 1'b0;
             first_bag <= 1'b1;
             grad_sent <= 1'b0;
         end else begin
@@ -312,7 +315,6 @@ module emp_idx_walk #(
                 W_IDLE: begin
                     bag <= {BAG_W{1'b0}};
                     pos <= {LEN_W{1'b0}};
-                    fault_sent <= 1'b0;
                     first_bag <= 1'b1;
                     grad_sent <= 1'b0;
                     if (load_ack) begin
@@ -320,14 +322,15 @@ module emp_idx_walk #(
                     end
                 end
 
+                // A malformed job keeps its own code under an abort, as it has no read
                 W_LOAD: begin
-                    if (abort) begin
-                        fault_code <= CODE_ABORTED;
-                        fault_detail <= {DETAIL_W{1'b0}};
-                        state <= W_FAULT;
-                    end else if (load_job[WALK_CODE_LSB+:CODE_W] != CODE_OK) begin
+                    if (load_job[WALK_CODE_LSB+:CODE_W] != CODE_OK) begin
                         fault_code <= load_job[WALK_CODE_LSB+:CODE_W];
                         fault_detail <= load_job[WALK_DETAIL_LSB+:DETAIL_W];
+                        state <= W_FAULT;
+                    end else if (abort) begin
+                        fault_code <= CODE_ABORTED;
+                        fault_detail <= {DETAIL_W{1'b0}};
                         state <= W_FAULT;
                     end else if (load_job[WALK_BAGS_LSB+:COUNT_W] == {COUNT_W{1'b0}}) begin
                         state <= W_DRAIN;
@@ -338,7 +341,6 @@ module emp_idx_walk #(
 
                 W_RUN: begin
                     if (grant_fault) begin
-                        fault_sent <= 1'b1;
                         state <= W_DRAIN;
                     end else if (grant_bag_end || quiet_bag_end) begin
                         bag <= bag + 1'b1;
@@ -357,7 +359,6 @@ module emp_idx_walk #(
 
                 W_FAULT: begin
                     if (item_grant) begin
-                        fault_sent <= 1'b1;
                         state <= W_DRAIN;
                     end
                 end
@@ -372,7 +373,6 @@ module emp_idx_walk #(
 
             // A reorder buffer stop already carries its FAULT, so only END follows
             if (stop_hit) begin
-                fault_sent <= 1'b1;
                 state <= W_DRAIN;
             end else if (abort_hit) begin
                 fault_code <= CODE_ABORTED;
