@@ -117,6 +117,16 @@ module tb_idx;
         .dfetch_job_out_addr   (dfetch_job_out_addr)
     );
 
+    // Stop events inside emp_idx_out, counted to show that the abort cases
+    // reach them
+    logic [NUM_QUEUES-1:0] out_drop;
+    logic [NUM_QUEUES-1:0] out_convert;
+
+    for (genvar gq = 0; gq < NUM_QUEUES; gq++) begin : g_out_events
+        assign out_drop[gq]    = dut.u_out.g_rowq[gq].drop;
+        assign out_convert[gq] = dut.u_out.g_rowq[gq].convert;
+    end
+
     // ------------------------------------------------------------------
     // Memory model: 64-byte lines, a per-line error map
     bit [LINE_BITS-1:0] mem[longint unsigned];
@@ -512,6 +522,11 @@ module tb_idx;
     int beat_pct = 80;
     int offer_pct = 50;
     int pop_every = 0;
+    // Pops picked a cycle ahead from the heads shown then, as emp_sched
+    // grants its registered candidates, and queues held without pops
+    bit pop_ahead = 0;
+    bit pick_next[NUM_QUEUES];
+    bit [NUM_QUEUES-1:0] pop_hold = '0;
     int stop_pct = 0;
 
     // Counters
@@ -534,6 +549,9 @@ module tb_idx;
     longint upd_aborts_seen = 0;
     longint upd_stops_seen = 0;
     longint starved = 0;
+    longint gap_pops = 0;
+    longint converted_pops = 0;
+    longint drops_seen = 0;
     int     mean_lens[$] = '{1, 2, 3, 0, 5, 7, 1, 1, 10, 33, 1000, 4, 6};
     int     track_q = -1;
     longint track_end = -1;
@@ -615,7 +633,9 @@ module tb_idx;
         items_checked++;
         if (j.aborted) begin
             if (kind != KIND_END) fail($sformatf("queue %0d: expected END after ABORTED, got %0d", q, kind));
-            if (j.update && len != j.cut_entry)
+            // A job cut in emp_idx_out ends with the walker's entry, which
+            // lies past the FAULT's. Only the FAULT's entry is reported.
+            if (j.update && len < j.cut_entry)
                 fail($sformatf("queue %0d: END entry %0d after ABORTED at entry %0d", q, len, j.cut_entry));
             finish_job(q);
             return;
@@ -748,8 +768,11 @@ module tb_idx;
                 end
                 reads.push_back(r);
             end
-            // Row pops
+            // Row pops, and the stop events of emp_idx_out
             for (int q = 0; q < NUM_QUEUES; q++) begin
+                if (out_drop[q]) drops_seen++;
+                if (sched_row_pop[q] && !idx_row_valid[q]) gap_pops++;
+                if (sched_row_pop[q] && out_convert[q]) converted_pops++;
                 if (sched_row_pop[q]) begin
                     pops_total++;
                     check_item(q, idx_row_meta[q*RM_W+:RM_W], idx_row_addr[q*ADDR_W+:ADDR_W],
@@ -848,7 +871,13 @@ module tb_idx;
             // Row pops with backpressure, or one pop slot every pop_every cycles
             for (int q = 0; q < NUM_QUEUES; q++) begin
                 automatic bit want = (pop_every != 0) ? (cycle % pop_every == 0) : ($urandom % 100 < pop_pct);
-                if (want && idx_row_valid[q]) sched_row_pop[q] <= 1'b1;
+                want = want && !pop_hold[q];
+                if (pop_ahead) begin
+                    sched_row_pop[q] <= pick_next[q];
+                    pick_next[q] = want && idx_row_valid[q] && !pick_next[q];
+                end else if (want && idx_row_valid[q]) begin
+                    sched_row_pop[q] <= 1'b1;
+                end
                 if (want && !idx_row_valid[q] && measuring && live[q].size() > 0 && pops_total >= warm_mark) starved++;
             end
 
@@ -895,6 +924,7 @@ module tb_idx;
             live[q].delete();
             seq[q] = 0;
             abort_lvl[q] = 0;
+            pick_next[q] = 0;
         end
         for (int d = 0; d < NUM_DOMAINS; d++) hold_count[d] = 0;
         repeat (cycles) @(negedge clk);
@@ -1090,7 +1120,9 @@ module tb_idx;
         stop_pct = 0;
         if (stops_seen == 0) fail("no stop was exercised");
 
-        // Aborts in the middle of jobs
+        // Aborts in the middle of jobs, with pops picked a cycle ahead as
+        // emp_sched picks them, so a pop can fall in the cycle the stop rises
+        pop_ahead = 1;
         for (int q = 0; q < NUM_QUEUES; q++) for (int k = 0; k < 6; k++) send_q[q].push_back(new_job(q));
         for (int n = 0; n < 12; n++) begin
             int q;
@@ -1104,6 +1136,41 @@ module tb_idx;
         end
         drain("abort", 1_000_000);
         if (aborts_seen == 0) fail("no abort was exercised");
+
+        // Abort of a queue whose row buffer is full of rows. Pops resume in
+        // the cycle of the abort, so the head row is popped in the gap cycle
+        // and issues, the next row shows as FAULT(ABORTED) at its own
+        // position, and the rest of the job is dropped before its END.
+        begin
+            longint gaps0;
+            longint converted0;
+            longint drops0;
+            longint aborts0;
+            gaps0 = gap_pops;
+            converted0 = converted_pops;
+            drops0 = drops_seen;
+            aborts0 = aborts_seen;
+            offs.delete();
+            idxs.delete();
+            for (int b = 0; b <= 8; b++) offs.push_back(4 * b);
+            for (int i = 0; i < 32; i++) idxs.push_back($urandom % 1000);
+            pop_pct = 100;
+            pop_hold[13] = 1'b1;
+            send_q[13].push_back(directed(13, 0, 0, MODE_SUM, 0, 1000, 128, FMT_FP32, 32, 64'hD0_0000, offs, idxs));
+            wait (live[13].size() == 1 && dut.u_out.count_all[13*3+:3] == 3'd4);
+            repeat (10) @(negedge clk);
+            abort_lvl[13] = 1;
+            live[13][0].abort_cut = 1;
+            pop_hold[13] = 1'b0;
+            drain("abort with a full row buffer", 200_000);
+            pop_pct = 60;
+            $display("abort with a full row buffer: %0d gap pops, %0d converted pops, %0d drops",
+                     gap_pops - gaps0, converted_pops - converted0, drops_seen - drops0);
+            if (aborts_seen - aborts0 != 1 || gap_pops - gaps0 != 1 || converted_pops - converted0 != 1 ||
+                drops_seen - drops0 < 3)
+                fail("the full row buffer was not cut at its second row");
+        end
+        pop_ahead = 0;
 
         // Reset in mid traffic, then a job offered in the first cycle after reset
         for (int q = 0; q < NUM_QUEUES; q++) for (int k = 0; k < 4; k++) send_q[q].push_back(new_job(q));
@@ -1333,6 +1400,7 @@ module tb_idx;
             stop_pct = 0;
             if (upd_stops_seen == stops0) fail("no stop of an update job was exercised");
         end
+        pop_ahead = 1;
         begin
             longint aborts0;
             aborts0 = upd_aborts_seen;
@@ -1350,6 +1418,7 @@ module tb_idx;
             drain("update abort", 1_000_000);
             if (upd_aborts_seen == aborts0) fail("no abort of an update job was exercised");
         end
+        pop_ahead = 0;
         upd_pct = 0;
 
         // Abort in the middle of a long update bag: the ABORTED fault names
@@ -1390,6 +1459,8 @@ module tb_idx;
 
         $display("items %0d, jobs %0d, faults %0d, zeros %0d, empties %0d, splits %0d, aborts %0d, stops %0d",
                  items_checked, jobs_done, faults_seen, zeros_seen, empties_seen, splits_seen, aborts_seen, stops_seen);
+        $display("stop events: %0d pops in a gap cycle, %0d reads popped as FAULT(ABORTED), %0d items dropped",
+                 gap_pops, converted_pops, drops_seen);
         $display("update items: %0d GRAD (%0d split), %0d UPD (%0d with state), %0d ZERO, %0d faults, %0d aborts (%0d mid-bag), %0d stops",
                  grads_seen, grad_splits_seen, upds_seen, states_seen, upd_zeros_seen, upd_faults_seen,
                  upd_aborts_seen, upd_mid_aborts, upd_stops_seen);
