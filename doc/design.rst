@@ -77,9 +77,13 @@ faults are taken in position order whatever order memory answers in, bags
 before the fault are written, and no other job is touched.
 
 A malformed descriptor becomes a job with a non-zero ``dfetch_job_code``;
-emp_idx emits FAULT and END for it with no reads. An abort makes emp_idx emit
-FAULT(ABORTED) and END for every job of the queue that has not yet emitted its
-END. Both therefore complete in ring order through the ordinary path.
+emp_idx emits FAULT and END for it with no reads. An abort cuts every job of
+the queue at its first position not issued by the stop. A read still in
+emp_idx's row buffer is shown there as FAULT(ABORTED) at its own position,
+and a job that the walker had not finished gets FAULT(ABORTED) at the
+walker's next position. A job with every position issued gets no FAULT and
+completes normally. Both kinds of job therefore complete in ring order
+through the ordinary path.
 
 Job slots
 ---------
@@ -111,9 +115,10 @@ Interfaces
      - One-cycle pulse per queue on an accepted ABORT write.
    * - ``abort_q_stop``
      - abort, dfetch idx regs
-     - Level per queue from the abort until the queue is idle. emp_dfetch takes
-       no new job and drops prefetched descriptors; emp_idx cuts every job of
-       the queue that has not emitted END.
+     - Level per queue from the cycle after the ABORT write until the queue
+       is idle. emp_dfetch takes no new job and drops prefetched descriptors;
+       emp_idx registers it once more and cuts every job of the queue that
+       has not emitted END.
    * - ``abort_q_done``
      - abort, regs
      - Pulse when an aborting queue is idle.
@@ -386,8 +391,17 @@ emp_regs
    does not merge them.
 
 emp_abort
-   Per-queue abort sequencing: holds ``abort_q_stop`` until the queue is no
-   longer busy, then pulses ``abort_q_done``.
+   Per-queue abort sequencing: raises ``abort_q_stop`` in the cycle after the
+   ABORT write's access, holds it until the queue is no longer busy, then
+   pulses ``abort_q_done``. Call the cycle that begins at the edge where the
+   ABORT write's access completes cycle 0. emp_dfetch sees the stop from
+   cycle 1 and emp_idx from cycle 2 (``abort_s1``). A descriptor read is
+   picked in cycle -1 at the latest, because the write clears ENABLE at the
+   start of cycle 0, and is offered and taken in cycle 1. An array read is
+   loaded in cycle 1 at the latest and taken in cycle 2, and a row read is
+   granted in cycle 2 at the latest (see `Index streams`_). From cycle 3 on no
+   read of the queue is issued, which ``emp_abort_stop_chk``, bound into
+   emp_top, asserts in every top-level test.
 
 emp_dfetch
    Two descriptor slots per queue (a 32-entry RAM written from R), ring
@@ -1003,7 +1017,8 @@ runs Adagrad. The ``len`` field carries the item's index entry
      - An index out of bounds under the zero policy. One marker line, no read,
        nothing written.
    * - END
-     - As for a gather, with ``entry`` equal to ``offsets[NUM_BAGS]``.
+     - As for a gather, with ``entry`` equal to ``offsets[NUM_BAGS]`` after a
+       walk without a fault. After a FAULT its ``entry`` is not used.
 
 An index out of bounds under the zero policy gives a ZERO item as in a
 gather, one marker line with no read. It carries ``last`` when it is the bag's
@@ -1263,7 +1278,8 @@ ring order, each running ahead of the next stage. The stages per queue are:
      - Computes the row address, ``nlines`` and ``split`` in two stages and
        keeps four items per queue. A pop is registered and shifts the buffer
        in the next cycle, and in that cycle ``idx_row_*`` already shows the
-       item behind the popped one.
+       item behind the popped one. Under an abort it shows reads as
+       FAULT(ABORTED) and drops the rest of a cut job (see Cuts below).
 
 The 16 staging lines of a queue are three rings: offsets in lines 0 to 3 and
 indices in lines 4 to 15. In weighted sum the index ring is lines 4 to 11 and
@@ -1289,14 +1305,47 @@ it writes the bag record, and the record is not handed to the walker until the
 reciprocal has come back. The 16-entry FIFO covers the latency for bags of two
 rows at one item per cycle.
 
-Cuts. A queue abort (``abort_q_stop``, registered) makes the walker emit
-FAULT(ABORTED) at its current position and END. Every later job of the queue,
-prefetched or not, is loaded and gets FAULT(ABORTED) and END with no row, and
-no new array read is offered for the queue. A stop from emp_rob (``rob_stop_*``)
-emits only END, because the FAULT is already in the stream. In both cases the
-walker drains the job before its END: staging lines, entries and bag records
-of the job are dropped, and reads still in flight are waited for, so a beat
-never lands in a line that a later job owns.
+Cuts. A queue abort (``abort_q_stop``, registered as ``abort_s1``) stops the
+queue's reads at the grant. Up to six items per queue sit in the row buffer
+and the two address stages, and emp_sched may take a row among them long
+after the walker has moved on, so the cut is made in the row buffer, where
+emp_sched takes items:
+
+* In the first cycle of the stop, and in the first cycle after it drops, the
+  queue's head is hidden (``idx_row_valid`` low, payload unchanged).
+  emp_sched registers its candidate from the head a cycle ahead and takes the
+  payload at the grant, so a head must never change its kind while it may be
+  granted. A grant in that cycle still pops the head as it is, and this is
+  the last cycle in which a row of the queue can be issued.
+* From the next cycle a ROW, GRAD or UPD at the head is shown as a FAULT at
+  its own position: kind FAULT, code ABORTED, detail 0, weight 1.0, one
+  line, ``split`` 1 and no address. It keeps the read's job slot, domain,
+  bag, ``dim``, ``fmt``, ``mode``, ``slot`` and update flags and, in an
+  update job, its index entry.
+  ZERO, EMPTY, FAULT and END items are shown unchanged, so a ZERO ahead of
+  the first read not taken still goes through and a fault found earlier
+  still wins.
+* The pop of such a FAULT opens the queue's cut, at the same edge as the
+  pop. While it is open, every item but END is dropped in the buffer, one
+  per cycle and never shown, and the END's pop closes it.
+
+The walker emits FAULT(ABORTED) at its current position only while the job
+still has positions to hand over and none of them carries a fault it has
+already found. Once the item of the job's last position is handed over, or
+the job's END is waiting after a normal walk, the row buffer alone decides, so
+a job whose items were all taken completes normally. Every later job of the
+queue, prefetched or not, is loaded and gets FAULT(ABORTED) and END with no
+row, unless its descriptor was malformed, and no new array read is offered
+for the queue. For example, with rows (3,1), (3,2) and (3,3) in the buffer
+and the walker at (4,0), emp_sched may still take (3,1) in the gap cycle, then
+(3,2) shows as FAULT(ABORTED) at bag 3, and (3,3) and the walker's own
+FAULT(ABORTED) are dropped before the END.
+
+A stop from emp_rob (``rob_stop_*``) emits only END, because the FAULT is
+already in the stream. In both cases the walker drains the job before its
+END: staging lines, entries and bag records of the job are dropped, and reads
+still in flight are waited for, so a beat never lands in a line that a later
+job owns.
 
 Storage. emp_idx keeps three RAMs that all queues share: the staging lines,
 the two job RAMs and the staging line addresses. Everything else is in flops.
@@ -1605,8 +1654,9 @@ rules of the neighbouring units:
 * emp_idx_buf sees at most ``PUSH_MAX`` entries pushed per cycle, and never
   more than the room left after the pop of the same cycle. emp_idx_fill keeps
   a stricter rule, because it counts room without that pop.
-* emp_idx_out needs no assumption. Walker items and the pops of emp_sched are
-  free in every cycle, so a pop may also come while no entry is shown.
+* emp_idx_out needs no assumption. Walker items, the abort stop and the pops
+  of emp_sched are free in every cycle, so a pop may also come while no entry
+  is shown.
 
 The properties are the following.
 
@@ -1679,23 +1729,31 @@ emp_idx_buf
    FIFO with the followed entry last and a refill to full during a pop.
 
 emp_idx_out
-   For each queue, the count shown equals the items pushed into the row
-   buffer minus the pops taken, and ``idx_row_valid`` is high exactly when it
-   is not zero, so a pop with nothing shown is ignored. A push always finds a
-   free entry without the late pop (shown plus push is at most four), and the
-   shown count plus the items of that queue in both address stages is at most
+   For each queue, the count equals the items pushed into the row buffer
+   minus those that left, and an item leaves only by a pop while the buffer
+   holds one or, inside a cut, unshown and never as an END. ``idx_row_valid``
+   is high exactly when the buffer holds an item, the stop neither rose nor
+   dropped in this cycle, and the head is not being dropped, so without a
+   stop the buffer is a plain FIFO and a pop with nothing held is ignored.
+   While the stop is up no ROW, GRAD or UPD is shown. A push always finds a
+   free entry without the late pop (held plus push is at most four), and the
+   held count plus the items of that queue in both address stages is at most
    four. As for emp_idx_buf, one pushed item of free choice is followed to the
    head of its queue, where ``idx_row_meta``, ``idx_row_split`` and
-   ``idx_row_addr`` must show it after exactly as many pops as items were
-   ahead of it. The proof runs at full size and is unbounded, by k-induction
-   over two steps. It adds two invariants as assertions: the buffer holds the
-   shown items plus the one popped in the cycle before (at most four), and the
-   followed item sits in the entry its place gives, one further back while a
-   popped item is still in entry 0. Cover statements reach the case of A, B
-   and C held with A popped and D pushed in the next cycle, D shown after B and
-   C leave, and a full buffer with the followed item last. A push in the cycle
-   after a pop never finds the buffer full, because room is counted without
-   that pop.
+   ``idx_row_addr`` must show it after exactly as many departures as items
+   were ahead of it, as it was pushed or, if it is a read and the stop was up
+   in the cycle before, as FAULT(ABORTED) at its position. The proof runs at
+   full size and is unbounded, by k-induction over two steps. It adds
+   invariants as assertions: the buffer holds the items counted plus the one
+   that left in the cycle before (at most four), the followed item sits in
+   the entry its place gives, one further back while that item is still in
+   entry 0, and the stop and cut flags match the proof's own. Cover
+   statements reach the case of A, B and C held with A popped and D pushed in
+   the next cycle, D shown after B and C leave, a full buffer with the
+   followed item last, a read popped in the cycle the stop rises, a read
+   shown and popped as FAULT(ABORTED), an item dropped in a cut and the END
+   that closes it. A push in the cycle after a pop never finds the buffer
+   full, because room is counted without that pop.
 
 emp_abort
    A done pulse comes only after the queue was stopped and not busy, lasts one
@@ -1785,23 +1843,28 @@ emp_abort
      - Pass
    * - ``idx_out_prove``
      - emp_idx_out, full size
-     - Count, room, order, no loss, no duplication, with the invariants
+     - Count, room, order, no loss, no duplication, gap, conversion and drops
+       under the stop, with the invariants
      - k-induction, smtbmc bitwuzla
      - Unbounded
-     - 51 s
+     - 61 s
      - Pass
    * - ``idx_out_cover``
      - emp_idx_out, full size
-     - Push in the cycle after a pop (step 7), that item shown (step 7), full
-       with the followed item last (step 8)
+     - Read popped in the gap cycle (step 5), read popped as FAULT(ABORTED)
+       (step 5), item dropped in a cut (step 6), END closing the cut
+       (step 6), push in the cycle after a pop (step 7), that item shown
+       (step 7), full with the followed item last (step 8)
      - Cover, smtbmc yices
      - 12 cycles
-     - 9 s
+     - 22 s
      - Pass
 
 The CPU column gives the seconds of each task in one run of ``make formal
 JOBS=2`` on fb2ff97, which passed all 18 tasks in 710 CPU seconds and about
-6 minutes of wall time on a busy shared machine. The cover steps in the table
+6 minutes of wall time on a busy shared machine. The two ``idx_out`` rows come
+from a later run of those two tasks alone, after the abort stop was added to
+emp_idx_out, and the other tasks were not run again for it. The cover steps in the table
 are the ones that run reported. The three emp_rdq tasks took 311 of those
 seconds. On the same machine a run of bb4d402, before the emp_rdq proof took
 its present form, passed in 527 CPU seconds, 179 of them for emp_rdq.

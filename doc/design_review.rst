@@ -11,7 +11,8 @@ the line skid entry of emp_deq, the registered row pop of emp_idx_out, the
 line address RAM of emp_idx_fill and PREADY's copy of the reset synchronizer)
 were reviewed the same way, from the specification without the RTL. That
 reading found DR-28 to DR-31 and DR-53. The other rows from DR-32 on record
-cases that were worked through and hold.
+cases that were worked through and hold, apart from DR-49, whose case was
+later run on the RTL, failed and is fixed as its row says.
 Every finding below came with a concrete failing case, and each row says how
 the design answers it and which test or run covers it. Tests are named as
 ``make run-NAME`` runs them.
@@ -464,13 +465,23 @@ the design answers it and which test or run covers it. Tests are named as
      - None needed.
      - ``top-init_states``, ``make gls``.
    * - DR-49
-     - Queue 4 is aborted in the cycle after a pop of its row buffer. The
-       buffer is not flushed, the pending shift completes, and the items
-       already there are issued ahead of FAULT(ABORTED) under the ordinary
-       fault rules.
-     - none
-     - None needed.
-     - ``top-abort``, ``top-abort_one``.
+     - Queue 0 is aborted while its row buffer holds rows of a job whose
+       domain sits at LINE_MAX 33 with rows of two lines answered after 400
+       cycles. The walker puts FAULT(ABORTED) behind the buffered rows, and
+       emp_sched issues them when lines come back, about 400 cycles after the
+       ABORT write. A job whose rows were all issued but whose END was still
+       buffered ends ABORTED with every bag written.
+     - high
+     - The stop is applied where emp_sched takes items. emp_idx_out hides a
+       queue's head for one cycle when its registered stop rises or drops,
+       then shows a read at the head as FAULT(ABORTED) at its own position,
+       and after that FAULT's pop drops the rest of the job up to its END.
+       The walker adds FAULT(ABORTED) only while the job has positions left
+       to hand over, and not over a fault it has found. No read of the queue
+       is issued from the third edge after the ABORT write.
+     - ``unit-idx`` (abort phases, full row buffer), ``make formal``
+       (``idx_out_prove``), ``top-abort``, ``top-abort_one``,
+       ``top-upd_abort``.
    * - DR-50
      - SLVERR on the third beat of a four-beat row whose burst waited in the
        skid entry. The beat is routed by its tag like any other, and the row

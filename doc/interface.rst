@@ -558,11 +558,36 @@ completion. BUSY clears when the last of them has completed.
 
 Abort. Writing ABORT while the queue is active clears ENABLE and sets
 ABORTING. No new descriptor becomes a job and prefetched descriptors are
-dropped. Every started job ends: a job whose reads have all been issued
-completes normally, any other ends with an ABORTED completion. Reads in flight
-are drained and discarded. When the queue has nothing left in flight (no job,
-no descriptor read, no outstanding write), ABORTING and BUSY clear and
-ABORT_DONE is set. Writing ABORT to an inactive queue has no effect.
+dropped. The abort then stops the issue of the queue's reads. A read is
+*issued* when the block's read scheduler accepts it. Counting the rising clock
+edge at which the ABORT write's access completes (PREADY high with PENABLE) as
+edge 0, a read of the queue can still be issued in the cycle that begins at
+edge 2, and none is issued from edge 3 on. This is the stop. A read issued
+before the stop is carried out as usual and needs no further quota: a row read
+goes on to the row cache or out on AR, and a descriptor or array read goes out
+on AR when its domain has a free read tag. A line of a cacheable row that
+merged into another job's cache miss is read again on its own when that
+miss's fill fails, which can be at any time before ABORT_DONE.
+
+Every started job ends at the stop. Its positions are issued in order. A
+position with a row read is issued with that read (the first position of an
+update bag also with the bag's gradient read), and a position that reads no
+row (a zero row or an empty bag) when the block has passed it on. A job whose
+positions were all issued completes normally. Any other job ends with an
+ABORTED completion at its first position not issued, which lies after every
+row read of the job that was issued and at or before its first row read that
+was not, if any. Which zero rows and empty bags between the two were issued is
+free. BAG gives that position's bag (ENTRY its index entry in an update job),
+and the bags before it are written as for a fault. A job whose descriptor read
+or validation failed ends with its own code. Data of reads in flight that a
+stopped job no longer needs is discarded. When the queue has nothing left in
+flight (no job, no descriptor read, no outstanding write), ABORTING and BUSY
+clear and ABORT_DONE is set. Writing ABORT to an inactive queue has no
+effect.
+
+For example, a job of eight bags of four rows whose rows up to position 2 of
+bag 5 were issued by the stop ends ABORTED with BAG 5, and its bags 0 to 4 are
+written. Had its last row been issued, it would complete normally.
 
 Descriptor
 ----------
@@ -763,7 +788,8 @@ Codes
    * - 0x20
      - ABORTED
      - 0
-     - The queue was aborted before the job issued all its reads.
+     - The queue was aborted before every position of the job was issued (see
+       `Queue registers`_). BAG gives the first position not issued.
 
 The error log holds 16 entries. Each completion with a non-zero code adds one
 entry of code, queue, cookie and detail, in completion order. When the log is
@@ -801,6 +827,11 @@ code, detail and bag. The position of each fault:
      - the position that consumes the weight.
    * - ROW_READ
      - the position of the row.
+   * - ABORTED
+     - the first position not issued when the queue was aborted (see
+       `Queue registers`_). At that position it ranks after a fault that the
+       block had already found there, except that an abort that stopped an
+       update bag's gradient read ranks as that read.
 
 At one position the order of the table decides. Array entries that no bag
 consumes are never checked. An index under the zero policy that is out of
@@ -948,9 +979,10 @@ skipped index, when it was passed). For a job that completes with OK or
 WRITE_ERR, ENTRY is ``offsets[NUM_BAGS]``. For a fault at position ``p`` of bag
 ``b``, ENTRY is ``offsets[b] + p``, except for a fault of the offsets array at
 bag 0 (ARRAY_READ on offsets, or BAD_OFFSETS), where it is 0 because no
-position was applied. An ABORTED update job stops at a position that is free,
-and ENTRY follows the same rule for that position, or is 0 when the job had
-not yet read ``offsets[0]``. Descriptor errors give 0.
+position was applied. An ABORTED update job stops at its first position not
+issued (see `Queue registers`_), and ENTRY follows the same rule for that
+position, or is 0 when the job had not yet read ``offsets[0]``. Descriptor
+errors give 0.
 
 A write error does not stop an update job. The failed row's bytes are
 unspecified. STATUS.WERR is set in the completion of every update job that had
@@ -972,9 +1004,8 @@ that returns an error is ROW_READ at the row's position. Rows at positions
 before the fault are written, the faulting position and every later one are
 not, and the completion carries the fault's code and detail and ENTRY.
 
-An abort ends an update job at a position, unless every read of the job was
-already issued, in which case it completes normally. Rows of positions before
-the stop are written, later ones are not.
+An abort ends an update job at its first position not issued, as for a
+gather. Rows of positions before it are written, later ones are not.
 
 A reset in the middle of an update job leaves each row of the job either
 applied, untouched, or (when its write was in flight) with unspecified bytes.
@@ -1005,8 +1036,8 @@ Where requests meet
    * - Two faults in one job
      - The earlier position wins, see `Errors`_.
    * - Abort while a job completes
-     - A job that has issued all its reads completes normally. Which jobs did
-       so is free.
+     - A job whose positions were all issued by the stop completes normally.
+       Which jobs did so is free.
    * - APB write to a status bit in the cycle an event sets it
      - The event wins.
    * - Log POP in the cycle a new entry arrives
@@ -1037,9 +1068,12 @@ Where requests meet
      - Results of update jobs on the slot are unspecified, because the
        stride rule is checked only on the SLOT_CFG write.
    * - Abort while an update job's rows are in flight
-     - The job stops at a position that is free. Rows of earlier positions
-       are written, later ones are not, and the completion gives the stop
-       point as ENTRY.
+     - The job stops at its first position not issued by the stop. Rows of
+       earlier positions are written, also those still in flight, later ones
+       are not, and the completion gives the stop point as ENTRY.
+   * - Abort of a job that has a fault
+     - The completion carries whichever comes first in position order, the
+       fault or the point where the abort stopped the job.
 
 Performance
 -----------

@@ -535,7 +535,11 @@ and the RAM wrappers. ``make test`` runs each bench as ``unit-<name>``.
        emp_fp32_sqrt and emp_fp32_rcp against double-precision references.
    * - ``idx``
      - emp_idx with array reads answered by a reordering memory model and
-       its row streams checked against a model of the specification.
+       its row streams checked against a model of the specification. In the
+       abort phases the pops are picked a cycle ahead, as emp_sched grants
+       them, so a pop can fall in the cycle the stop rises, and one abort
+       hits a queue whose row buffer is full of rows, which must be cut at
+       its second row.
    * - ``rammap``
      - The RAM wrappers built from the macro models of ``syn/models`` against
        a reference array, at every size the design uses and at the edges of
@@ -1102,8 +1106,8 @@ Each copy holds only the names that its unit and property module use.
        module its names.
 
 emp_idx_out needs no reduced copy. Its k-induction at full size, sixteen
-queues with the 32 x 20 address multiply, takes about half a minute, so the
-row buffers are proved as built.
+queues with the 32 x 20 address multiply, takes about a minute, so the row
+buffers are proved as built.
 
 The cache keeps its four ways, because the LRU order is written for four. A
 full waiter list at this size is the allocating lookup and one merged lookup.
