@@ -118,6 +118,42 @@ package emp_tb_pkg;
     logic [AXI_STRB_W-1:0] wlog_strb [$];
     int unsigned     wlog_strb_first [$];
 
+    // Handshakes stamped with the clock edge they complete at, counted as the testbench cycle.
+    // Read bursts are kept while edge_log is set.
+    bit                edge_log = 1'b0;
+    longint unsigned   elog_ar_edge [$];
+    logic [5:0]        elog_ar_id [$];
+    logic [ADDR_W-1:0] elog_ar_addr [$];
+    int unsigned       elog_ar_beats [$];
+    longint unsigned   last_r_edge [NUM_DOMAINS];
+    longint unsigned   apb_write_edge = 0;
+    longint unsigned   irq_rise_edge [NUM_QUEUES];
+    logic [NUM_QUEUES-1:0] irq_level = '0;
+
+    function void edge_ar(input longint unsigned at, input logic [5:0] id, input logic [ADDR_W-1:0] addr,
+                          input logic [7:0] len);
+      if (!edge_log) return;
+      elog_ar_edge.push_back(at);
+      elog_ar_id.push_back(id);
+      elog_ar_addr.push_back(addr);
+      elog_ar_beats.push_back(int'(len) + 1);
+    endfunction
+
+    function void edge_r_last(input longint unsigned at, input logic [5:0] id);
+      last_r_edge[id[AXI_ID_W-1:AXI_SUB_W]] = at;
+    endfunction
+
+    function void edge_apb_write(input longint unsigned at);
+      apb_write_edge = at;
+    endfunction
+
+    function void edge_irq(input longint unsigned at, input logic [NUM_QUEUES-1:0] irq);
+      for (int q = 0; q < NUM_QUEUES; q++) begin
+        if (irq[q] === 1'b1 && !irq_level[q]) irq_rise_edge[q] = at;
+        irq_level[q] = irq[q] === 1'b1;
+      end
+    endfunction
+
     function int unsigned urand(input int unsigned n);
       return (n == 0) ? 0 : ($urandom % n);
     endfunction

@@ -151,6 +151,18 @@ module tb_top;
       .axi_bready (axi_bready)
   );
 
+  // Handshake and interrupt edges. Every sample here is taken before the edge's updates, as the
+  // block and the memory sample them, so an AR and an APB access at one edge get one number.
+  always @(posedge tb_if.clk) begin
+    if (axi_arvalid === 1'b1 && axi_arready === 1'b1)
+      u_mem.store.edge_ar(tb_if.cycle, axi_arid, axi_araddr, axi_arlen);
+    if (axi_rvalid === 1'b1 && axi_rready === 1'b1 && axi_rlast === 1'b1) u_mem.store.edge_r_last(tb_if.cycle, axi_rid);
+    if (tb_if.apb_psel === 1'b1 && tb_if.apb_penable === 1'b1 && tb_if.apb_pready === 1'b1 &&
+        tb_if.apb_pwrite === 1'b1)
+      u_mem.store.edge_apb_write(tb_if.cycle);
+    u_mem.store.edge_irq(tb_if.cycle, tb_if.irq);
+  end
+
   initial begin
     void'($value$plusargs("MAX_CYCLES=%d", max_cycles));
     env = new(tb_if, u_mem.store);
