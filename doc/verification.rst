@@ -109,6 +109,23 @@ the model.
        other queues are idle. The test fails unless some offset puts the ABORT
        pulse in the cycle in which the queue holds the descriptor fetch grant
        (``c_abort_desc_grant``). On seed 1 that happens at offsets 2 and 15.
+   * - ``abort_slow_rows``
+     - Domain 0 with LINE_MAX 33 runs one job of eight bags of four FP32 rows
+       of two lines (dimension 32, stride 128). Rows answer 400 cycles after
+       their AR and other reads after 20 to 60 cycles, with no backpressure,
+       so the first 16 rows fill the domain's lines and the rest wait for
+       them. ABORT completes 20 cycles after the job's first row AR, in three
+       rounds. Checked by the rules of `Abort stop point`_.
+   * - ``abort_random_stop``
+     - Random gathers in four queues of four domains, eight rounds, with
+       ARREADY always high and backpressure on the other channels. Each
+       domain has LINE_MAX 33 to 48 and reserves 55 tags. In each round one
+       queue in turn gets three to five jobs and is aborted at a random time
+       up to 1,000 cycles after its first row AR (before any row read in round
+       2 and in about one other round in six), while the other three queues
+       run jobs the model predicts. The aborted queue is checked by the rules
+       of `Abort stop point`_, and the other queues' outputs and records
+       against the model, with their records written in ring order.
    * - ``fault_order``
      - Two faults in one job under five latency settings: the earlier position
        always wins.
@@ -285,6 +302,36 @@ the model.
 A cache test can also be run by hand with ``+CACHE_OFF``, which clears
 CACHEABLE in every slot, to tell a cache failure from one elsewhere.
 
+Abort stop point
+~~~~~~~~~~~~~~~~
+
+The tests ``abort_slow_rows``, ``abort_random_stop`` and ``upd_abort_stop``
+check where an abort stops a queue's reads, against the AR channel. The
+testbench numbers every clock edge and notes the edge at which each AR
+handshake and each APB write completes. After the edge at which the ABORT
+write completes, a read of the aborted queue's domain may still be handshaken
+for ``ABORT_STOP_CYCLES`` edges (8, because the interface specification
+does not give the figure yet), and any later one is a fault. These tests use
+one queue per domain and keep tags plentiful, so that no descriptor or array
+read waits for a tag and every read of the domain counts.
+
+The reads that went out by then give the expected end of each started job.
+Every index of the aborted queue's jobs is in bounds and names a row that no
+other position of the round names, and the first and last bags hold rows, so
+each row or gradient AR marks one position. A bag's bounds count as read once
+the lines of both its offsets went out. A job whose reads all went out must
+complete as the model runs it. Any other job must end ABORTED at its first
+read that did not go out, ranked as faults are (a bag's bounds, then its
+gradient, then each row): BAG is that read's bag, or ENTRY its entry in an
+update job. Bags below BAG must hold the model's values and the rest, with
+the guard bytes, their old bytes. A job that never started must write
+nothing. ABORT_DONE must come within ``ABORT_DONE_CYCLES`` (1,000) of the
+queue's last read beat, with nothing of the queue in flight. This figure is
+the tests' own, because the specification gives none, and it allows for the
+last output and record writes to wait behind other queues' writes. Faults are
+counted over every round and fail the test at its end, so a run lists them
+all.
+
 Update jobs
 ~~~~~~~~~~~
 
@@ -359,6 +406,14 @@ codes of update jobs.
      - An Adagrad queue is aborted once it has issued five row writes. Every started
        job's rows must match the model stopped at the reported ENTRY, then a
        job over the same rows must read what was written.
+   * - ``upd_abort_stop``
+     - The ``abort_slow_rows`` setting on an UPDATE slot under SGD. ABORT
+       completes 20 cycles after the first row AR, then 400 to 440 cycles
+       after it (as the first rows return and free their lines), then at a
+       random time up to 900 cycles after it. Checked by the rules of
+       `Abort stop point`_, with each bag's gradient read ranked at the bag's
+       first position. The record's ENTRY must be the entry of the stop, and
+       the model, stopped there, predicts every row of the job.
    * - ``upd_repeat``
      - Bag [7, 7] alone, row 7 repeated within and across bags, and three
        queues in two domains on the same rows at once (UR-2).

@@ -3050,6 +3050,7 @@ package emp_tb_pkg;
     `include "emp_tests_abort.svh"
     `include "emp_tests_ports.svh"
     `include "emp_tests_update.svh"
+    `include "emp_tests_abort_stop.svh"
 
     // Test selection and the first reset
     task run();
@@ -3100,6 +3101,8 @@ package emp_tb_pkg;
         "abort_one":  test_abort_one();
         "abort_idle": test_abort_idle();
         "abort_grant": test_abort_grant();
+        "abort_slow_rows": test_abort_slow_rows();
+        "abort_random_stop": test_abort_random_stop();
         "fault_order": test_fault_order();
         "cpl_order":  test_cpl_order();
         "fairness":   test_fairness(1'b0);
@@ -3140,6 +3143,7 @@ package emp_tb_pkg;
         "upd_werr":   test_upd_werr();
         "upd_split_werr": test_upd_split_werr();
         "upd_abort":  test_upd_abort();
+        "upd_abort_stop": test_upd_abort_stop();
         "upd_repeat": test_upd_repeat();
         "upd_slow_wr": test_upd_slow_wr();
         "upd_fairness": test_upd_fairness();

@@ -11,6 +11,7 @@ TOP_TESTS += axi_reads axi_writes quota_caps array_unused freeze_abort write_err
 TOP_TESTS += upd_sgd upd_adagrad upd_stride72 upd_rowerr upd_graderr upd_werr upd_abort upd_repeat upd_slow_wr \
              upd_fairness upd_reset upd_util_sgd upd_util_adagrad upd_validate upd_stress upd_split_werr
 TOP_TESTS += cache_inval_rewrite
+TOP_TESTS += abort_slow_rows abort_random_stop upd_abort_stop
 
 TOP_TB      := dv/tb/emp_tb_if.sv dv/tb/emp_tb_pkg.sv dv/tb/emp_axi_mem.sv dv/tb/tb_top.sv
 TOP_INC     := $(wildcard dv/tb/*.svh)
