@@ -344,8 +344,12 @@ check where an abort stops a queue's reads, against the AR channel. The
 testbench numbers every clock edge and notes the edge at which each AR
 handshake and each APB write completes. After the edge at which the ABORT
 write completes, a read of the aborted queue's domain may still be handshaken
-for ``ABORT_STOP_CYCLES`` edges (8, because the interface specification
-does not give the figure yet), and any later one is a fault. These tests use
+for ``ABORT_STOP_CYCLES`` edges (80), and any later one is a fault. Issue
+stops at edge 3, but a row issued by then still has its lines taken by the
+reorder buffer one per cycle, behind at most one other row, before its burst
+goes out. The specification gives no figure at AR, so 80 is the tests' own,
+and the exact bound at the grant is asserted in every top-level test by the
+bound checker ``emp_abort_stop_chk``. These tests use
 one queue per domain and keep tags plentiful, so that no descriptor or array
 read waits for a tag and every read of the domain counts.
 

@@ -1,8 +1,11 @@
 // Where an abort stops a queue's reads, and how each started job ends, included in the environment class
 
     // Edges after the ABORT write's completing edge at which a read of the aborted queue may still
-    // be handshaken on AR. The interface specification does not give this figure yet.
-    localparam int ABORT_STOP_CYCLES = 8;
+    // be handshaken on AR. Issue stops at edge 3, but a row issued by then first has its lines
+    // taken by the reorder buffer, one per cycle, behind at most one other row, so with 33-line
+    // rows its AR can come about 75 cycles later. The specification gives no figure at AR, so 80
+    // is our own bound, and the bound checker of emp_top checks edge 3 at the grant.
+    localparam int ABORT_STOP_CYCLES = 80;
 
     // Most cycles from the queue's last read beat to ABORT_DONE. The specification gives no figure.
     // This one covers the last output and record writes with their responses, which can wait
