@@ -47,6 +47,15 @@ register at its reset value the same workload misses it (Known issues).
 Layout is met for emp_rdq. emp_wr and
 emp_cache are misses after two attempts each (Place and route, Known issues).
 
+Three defects of 1.0 were found later and are mended on main: a NaN or
+infinite weight on a zero row was lost in weighted sum, base, rows and stride
+writes to a valid slot could move its extent past 2^48 so that rows were
+read at wrapped addresses outside the domain, and the rows already queued for
+an aborted queue were still read, up to hundreds of cycles after the abort.
+The layout of emp_rdq at 1.0 false-pathed `rst_n`, so recovery and removal
+of its clear pins were not timed. On main they are, and emp_rdq meets them
+(Place and route).
+
 The main branch has moved on from 1.0 with update jobs and the narrow cache
 invalidation interface (Features). They pass every CI check, and their
 synthesis rows are in the Synthesis table, but they are not yet a release:
@@ -139,7 +148,9 @@ Working and covered by the tests of `make test`:
   BF16 output, all bit-exact to the reference model. The mean reciprocal is
   formed as soon as the offsets give a bag's length.
 - Job faults (bad index, bad offsets, read errors) taken in position order,
-  queue abort with every started job completed, write errors reported.
+  queue abort with every started job completed, write errors reported. An
+  abort stops the issue of the queue's reads three cycles after the ABORT
+  write, and a job whose reads were all issued by then completes normally.
 - Update jobs on FP32, FP16 and BF16 tables of slots marked UPDATE: a gradient
   per bag, applied to the bag's rows in sum, weighted sum or mean with SGD
   (scatter-add is SGD with a learning rate of -1.0) or row-wise Adagrad with
@@ -246,16 +257,16 @@ RTL was synthesized.
 
 | Unit | Cells | RAM macros | Flops | WNS (ps) | Register to register (ps) | Levels | Synthesis time | Command | Version |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- | --- |
-| emp_regs | 89,075 | 0 | 14,234 | +420.9 | +1,201.1 | 35 | 4.3 min | `make synth SYNTH_TOP=emp_regs NUM_CORES=2` | c9d98cc |
+| emp_regs | 89,546 | 0 | 14,250 | +448.4 | +1,179.2 | 35 | 2.6 min | `make synth SYNTH_TOP=emp_regs NUM_CORES=2` | 56fc350 |
 | emp_abort | 255 | 0 | 64 | +1,621.1 | +2,281.5 | 3 | 0.3 min | `make synth SYNTH_TOP=emp_abort NUM_CORES=2` | f0d6de6 |
 | emp_dfetch | 37,575 | 12 | 3,213 | +287.7 | +919.8 | 29 | 1.7 min | `make synth SYNTH_TOP=emp_dfetch NUM_CORES=2` | c9d98cc |
 | emp_sched | 104,847 | 0 | 12,351 | +54.2 | +683.5 | 43 | 8.0 min | `make synth SYNTH_TOP=emp_sched NUM_CORES=2` | c9d98cc |
-| emp_idx | 466,296 | 26 | 67,467 | +280.7 | +299.6 | 34 | 20.2 min | `make synth SYNTH_TOP=emp_idx SYNTH_HIERARCHICAL=1 NUM_CORES=2` | c9d98cc |
+| emp_idx | 470,972 | 26 | 67,483 | +281.4 | +309.9 | 34 | 12.2 min | `make synth SYNTH_TOP=emp_idx SYNTH_HIERARCHICAL=1 NUM_CORES=2` | 902312f |
 | emp_rdq | 48,031 | 0 | 7,033 | +663.4 | +1,297.5 | 34 | 1.8 min | `make synth SYNTH_TOP=emp_rdq NUM_CORES=2` | 67d0530 |
 | emp_rob | 83,542 | 66 | 12,320 | +184.4 | +628.3 | 11 | 3.8 min | `make synth SYNTH_TOP=emp_rob NUM_CORES=2` | c9d98cc |
 | emp_cache | 59,624 | 42 | 8,187 | +815.6 | +831.8 | 14 | 4.1 min | `make synth SYNTH_TOP=emp_cache NUM_CORES=2` | c9d98cc |
 | emp_deq | 414,556 | 23 | 24,803 | +965.4 | +1,186.7 | 31 | 15.6 min | `make synth SYNTH_TOP=emp_deq SYNTH_HIERARCHICAL=1 NUM_CORES=2` | c9d98cc |
-| emp_red | 269,741 | 160 | 26,392 | +447.2 | +907.8 | 39 | 13.8 min | `make synth SYNTH_TOP=emp_red NUM_CORES=1` | f0d6de6 |
+| emp_red | 270,692 | 160 | 26,694 | +301.3 | +941.2 | 39 | 8.2 min | `make synth SYNTH_TOP=emp_red NUM_CORES=1` | 1e6f72d |
 | emp_wr | 101,931 | 47 | 14,799 | +930.7 | +996.0 | 23 | 3.7 min | `make synth SYNTH_TOP=emp_wr NUM_CORES=2` | c9d98cc |
 | emp_fp32_mul | 5,454 | 0 | 187 | +720.6 | +1,211.1 | 32 | 0.6 min | `make synth SYNTH_TOP=emp_fp32_mul NUM_CORES=2` | f0d6de6 |
 | emp_fp32_add | 2,244 | 0 | 211 | +1,013.4 | +1,340.2 | 29 | 0.5 min | `make synth SYNTH_TOP=emp_fp32_add NUM_CORES=2` | f0d6de6 |
@@ -265,13 +276,20 @@ RTL was synthesized.
 | emp_fp32_rcp | 9,589 | 0 | 1,935 | +1,219.8 | +1,907.9 | 14 | 0.5 min | `make synth SYNTH_TOP=emp_fp32_rcp NUM_CORES=2` | a091f51 |
 
 Every unit and core meets the clock on its own. The RTL of every unit is
-unchanged in logic since the version in its row: the synthesis of the other
-eight units at 531bb55 for the whole-block runs gave the same cells, flops
-and slacks as their rows. Times are wall-clock times on a shared
-machine, two units at a time. For the rows of 67d0530, cc8177b, a091f51 and
-c9d98cc they are the sum of the flow's synthesis stages, and the cc8177b rows
-ran beside a layout and a CI run. At cc8177b emp_idx, emp_rob and emp_deq
+unchanged in logic since the version in its row: for the whole-block run of
+bf784a3 the other eight units were synthesized again and gave the same
+cells, flops and slacks as their rows. Times are wall-clock times on a shared
+machine, two units at a time. For the rows of 67d0530, cc8177b, a091f51,
+c9d98cc, 56fc350, 902312f and 1e6f72d they are the sum of the flow's
+synthesis stages, and the cc8177b rows and the last three ran beside a
+layout. At cc8177b emp_idx, emp_rob and emp_deq
 reset some control registers that had none before (design document, Reset).
+
+The rows of 56fc350, 902312f and 1e6f72d are of the slot checks on every
+slot register write, the abort stop in emp_idx_out and the weighted zero rows
+of emp_red. emp_red's worst path now runs from its chunk input to
+`red_chunk_ready` (+301.3 ps). Its earlier row (f0d6de6) was of the RTL
+before the update path widened the row meta, so its flops are not comparable.
 
 The rows of a091f51 and c9d98cc are of the update path. The RTL of emp_upd
 and the two new cores is the same at c9d98cc (later commits change a comment
@@ -281,12 +299,7 @@ any unit, +54.2 ps at an output (`sched_row_pop`), and its update table of
 128 addresses is kept one flop per entry, because as an array it was taken
 for a memory above the flow's 4,096-bit limit. The worst path of emp_rob
 starts at the `wr_q_uroom` input, where one unbuffered inverter drives 25
-loads before placement. `make sta-top NUM_CORES=2` on the RTL of ee00bcf
-(the unit netlists of the rows above, with emp_upd as part of the top's
-netlist) times the whole block with the update path at 2,019,004 cells, 441
-RAM macros and 229,554 flops: WNS +299.6 ps, TNS 0, no failing endpoint,
-worst paths inside emp_idx. The path from `sched_row_pop` into emp_idx meets
-with +749.5 ps.
+loads before placement.
 
 Three rows changed with work that removed area the job does not need:
 
@@ -333,8 +346,8 @@ Every path between two units is therefore timed from the flop that launches
 it to the flop that captures it, and the 750 ps budgets of
 `syn/constraints.sdc` apply to the ports of emp_top only. A unit is
 synthesized again only when its RTL is newer than its netlist. The timing run
-itself needs about 6 GB of memory, and the run below took 17 minutes on two
-threads on a machine shared with other jobs. As in the unit runs, only data
+itself needs about 8 GB of memory, and the run below took 10 minutes on two
+threads, the netlists already made. As in the unit runs, only data
 pins are timed and there is no wire load. Recovery and removal are checked
 only in a unit's layout, from the unit's `rst_n` port against the port
 budget, so the reset tree from the synchronizer in emp_top to the units is
@@ -343,34 +356,32 @@ laid out.
 
 | Figure | Result |
 | --- | ---: |
-| Standard cells | 1,552,535 |
-| RAM macros | 359 |
-| Flops | 174,097 |
-| WNS | +300.1 ps |
+| Standard cells | 2,025,263 |
+| RAM macros | 441 |
+| Flops | 229,618 |
+| WNS | +309.9 ps |
 | TNS | 0.0 ps |
 | Failing endpoints | 0 |
 
-The figures come from `make sta-top NUM_CORES=2` on the RTL of cc8177b. The
-netlists of emp_idx, emp_rob, emp_deq and the top's glue were synthesized from
-cc8177b, and those of the other eight units from 531bb55, whose files for
-those units are the same. The cells, macros and flops of every unit equal its
-row in the table above. OpenSTA's setup check finds no unclocked flop, no loop
-and no unconstrained endpoint. The ten worst paths all lie inside emp_idx.
-Nine run from the walk pointer of queue 11 to the in-use flags of the fetch
-stage, and the tenth is a short path within emp_idx_fill:
+The figures come from `make sta-top NUM_CORES=2` on the RTL of bf784a3, with
+emp_upd and its cores in the top's own netlist. The cells, macros and flops
+of every unit equal its row in the table above. OpenSTA's setup check finds no
+unclocked flop, no loop and no unconstrained endpoint. The ten worst paths all
+lie inside emp_idx and run from the walk pointer of queue 0 to the in-use
+flags of the fetch stage:
 
 | Slack (ps) | Levels | Starts in | Ends in | Startpoint | Endpoint |
 | ---: | ---: | --- | --- | --- | --- |
-| +300.1 | 29 | emp_idx | emp_idx | `u_idx/g_queue[11].u_walk/walk_ptr[0]` | `u_idx/u_fetch/in_use_all[124]` |
-| +311.0 | 30 | emp_idx | emp_idx | `u_idx/g_queue[11].u_walk/walk_ptr[0]` | `u_idx/u_fetch/in_use_all[9]` |
-| +311.1 | 31 | emp_idx | emp_idx | `u_idx/g_queue[11].u_walk/walk_ptr[0]` | `u_idx/u_fetch/in_use_all[129]` |
-| +311.6 | 30 | emp_idx | emp_idx | `u_idx/g_queue[11].u_walk/walk_ptr[0]` | `u_idx/u_fetch/in_use_all[19]` |
-| +317.8 | 30 | emp_idx | emp_idx | `u_idx/g_queue[11].u_walk/walk_ptr[0]` | `u_idx/u_fetch/in_use_all[49]` |
-| +318.5 | 30 | emp_idx | emp_idx | `u_idx/g_queue[11].u_walk/walk_ptr[0]` | `u_idx/u_fetch/in_use_all[24]` |
-| +320.2 | 30 | emp_idx | emp_idx | `u_idx/g_queue[11].u_walk/walk_ptr[0]` | `u_idx/u_fetch/in_use_all[59]` |
-| +320.3 | 30 | emp_idx | emp_idx | `u_idx/g_queue[11].u_walk/walk_ptr[0]` | `u_idx/u_fetch/in_use_all[44]` |
-| +321.1 | 30 | emp_idx | emp_idx | `u_idx/g_queue[11].u_walk/walk_ptr[0]` | `u_idx/u_fetch/in_use_all[14]` |
-| +322.0 | 6 | emp_idx | emp_idx | `u_idx/u_fill/s2_err` | `u_idx/u_fill/g_buf[0].u_off/head_data[4]` |
+| +309.9 | 34 | emp_idx | emp_idx | `u_idx/g_queue[0].u_walk/walk_ptr[0]` | `u_idx/u_fetch/in_use_all[49]` |
+| +309.9 | 32 | emp_idx | emp_idx | `u_idx/g_queue[0].u_walk/walk_ptr[0]` | `u_idx/u_fetch/in_use_all[119]` |
+| +311.0 | 32 | emp_idx | emp_idx | `u_idx/g_queue[0].u_walk/walk_ptr[0]` | `u_idx/u_fetch/in_use_all[54]` |
+| +312.8 | 33 | emp_idx | emp_idx | `u_idx/g_queue[0].u_walk/walk_ptr[0]` | `u_idx/u_fetch/in_use_all[109]` |
+| +314.1 | 33 | emp_idx | emp_idx | `u_idx/g_queue[0].u_walk/walk_ptr[0]` | `u_idx/u_fetch/in_use_all[59]` |
+| +315.9 | 32 | emp_idx | emp_idx | `u_idx/g_queue[0].u_walk/walk_ptr[0]` | `u_idx/u_fetch/in_use_all[114]` |
+| +316.5 | 32 | emp_idx | emp_idx | `u_idx/g_queue[0].u_walk/walk_ptr[0]` | `u_idx/u_fetch/in_use_all[108]` |
+| +317.7 | 32 | emp_idx | emp_idx | `u_idx/g_queue[0].u_walk/walk_ptr[0]` | `u_idx/u_fetch/in_use_all[58]` |
+| +318.5 | 34 | emp_idx | emp_idx | `u_idx/g_queue[0].u_walk/walk_ptr[0]` | `u_idx/u_fetch/in_use_all[229]` |
+| +321.9 | 33 | emp_idx | emp_idx | `u_idx/g_queue[0].u_walk/walk_ptr[0]` | `u_idx/u_fetch/in_use_all[238]` |
 
 The handshakes between units that the unit runs could not time all meet the
 clock with room:
@@ -378,18 +389,18 @@ clock with room:
 | Path | Slack (ps) | Levels | From | To |
 | --- | ---: | ---: | --- | --- |
 | `axi_arready` into emp_rdq | +1,391.3 | 7 | `axi_arready` | `u_rdq/axi_araddr[29]` |
-| `rdq_ctl_ready` into emp_sched | +1,843.8 | 14 | `u_rdq/next_valid` | `u_sched/g_deficit[7].deficit_q[10]` |
-| `rdq_burst_ready` into emp_rob | +1,938.5 | 11 | `u_rdq/next_valid` | `u_rob/u_alloc.burst_laddr[16]` |
-| `deq_line_ready` into emp_rob | +1,678.7 | 16 | `u_deq/skid_valid` | `u_rob/u_release.u_outq.mem[3][239]` |
-| `sched_row_pop` into emp_idx | +1,223.4 | 29 | `u_sched/u_tag_acct.pool_base[3]` | `u_idx/u_out/g_rowq[4].pop_late` |
-| `cache_lookup_ready` through emp_rob into emp_sched | +1,466.6 | 24 | `u_cache/u_sweep.state[1]` | `u_sched/g_deficit[7].deficit_q[10]` |
-| Refusal rules to `apb_pslverr` (from emp_abort) | +1,081.0 | 19 | `u_abort/abort_q_stop[5]` | `apb_pslverr` |
-| Refusal rules to `apb_pslverr` (from emp_dfetch) | +974.8 | 19 | `u_dfetch/ds_busy[20]` | `apb_pslverr` |
-| `apb_pready` | +878.5 | 4 | `apb_penable` | `apb_pready` |
+| `rdq_ctl_ready` into emp_sched | +1,609.2 | 21 | `u_rdq/next_valid` | emp_sched |
+| `rdq_burst_ready` into emp_rob | +1,923.4 | 11 | `u_rdq/next_valid` | `u_rob/u_alloc.burst_laddr[18]` |
+| `deq_line_ready` into emp_rob | +1,605.1 | 18 | `u_deq/skid_valid` | `u_rob/u_release.u_outq.mem[3][237]` |
+| `sched_row_pop` into emp_idx | +668.0 | 44 | `u_sched/u_tag_acct.pool_base[1]` | `u_idx/u_out/g_rowq[9].cut` |
+| `cache_lookup_ready` through emp_rob into emp_sched | +1,161.6 | 33 | `u_cache/u_sweep.state[1]` | emp_sched |
+| Refusal rules to `apb_pslverr` (from emp_abort) | +1,079.9 | 21 | `u_abort/abort_q_stop[14]` | `apb_pslverr` |
+| Refusal rules to `apb_pslverr` (from emp_dfetch) | +975.6 | 23 | `u_dfetch/ds_busy[24]` | `apb_pslverr` |
+| `apb_pready` | +882.4 | 4 | `apb_penable` | `apb_pready` |
 
-The tightest path between two units in the same run goes from emp_sched's
-control-read holding FIFO (`u_ctl.accept_en`) into the stream state of
-emp_idx_fill, at +816.9 ps over 41 levels.
+The path from `sched_row_pop` now ends at the cut flag of emp_idx_out's row
+buffers, which the pop of a converted FAULT sets, and it is the tightest path
+between two units.
 
 The first run (RTL f0d6de6) failed at one endpoint, `apb_pready`, by
 61,216.4 ps. PREADY was gated by the synchronized reset, which before
@@ -421,17 +432,21 @@ clock tree. Measured from the ideal edge, every input-fed endpoint needed 300
 to 450 ps of hold buffers at WC after CTS, and the first emp_wr layout never
 got through hold repair.
 
-| Unit | Cells | RAM macros | Core area (um2) | Utilization | Setup WNS at WC (ps) | Setup TNS at WC (ps) | Hold WNS at BC (ps) | Hold WNS at WC (ps) | Router DRC | Met | Command | Version |
-| --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- | --- | --- |
-| emp_rdq | 49,203 | 0 | 15,926 | 41.9% | +61.6 | 0.0 | +36.7 | +69.5 | 0 | yes | `make pnr PNR_TOP=emp_rdq NUM_CORES=6` | cc8177b |
+| Unit | Cells | RAM macros | Core area (um2) | Utilization | Setup WNS at WC (ps) | Setup TNS at WC (ps) | Hold WNS at BC (ps) | Hold WNS at WC (ps) | Recovery WNS at WC (ps) | Removal WNS at BC (ps) | Removal WNS at WC (ps) | Router DRC | Met | Command | Version |
+| --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- | --- | --- |
+| emp_rdq | 49,236 | 0 | 15,926 | 41.9% | +83.8 | 0.0 | +31.9 | +28.7 | +1,061.5 | +31.9 | +28.7 | 0 | yes | `make pnr PNR_TOP=emp_rdq NUM_CORES=4` | e53b681 |
+| emp_abort | 393 | 0 | 97 | 52.4% | +1,487.1 | 0.0 | +33.2 | +34.0 | +1,542.9 | +33.4 | +34.0 | 0 | yes | `make pnr PNR_TOP=emp_abort NUM_CORES=2` | e53b681 |
 
-The emp_rdq row is of the shipped RTL (this unit's files are unchanged since
-531bb55) with dummy-free CTS, and every net is routed. It ran in three parts
-on a copy of the repository: the flow's stages to CTS and to global routing
-with `NUM_CORES=2` beside other work, then `make pnr PNR_TOP=emp_rdq
-NUM_CORES=6` for the rest. Detailed routing took 1 h 28 min at a peak of
-15.1 GB. The earlier layout of a7bb6d3 (48,626 cells, WNS +50.6 ps, hold
-+36.6 ps at BC) is replaced by this one.
+Both rows are of the shipped RTL (emp_rdq's files are unchanged since
+531bb55, emp_abort's since f0d6de6) with the reset constrained as above and
+dummy-free CTS, and every net is routed. The report checked recovery and
+removal at 1,835 clear and preset pins of emp_rdq and 64 of emp_abort. The
+emp_rdq layout ran in one `make pnr` on a copy of the repository in 1 h 43 min,
+of which detailed routing took 1 h 4 min at a peak of 14.7 GB. It replaces the
+layout of cc8177b (49,203 cells, setup WNS +61.6 ps, hold +36.7 ps at BC),
+whose constraints false-pathed `rst_n`, so its recovery and removal were
+never timed. The worst removal slack equals the worst hold slack at both
+corners, because the worst hold check is a removal check.
 
 `make gls GLS_TOP=<unit>` runs the routed netlist and the RTL under the unit's
 own testbench on the same seed, and both must pass and print the same lines.
@@ -446,7 +461,7 @@ checkers.
 
 | Unit | Netlist | Cells | Seed | Result | Wall time | Command | Version |
 | --- | --- | --- | ---: | --- | --- | --- | --- |
-| emp_rdq | Routed | Liberty functions | 1 | Passes, matches RTL | not recorded | `make gls GLS_TOP=emp_rdq JOBS=4` | cc8177b |
+| emp_rdq | Routed | Liberty functions | 1 | Passes, matches RTL | 3 min | `make gls GLS_TOP=emp_rdq JOBS=3` | e53b681 |
 | emp_rdq | Routed | Kit models | 1 | Passes, matches RTL | 61 min (27 min build, 34 min run) | `make gls GLS_TOP=emp_rdq GLS_CELLS=kit JOBS=2` | cc8177b |
 | emp_wr | Synthesized | Liberty functions | 1 | Passes, matches RTL | not recorded | `make gls GLS_TOP=emp_wr GLS_NETLIST=<its 1_2_yosys.v>` | c790e1d |
 | emp_wr | Synthesized | Kit models | 1 | Passes, matches RTL | 110 min | `make gls GLS_TOP=emp_wr GLS_NETLIST=<its 1_2_yosys.v> GLS_CELLS=kit JOBS=1` | 531bb55 |
@@ -506,7 +521,7 @@ it is laid out.
 
 ## Known issues
 
-- Layout is met for emp_rdq only. emp_wr is a miss after two attempts that
+- Layout is met for emp_rdq and emp_abort only. emp_wr is a miss after two attempts that
   stopped before routing (best figure: the synthesized netlist, WNS +973.7 ps
   at WC). emp_cache is a miss after two attempts: the second converged in
   global routing with no overflow (worst setup slack +11.5 ps at WC in the
