@@ -687,3 +687,112 @@ and the specification now answers each of them.
      - low
      - The Performance section of the specification states both limits.
      - None (analysis only).
+
+Abort stop point and slot register checks
+-----------------------------------------
+
+Two changes were reviewed before their RTL, from the requirements and the
+changed specification, by a reviewer who had no part in them: where an abort
+stops a queue's reads (the first unissued read at the head of emp_idx_out's
+row buffer becomes FAULT(ABORTED) and the rest of the job is dropped there),
+and the slot rules checked on every write to a valid slot's base, rows and
+stride. The reading found AS-1 to AS-7 and SR-1 to SR-3. It also worked
+through aborts meeting pops, pushes, bag turns, blocked update heads,
+cacheable rows, earlier faults, a second abort and reset, and slot writes
+under partial strobes, in either order of the base halves and on slots
+without VALID, and found those to hold.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Fix
+     - Covered by
+   * - AS-1
+     - An index read loaded for the aborted queue just before emp_idx sees
+       the stop is offered in the first stop cycle. Refusing it in emp_sched
+       leaves the offer held, which no source can withdraw, so no queue
+       gets another array read and ABORT_DONE never comes.
+     - high
+     - No gate in emp_sched. The sources stop at their own arbiters, and an
+       offer already made is taken and counts as issued. No read of the
+       queue is accepted from the third edge after the ABORT write.
+     - ``top-abort_random_stop``, ``top-abort_slow_rows``, the
+       ``emp_abort_stop_chk`` assertions in every top-level test
+   * - AS-2
+     - emp_sched grants from a candidate registered a cycle ahead, so a row
+       shown before the gap cycle can be granted in it. Ignoring that pop
+       would send the row and then FAULT(ABORTED) at the same position.
+     - medium
+     - A grant in the gap cycle pops the head unchanged as an issued read,
+       and the stated stop counts it.
+     - ``unit-idx`` (pops in the gap cycle), ``make formal``
+       (``idx_out``, cover ``c_gap_pop``)
+   * - AS-3
+     - A job whose row reads were all issued but whose walk stalls among
+       empty bags or zero rows ends ABORTED, although it has no read left.
+     - medium
+     - The specification states the stop as the job's first position not
+       issued, after every issued row read and at or before the first
+       unissued one, and leaves free which zero rows and empty bags between
+       them were issued.
+     - ``top-abort_random_stop``, ``top-abort_faults`` (a first bag that is
+       empty)
+   * - AS-4
+     - A malformed descriptor that became a job before the abort reports
+       ABORTED instead of its own code, because the walker tests the abort
+       first.
+     - low
+     - The walker takes the job's own code first, and the specification says
+       so.
+     - ``top-abort_faults``
+   * - AS-5
+     - A cacheable row that merged into another job's miss reads its line
+       again on its own tag when that fill fails, possibly about 2,000
+       cycles after the ABORT write.
+     - medium
+     - The stop is stated at the grant, and the specification names this
+       one later read.
+     - ``top-cache_abort_merge``, ``emp_abort_stop_chk``
+   * - AS-6
+     - A fault found at the current position but not yet handed over loses
+       to ABORTED at the same position.
+     - low
+     - The walker adds no FAULT(ABORTED) while a fault is due at the current
+       position, and the specification gives ABORTED's rank at one position.
+     - ``top-abort_faults``
+   * - AS-7
+     - A cut state registered a cycle after the pop shows the job's next item
+       once as a second FAULT(ABORTED) under a registered candidate.
+     - low
+     - The cut is set at the edge of the pop and reset with the control
+       flops.
+     - ``make formal`` (``idx_out``, unbounded), ``unit-idx`` (drops after a
+       cut)
+   * - SR-1
+     - The invalidation offer shares the extent multiplier and gave way only
+       to SLOT_CFG. A SLOT_ROWS write one idle cycle behind a SLOT_STRIDE
+       write to the same slot was checked against the old extent and
+       accepted.
+     - medium
+     - The offer gives way to every slot register write, and the multiplier
+       takes the written value with the stored DIM, FORMAT and STATE.
+     - ``unit-regs`` (a rows write zero to five idle cycles behind a write
+       to the same slot)
+   * - SR-2
+     - A legal final slot can be refused part way, depending on the order of
+       the writes, and leaves a slot that software did not ask for.
+     - medium
+     - The specification gives the order: SLOT_CFG with VALID clear, the
+       other registers, then SLOT_CFG with VALID set.
+     - ``unit-regs`` (the three orders of the case), ``top-slot_extent``
+   * - SR-3
+     - The wait state of the new checks was left open, for refused writes
+       too.
+     - low
+     - Every write to a slot register takes one wait state, accepted or
+       refused.
+     - ``unit-regs``, ``top-freeze_abort``
