@@ -808,8 +808,9 @@ The error log holds 16 entries. Each completion with a non-zero code adds one
 entry of code, queue, cookie and detail, in completion order. When the log is
 full the entry is dropped and OVERFLOW counts it. If the write of a completion
 record itself returns an error, the completion still counts, IRQ_STATUS.CPL
-and ERR are both set and the job's single log entry carries WRITE_ERR, the job's cookie and the
-record's address in place of the job's own code and detail.
+and ERR are both set and the job's single log entry carries WRITE_ERR, the
+job's cookie and the record's address in place of the job's own code and
+detail.
 
 Errors
 ------
