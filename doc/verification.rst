@@ -126,6 +126,26 @@ the model.
        run jobs the model predicts. The aborted queue is checked by the rules
        of `Abort stop point`_, and the other queues' outputs and records
        against the model, with their records written in ring order.
+   * - ``abort_faults``
+     - Sixteen rounds on one queue that faults out-of-bounds indices, in a
+       domain with LINE_MAX 33 and FP32 rows of 17 lines, so that one row is
+       in flight at a time. Each round posts a job of six bags of four rows
+       with one fault (INDEX_OOB, BAD_OFFSETS, an ARRAY_READ on an index line
+       or a ROW_READ, in turn), a job that fails validation and a job whose
+       first bag is empty. ABORT is written within 80 cycles of the doorbell,
+       or before, at or after the row read that decides whether the fault's
+       position is reached, timed from the cadence of the job's first two
+       rows. Checked by the rules of `Abort stop point`_, where a job ends
+       with its fault when every read before it went out and otherwise
+       ABORTED at the first read that did not. A fault that has no read of
+       its own may also give way to ABORTED at its bag unless a later read
+       of the job went out. The failed job must end with its own code, and
+       the job with an empty first bag may end ABORTED at any bag between its
+       last row read that went out and its first that did not. The log must
+       hold an ABORTED entry for each ABORTED record and the model's entry
+       for every other error record. The test fails unless some fault job
+       ends with its fault, some ends ABORTED, some failed job started and
+       some job with an empty first bag ended ABORTED.
    * - ``fault_order``
      - Two faults in one job under five latency settings: the earlier position
        always wins.

@@ -3074,6 +3074,7 @@ package emp_tb_pkg;
     `include "emp_tests_faults.svh"
     `include "emp_tests_quota.svh"
     `include "emp_tests_abort_stop.svh"
+    `include "emp_tests_abort_faults.svh"
 
     // Test selection and the first reset
     task run();
@@ -3126,6 +3127,7 @@ package emp_tb_pkg;
         "abort_grant": test_abort_grant();
         "abort_slow_rows": test_abort_slow_rows();
         "abort_random_stop": test_abort_random_stop();
+        "abort_faults": test_abort_faults();
         "fault_order": test_fault_order();
         "cpl_order":  test_cpl_order();
         "fairness":   test_fairness(1'b0);

@@ -14,6 +14,7 @@ TOP_TESTS += cache_inval_rewrite
 TOP_TESTS += zero_weight slot_extent
 TOP_TESTS += isolation_rst wr_slow_rst upd_slow_wr_rows
 TOP_TESTS += abort_slow_rows abort_random_stop upd_abort_stop
+TOP_TESTS += abort_faults
 
 TOP_TB      := dv/tb/emp_tb_if.sv dv/tb/emp_tb_pkg.sv dv/tb/emp_axi_mem.sv dv/tb/tb_top.sv
 TOP_INC     := $(wildcard dv/tb/*.svh)
