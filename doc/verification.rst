@@ -380,8 +380,10 @@ each row or gradient AR marks one position. A bag's bounds count as read once
 the lines of both its offsets went out. A job whose reads all went out must
 complete as the model runs it. Any other job must end ABORTED at its first
 read that did not go out, ranked as faults are (a bag's bounds, then its
-gradient, then each row): BAG is that read's bag, or ENTRY its entry in an
-update job. Bags below BAG must hold the model's values and the rest, with
+gradient, then each row): BAG is that read's bag, or any empty bag between it
+and the last row read that went out, since the specification leaves free
+which of those were passed on, and ENTRY is that read's entry in an update
+job. Bags below BAG must hold the model's values and the rest, with
 the guard bytes, their old bytes. A job that never started must write
 nothing. ABORT_DONE must come within ``ABORT_DONE_CYCLES`` (1,000) of the
 queue's last read beat, with nothing of the queue in flight. This figure is

@@ -209,20 +209,25 @@
       end
     endfunction
 
-    // A job stops at its first read that did not go out, or runs to its end when there is none
+    // A job stops at its first read that did not go out, or runs to its end when there is none.
+    // Which empty bags between the last row read that went out and that read were passed on is
+    // free, so the stop bag may be as low as first_bag.
     function bit stop_point(input int unsigned job, ref bit issued[$], output int unsigned bag,
-                            output int unsigned entry, output int unsigned out_count, output int unsigned total);
+                            output int unsigned entry, output int unsigned out_count, output int unsigned total,
+                            output int unsigned first_bag);
       bit held;
       held = 1'b0;
       bag = 0;
       entry = 0;
       out_count = 0;
       total = 0;
+      first_bag = 0;
       foreach (stop_read_job[i]) begin
         if (stop_read_job[i] != job) continue;
         if (stop_read_kind[i] != STOP_BOUNDS) begin
           total++;
           if (issued[i]) out_count++;
+          if (issued[i] && !held) first_bag = stop_read_bag[i] + 1;
         end
         if (!issued[i] && !held) begin
           held = 1'b1;
@@ -230,6 +235,7 @@
           entry = stop_read_entry[i];
         end
       end
+      if (first_bag > bag) first_bag = bag;
       return held;
     endfunction
 
@@ -270,6 +276,7 @@
       int unsigned bag;
       int unsigned stop_bag;
       int unsigned stop_entry;
+      int unsigned first_bag;
       int unsigned out_count;
       int unsigned total;
       logic [63:0] cookie;
@@ -289,7 +296,7 @@
         out = 48'(jobs[i].out_addr);
         errors = expect_bytes("guard", out - GUARD_BYTES, GUARD_BYTES, 1'b0);
         errors += expect_bytes("guard", out + 48'(out_bytes_of(jobs[i])), GUARD_BYTES, 1'b0);
-        held = stop_point(i, issued, stop_bag, stop_entry, out_count, total);
+        held = stop_point(i, issued, stop_bag, stop_entry, out_count, total, first_bag);
         if (i >= started) begin
           if (out_count != 0)
             stop_error($sformatf("round %0d job %0d never started, but %0d of its row reads went out", round, i,
@@ -307,7 +314,7 @@
         if (held) begin
           e_cookie = jobs[i].cookie;
           e_status = {m_status[31], 23'd0, CODE_ABORTED};
-          e_bag = stop_bag;
+          e_bag = seen_bag >= first_bag && seen_bag <= stop_bag ? seen_bag : stop_bag;
         end else begin
           e_cookie = m_cookie;
           e_status = m_status;
@@ -315,8 +322,8 @@
         end
         if (status[7:0] == CODE_ABORTED) aborted++;
         $display({"tb: round %0d job %0d: %0d of %0d row reads out by the stop, ",
-                  "expected code %h BAG %0d, seen code %h BAG %0d"},
-                 round, i, out_count, total, e_status[7:0], e_bag, status[7:0], seen_bag);
+                  "expected code %h BAG %0d to %0d, seen code %h BAG %0d"},
+                 round, i, out_count, total, e_status[7:0], held ? first_bag : e_bag, e_bag, status[7:0], seen_bag);
         if (cookie !== e_cookie || status !== e_status || seen_bag !== e_bag)
           stop_error($sformatf("round %0d job %0d record %h %h %h, expected %h %h %h", round, i, cookie, status,
                                seen_bag, e_cookie, e_status, e_bag));
@@ -336,6 +343,7 @@
                             input int round, output int unsigned aborted);
       int unsigned stop_bag;
       int unsigned stop_entry;
+      int unsigned first_bag;
       int unsigned out_count;
       int unsigned total;
       int unsigned bytes;
@@ -349,7 +357,7 @@
       int errors;
       aborted = 0;
       foreach (jobs[i]) begin
-        held = stop_point(i, issued, stop_bag, stop_entry, out_count, total);
+        held = stop_point(i, issued, stop_bag, stop_entry, out_count, total, first_bag);
         if (i >= started) begin
           if (out_count != 0)
             stop_error($sformatf("round %0d job %0d never started, but %0d of its reads went out", round, i,
@@ -407,6 +415,7 @@
       int unsigned aborted;
       int unsigned stop_bag;
       int unsigned stop_entry;
+      int unsigned first_bag;
       int unsigned out_count;
       int unsigned total;
       int unsigned errors_before;
@@ -421,7 +430,7 @@
       stop_reads_issued(d, elog_start, abort_edge, round, issued);
 
       for (int unsigned i = 0; i < started; i++) begin
-        if (update && stop_point(i, issued, stop_bag, stop_entry, out_count, total))
+        if (update && stop_point(i, issued, stop_bag, stop_entry, out_count, total, first_bag))
           emp_model_set_abort_entry(q, longint'(stop_entry));
         void'(emp_model_apb_write(32'(qreg(q, QREG_TAIL)), i + 1, 32'hF, 32'(USER)));
       end
