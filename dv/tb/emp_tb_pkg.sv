@@ -2506,8 +2506,7 @@ package emp_tb_pkg;
         @(posedge vif.clk);
       end
       read_reg(qreg(q, QREG_HEAD), head);
-      $display({"tb: abort at cycle %0d: HEAD %0d, writes awaiting response %0d, row reads in flight %0d %0d %0d %0d, ",
-                "row beats back %0d %0d %0d %0d, descriptor 4 reads %0d"}, vif.cycle, head, mem.wr_out_q[q], mem.ar_watch_out[watch_rows[0]], mem.ar_watch_out[watch_rows[1]],
+      $display("tb: abort at cycle %0d: HEAD %0d, writes awaiting response %0d, row reads in flight %0d %0d %0d %0d, row beats back %0d %0d %0d %0d, descriptor 4 reads %0d", vif.cycle, head, mem.wr_out_q[q], mem.ar_watch_out[watch_rows[0]], mem.ar_watch_out[watch_rows[1]],
                mem.ar_watch_out[watch_rows[2]], mem.ar_watch_out[watch_rows[3]], mem.ar_watch_beats[watch_rows[0]],
                mem.ar_watch_beats[watch_rows[1]], mem.ar_watch_beats[watch_rows[2]], mem.ar_watch_beats[watch_rows[3]],
                mem.ar_watch_hits[watch_desc]);

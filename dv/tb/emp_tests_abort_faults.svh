@@ -277,8 +277,7 @@
         end else begin
           written = allow_model ? m_bag : hi;
           outcome = "wrong";
-          stop_error($sformatf({"round %0d job %0d (%s at bag %0d) record %h %h %h, expected%s%s ",
-                                "(%0d of its row reads out by the stop)"},
+          stop_error($sformatf("round %0d job %0d (%s at bag %0d) record %h %h %h, expected%s%s (%0d of its row reads out by the stop)",
                                round, i, fault_name(fault_kind[i]), fault_bag[i], cookie, status, seen_bag,
                                allow_model ? $sformatf(" %h %h %h", m_cookie, m_status, m_bag) : "",
                                allow_abort ? $sformatf(" ABORTED with BAG %0d to %0d", lo, hi) : "", out_count));

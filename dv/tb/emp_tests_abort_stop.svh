@@ -321,8 +321,7 @@
           e_bag = m_bag;
         end
         if (status[7:0] == CODE_ABORTED) aborted++;
-        $display({"tb: round %0d job %0d: %0d of %0d row reads out by the stop, ",
-                  "expected code %h BAG %0d to %0d, seen code %h BAG %0d"},
+        $display("tb: round %0d job %0d: %0d of %0d row reads out by the stop, expected code %h BAG %0d to %0d, seen code %h BAG %0d",
                  round, i, out_count, total, e_status[7:0], held ? first_bag : e_bag, e_bag, status[7:0], seen_bag);
         if (cookie !== e_cookie || status !== e_status || seen_bag !== e_bag)
           stop_error($sformatf("round %0d job %0d record %h %h %h, expected %h %h %h", round, i, cookie, status,
@@ -331,8 +330,7 @@
         errors += expect_bytes($sformatf("output of job %0d", i), out + 48'(e_bag * bag_bytes),
                                64'(num_bags - e_bag) * bag_bytes, 1'b0);
         if (errors != 0)
-          stop_error($sformatf({"round %0d job %0d: %0d output bytes differ from bags below %0d written ",
-                                "and the rest untouched"},
+          stop_error($sformatf("round %0d job %0d: %0d output bytes differ from bags below %0d written and the rest untouched",
                                round, i, errors, e_bag));
       end
     endtask
@@ -372,8 +370,7 @@
           $fatal(1, "tb: model stopped job %0d with code %h ENTRY %0d, not ABORTED at %0d", i, m_status[7:0], m_entry,
                  stop_entry);
         if (status[7:0] == CODE_ABORTED) aborted++;
-        $display({"tb: round %0d update job %0d: %0d of %0d reads out by the stop, ",
-                  "expected code %h ENTRY %0d, seen code %h ENTRY %0d"},
+        $display("tb: round %0d update job %0d: %0d of %0d reads out by the stop, expected code %h ENTRY %0d, seen code %h ENTRY %0d",
                  round, i, out_count, total, m_status[7:0], m_entry, status[7:0], entry);
         if (cookie !== m_cookie || status !== m_status || entry !== m_entry)
           stop_error($sformatf("round %0d update job %0d record %h %h %h, expected %h %h %h", round, i, cookie, status,
@@ -384,8 +381,7 @@
           if (stop_read_job[k] == i && stop_read_kind[k] == STOP_ROW)
             errors += expect_bytes($sformatf("row of entry %0d", stop_read_entry[k]), stop_read_addr[k], bytes, 1'b1);
         if (errors != 0)
-          stop_error($sformatf({"round %0d update job %0d: %0d row bytes differ from rows below entry %0d ",
-                                "updated and the rest untouched"},
+          stop_error($sformatf("round %0d update job %0d: %0d row bytes differ from rows below entry %0d updated and the rest untouched",
                                round, i, errors, m_entry));
       end
     endtask
