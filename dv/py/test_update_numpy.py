@@ -283,6 +283,8 @@ class Bench:
         expect_write(model, wreg(domain, 0, P["WREG_BASE_LO"]), self.win_base & 0xFFFFFFFF, 0)
         expect_write(model, wreg(domain, 0, P["WREG_BASE_HI"]), self.win_base >> 32, 0)
         expect_write(model, wreg(domain, 0, P["WREG_SIZE_LO"]), 1 << 24, 0)
+        # The slot may still be valid from an earlier group, so VALID is cleared before it is rewritten
+        expect_write(model, sreg(domain, slot, P["SREG_CFG"]), 0, 0)
         expect_write(model, sreg(domain, slot, P["SREG_BASE_LO"]), self.table_base & 0xFFFFFFFF, 0)
         expect_write(model, sreg(domain, slot, P["SREG_BASE_HI"]), self.table_base >> 32, 0)
         expect_write(model, sreg(domain, slot, P["SREG_ROWS"]), table["rows"], 0)
@@ -426,8 +428,11 @@ def check_registers(model):
     expect_write(model, sreg(3, 0, P["SREG_STRIDE"]), 68, 0)
     expect_write(model, sreg(3, 0, P["SREG_CFG"]), fp32_16 | SLOT_UPDATE | SLOT_STATE, 0)
     expect_read(model, sreg(3, 0, P["SREG_CFG"]), fp32_16 | SLOT_UPDATE | SLOT_STATE)
-    expect_write(model, sreg(3, 0, P["SREG_STRIDE"]), 32, 0)
+    # A stride write to the valid slot is checked against its rows and state word too
+    expect_write(model, sreg(3, 0, P["SREG_STRIDE"]), 32, 1)
     expect_write(model, sreg(3, 0, P["SREG_CFG"]), SLOT_VALID | SLOT_UPDATE | (P["FMT_BF16"] << 16) | 16, 0)
+    expect_write(model, sreg(3, 0, P["SREG_STRIDE"]), 32, 0)
+    expect_write(model, sreg(3, 0, P["SREG_STRIDE"]), 28, 1)
     expect_write(model, sreg(3, 0, P["SREG_CFG"]), SLOT_VALID | SLOT_UPDATE | SLOT_STATE | (P["FMT_BF16"] << 16) | 16, 1)
 
     # The state word counts in the extent's end: 100 rows of 64 bytes end exactly at 2^48
