@@ -529,7 +529,9 @@ it is laid out.
   at four threads), so emp_cache has no routed netlist and no gate-level run.
 - The whole emp_top is timed only before placement, as unit netlists joined
   by the top's own logic (`make sta-top`), with setup checked at WC and no
-  wire load.
+  wire load. Recovery and removal are timed only in unit layouts, so the
+  reset tree from emp_rst_sync to the units is timed in no run, and the clear
+  pins of units other than emp_rdq and emp_abort in none either.
 - Domains whose slots share cached table memory also share its fill latency:
   a request that merges into another domain's fill waits for that fill (review
   finding DR-21). A cache write waits while R beats are written into the same
@@ -625,3 +627,21 @@ it is laid out.
   fall to 0.861 items a cycle, below its 0.9 limit, under another random
   history of the released RTL and testbench. It passes on the committed seed,
   and the cause was not traced.
+- The abort stop tests (`abort_slow_rows`, `abort_random_stop`,
+  `upd_abort_stop`, `abort_faults`) check the AR channel against their own
+  bound of 80 edges after the ABORT write, because the interface states the
+  stop at the grant (no read issued from edge 3) and gives no figure at AR.
+  The grant bound itself is asserted in every top-level test by the bound
+  checker `emp_abort_stop_chk`. The 1,000 cycles they allow from the queue's
+  last read beat to ABORT_DONE are also their own figure.
+- The isolation workloads (`isolation`, `isolation_rst`) draw their uniform
+  random rows from a pool of 4,096 rows of the 1,048,576-row table. With the
+  cache off this does not change the bus figures, but the tests do not reach
+  the whole table.
+- `unit-regs` needs at least five invalidation requests while an offer waits,
+  a count that depends on the random history. It passes on seed 1, which CI
+  runs, and fell short on seed 4 of seeds 1 to 10.
+- No mutant has been drawn from the lines changed by the zero-row, slot
+  check and abort stop mends (emp_red, emp_regs, emp_regs_apb, emp_idx_out,
+  emp_idx_walk). The mutants on the lines around them were moved with their
+  text unchanged.
