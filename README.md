@@ -462,17 +462,17 @@ checkers.
 | Unit | Netlist | Cells | Seed | Result | Wall time | Command | Version |
 | --- | --- | --- | ---: | --- | --- | --- | --- |
 | emp_rdq | Routed | Liberty functions | 1 | Passes, matches RTL | 3 min | `make gls GLS_TOP=emp_rdq JOBS=3` | e53b681 |
-| emp_rdq | Routed | Kit models | 1 | Passes, matches RTL | 61 min (27 min build, 34 min run) | `make gls GLS_TOP=emp_rdq GLS_CELLS=kit JOBS=2` | cc8177b |
+| emp_rdq | Routed | Kit models | 1 | Passes, matches RTL | 47 min | `make gls GLS_TOP=emp_rdq GLS_CELLS=kit JOBS=2` | e53b681 |
 | emp_wr | Synthesized | Liberty functions | 1 | Passes, matches RTL | not recorded | `make gls GLS_TOP=emp_wr GLS_NETLIST=<its 1_2_yosys.v>` | c790e1d |
 | emp_wr | Synthesized | Kit models | 1 | Passes, matches RTL | 110 min | `make gls GLS_TOP=emp_wr GLS_NETLIST=<its 1_2_yosys.v> GLS_CELLS=kit JOBS=1` | 531bb55 |
 
 The routed emp_rdq is the one in the layout table above, and both of its runs
 read its `6_final.v` from `build/pnr`. On the kit models the netlist ran the
 whole testbench (about 94,600 clock cycles with 50,711 row beats, 2,442 beats
-with an error response and two resets in mid-traffic) at about 47 cycles a
-second. The largest process was Verilator itself at 2.1 GB, which stays
-resident while the two compiler jobs run beside it. On the Liberty functions
-the same simulation takes 7 s.
+with an error response and two resets in mid-traffic) in 47 minutes with its
+build, beside a CI run. The largest process was Verilator itself at 2.1 GB,
+which stays resident while the two compiler jobs run beside it. On the
+Liberty functions the build and run took 3 minutes.
 
 emp_cache was first tried on RTL 531bb55 with
 `make pnr PNR_TOP=emp_cache NUM_CORES=6`. Clock tree synthesis first stopped
