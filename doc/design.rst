@@ -1298,9 +1298,13 @@ indices in lines 4 to 15. In weighted sum the index ring is lines 4 to 11 and
 the weights take lines 12 to 15. The layout changes only when the index and
 weight rings are empty, so a queue that alternates between weighted sum and
 another mode waits for its rings to drain at each change. A stream reads its
-part of an array in line-aligned pieces of up to four lines that stay inside
-a 256-byte block and inside the ring, and offers a piece only when all of its
-lines are free. The next job's segment starts where the last one ended in the
+part of an array in line-aligned pieces of up to four lines, and at most half
+its ring, that stay inside a 256-byte block and inside the ring, and offers a
+piece only when all of its lines are free. The four-line offsets and weights
+rings are therefore read two lines at a time, so the next piece is read while
+the last one is consumed. This matters most for mean bags of one or two rows,
+where a ring that ran empty would also wait out the 27 cycles of the next
+bag's reciprocal. The next job's segment starts where the last one ended in the
 ring, so the index stream of job ``n+1`` is read while job ``n`` is still
 walking its last bags. For example, with bags of 32 int32 indices the index
 ring holds six bags, so the next job's first index lines are requested about

@@ -1,11 +1,11 @@
 // Array read issue. Every queue has three streams (offsets, indices, weights),
 // each a ring of staging lines inside the queue's 16. A stream reads its
 // current segment (one job's part of the array) ahead in line-aligned pieces
-// of up to four lines that stay inside one 256-byte block and inside the ring,
-// and only once the whole piece has free lines. The next job's segment starts
-// where the last one ended in the ring, so a queue keeps reading across job
-// boundaries. One read is offered at a time, round robin between queues whose
-// domain has room in the scheduler.
+// of up to four lines and at most half the ring, inside one 256-byte block and
+// inside the ring, and only once the whole piece has free lines. The next
+// job's segment starts where the last one ended in the ring, so a queue keeps
+// reading across job boundaries. One read is offered at a time, round robin
+// between queues whose domain has room in the scheduler.
 module emp_idx_fetch (
     clk,
     rst_n,
@@ -159,7 +159,13 @@ module emp_idx_fetch (
             wire [CTL_BEATS_W-1:0] to_end = (lines_left[g*LINES_W+:LINES_W] < {{(LINES_W - 3) {1'b0}}, GROUP_BEATS}) ?
                                             lines_left[g*LINES_W+:CTL_BEATS_W] : GROUP_BEATS;
             wire [CTL_BEATS_W-1:0] want_a = (to_end < to_block) ? to_end : to_block;
-            wire [CTL_BEATS_W-1:0] want = ({2'b00, want_a} < room) ? want_a : room[CTL_BEATS_W-1:0];
+
+            // A piece takes at most half the ring, so that the next piece is
+            // read while the last one is still consumed. A four-line ring read
+            // in one four-line piece would wait empty for every read.
+            wire [USE_W-1:0] half = {1'b0, size[USE_W-1:1]};
+            wire [CTL_BEATS_W-1:0] want_h = ({2'b00, want_a} > half) ? half[CTL_BEATS_W-1:0] : want_a;
+            wire [CTL_BEATS_W-1:0] want = ({2'b00, want_h} < room) ? want_h : room[CTL_BEATS_W-1:0];
             wire [USE_W-1:0] free_lines = size - in_use[g*USE_W+:USE_W];
 
             wire [CTL_BEATS_W-1:0] step = (load && take[g]) ? want : {CTL_BEATS_W{1'b0}};

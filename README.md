@@ -623,10 +623,6 @@ it is laid out.
   Adagrad or of the same domain. Only bags shorter than that lose throughput.
   A domain issues at most one update row every three cycles, which limits a
   domain alone on rows of one or two lines.
-- The gather rate check of `unit-idx` (one queue, mean bags of 2) was seen to
-  fall to 0.861 items a cycle, below its 0.9 limit, under another random
-  history of the released RTL and testbench. It passes on the committed seed,
-  and the cause was not traced.
 - The abort stop tests (`abort_slow_rows`, `abort_random_stop`,
   `upd_abort_stop`, `abort_faults`) check the AR channel against their own
   bound of 80 edges after the ABORT write, because the interface states the
