@@ -509,11 +509,12 @@ codes of update jobs.
        quotas, latencies and backpressure, failing rows, gradients and row
        writes, index read errors and failing outputs, for 120 rounds.
 
-On seed 1 the update tests measured a read-bus utilization of 100.0% for SGD
-and 91.3% for row-wise Adagrad. In ``upd_slow_wr`` the gathering domain read
-1.000 beats a cycle alone and 0.966 beside the slow updates (96.6%), in
-``upd_slow_wr_rows`` 0.200 beside them (20.0%, below its bound), and in
-``upd_fairness`` the two update domains got 74.69% and 25.31% of read bytes.
+On seed 1 (``bash .ci/run`` on a655a15) the update tests measured a read-bus
+utilization of 100.0% for SGD and 91.3% for row-wise Adagrad. In
+``upd_slow_wr`` the gathering domain read 1.000 beats a cycle alone and 0.966
+beside the slow updates (96.6%), in ``upd_slow_wr_rows`` 0.203 beside them
+(20.3%, below its bound), and in ``upd_fairness`` the two update domains got
+74.74% and 25.26% of read bytes.
 The update tests have not been run on other seeds yet.
 
 The specification does not say whether an index skipped under the zero

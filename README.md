@@ -107,9 +107,9 @@ still to be run (Known issues).
 | `bash .ci/run` | What CI runs: installs the Python packages, and gcc, make and Icarus Verilog where missing, checks for the other tools, then runs `make ci` |
 
 The test command is `make ci` (lint, elab, xcheck, test, formal, mutants and
-coverage), which took 59 minutes on 8 cores in a run through
-`bash .ci/run` on ee00bcf beside two small synthesis runs at lower priority
-(38 minutes on a01a722 with the machine to itself, before the update path). The tools expected on the machine are Verilator 5.052, slang,
+coverage), which took 61 minutes on 8 cores in a run through
+`bash .ci/run` on a655a15 beside a whole-block timing run (38 minutes on
+a01a722 with the machine to itself, before the update path). The tools expected on the machine are Verilator 5.052, slang,
 Verible, Icarus Verilog, Yosys with `read_slang`, SymbiYosys with yices and
 bitwuzla, gcc and Python 3 with pip. The flow targets (`synth`, `sta-top`,
 `pnr`, `gls`, `xcheck-gl`) also need the OpenROAD flow scripts in `FLOW_HOME`.
@@ -169,11 +169,9 @@ Working and covered by the tests of `make test`:
 
 ## Measured results
 
-The performance figures below come from the run of `bash .ci/run` on ee00bcf.
-The rows of `isolation_rst`, `wr_slow_rst` and `upd_slow_wr_rows` come from
-`make run-top-<test>` on 0f5abcf, where `isolation`, `wr_slow` and
-`upd_slow_wr` gave the same figures as on ee00bcf. These six tests print the
-reservations and maximums of both domains as read back from the block.
+The performance figures below come from the run of `bash .ci/run` on a655a15.
+The isolation, `wr_slow` and update tests print the reservations and maximums
+of both domains as read back from the block.
 
 | Figure | Target | Measured | Command |
 | --- | --- | --- | --- |
@@ -183,30 +181,28 @@ reservations and maximums of both domains as read back from the block.
 | The same with 4-line rows against 33-line rows | 75% / 25% within 3 points | 75.01% / 24.99% | `make run-top-fairness_mixed` |
 | Victim at half the aggressor's weight, aggressor FP32 dim 512, 2,000-cycle latency, half its indices out of bounds, victim reserving 64 tags and 256 lines (TAG_RSV, LINE_RSV), share over 200,000 cycles after 20,000 | at least 45% | 88.52% | `make run-top-isolation` |
 | The same with every quota register at its reset value, share over 25,000 cycles after 15,000 | at least 45% | 37.83%, a miss | `make run-top-isolation_rst` |
-| Victim's read share while an aggressor's write responses wait 2,000 cycles, victim reserving 64 tags and 256 lines | at least 50%, a job every 5,000 cycles | read beats on 91.1% of cycles, a job in each of 10 slices | `make run-top-wr_slow` |
-| The same with every quota register at its reset value | at least 50%, a job every 5,000 cycles | read beats on 4.5% of cycles, no job in 50,000 cycles, a miss | `make run-top-wr_slow_rst` |
-| Mean bags of 1 to 3 rows, dimension 128 | no target | 61.7 bags per 1,000 cycles | `make run-top-mean_short` |
-| Table bytes read for hot rows, cache off against cache on | at most a quarter with the cache on | 294,912 against 5,632 | `make run-top-cache_hot` |
+| Victim's read share while an aggressor's write responses wait 2,000 cycles, victim reserving 64 tags and 256 lines | at least 50%, a job every 5,000 cycles | read beats on 91.2% of cycles, a job in each of 10 slices | `make run-top-wr_slow` |
+| The same with every quota register at its reset value | at least 50%, a job every 5,000 cycles | read beats on 4.6% of cycles, no job in 50,000 cycles, a miss | `make run-top-wr_slow_rst` |
+| Mean bags of 1 to 3 rows, dimension 128 | no target | 61.6 bags per 1,000 cycles | `make run-top-mean_short` |
+| Table bytes read for hot rows, cache off against cache on | at most a quarter with the cache on | 294,912 against 6,848 | `make run-top-cache_hot` |
 | Read-bus utilization, update jobs, FP32 dim 128, SGD, bags of 32 uniform random indices over 1,048,576 rows, read and write latency 150 to 250 cycles, two queues in two domains | at least 85% | 100.0% | `make run-top-upd_util_sgd` |
 | The same with row-wise Adagrad | at least 75% | 91.3% | `make run-top-upd_util_adagrad` |
-| Two update domains weighted 3:1 on one-line rows with small reservations, share of read bytes over 200,000 cycles | 75% / 25% within 3 points | 74.69% / 25.31% | `make run-top-upd_fairness` |
+| Two update domains weighted 3:1 on one-line rows with small reservations, share of read bytes over 200,000 cycles | 75% / 25% within 3 points | 74.74% / 25.26% | `make run-top-upd_fairness` |
 | A gathering domain's read rate while another domain's one-line update rows (FP32 dim 16) wait 2,000 cycles for write responses, against its rate alone, every quota register at its reset value | at least 50% (the test's own bound) | 96.6% (0.966 against 1.000 beats a cycle) | `make run-top-upd_slow_wr` |
-| The same with eight-line update rows (FP32 dim 128) | at least 50% (the test's own bound) | 20.0% (0.200 against 1.000 beats a cycle), a miss | `make run-top-upd_slow_wr_rows` |
+| The same with eight-line update rows (FP32 dim 128) | at least 50% (the test's own bound) | 20.3% (0.203 against 1.000 beats a cycle), a miss | `make run-top-upd_slow_wr_rows` |
 
-The checks come from the same run, on a clean clone of ee00bcf with an empty
-HOME. Every step passed but the last: coverage met its figures and then
-failed on an exclusion whose lines had moved in emp_idx_walk. With the
-exclusion moved (1b70123, its only change), `make coverage` passed in the
-same clone in 7 minutes, and the coverage rows are of that run.
+The checks come from the same run, on a clean clone of a655a15 with an empty
+HOME, which passed every step in 61 minutes on 8 cores beside a whole-block
+timing run.
 
 | Check | Target | Result | Command |
 | --- | --- | --- | --- |
-| Line coverage of rtl/units and rtl/common | 90% | 100.0% (2,014 points) | `make coverage` |
-| Branch coverage | 90% | 100.0% (1,580 points) | `make coverage` |
+| Line coverage of rtl/units and rtl/common | 90% | 100.0% (2,032 points) | `make coverage` |
+| Branch coverage | 90% | 99.9% (1,597 of 1,598 points; one branch of emp_regs line 740 missed) | `make coverage` |
 | Cover points of the test plan | all hit | 31 of 31 | `make coverage` |
 | Formal proofs | all pass | 20 tasks pass: 10 unbounded, 4 bounded at 8 to 11 cycles (emp_rdq at full size 11, up to a second burst on one ID), 6 covers reached | `make formal` |
 | Mutants (deliberate test bugs on copies) | every one killed or proved equivalent, at most 2 waived | 105 run, 99 killed, 6 proved equivalent, none waived | `make mutants` |
-| Reset from all-X in Icarus Verilog | registers and arrays without reset exactly as listed, every reset flop and output known, one job exact | pass (580 registers and arrays without reset, 2,439 reset flops) | `make xcheck` |
+| Reset from all-X in Icarus Verilog | registers and arrays without reset exactly as listed, every reset flop and output known, one job exact | pass (581 registers and arrays without reset, 2,455 reset flops) | `make xcheck` |
 
 Outside CI, the synthesized emp_top (1,552,535 cells, the unit netlists of the
 whole-block timing run of cc8177b) passes the same reset and job check from
@@ -261,7 +257,7 @@ RTL was synthesized.
 | emp_abort | 255 | 0 | 64 | +1,621.1 | +2,281.5 | 3 | 0.3 min | `make synth SYNTH_TOP=emp_abort NUM_CORES=2` | f0d6de6 |
 | emp_dfetch | 37,575 | 12 | 3,213 | +287.7 | +919.8 | 29 | 1.7 min | `make synth SYNTH_TOP=emp_dfetch NUM_CORES=2` | c9d98cc |
 | emp_sched | 104,847 | 0 | 12,351 | +54.2 | +683.5 | 43 | 8.0 min | `make synth SYNTH_TOP=emp_sched NUM_CORES=2` | c9d98cc |
-| emp_idx | 470,972 | 26 | 67,483 | +281.4 | +309.9 | 34 | 12.2 min | `make synth SYNTH_TOP=emp_idx SYNTH_HIERARCHICAL=1 NUM_CORES=2` | 902312f |
+| emp_idx | 469,016 | 26 | 67,483 | +247.5 | +331.8 | 30 | 30.0 min | `make synth SYNTH_TOP=emp_idx SYNTH_HIERARCHICAL=1 NUM_CORES=2` | a655a15 |
 | emp_rdq | 48,031 | 0 | 7,033 | +663.4 | +1,297.5 | 34 | 1.8 min | `make synth SYNTH_TOP=emp_rdq NUM_CORES=2` | 67d0530 |
 | emp_rob | 83,542 | 66 | 12,320 | +184.4 | +628.3 | 11 | 3.8 min | `make synth SYNTH_TOP=emp_rob NUM_CORES=2` | c9d98cc |
 | emp_cache | 59,624 | 42 | 8,187 | +815.6 | +831.8 | 14 | 4.1 min | `make synth SYNTH_TOP=emp_cache NUM_CORES=2` | c9d98cc |
@@ -277,17 +273,17 @@ RTL was synthesized.
 
 Every unit and core meets the clock on its own. The RTL of every unit is
 unchanged in logic since the version in its row: for the whole-block run of
-bf784a3 the other eight units were synthesized again and gave the same
+a655a15 the other eight units were synthesized again and gave the same
 cells, flops and slacks as their rows. Times are wall-clock times on a shared
 machine, two units at a time. For the rows of 67d0530, cc8177b, a091f51,
-c9d98cc, 56fc350, 902312f and 1e6f72d they are the sum of the flow's
-synthesis stages, and the cc8177b rows and the last three ran beside a
-layout. At cc8177b emp_idx, emp_rob and emp_deq
+c9d98cc, 56fc350, a655a15 and 1e6f72d they are the sum of the flow's
+synthesis stages. The cc8177b rows and those of 56fc350 and 1e6f72d ran
+beside a layout, and the a655a15 row beside a CI run. At cc8177b emp_idx, emp_rob and emp_deq
 reset some control registers that had none before (design document, Reset).
 
-The rows of 56fc350, 902312f and 1e6f72d are of the slot checks on every
-slot register write, the abort stop in emp_idx_out and the weighted zero rows
-of emp_red. emp_red's worst path now runs from its chunk input to
+The rows of 56fc350, a655a15 and 1e6f72d are of the slot checks on every
+slot register write, the abort stop in emp_idx_out with array read pieces of
+at most half a stream's ring, and the weighted zero rows of emp_red. emp_red's worst path now runs from its chunk input to
 `red_chunk_ready` (+301.3 ps). Its earlier row (f0d6de6) was of the RTL
 before the update path widened the row meta, so its flops are not comparable.
 
@@ -346,8 +342,8 @@ Every path between two units is therefore timed from the flop that launches
 it to the flop that captures it, and the 750 ps budgets of
 `syn/constraints.sdc` apply to the ports of emp_top only. A unit is
 synthesized again only when its RTL is newer than its netlist. The timing run
-itself needs about 8 GB of memory, and the run below took 10 minutes on two
-threads, the netlists already made. As in the unit runs, only data
+itself needs about 8 GB of memory, and the run below took 21 minutes on two
+threads beside a CI run, the netlists already made. As in the unit runs, only data
 pins are timed and there is no wire load. Recovery and removal are checked
 only in a unit's layout, from the unit's `rst_n` port against the port
 budget, so the reset tree from the synchronizer in emp_top to the units is
@@ -356,32 +352,32 @@ laid out.
 
 | Figure | Result |
 | --- | ---: |
-| Standard cells | 2,025,263 |
+| Standard cells | 2,023,307 |
 | RAM macros | 441 |
 | Flops | 229,618 |
-| WNS | +309.9 ps |
+| WNS | +331.8 ps |
 | TNS | 0.0 ps |
 | Failing endpoints | 0 |
 
-The figures come from `make sta-top NUM_CORES=2` on the RTL of bf784a3, with
+The figures come from `make sta-top NUM_CORES=2` on the RTL of a655a15, with
 emp_upd and its cores in the top's own netlist. The cells, macros and flops
 of every unit equal its row in the table above. OpenSTA's setup check finds no
-unclocked flop, no loop and no unconstrained endpoint. The ten worst paths all
-lie inside emp_idx and run from the walk pointer of queue 0 to the in-use
-flags of the fetch stage:
+unclocked flop, no loop and no unconstrained endpoint. Nine of the ten worst
+paths lie inside emp_idx and run from the walk pointer of queue 5 to the
+in-use flags of the fetch stage, and one lies inside emp_upd:
 
 | Slack (ps) | Levels | Starts in | Ends in | Startpoint | Endpoint |
 | ---: | ---: | --- | --- | --- | --- |
-| +309.9 | 34 | emp_idx | emp_idx | `u_idx/g_queue[0].u_walk/walk_ptr[0]` | `u_idx/u_fetch/in_use_all[49]` |
-| +309.9 | 32 | emp_idx | emp_idx | `u_idx/g_queue[0].u_walk/walk_ptr[0]` | `u_idx/u_fetch/in_use_all[119]` |
-| +311.0 | 32 | emp_idx | emp_idx | `u_idx/g_queue[0].u_walk/walk_ptr[0]` | `u_idx/u_fetch/in_use_all[54]` |
-| +312.8 | 33 | emp_idx | emp_idx | `u_idx/g_queue[0].u_walk/walk_ptr[0]` | `u_idx/u_fetch/in_use_all[109]` |
-| +314.1 | 33 | emp_idx | emp_idx | `u_idx/g_queue[0].u_walk/walk_ptr[0]` | `u_idx/u_fetch/in_use_all[59]` |
-| +315.9 | 32 | emp_idx | emp_idx | `u_idx/g_queue[0].u_walk/walk_ptr[0]` | `u_idx/u_fetch/in_use_all[114]` |
-| +316.5 | 32 | emp_idx | emp_idx | `u_idx/g_queue[0].u_walk/walk_ptr[0]` | `u_idx/u_fetch/in_use_all[108]` |
-| +317.7 | 32 | emp_idx | emp_idx | `u_idx/g_queue[0].u_walk/walk_ptr[0]` | `u_idx/u_fetch/in_use_all[58]` |
-| +318.5 | 34 | emp_idx | emp_idx | `u_idx/g_queue[0].u_walk/walk_ptr[0]` | `u_idx/u_fetch/in_use_all[229]` |
-| +321.9 | 33 | emp_idx | emp_idx | `u_idx/g_queue[0].u_walk/walk_ptr[0]` | `u_idx/u_fetch/in_use_all[238]` |
+| +331.8 | 30 | emp_idx | emp_idx | `u_idx/g_queue[5].u_walk/walk_ptr[1]` | `u_idx/u_fetch/in_use_all[49]` |
+| +336.5 | 29 | emp_idx | emp_idx | `u_idx/g_queue[5].u_walk/walk_ptr[1]` | `u_idx/u_fetch/in_use_all[48]` |
+| +337.5 | 13 | emp_top | emp_top | `u_upd.lane_group[0]` | `u_upd.u_items.rd_ptr[6]` |
+| +340.3 | 30 | emp_idx | emp_idx | `u_idx/g_queue[5].u_walk/walk_ptr[1]` | `u_idx/u_fetch/in_use_all[19]` |
+| +342.1 | 30 | emp_idx | emp_idx | `u_idx/g_queue[5].u_walk/walk_ptr[1]` | `u_idx/u_fetch/in_use_all[34]` |
+| +342.3 | 30 | emp_idx | emp_idx | `u_idx/g_queue[5].u_walk/walk_ptr[1]` | `u_idx/u_fetch/in_use_all[4]` |
+| +347.9 | 29 | emp_idx | emp_idx | `u_idx/g_queue[5].u_walk/walk_ptr[1]` | `u_idx/u_fetch/in_use_all[18]` |
+| +349.8 | 31 | emp_idx | emp_idx | `u_idx/g_queue[5].u_walk/walk_ptr[1]` | `u_idx/u_fetch/in_use_all[109]` |
+| +351.3 | 29 | emp_idx | emp_idx | `u_idx/g_queue[5].u_walk/walk_ptr[1]` | `u_idx/u_fetch/in_use_all[33]` |
+| +351.5 | 29 | emp_idx | emp_idx | `u_idx/g_queue[5].u_walk/walk_ptr[1]` | `u_idx/u_fetch/in_use_all[3]` |
 
 The handshakes between units that the unit runs could not time all meet the
 clock with room:
@@ -392,7 +388,7 @@ clock with room:
 | `rdq_ctl_ready` into emp_sched | +1,609.2 | 21 | `u_rdq/next_valid` | emp_sched |
 | `rdq_burst_ready` into emp_rob | +1,923.4 | 11 | `u_rdq/next_valid` | `u_rob/u_alloc.burst_laddr[18]` |
 | `deq_line_ready` into emp_rob | +1,605.1 | 18 | `u_deq/skid_valid` | `u_rob/u_release.u_outq.mem[3][237]` |
-| `sched_row_pop` into emp_idx | +668.0 | 44 | `u_sched/u_tag_acct.pool_base[1]` | `u_idx/u_out/g_rowq[9].cut` |
+| `sched_row_pop` into emp_idx | +668.2 | 44 | `u_sched/u_tag_acct.pool_base[1]` | `u_idx/u_out/g_rowq[9].cut` |
 | `cache_lookup_ready` through emp_rob into emp_sched | +1,161.6 | 33 | `u_cache/u_sweep.state[1]` | emp_sched |
 | Refusal rules to `apb_pslverr` (from emp_abort) | +1,079.9 | 21 | `u_abort/abort_q_stop[14]` | `apb_pslverr` |
 | Refusal rules to `apb_pslverr` (from emp_dfetch) | +975.6 | 23 | `u_dfetch/ds_busy[24]` | `apb_pslverr` |
@@ -573,10 +569,10 @@ it is laid out.
   lines and holds them for its latency. A victim whose reservation covers its
   latency window meets the target (interface specification, Performance).
 - With every quota register at its reset value the victim of the `wr_slow`
-  workload reads on 4.5% of cycles and finishes no job in 50,000 cycles,
+  workload reads on 4.6% of cycles and finishes no job in 50,000 cycles,
   against 50% and a job every 5,000 cycles (`wr_slow_rst`).
 - Beside another domain's eight-line update rows whose write responses take
-  2,000 cycles, a gathering domain without a reservation keeps 20.0% of its
+  2,000 cycles, a gathering domain without a reservation keeps 20.3% of its
   read rate alone, below 50% (`upd_slow_wr_rows`).
 - In the long random tests, the domain with 300 to 2,000 cycle table latency
   reads far less than its maximums over the mean latency (0.083 beats a cycle
