@@ -592,9 +592,9 @@ it is laid out.
   specification (Completion record).
 - Verilator counts line coverage only in procedural blocks, so continuous
   assignments are not part of the line figure.
-- The update path is not yet closed as release 1.0 was. No layout of a changed unit has been
-  run (emp_wr, emp_dfetch and emp_abort, and emp_cache on its narrowed
-  interface), no mutant has been drawn from the new lines, the update test
+- The update path is not yet closed as release 1.0 was. No layout of a
+  changed unit has been run (emp_wr, emp_dfetch, and emp_cache on its
+  narrowed interface; emp_abort is laid out), no mutant has been drawn from the new lines, the update test
   plan has no cover points in the coverage count (the emp_sched checker's
   cover points for a blocked head released by a freed entry and for an entry
   claim under DWRR are checked only by the sched unit test), and the update
