@@ -123,28 +123,49 @@ synth:
 	$(FLOW_MAKE) run RUN_SCRIPT=$(CURDIR)/syn/synth_report.tcl RUN_LOG_NAME_STEM=synth_report \
 	  OPENROAD_EXE=$$(command -v sta)
 
-# Layout on ASAP7 with the OpenROAD flow to the final stage, one unit as its
-# own top, then one table of size, timing and routing from the flow's reports.
-# pnr-report prints the table again from a finished layout. A copy without
-# git history names its RTL version in PNR_COMMIT.
+# Layout on ASAP7 with the OpenROAD flow to the final stage, every unit of
+# emp_top as its own top, smallest first, or only PNR_TOP. Each unit prints
+# its table row, and the rows of all units end the run, which fails if any
+# unit misses or stops. pnr-report prints a row again from a finished layout.
+# A copy without git history names its RTL version in PNR_COMMIT.
+PNR_UNITS  := emp_abort emp_dfetch emp_rdq emp_cache emp_rob emp_regs emp_wr \
+              emp_sched emp_red emp_upd emp_deq emp_idx
 PNR_TOP    ?=
+PNR_LIST   := $(or $(PNR_TOP),$(PNR_UNITS))
 PNR_DIR    := $(abspath $(BUILD)/pnr)
 PNR_COMMIT ?= $(shell git log -1 --format=%h -- rtl 2>/dev/null)
 PNR_MAKE    = $(MAKE) --no-print-directory -f $(FLOW_HOME)/Makefile \
               DESIGN_CONFIG=$(CURDIR)/syn/config.mk WORK_HOME=$(PNR_DIR) \
-              DESIGN_NAME=$(PNR_TOP) NUM_CORES=$(NUM_CORES)
+              DESIGN_NAME=$(PNR_TOP) NUM_CORES=$(NUM_CORES) EMP_LAYOUT=1
+PNR_ROW     = $(PNR_DIR)/reports/asap7/$(1)/base/pnr_row.md
 
-.PHONY: pnr pnr-report pnr-check
+.PHONY: pnr pnr-unit pnr-report pnr-check
 pnr-check:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME is not set"; exit 1; }
-	@test -n "$(PNR_TOP)" || { echo "PNR_TOP is not set, for example PNR_TOP=emp_wr"; exit 1; }
 
 pnr: pnr-check
+	@status=0; \
+	for unit in $(PNR_LIST); do \
+	  rm -f $(call PNR_ROW,$$unit); \
+	  $(MAKE) --no-print-directory pnr-unit PNR_TOP=$$unit || status=1; \
+	done; \
+	echo; \
+	cat $(PNR_DIR)/pnr_header.md 2>/dev/null; \
+	for unit in $(PNR_LIST); do \
+	  cat $(call PNR_ROW,$$unit) 2>/dev/null || echo "| $$unit | no row: the flow or its report stopped |"; \
+	done; \
+	exit $$status
+
+pnr-unit: pnr-check
+	@test -n "$(PNR_TOP)" || { echo "PNR_TOP is not set, for example PNR_TOP=emp_wr"; exit 1; }
 	TMPDIR=/tmp $(PNR_MAKE) finish
 	$(MAKE) --no-print-directory pnr-report
 
 pnr-report: pnr-check
-	PNR_COMMIT=$(PNR_COMMIT) $(PNR_MAKE) run RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=pnr_report
+	@test -n "$(PNR_TOP)" || { echo "PNR_TOP is not set, for example PNR_TOP=emp_wr"; exit 1; }
+	PNR_COMMIT=$(PNR_COMMIT) PNR_ROW=$(call PNR_ROW,$(PNR_TOP)) PNR_HEADER=$(PNR_DIR)/pnr_header.md \
+	  $(PNR_MAKE) run \
+	  RUN_SCRIPT=$(CURDIR)/syn/pnr_report.tcl RUN_LOG_NAME_STEM=pnr_report
 
 # Gate-level run of a unit's routed netlist under the unit's own testbench,
 # on cells built from their Liberty functions or on the kit's UDP models

@@ -10,6 +10,15 @@ export VERILOG_INCLUDE_DIRS = $(EMP_ROOT)/rtl/include
 export VERILOG_DEFINES      = -D EMP_ASAP7_MACROS
 export SDC_FILE             = $(EMP_ROOT)/syn/constraints.sdc
 
+# Layouts of these units use the reduced counts of emp_defs.vh (make pnr sets
+# EMP_LAYOUT). Synthesis and whole-block timing stay at full size.
+EMP_REDUCED_UNITS = emp_regs emp_sched emp_rob emp_wr emp_idx
+ifeq ($(EMP_LAYOUT),1)
+ifneq ($(filter $(DESIGN_NAME),$(EMP_REDUCED_UNITS)),)
+export VERILOG_DEFINES += -D EMP_REDUCED
+endif
+endif
+
 # Synthesis
 # Yosys's ABC pass turns wide adders into slow ripple chains, so the coarse
 # script runs without it and the flow's own ABC mapping follows.
@@ -46,6 +55,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # common 40% core.
 ifeq ($(DESIGN_NAME),emp_cache)
 export MACRO_PLACE_HALO   = 5 5
+endif
+# emp_dfetch takes every slot's table extent from emp_regs, about 8,700 pins,
+# which need pins on every track of the edge layers at the common density.
+ifeq ($(DESIGN_NAME),emp_dfetch)
+export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
 endif
 export CORE_UTILIZATION  ?= 40
 export CORE_ASPECT_RATIO  = 1

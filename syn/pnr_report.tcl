@@ -168,13 +168,24 @@ set met [expr {min($setup_wns, $setup_fast, $hold_wns, $hold_slow, $recovery_wns
                    $recovery_fast, $removal_wns, $removal_slow) >= 0 ? "yes" : "no"}]
 set clean [expr {$drc_count == 0 && $unrouted == 0 ? "yes" : "no"}]
 
-puts ""
-puts "| Unit | Cells | RAM macros | Core area (um2) | Utilization | Setup WNS at WC (ps) | Setup TNS at WC (ps) | Hold WNS at BC (ps) | Hold WNS at WC (ps) | Recovery WNS at WC (ps) | Removal WNS at BC (ps) | Removal WNS at WC (ps) | Router DRC | Unrouted nets | Clock period (ps) | Met | Version |"
-puts "| --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- | --- |"
-puts [format "| %s | %d | %d | %.0f | %.1f%% | %+.1f | %.1f | %+.1f | %+.1f | %+.1f | %+.1f | %+.1f | %d | %d | %.0f | %s | %s |" \
+set header "| Unit | Cells | RAM macros | Core area (um2) | Utilization | Setup WNS at WC (ps) | Setup TNS at WC (ps) | Hold WNS at BC (ps) | Hold WNS at WC (ps) | Recovery WNS at WC (ps) | Removal WNS at BC (ps) | Removal WNS at WC (ps) | Router DRC | Unrouted nets | Clock period (ps) | Met | Version |\n| --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- | --- |"
+set row [format "| %s | %d | %d | %.0f | %.1f%% | %+.1f | %.1f | %+.1f | %+.1f | %+.1f | %+.1f | %+.1f | %d | %d | %.0f | %s | %s |" \
     $design $cells $macros $core_area [expr {100.0 * $utilization}] \
     $setup_wns $setup_tns $hold_wns $hold_slow $recovery_wns $removal_wns $removal_slow \
     $drc_count $unrouted $period $met $commit]
+puts ""
+puts $header
+puts $row
+
+# Row and header for the table of make pnr over every unit
+foreach {name text} [list PNR_ROW $row PNR_HEADER $header] {
+    if {[info exists ::env($name)]} {
+        file mkdir [file dirname $::env($name)]
+        set channel [open $::env($name) w]
+        puts $channel $text
+        close $channel
+    }
+}
 puts [format "Recovery and removal checked at %d clear and preset pins" [llength $clears]]
 puts ""
 

@@ -2,23 +2,61 @@
 // Included inside every module body, so there is no include guard.
 
 // Counts
+// EMP_REDUCED gives the smaller counts at which the largest units are laid
+// out, because at full size they do not fit this flow's layout runs.
+`ifdef EMP_REDUCED
+localparam NUM_QUEUES = 4;
+localparam QUEUE_W = 2;
+localparam NUM_DOMAINS = 2;
+localparam DOMAIN_W = 1;
+localparam NUM_SLOTS = 8;
+localparam SLOT_ID_W = 3;
+localparam NUM_WINDOWS = 4;
+localparam NUM_JSLOTS = 16;
+localparam JSLOT_W = 4;
+localparam NUM_DSLOTS = 8;
+localparam DSLOT_W = 3;
+localparam NUM_TAGS = 64;
+localparam TAG_W = 6;
+localparam TAG_CNT_W = 7;
+localparam ROB_LINES = 128;
+localparam LINE_ID_W = 7;
+localparam LINE_CNT_W = 8;
+localparam STAGE_LINES = 64;
+localparam STAGE_ID_W = 6;
+localparam NUM_ENTS = 32;
+localparam ENT_W = 5;
+localparam ENT_CNT_W = 6;
+`else
 localparam NUM_QUEUES = 16;
 localparam QUEUE_W = 4;
 localparam NUM_DOMAINS = 8;
 localparam DOMAIN_W = 3;
-localparam SLOTS_PER_DOMAIN = 4;
-localparam SLOT_W = 2;
 localparam NUM_SLOTS = 32;
 localparam SLOT_ID_W = 5;
-localparam WINDOWS_PER_DOMAIN = 2;
 localparam NUM_WINDOWS = 16;
-localparam JOBS_PER_QUEUE = 4;
-localparam JSEQ_W = 2;
 localparam NUM_JSLOTS = 64;
 localparam JSLOT_W = 6;
-localparam DSLOTS_PER_QUEUE = 2;
 localparam NUM_DSLOTS = 32;
 localparam DSLOT_W = 5;
+localparam NUM_TAGS = 256;
+localparam TAG_W = 8;
+localparam TAG_CNT_W = 9;
+localparam ROB_LINES = 512;
+localparam LINE_ID_W = 9;
+localparam LINE_CNT_W = 10;
+localparam STAGE_LINES = 256;
+localparam STAGE_ID_W = 8;
+localparam NUM_ENTS = 128;
+localparam ENT_W = 7;
+localparam ENT_CNT_W = 8;
+`endif
+localparam SLOTS_PER_DOMAIN = 4;
+localparam SLOT_W = 2;
+localparam WINDOWS_PER_DOMAIN = 2;
+localparam JOBS_PER_QUEUE = 4;
+localparam JSEQ_W = 2;
+localparam DSLOTS_PER_QUEUE = 2;
 
 // Bus widths
 localparam ADDR_W = 48;
@@ -27,8 +65,8 @@ localparam LINE_BITS = 512;
 localparam LINE_OFS_W = 6;
 localparam AXI_DATA_W = 512;
 localparam AXI_STRB_W = 64;
-localparam AXI_ID_W = 6;
 localparam AXI_SUB_W = 3;
+localparam AXI_ID_W = DOMAIN_W + AXI_SUB_W;
 localparam AXI_LEN_W = 8;
 localparam AXI_SIZE_64B = 3'd6;
 localparam AXI_BURST_INCR = 2'b01;
@@ -43,15 +81,7 @@ localparam APB_ADDR_W = 16;
 localparam APB_DATA_W = 32;
 
 // Read side resources
-localparam NUM_TAGS = 256;
-localparam TAG_W = 8;
-localparam TAG_CNT_W = 9;
-localparam ROB_LINES = 512;
-localparam LINE_ID_W = 9;
-localparam LINE_CNT_W = 10;
 localparam STAGE_LINES_PER_QUEUE = 16;
-localparam STAGE_LINES = 256;
-localparam STAGE_ID_W = 8;
 localparam MAX_ROW_LINES = 33;
 localparam ROW_LINES_W = 6;
 localparam MAX_CTL_BEATS = 4;
@@ -63,9 +93,6 @@ localparam WEIGHT_W = 8;
 localparam DEFICIT_W = 20;
 
 // Update jobs
-localparam NUM_ENTS = 128;
-localparam ENT_W = 7;
-localparam ENT_CNT_W = 8;
 localparam STATE_BYTES = 4;
 localparam UPD_LANES = 16;
 localparam UPD_GROUP_W = 5;

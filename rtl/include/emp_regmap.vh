@@ -78,7 +78,7 @@ localparam LOG_DEPTH = 16;
 
 // Reset values
 localparam RESET_WEIGHT = 8'd1;
-localparam RESET_TAG_MAX = 9'd256;
-localparam RESET_LINE_MAX = 10'd512;
+localparam [TAG_CNT_W-1:0] RESET_TAG_MAX = NUM_TAGS;
+localparam [LINE_CNT_W-1:0] RESET_LINE_MAX = ROB_LINES;
 localparam RESET_WAY_MASK = 4'hF;
-localparam RESET_ENT_MAX = 8'd128;
+localparam [ENT_CNT_W-1:0] RESET_ENT_MAX = NUM_ENTS;
