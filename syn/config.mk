@@ -12,7 +12,7 @@ export SDC_FILE             = $(EMP_ROOT)/syn/constraints.sdc
 
 # Layouts of these units use the reduced counts of emp_defs.vh (make pnr sets
 # EMP_LAYOUT). Synthesis and whole-block timing stay at full size.
-EMP_REDUCED_UNITS = emp_regs emp_sched emp_rob emp_wr emp_idx
+EMP_REDUCED_UNITS = emp_regs emp_sched emp_rob emp_idx
 ifeq ($(EMP_LAYOUT),1)
 ifneq ($(filter $(DESIGN_NAME),$(EMP_REDUCED_UNITS)),)
 export VERILOG_DEFINES += -D EMP_REDUCED
@@ -72,6 +72,14 @@ export MACRO_PLACE_HALO ?= 2 2
 export GDS_ALLOW_EMPTY  = fake.*
 
 # Timing repair
+# emp_cache lost about 60 ps of setup slack and 15 ps of hold slack at WC
+# between the estimate from the global routes and the routed extraction, so
+# its repair aims above zero by more than that.
+ifeq ($(DESIGN_NAME),emp_cache)
+export SETUP_SLACK_MARGIN = 100
+export HOLD_SLACK_MARGIN  = 25
+endif
+
 # Hold is repaired to 10 ps above zero, so that the final extraction at the
 # BC corner, which differs from the estimate used during repair, keeps a
 # non-negative hold slack.
