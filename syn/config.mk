@@ -56,10 +56,13 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 ifeq ($(DESIGN_NAME),emp_cache)
 export MACRO_PLACE_HALO   = 5 5
 endif
-# emp_dfetch takes every slot's table extent from emp_regs, about 8,700 pins,
-# which need pins on every track of the edge layers at the common density.
+# emp_dfetch takes every slot's table extent from emp_regs, about 8,700 pins.
+# On the common 40% core they need a pin on every edge track, and global
+# routing still overflowed by 2,224 in the middle of the core, where those
+# buses meet the descriptor check, so emp_dfetch gets a 30% core.
 ifeq ($(DESIGN_NAME),emp_dfetch)
-export PLACE_PINS_ARGS = -min_distance 1 -min_distance_in_tracks
+export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
+export CORE_UTILIZATION = 30
 endif
 export CORE_UTILIZATION  ?= 40
 export CORE_ASPECT_RATIO  = 1

@@ -21,17 +21,21 @@ np.seterr(all="ignore")
 
 
 def read_localparams(*names):
+    """Numeric localparams of the full-size build (the EMP_REDUCED branch is skipped)."""
     values = {}
-    number = re.compile(r"^(?:\d+)?'([hdb])([0-9a-fA-F_]+)$")
+    number = re.compile(r"^(?:\d+)?'([hdb])([0-9a-fA-F]+)$")
     for name in names:
         with open(os.path.join(ROOT, "rtl", "include", name)) as handle:
-            for match in re.finditer(r"localparam\s+(\w+)\s*=\s*([^;]+);", handle.read()):
-                text = match.group(2).strip().replace("_", "") if "'" in match.group(2) else match.group(2).strip()
-                literal = number.match(text)
-                if literal:
-                    values[match.group(1)] = int(literal.group(2), {"h": 16, "d": 10, "b": 2}[literal.group(1)])
-                elif text.isdigit():
-                    values[match.group(1)] = int(text)
+            text = re.sub(r"`ifdef\s+EMP_REDUCED\b.*?`else", "", handle.read(), flags=re.S)
+        for match in re.finditer(r"localparam\s+(?:\[[^\]]*\]\s*)?(\w+)\s*=\s*([^;]+);", text):
+            value = match.group(2).strip()
+            literal = number.match(value.replace("_", ""))
+            if literal:
+                values[match.group(1)] = int(literal.group(2), {"h": 16, "d": 10, "b": 2}[literal.group(1)])
+            elif value.isdigit():
+                values[match.group(1)] = int(value)
+            elif value in values:
+                values[match.group(1)] = values[value]
     return values
 
 
