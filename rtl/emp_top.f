@@ -34,6 +34,7 @@ rtl/units/emp_rob_alloc.v
 rtl/units/emp_rob_lines.v
 rtl/units/emp_rob_release.v
 rtl/units/emp_rob.v
+rtl/units/emp_cache_queue.v
 rtl/units/emp_cache_lookup.v
 rtl/units/emp_cache_mshr.v
 rtl/units/emp_cache_outq.v

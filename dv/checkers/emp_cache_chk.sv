@@ -1102,3 +1102,124 @@ bind emp_cache emp_cache_inval_chk u_cache_inval_chk (
     .regs_s_inval_pending(regs_s_inval_pending),
     .sweep_slot          (u_sweep.slot)
 );
+
+// Flop copies of set state in the lookup pipeline, and the slot select of
+// stage 1, against the state they copy
+module emp_cache_copy_chk (
+    clk,
+    rst_n,
+    lookup_take,
+    rob_lookup_line,
+    rob_lookup_slot,
+    s1_valid,
+    s1_domain,
+    s1_line,
+    s1_set,
+    s1_slot_sel,
+    s1_valid4,
+    inst_head,
+    inst_set,
+    inst_valid4,
+    inst_lru,
+    valid_q,
+    lru_q
+);
+
+  `include "emp_defs.vh"
+
+  localparam LRU_W = 6;
+
+  input logic clk;
+  input logic rst_n;
+  input logic lookup_take;
+  input logic [LINE_ID_W-1:0] rob_lookup_line;
+  input logic [SLOT_W-1:0] rob_lookup_slot;
+  input logic s1_valid;
+  input logic [DOMAIN_W-1:0] s1_domain;
+  input logic [LINE_ID_W-1:0] s1_line;
+  input logic [SET_W-1:0] s1_set;
+  input logic [NUM_SLOTS-1:0] s1_slot_sel;
+  input logic [CACHE_WAYS-1:0] s1_valid4;
+  input logic inst_head;
+  input logic [SET_W-1:0] inst_set;
+  input logic [CACHE_WAYS-1:0] inst_valid4;
+  input logic [LRU_W-1:0] inst_lru;
+  input logic [CACHE_SETS*CACHE_WAYS-1:0] valid_q;
+  input logic [CACHE_SETS*LRU_W-1:0] lru_q;
+
+  // Slot of each open lookup, by reorder line
+  logic [SLOT_W-1:0] line_slot[ROB_LINES];
+
+  always_ff @(posedge clk) begin
+    if (lookup_take) line_slot[rob_lookup_line] <= rob_lookup_slot;
+  end
+
+  l_s1_valid4:   assert property (@(posedge clk) disable iff (!rst_n)
+                                  s1_valid |-> s1_valid4 == valid_q[s1_set*CACHE_WAYS+:CACHE_WAYS]);
+  l_inst_state:  assert property (@(posedge clk) disable iff (!rst_n)
+                                  inst_head |-> inst_valid4 == valid_q[inst_set*CACHE_WAYS+:CACHE_WAYS] &&
+                                                inst_lru == lru_q[inst_set*LRU_W+:LRU_W]);
+  a_s1_slot_sel: assert property (@(posedge clk) disable iff (!rst_n)
+                                  s1_valid |-> s1_slot_sel == NUM_SLOTS'(1) << {s1_domain, line_slot[s1_line]});
+
+endmodule
+
+bind emp_cache emp_cache_copy_chk u_cache_copy_chk (
+    .clk            (clk),
+    .rst_n          (rst_n),
+    .lookup_take    (rob_lookup_valid && cache_lookup_ready),
+    .rob_lookup_line(rob_lookup_line),
+    .rob_lookup_slot(rob_lookup_slot),
+    .s1_valid       (u_lookup.s1_valid),
+    .s1_domain      (s1_domain),
+    .s1_line        (s1_line),
+    .s1_set         (u_lookup.s1_set),
+    .s1_slot_sel    (u_lookup.s1_slot_sel),
+    .s1_valid4      (u_lookup.s1_valid4),
+    .inst_head      (u_mshr.e1_valid && u_mshr.e1_head),
+    .inst_set       (u_lookup.inst_set),
+    .inst_valid4    (u_lookup.inst_valid4),
+    .inst_lru       (u_lookup.inst_lru_q),
+    .valid_q        (u_lookup.valid_q),
+    .lru_q          (u_lookup.lru_q)
+);
+
+// The cache's queues are pushed only with room
+module emp_cache_queue_chk (
+    clk,
+    rst_n,
+    in_valid,
+    in_ready
+);
+
+  input logic clk;
+  input logic rst_n;
+  input logic in_valid;
+  input logic in_ready;
+
+  a_push_room: assert property (@(posedge clk) disable iff (!rst_n) in_valid |-> in_ready);
+
+endmodule
+
+bind emp_cache_queue emp_cache_queue_chk u_queue_room_chk (
+    .clk     (clk),
+    .rst_n   (rst_n),
+    .in_valid(in_valid),
+    .in_ready(in_ready)
+);
+
+bind emp_cache_queue emp_fifo_chk #(
+    .WIDTH(WIDTH),
+    .DEPTH(DEPTH),
+    .CNT_W(CNT_W)
+) u_queue_chk (
+    .clk      (clk),
+    .rst_n    (rst_n),
+    .in_valid (in_valid),
+    .in_ready (in_ready),
+    .in_data  (in_data),
+    .out_valid(out_valid),
+    .out_ready(out_ready),
+    .out_data (out_data),
+    .count    (count)
+);

@@ -71,6 +71,10 @@ module emp_cache_fv (
     read_queue_mem,
     read_queue_rd_ptr,
     lru,
+    valid_q,
+    s1_valid4,
+    inst_valid4,
+    inst_lru,
     hold_domain,
     hold_laddr,
     hold_line,
@@ -186,6 +190,10 @@ module emp_cache_fv (
     input logic [RQ_W-1:0]                     read_queue_mem [RQ_DEPTH];
     input logic [1:0]                          read_queue_rd_ptr;
     input logic [CACHE_SETS*6-1:0]             lru;
+    input logic [CACHE_SETS*CACHE_WAYS-1:0]    valid_q;
+    input logic [CACHE_WAYS-1:0]               s1_valid4;
+    input logic [CACHE_WAYS-1:0]               inst_valid4;
+    input logic [5:0]                          inst_lru;
     input logic [DOMAIN_W-1:0]                 hold_domain;
     input logic [LINE_ADDR_W-1:0]              hold_laddr;
     input logic [LINE_ID_W-1:0]                hold_line;
@@ -573,6 +581,16 @@ module emp_cache_fv (
 
     l_lru: assert property (@(posedge clk) disable iff (!rst_n) &lru_ok);
 
+    // The lookup pipeline's flop copies of the stage 1 set and the install set
+    wire [SET_W-1:0] s1_set   = s1_laddr[SET_W-1:0];
+    wire [SET_W-1:0] inst_set = inst_laddr[SET_W-1:0];
+
+    l_s1_valid4: assert property (@(posedge clk) disable iff (!rst_n)
+        !s1_valid || s1_valid4 == valid_q[s1_set*CACHE_WAYS +: CACHE_WAYS]);
+    l_inst_state: assert property (@(posedge clk) disable iff (!rst_n)
+        !(e1_valid && e1_head) ||
+        (inst_valid4 == valid_q[inst_set*CACHE_WAYS +: CACHE_WAYS] && inst_lru == lru[inst_set*6 +: 6]));
+
     // Invariants of the induction, lookups. Every open lookup sits in exactly
     // one place with its own fields: the hold buffer, stage 1, stage 2, an
     // output queue entry or register, the read queue, a waiter list not yet
@@ -749,6 +767,10 @@ bind emp_cache emp_cache_fv u_cache_fv (
     .read_queue_mem       (u_read_queue.mem),
     .read_queue_rd_ptr    (u_read_queue.rd_ptr),
     .lru                  (u_lookup.lru_q),
+    .valid_q              (u_lookup.valid_q),
+    .s1_valid4            (u_lookup.s1_valid4),
+    .inst_valid4          (u_lookup.inst_valid4),
+    .inst_lru             (u_lookup.inst_lru_q),
     .hold_domain          (u_lookup.hold_domain),
     .hold_laddr           (u_lookup.hold_laddr),
     .hold_line            (u_lookup.hold_line),

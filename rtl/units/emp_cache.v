@@ -153,6 +153,8 @@ module emp_cache (
     wire [LINE_BITS-1:0]   inst_data;
     wire                   inst_done;
     wire                   inst_freeze;
+    wire                   inst_load;
+    wire [SET_W-1:0]       inst_load_set;
 
     // Sweep
     wire [MSHR_W-1:0]      mark_index;
@@ -221,6 +223,8 @@ module emp_cache (
         .inst_mask         (inst_mask),
         .inst_data         (inst_data),
         .inst_done         (inst_done),
+        .inst_load         (inst_load),
+        .inst_load_set     (inst_load_set),
         .walk_valid        (walk_valid),
         .walk_set          (walk_set),
         .walk_lo           (walk_lo),
@@ -263,6 +267,8 @@ module emp_cache (
         .inst_data       (inst_data),
         .inst_done       (inst_done),
         .inst_freeze     (inst_freeze),
+        .inst_load       (inst_load),
+        .inst_load_set   (inst_load_set),
         .s1_fire         (s1_fire),
         .s2_write        (s2_write),
         .outq_room_engine(outq_room_engine),
@@ -337,7 +343,7 @@ module emp_cache (
         {eng_rd_domain, eng_rd_laddr, eng_rd_line, eng_rd_row, 1'b0, {MSHR_W{1'b0}}} :
         {s1_domain, s1_laddr, s1_line, s1_row, s1_rd_fill, s1_rd_fill ? alloc_id : {MSHR_W{1'b0}}};
 
-    emp_fifo #(
+    emp_cache_queue #(
         .WIDTH(RDQ_W),
         .DEPTH(RDQ_DEPTH),
         .CNT_W(RDQ_CNT_W)

@@ -51,6 +51,8 @@ module emp_cache_lookup (
     inst_mask,
     inst_data,
     inst_done,
+    inst_load,
+    inst_load_set,
     walk_valid,
     walk_set,
     walk_lo,
@@ -118,6 +120,8 @@ module emp_cache_lookup (
     input wire [CACHE_WAYS-1:0] inst_mask;
     input wire [LINE_BITS-1:0] inst_data;
     output wire inst_done;
+    input wire inst_load;
+    input wire [SET_W-1:0] inst_load_set;
 
     // Invalidation walk
     input wire walk_valid;
@@ -196,7 +200,7 @@ module emp_cache_lookup (
     reg                    s1_valid;
     reg  [DOMAIN_W-1:0]    s1_domain_q;
     reg  [JSLOT_W-1:0]     s1_jslot_q;
-    reg  [SLOT_W-1:0]      s1_slot_q;
+    reg  [NUM_SLOTS-1:0]   s1_slot_sel;
     reg  [LINE_ADDR_W-1:0] s1_laddr_q;
     reg  [LINE_ID_W-1:0]   s1_line_q;
     reg  [LINE_ID_W-1:0]   s1_row_q;
@@ -232,7 +236,8 @@ module emp_cache_lookup (
     assign cache_lookup_ready = running && !hold_valid && !walk_force;
 
     wire lookup_take = rob_lookup_valid && cache_lookup_ready;
-    wire s1_load     = !s1_stall && (hold_valid || lookup_take);
+    wire s1_incoming = hold_valid || lookup_take;
+    wire s1_load     = !s1_stall && s1_incoming;
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -240,14 +245,19 @@ module emp_cache_lookup (
             hold_valid <= 1'b0;
         end else begin
             if (!s1_stall) begin
-                s1_valid <= hold_valid || lookup_take;
+                s1_valid <= s1_incoming;
             end
-            hold_valid <= s1_stall && (hold_valid || lookup_take);
+            hold_valid <= s1_stall && s1_incoming;
         end
     end
 
+    // The empty buffer and a stage 1 that does not hold take the offered
+    // fields in every cycle, so their enables do not wait for the stage 1
+    // decision. Fields taken without a lookup are never used.
+    wire [SLOT_ID_W-1:0] next_slot_id = hold_valid ? {hold_domain, hold_slot} : {rob_lookup_domain, rob_lookup_slot};
+
     always @(posedge clk) begin
-        if (lookup_take && s1_stall) begin
+        if (!hold_valid) begin
             hold_domain <= rob_lookup_domain;
             hold_jslot  <= rob_lookup_jslot;
             hold_slot   <= rob_lookup_slot;
@@ -255,10 +265,10 @@ module emp_cache_lookup (
             hold_line   <= rob_lookup_line;
             hold_row    <= rob_lookup_row;
         end
-        if (s1_load) begin
+        if (!s1_stall) begin
             s1_domain_q <= hold_valid ? hold_domain : rob_lookup_domain;
             s1_jslot_q  <= hold_valid ? hold_jslot : rob_lookup_jslot;
-            s1_slot_q   <= hold_valid ? hold_slot : rob_lookup_slot;
+            s1_slot_sel <= {{(NUM_SLOTS - 1) {1'b0}}, 1'b1} << next_slot_id;
             s1_laddr_q  <= hold_valid ? hold_laddr : rob_lookup_laddr;
             s1_line_q   <= hold_valid ? hold_line : rob_lookup_line;
             s1_row_q    <= hold_valid ? hold_row : rob_lookup_row;
@@ -279,9 +289,15 @@ module emp_cache_lookup (
     assign walk_force = walk_valid && (walk_wait == 2'd3);
     assign walk_take  = walk_valid && (walk_force || (!s1_load && !s1_stall));
 
-    wire             tag_re = s1_load || s1_stall || walk_take;
-    wire [SET_W-1:0] tag_raddr = walk_take ? walk_set :
-                                 s1_stall ? s1_set : next_set;
+    // The address is chosen for both outcomes of stage 1 and the decision
+    // picks one at the end. A read that nobody uses is harmless, so the
+    // enable covers every cycle in which one may be needed.
+    wire             walk_take_free = walk_valid && (walk_force || !s1_incoming);
+    wire [SET_W-1:0] raddr_held = walk_force ? walk_set : s1_set;
+    wire [SET_W-1:0] raddr_free = walk_take_free ? walk_set : next_set;
+
+    wire             tag_re = s1_valid || s1_incoming || walk_valid;
+    wire [SET_W-1:0] tag_raddr = s1_stall ? raddr_held : raddr_free;
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -323,8 +339,8 @@ module emp_cache_lookup (
 
     wire [SET_W-1:0]       inst_set = inst_laddr[SET_W-1:0];
     wire [CACHE_TAG_W-1:0] inst_tag = inst_laddr[LINE_ADDR_W-1:SET_W];
-    wire [CACHE_WAYS-1:0]  inst_valid4 = valid_q[inst_set*CACHE_WAYS +: CACHE_WAYS];
-    wire [LRU_W-1:0]       inst_lru_q = lru_q[inst_set*LRU_W +: LRU_W];
+    reg  [CACHE_WAYS-1:0]  inst_valid4;
+    reg  [LRU_W-1:0]       inst_lru_q;
     wire [LRU_W-1:0]       inst_lru;
     wire [CACHE_WAYS-1:0]  inst_free = inst_mask & ~inst_valid4;
     wire [CACHE_WAYS-1:0]  inst_free_first = inst_free & (~inst_free + 1'b1);
@@ -385,7 +401,7 @@ module emp_cache_lookup (
 
     // Stage 1 decision
 
-    wire [CACHE_WAYS-1:0] s1_valid4 = valid_q[s1_set*CACHE_WAYS +: CACHE_WAYS];
+    reg  [CACHE_WAYS-1:0] s1_valid4;
     wire [CACHE_WAYS-1:0] hit_1h;
 
     generate
@@ -394,10 +410,23 @@ module emp_cache_lookup (
         end
     endgenerate
 
-    wire              s1_hit = |hit_1h;
-    wire [WAY_W-1:0]  hit_way = {hit_1h[3] || hit_1h[2], hit_1h[3] || hit_1h[1]};
-    wire              s1_pending = inval_now[{s1_domain_q, s1_slot_q}];
-    wire              s1_no_ways = (regs_d_way_mask[s1_domain_q*CACHE_WAYS +: CACHE_WAYS] == {CACHE_WAYS{1'b0}});
+    wire             s1_hit = |hit_1h;
+    wire [WAY_W-1:0] hit_way = {hit_1h[3] || hit_1h[2], hit_1h[3] || hit_1h[1]};
+
+    // Pending bit and way mask
+    // Both come late from ports, so the pending bit is picked with a one-hot
+    // select from flops, and the mask of every domain is tested before the
+    // domain is picked.
+    wire [NUM_DOMAINS-1:0] no_ways;
+
+    generate
+        for (g = 0; g < NUM_DOMAINS; g = g + 1) begin : g_no_ways
+            assign no_ways[g] = (regs_d_way_mask[g*CACHE_WAYS+:CACHE_WAYS] == {CACHE_WAYS{1'b0}});
+        end
+    endgenerate
+
+    wire s1_pending = |(inval_now & s1_slot_sel);
+    wire s1_no_ways = no_ways[s1_domain_q];
 
     wire out_hit    = !s1_pending && s1_hit;
     wire out_miss   = !s1_pending && !s1_hit && !s1_no_ways;
@@ -423,7 +452,9 @@ module emp_cache_lookup (
 
     // Install commit
     // An install always takes its way's one-port data RAM, and a hit read of
-    // that way waits in stage 1 for a cycle.
+    // that way waits in stage 1 for a cycle. A hit reads its way whether or
+    // not stage 1 goes ahead, because the read changes nothing and its enable
+    // then waits for the tag compare only.
     assign s1_conflict = inst_req && !s1_pending && hit_1h[inst_way];
     assign inst_done   = inst_req;
     assign inst_we     = inst_done ? inst_way_1h : {CACHE_WAYS{1'b0}};
@@ -450,7 +481,7 @@ module emp_cache_lookup (
 
     generate
         for (g = 0; g < CACHE_WAYS; g = g + 1) begin : g_data
-            wire rd = hit_fire && hit_1h[g];
+            wire rd = s1_valid && hit_1h[g];
 
             emp_ram_1rw #(
                 .WIDTH (LINE_BITS),
@@ -477,8 +508,9 @@ module emp_cache_lookup (
         end
     end
 
+    // Taken from every valid stage 1 and used only with s2_write
     always @(posedge clk) begin
-        if (hit_fire) begin
+        if (s1_valid) begin
             s2_domain <= s1_domain_q;
             s2_line   <= s1_line_q;
             s2_row    <= s1_row_q;
@@ -544,5 +576,44 @@ module emp_cache_lookup (
             end
         end
     endgenerate
+
+    // Copies of the stage 1 set and the install set
+    // The valid bits of the set in stage 1, and the valid bits and LRU order
+    // of the set that the fill engine installs into, have flops of their own.
+    // Each copy is formed a cycle ahead, with that cycle's install, walk and
+    // hit applied, so neither the hit compare nor the install choice waits
+    // for a 256-way select. A copy is used only while its stage holds a
+    // lookup or a head.
+
+    wire                  s1_inst = inst_done && (inst_set == s1_set);
+    wire                  s1_walk = walk1_valid && (walk1_set == s1_set);
+    wire                  next_inst = inst_done && (inst_set == next_set);
+    wire                  next_walk = walk1_valid && (walk1_set == next_set);
+    wire [CACHE_WAYS-1:0] next_valid_q = valid_q[next_set*CACHE_WAYS +: CACHE_WAYS];
+
+    wire [CACHE_WAYS-1:0] s1_valid4_held = s1_inst ? inst_valid_new :
+                                           s1_walk ? s1_valid4 & ~walk_clear : s1_valid4;
+    wire [CACHE_WAYS-1:0] s1_valid4_next = next_inst ? inst_valid_new :
+                                           next_walk ? next_valid_q & ~walk_clear : next_valid_q;
+
+    always @(posedge clk) begin
+        s1_valid4 <= s1_stall ? s1_valid4_held : s1_valid4_next;
+    end
+
+    wire                  load_inst = inst_done && (inst_set == inst_load_set);
+    wire                  load_walk = walk1_valid && (walk1_set == inst_load_set);
+    wire                  load_hit = s2_write && (s2_set == inst_load_set);
+    wire [CACHE_WAYS-1:0] load_valid_q = valid_q[inst_load_set*CACHE_WAYS +: CACHE_WAYS];
+    wire [LRU_W-1:0]      load_lru_q = lru_q[inst_load_set*LRU_W +: LRU_W];
+
+    always @(posedge clk) begin
+        if (inst_load) begin
+            inst_valid4 <= load_inst ? inst_valid_new : load_walk ? load_valid_q & ~walk_clear : load_valid_q;
+            inst_lru_q  <= load_inst ? inst_lru_new : load_hit ? hit_lru_new : load_lru_q;
+        end else begin
+            inst_valid4 <= inst_done ? inst_valid_new : inst_walk ? inst_valid4 & ~walk_clear : inst_valid4;
+            inst_lru_q  <= inst_done ? inst_lru_new : inst_lru;
+        end
+    end
 
 endmodule

@@ -39,6 +39,8 @@ module emp_cache_mshr (
     inst_data,
     inst_done,
     inst_freeze,
+    inst_load,
+    inst_load_set,
     s1_fire,
     s2_write,
     outq_room_engine,
@@ -104,6 +106,8 @@ module emp_cache_mshr (
     output wire [LINE_BITS-1:0] inst_data;
     input wire inst_done;
     input wire inst_freeze;
+    output wire inst_load;
+    output wire [SET_W-1:0] inst_load_set;
 
     // Shared ports of the lookup pipeline
     input wire s1_fire;
@@ -234,7 +238,7 @@ module emp_cache_mshr (
     wire              rq_in_ready;
     wire [RQ_CNT_W-1:0] rq_count;
 
-    emp_fifo #(
+    emp_cache_queue #(
         .WIDTH(MSHR_W),
         .DEPTH(NUM_MSHRS),
         .CNT_W(RQ_CNT_W)
@@ -280,6 +284,11 @@ module emp_cache_mshr (
     wire issue_waiter = e1_advance && cur_valid;
 
     assign rq_pop = issue_head;
+
+    // The lookup pipeline keeps a copy of the install set's state, loaded
+    // with each head
+    assign inst_load     = issue_head;
+    assign inst_load_set = laddr[rq_mshr*LINE_ADDR_W +: SET_W];
 
     always @(posedge clk or negedge rst_n) begin
         if (!rst_n) begin
@@ -416,6 +425,7 @@ module emp_cache_mshr (
         for (g = 0; g < NUM_MSHRS; g = g + 1) begin : g_entry
             wire [MSHR_W-1:0] id = g;
             wire              alloc_here = alloc_valid && (alloc_id == id);
+            wire              alloc_next = free_any && (free_id == id);
             wire              merge_here = merge_valid && (merge_id == id);
 
             always @(posedge clk or negedge rst_n) begin
@@ -453,8 +463,11 @@ module emp_cache_mshr (
                 end
             end
 
+            // The free entry takes the stage 1 line and owner in every cycle,
+            // so that an allocation needs no late enable. A free entry's
+            // record is never used.
             always @(posedge clk) begin
-                if (alloc_here) begin
+                if (alloc_next) begin
                     laddr[g*LINE_ADDR_W +: LINE_ADDR_W]  <= s1_laddr;
                     owner_domain[g*DOMAIN_W +: DOMAIN_W] <= s1_domain;
                     owner_jslot[g*JSLOT_W +: JSLOT_W]    <= s1_jslot;

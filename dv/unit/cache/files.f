@@ -1,8 +1,8 @@
 +incdir+rtl/include
-rtl/common/emp_fifo.v
 rtl/common/emp_rr_arb.v
 rtl/common/emp_ram_1rw.v
 rtl/common/emp_ram_1r1w.v
+rtl/units/emp_cache_queue.v
 rtl/units/emp_cache_lookup.v
 rtl/units/emp_cache_mshr.v
 rtl/units/emp_cache_outq.v
