@@ -692,7 +692,7 @@ must fit one of these rows and join the list, or get a reset.
      - A RAM holds no reset. The read row is loaded with every read, and read
        data are used only after a read.
    * - emp_fifo, emp_idx_buf, emp_idx_out, emp_idx_split, emp_cache_outq,
-       emp_deq, emp_upd_fifo
+       emp_cache_queue, emp_deq, emp_upd_fifo
      - Queue and buffer entries
      - Read only below the reset fill count.
    * - Every unit
@@ -708,7 +708,8 @@ must fit one of these rows and join the list, or get a reset.
        slot domain and written bits, row count per job slot, the walked job's
        gradient address, update table addresses and domains, ``G`` per gradient
        slot, the partials of the sum of squares and ``RN(1/dim)``
-     - Written when the entry is taken and read only while its reset busy bit
+     - Written when the entry is taken (the MSHR line and owner in every
+       cycle while the entry is free) and read only while its reset busy bit
        is set.
    * - emp_rob_alloc, emp_cache_sweep, emp_regs, emp_idx_walk, emp_deq
      - Addresses, line numbers and data of the operation in progress (burst
@@ -807,6 +808,23 @@ the invalidation walk claims for itself. The ready therefore comes from flops
 and never from the stage 1 decision, which keeps the tag compare out of the
 allocator of emp_rob and the scheduler's grant. The buffered lookup reads its
 tags in the cycle it enters stage 1.
+
+The stage 1 decision settles late in the cycle, after the tag compare, the
+MSHR search and the pending bit of the lookup's slot, which emp_regs drives in
+the same cycle. We therefore keep it out of wide enables and long selects.
+Stage 1 holds the valid bits of its set, and the engine's head holds the valid
+bits and LRU order of the set it installs into, in flop copies. Each copy is
+formed a cycle ahead with that cycle's install, walk and hit applied, so it
+always equals the per-set flops and adds no bypass to the line protocol. The
+pending bit is picked with a one-hot select of the slot, kept beside the
+lookup. A hit reads its data RAM whether or not stage 1 goes ahead, and the
+tag RAM address is formed for both outcomes and picked last. The read queue,
+the fill queue (``emp_cache_queue``), the stage 2 registers, the hold buffer
+and the record of the free MSHR are written in every cycle in which they are
+free, so the decision drives only pointers, counts and valid bits. For
+example, a lookup that allocates writes its line into the free MSHR and its
+fill read into the read queue's tail exactly as a lookup that hits does, and
+only the busy bit and the queue's write pointer tell the two apart.
 
 Fills. The fill's R beat lands in the first waiter's reorder line through the
 ordinary R path, and emp_rob copies it to the cache one cycle later

@@ -1269,7 +1269,12 @@ line, row, domain and line address: the hold buffer, stage 1, stage 2, an
 output queue entry or the output register, the read queue, the part of a
 waiter list that the engine has not yet walked, or the engine. Each output
 queue holds at most four entries and its reservation count equals its entries
-plus a hit in stage 2. In simulation these checks (``emp_cache_answer_chk``)
+plus a hit in stage 2. The lookup pipeline's flop copy of the valid bits of
+the stage 1 set equals those bits while stage 1 holds a lookup, and its copy
+of the valid bits and LRU order of the install set equals them while the
+engine holds a head. Without these two the induction fails. In simulation
+``emp_cache_copy_chk`` checks the two copies, and the other invariants
+(``emp_cache_answer_chk``)
 make the ``unit-cache`` run of ``make test`` take about twice as long, 30 s in
 place of 14 s. The 14 s comes from one run by hand without the checker, which
 no make target repeats.

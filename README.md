@@ -260,7 +260,7 @@ RTL was synthesized.
 | emp_idx | 469,016 | 26 | 67,483 | +247.5 | +331.8 | 30 | 30.0 min | `make synth SYNTH_TOP=emp_idx SYNTH_HIERARCHICAL=1 NUM_CORES=2` | a655a15 |
 | emp_rdq | 48,031 | 0 | 7,033 | +663.4 | +1,297.5 | 34 | 1.8 min | `make synth SYNTH_TOP=emp_rdq NUM_CORES=2` | 67d0530 |
 | emp_rob | 83,542 | 66 | 12,320 | +184.4 | +628.3 | 11 | 3.8 min | `make synth SYNTH_TOP=emp_rob NUM_CORES=2` | c9d98cc |
-| emp_cache | 59,624 | 42 | 8,187 | +815.6 | +831.8 | 14 | 4.1 min | `make synth SYNTH_TOP=emp_cache NUM_CORES=2` | c9d98cc |
+| emp_cache | 59,802 | 42 | 8,231 | +895.4 | +895.4 | 16 | 2.0 min | `make synth SYNTH_TOP=emp_cache NUM_CORES=2` | 8309bfc |
 | emp_deq | 414,556 | 23 | 24,803 | +965.4 | +1,186.7 | 31 | 15.6 min | `make synth SYNTH_TOP=emp_deq SYNTH_HIERARCHICAL=1 NUM_CORES=2` | c9d98cc |
 | emp_red | 270,692 | 160 | 26,694 | +301.3 | +941.2 | 39 | 8.2 min | `make synth SYNTH_TOP=emp_red NUM_CORES=1` | 1e6f72d |
 | emp_wr | 101,931 | 47 | 14,799 | +930.7 | +996.0 | 23 | 3.7 min | `make synth SYNTH_TOP=emp_wr NUM_CORES=2` | c9d98cc |
@@ -276,8 +276,8 @@ unchanged in logic since the version in its row: for the whole-block run of
 a655a15 the other eight units were synthesized again and gave the same
 cells, flops and slacks as their rows. Times are wall-clock times on a shared
 machine, two units at a time. For the rows of 67d0530, cc8177b, a091f51,
-c9d98cc, 56fc350, a655a15 and 1e6f72d they are the sum of the flow's
-synthesis stages. The cc8177b rows and those of 56fc350 and 1e6f72d ran
+c9d98cc, 56fc350, a655a15, 1e6f72d and 8309bfc they are the sum of the flow's
+synthesis stages. The cc8177b rows and those of 56fc350, 1e6f72d and 8309bfc ran
 beside a layout, and the a655a15 row beside a CI run. At cc8177b emp_idx, emp_rob and emp_deq
 reset some control registers that had none before (design document, Reset).
 
@@ -296,6 +296,13 @@ any unit, +54.2 ps at an output (`sched_row_pop`), and its update table of
 for a memory above the flow's 4,096-bit limit. The worst path of emp_rob
 starts at the `wr_q_uroom` input, where one unbuffered inverter drives 25
 loads before placement.
+
+The emp_cache row of 8309bfc is of the lookup pipeline with flop copies of
+the stage 1 and install sets' state and queues that write their free tail
+entry in every cycle (design document, Row cache). At c9d98cc the unit's
+worst path ran from the `regs_s_inval_pending` input into a tag RAM address
+(+815.6 ps). That input's worst path now has +1,024.9 ps, and the worst path
+of the unit runs from the waiter RAM to an output queue entry (+895.4 ps).
 
 Three rows changed with work that removed area the job does not need:
 
