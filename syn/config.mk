@@ -58,16 +58,13 @@ export MACRO_PLACE_HALO   = 5 5
 endif
 # emp_dfetch takes every slot's table extent from emp_regs, about 8,700 pins,
 # which need a pin on every edge track of a 30% core. Its twelve descriptor
-# RAM macros are fenced into the middle of the core: placed freely, the macro
-# placer put them against the left and bottom edges, and global routing
-# overflowed where the pins there had to pass them.
+# RAM macros are placed by syn/macros_emp_dfetch.tcl in the middle of the
+# core: placed freely, the macro placer put them against the left and bottom
+# edges, and global routing overflowed where the pins there had to pass them.
 ifeq ($(DESIGN_NAME),emp_dfetch)
-export PLACE_PINS_ARGS  = -min_distance 1 -min_distance_in_tracks
-export CORE_UTILIZATION = 30
-export RTLMP_FENCE_LX   = 35
-export RTLMP_FENCE_LY   = 35
-export RTLMP_FENCE_UX   = 106
-export RTLMP_FENCE_UY   = 106
+export PLACE_PINS_ARGS     = -min_distance 1 -min_distance_in_tracks
+export CORE_UTILIZATION    = 30
+export MACRO_PLACEMENT_TCL = $(EMP_ROOT)/syn/macros_emp_dfetch.tcl
 endif
 export CORE_UTILIZATION  ?= 40
 export CORE_ASPECT_RATIO  = 1
