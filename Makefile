@@ -128,8 +128,8 @@ synth:
 # its table row, and the rows of all units end the run, which fails if any
 # unit misses or stops. pnr-report prints a row again from a finished layout.
 # A copy without git history names its RTL version in PNR_COMMIT.
-PNR_UNITS  := emp_abort emp_dfetch emp_rdq emp_cache emp_rob emp_regs emp_wr \
-              emp_sched emp_red emp_upd emp_deq emp_idx
+PNR_UNITS  := emp_abort emp_sched emp_dfetch emp_regs emp_rdq emp_rob emp_cache \
+              emp_wr emp_idx emp_red emp_upd emp_deq
 PNR_TOP    ?=
 PNR_LIST   := $(or $(PNR_TOP),$(PNR_UNITS))
 PNR_DIR    := $(abspath $(BUILD)/pnr)

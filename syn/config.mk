@@ -56,6 +56,11 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 ifeq ($(DESIGN_NAME),emp_cache)
 export MACRO_PLACE_HALO   = 5 5
 endif
+# With the common 2 um halo, clock tree synthesis of the reduced emp_rob
+# found no site for one leaf clock buffer among its twenty line RAM macros.
+ifeq ($(DESIGN_NAME),emp_rob)
+export MACRO_PLACE_HALO   = 5 5
+endif
 # emp_dfetch takes every slot's table extent from emp_regs, about 8,700 pins,
 # which need a pin on every edge track of a 30% core. Its twelve descriptor
 # RAM macros are placed by syn/macros_emp_dfetch.tcl in the middle of the
