@@ -44,8 +44,8 @@ requirements with its result at 1.0. The requirements' isolation target is
 met only when the victim domain reserves tags and reorder lines for its own
 latency window (TAG_RSV 64 and LINE_RSV 256 in the test). With every quota
 register at its reset value the same workload misses it (Known issues).
-Layout is met for emp_rdq. emp_wr and
-emp_cache are misses after two attempts each (Place and route, Known issues).
+At 1.0 layout was met for emp_rdq, and emp_wr and emp_cache were misses
+after two attempts each (Known issues gives the layouts on main).
 
 Three defects of 1.0 were found later and are mended on main: a NaN or
 infinite weight on a zero row was lost in weighted sum, base, rows and stride
@@ -59,9 +59,9 @@ of its clear pins were not timed. On main they are, and emp_rdq meets them
 The main branch has moved on from 1.0 with update jobs and the narrow cache
 invalidation interface (Features). They pass every CI check, and their
 synthesis rows are in the Synthesis table, but they are not yet a release:
-the layouts of the changed units, mutants drawn from
+routed layouts of most changed units, mutants drawn from
 the new lines, cover points for the update test plan and the other seeds are
-still to be run (Known issues).
+still missing (Known issues).
 
 | Item | Target | Result at 1.0 | Command |
 | --- | --- | --- | --- |
@@ -99,9 +99,9 @@ still to be run (Known issues).
 | `make coverage` | Line and branch coverage of the RTL over every test, and the cover points |
 | `make regress` | Every top-level test except `init_states` on seeds 2 to 9, and the long random tests also on seeds 10 to 17 (outside CI) |
 | `make model` | Murphi models of the cache line protocol (needs the Debian package rumur) |
-| `make synth` | Synthesis of one unit on ASAP7 with the OpenROAD flow scripts and a timing report (`SYNTH_TOP` picks the unit) |
+| `make synth` | Synthesis of the whole emp_top on ASAP7 with the OpenROAD flow scripts and a timing report, or of one unit with `SYNTH_TOP=<unit>` |
 | `make sta-top` | Setup timing of the whole emp_top in OpenSTA over the unit netlists of `make synth` |
-| `make pnr` | Place and route of one unit with the OpenROAD flow (`PNR_TOP` picks the unit), then its table row |
+| `make pnr` | Place and route of every unit in turn with the OpenROAD flow, some at reduced counts, then every unit's row, failing if any unit misses (`PNR_TOP=<unit>` for one unit) |
 | `make gls` | The routed netlist of one unit under the unit's own testbench, against the RTL run on the same seed (`GLS_TOP`, and `GLS_CELLS=kit` for the kit's cell models) |
 | `make xcheck-gl` | The synthesized emp_top, linked from the unit netlists as `make sta-top` links them, in Icarus Verilog from an all-X start: control outputs known, readies low in reset, then the job of `make xcheck` (outside CI) |
 | `bash .ci/run` | What CI runs: installs the Python packages, and gcc, make and Icarus Verilog where missing, checks for the other tools, then runs `make ci` |
@@ -249,7 +249,8 @@ will take some of the slack. Every unit port carries the 750 ps external
 budget of `syn/constraints.sdc`, so the worst path of a unit often starts or
 ends at a port, and the register-to-register figure is given as well. Levels
 are counted on that register-to-register path. The version is the commit whose
-RTL was synthesized.
+RTL was synthesized. Plain `make synth` synthesizes the whole emp_top
+in the same flow.
 
 | Unit | Cells | RAM macros | Flops | WNS (ps) | Register to register (ps) | Levels | Synthesis time | Command | Version |
 | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- | --- |
@@ -414,42 +415,119 @@ last stage (design document, emp_regs), and the path meets the clock.
 
 ## Place and route
 
-Units are placed and routed one at a time, each as its own top, with the
-OpenROAD flow scripts on ASAP7. Every unit uses the same `syn/config.mk` and
-`syn/constraints.sdc`, with the 2,500 ps clock and the WC and BC corners.
-`make pnr PNR_TOP=<unit>` runs the flow to the final stage and prints one row
-of the table below from the routed database, with propagated clocks and
-extracted parasitics. The report fails unless every signal net is routed, the
-detailed router ends with no violation, and setup, hold, recovery and removal
-slack are non-negative at both corners. It also fails if any clear or preset
-pin that is not tied off lacks a recovery or a removal check at either corner.
-In a unit run `rst_n` stands for the synchronized reset and keeps the port
-budget, so these checks time the unit's own reset tree.
-`make pnr-report PNR_TOP=<unit>` prints the row again from a finished run. A
-copy of the repository without git history gives its RTL version in
+The whole emp_top, 1.55 million cells in the whole-block timing run, is far
+past what this flow can place and route on an 8-core machine with 24 GB
+(about 60,000 ASAP7 cells take 18 GB in detailed routing), so it is laid out
+unit by unit. Each unit is its own top, with the OpenROAD flow scripts on
+ASAP7, the same `syn/config.mk` and `syn/constraints.sdc`, the 2,500 ps clock
+and the WC and BC corners. Plain `make pnr` lays out every unit of emp_top in
+turn, smallest first, goes on past a unit that fails, prints every unit's row
+at the end and fails if any unit missed or stopped. `make pnr PNR_TOP=<unit>`
+lays out one unit. Each row is read from the routed database with propagated
+clocks and extracted parasitics, and the report fails unless every signal net
+is routed, the detailed router ends with no violation, and setup, hold,
+recovery and removal slack are non-negative at both corners. It also fails if
+any clear or preset pin that is not tied off lacks a recovery or a removal
+check at either corner. In a unit run `rst_n` stands for the synchronized
+reset and keeps the port budget, so these checks time the unit's own reset
+tree. `make pnr-report PNR_TOP=<unit>` prints the row again from a finished
+run. A copy of the repository without git history gives its RTL version in
 `PNR_COMMIT`.
+
+Four units pass 40,000 cells at full size only because of per-queue,
+per-domain and per-slot state, and the layout build gives them reduced sizes
+through the define `EMP_REDUCED` in `rtl/include/emp_defs.vh`. The units are
+listed in `EMP_REDUCED_UNITS` of `syn/config.mk` (emp_regs, emp_sched,
+emp_rob, emp_idx). Their logic and paths per queue, domain and slot are those
+of the full size, with fewer copies and narrower indices. Every other unit is
+laid out at full size. The reduced build is used only by `make pnr`, and no
+simulation or proof runs at it.
+
+| Count | Full size | Reduced |
+| --- | ---: | ---: |
+| Queues | 16 | 4 |
+| Domains | 8 | 2 |
+| Table slots | 32 | 8 |
+| DWRR windows | 16 | 4 |
+| Job slots | 64 | 16 |
+| Descriptor slots | 32 | 8 |
+| Read tags | 256 | 64 |
+| Reorder lines | 512 | 128 |
+| Stage lines | 256 | 64 |
+| Update entries | 128 | 32 |
 
 Input delays are measured from the clock arrival at one of the unit's own
 register clock pins, because the blocks that drive a unit sit on the same
 clock tree. Measured from the ideal edge, every input-fed endpoint needed 300
-to 450 ps of hold buffers at WC after CTS, and the first emp_wr layout never
-got through hold repair.
+to 450 ps of hold buffers at WC after CTS.
 
-| Unit | Cells | RAM macros | Core area (um2) | Utilization | Setup WNS at WC (ps) | Setup TNS at WC (ps) | Hold WNS at BC (ps) | Hold WNS at WC (ps) | Recovery WNS at WC (ps) | Removal WNS at BC (ps) | Removal WNS at WC (ps) | Router DRC | Met | Command | Version |
-| --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- | --- | --- |
-| emp_rdq | 49,236 | 0 | 15,926 | 41.9% | +83.8 | 0.0 | +31.9 | +28.7 | +1,061.5 | +31.9 | +28.7 | 0 | yes | `make pnr PNR_TOP=emp_rdq NUM_CORES=4` | e53b681 |
-| emp_abort | 393 | 0 | 97 | 52.4% | +1,487.1 | 0.0 | +33.2 | +34.0 | +1,542.9 | +33.4 | +34.0 | 0 | yes | `make pnr PNR_TOP=emp_abort NUM_CORES=2` | e53b681 |
+| Unit | Size | Cells | RAM macros | Core area (um2) | Utilization | Setup WNS at WC (ps) | Setup TNS at WC (ps) | Hold WNS at BC (ps) | Hold WNS at WC (ps) | Recovery WNS at WC (ps) | Removal WNS at BC (ps) | Removal WNS at WC (ps) | Router DRC | Met | Command | Version |
+| --- | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- | --- | --- |
+| emp_abort | full | 393 | 0 | 97 | 52.4% | +1,487.1 | 0.0 | +33.2 | +34.0 | +1,542.9 | +33.4 | +34.0 | 0 | yes | `make pnr PNR_TOP=emp_abort NUM_CORES=2` | a655a15 |
+| emp_sched | reduced | 25,152 | 0 | 8,147 | 42.3% | +274.3 | 0.0 | +20.7 | +19.5 | +1,203.3 | +21.4 | +19.5 | 0 | yes | `make pnr PNR_TOP=emp_sched NUM_CORES=2` | 1308295 |
+| emp_regs | reduced | 46,483 | 0 | 14,088 | 43.0% | +93.3 | 0.0 | +29.2 | +38.3 | +1,052.4 | +34.1 | +38.3 | 0 | yes | `make pnr PNR_TOP=emp_regs NUM_CORES=2` | 1308295 |
+| emp_rdq | full | 49,236 | 0 | 15,926 | 41.9% | +83.8 | 0.0 | +31.9 | +28.7 | +1,061.5 | +31.9 | +28.7 | 0 | yes | `make pnr PNR_TOP=emp_rdq NUM_CORES=4` | e53b681 |
 
-Both rows are of the shipped RTL (emp_rdq's files are unchanged since
-531bb55, emp_abort's since f0d6de6) with the reset constrained as above and
-dummy-free CTS, and every net is routed. The report checked recovery and
-removal at 1,835 clear and preset pins of emp_rdq and 64 of emp_abort. The
-emp_rdq layout ran in one `make pnr` on a copy of the repository in 1 h 43 min,
-of which detailed routing took 1 h 4 min at a peak of 14.7 GB. It replaces the
-layout of cc8177b (49,203 cells, setup WNS +61.6 ps, hold +36.7 ps at BC),
-whose constraints false-pathed `rst_n`, so its recovery and removal were
-never timed. The worst removal slack equals the worst hold slack at both
-corners, because the worst hold check is a removal check.
+Every row has every net routed. The report checked recovery and removal at 64
+clear and preset pins of emp_abort, 549 of emp_sched, 2,727 of emp_regs and
+1,835 of emp_rdq. Where the worst removal slack equals the worst hold slack,
+the worst hold check is a removal check. Wall times on this machine, with
+other runs beside them, were 1 h 43 min for emp_rdq (detailed routing 1 h
+4 min at a peak of 14.7 GB) and 2 h 45 min for emp_regs on two threads
+(detailed routing 2 h 9 min at 14.3 GB).
+
+Each row is of the version given. Since then, `rtl/include/emp_defs.vh` has
+gained the reduced counts and gives the AXI ID width as a sum, which changes
+no value of the full-size build, and emp_cache has been changed. No other
+file of these units has changed, and emp_abort, emp_rdq, emp_sched and
+emp_regs were not laid out again after those changes.
+
+The other units have no routed layout yet, and plain `make pnr` fails on
+them. The table gives how far each got on this machine and its best figure.
+
+| Unit | Size | Cells | RAM macros | Furthest stage | Best figure | Command | Version |
+| --- | --- | ---: | ---: | --- | --- | --- | --- |
+| emp_cache | full | 73,115 after global routing | 42 | global routing, no overflow | no setup or hold violation after global routing, clock slack +352.3 ps at WC in the flow's estimate. Detailed routing did not fit the machine's memory | `make pnr PNR_TOP=emp_cache NUM_CORES=4` | 7b33c4d |
+| emp_dfetch | full | 45,900 after global routing | 12 | detailed routing, first iteration | global routing with no overflow (19.6% of the routing resources) and no setup or hold violation after it. The first detailed routing iteration ended with 12,553 violations, and the router was killed for memory at 15.0 GB in the second, beside a CI run | `make pnr PNR_TOP=emp_dfetch NUM_CORES=4` | 7b33c4d |
+| emp_rob | reduced | 67,946 after global routing | 20 | global routing, no overflow | no setup or hold violation after global routing, clock slack +134.8 ps at WC in the flow's estimate. Detailed routing was not started, because it needs about 18 GB and could not run beside the other layouts | `make pnr PNR_TOP=emp_rob NUM_CORES=2` | 7b33c4d |
+| emp_wr | full | 103,065 in the layout synthesis | 36 | synthesis | synthesis WNS +930.7 ps at WC (Synthesis) | `make pnr PNR_TOP=emp_wr` | not run |
+| emp_idx | reduced | 165,514 in the layout synthesis | 8 | synthesis | synthesis WNS +247.5 ps at WC at full size (Synthesis) | `make pnr PNR_TOP=emp_idx` | not run |
+| emp_red | full | 270,692 in synthesis | 160 | synthesis | synthesis WNS +301.3 ps at WC (Synthesis) | `make pnr PNR_TOP=emp_red` | not run |
+| emp_upd | full | 340,573 in synthesis | 65 | synthesis | synthesis WNS +300.2 ps at WC (Synthesis) | `make pnr PNR_TOP=emp_upd` | not run |
+| emp_deq | full | 414,556 in synthesis | 23 | synthesis | synthesis WNS +965.4 ps at WC (Synthesis) | `make pnr PNR_TOP=emp_deq` | not run |
+
+The emp_cache run is of the lookup pipeline that takes the stage 1 decision
+off the long paths (design document, Row cache). The layout of the RTL before
+it (a655a15, 72,107 cells) routed with setup WNS -56.9 ps and TNS
+-1,026.5 ps and hold WNS -5.3 ps at WC, on paths from `regs_s_inval_pending`
+and the fill engine's line address through the stage 1 decision into the read
+queue and the RAM ports. In the new run the flow found no setup violation
+after global routing even with its 100 ps repair margin. emp_cache repairs
+setup to 100 ps and hold to 25 ps of margin (`syn/config.mk`), because its
+slack fell by more than that from global to detailed routing in the earlier
+run. Its detailed routing grew past the memory of this machine. On four
+threads, beside a CI run, it was killed for memory at 24.3 GB before the end
+of its first iteration, and on two threads it had reached 17.9 GB, still
+growing, 10% into that iteration when it was stopped to free the machine for
+the other layouts. It needs a machine with more free memory than this one.
+
+emp_dfetch takes every slot's table extent from emp_regs, about 8,700 pins,
+so it gets a 30% core with a pin on every edge track, and its twelve
+descriptor RAM macros are placed in the middle of the core by
+`syn/macros_emp_dfetch.tcl`. Placed by the macro placer, they stood against
+the left and bottom edges, and global routing overflowed by 3,714 where the
+pins there had to pass them. emp_rob gets a 5 um macro halo, because with
+2 um clock tree synthesis found no site for one leaf buffer among its RAMs.
+
+emp_wr, emp_idx, emp_red, emp_upd and emp_deq are past what detailed routing
+here can hold, and the reduced counts do not bring them under it. emp_wr keeps
+about 17,000 flops in the layout synthesis whatever the counts, most of them
+in its row packing and row tracking (emp_wr_pack, emp_wr_rows). emp_idx is
+165,514 cells even at the reduced counts, most in its index buffers and
+splitters. emp_red, emp_upd and emp_deq are mostly their FP32 lanes (32
+reduction lanes, 16 update lanes), which the counts do not touch. Laying them
+out needs a machine with more memory, or sizes reduced in the lane count and
+buffer depths, which the RTL does not offer.
 
 `make gls GLS_TOP=<unit>` runs the routed netlist and the RTL under the unit's
 own testbench on the same seed, and both must pass and print the same lines.
@@ -475,66 +553,35 @@ whole testbench (about 94,600 clock cycles with 50,711 row beats, 2,442 beats
 with an error response and two resets in mid-traffic) in 47 minutes with its
 build, beside a CI run. The largest process was Verilator itself at 2.1 GB,
 which stays resident while the two compiler jobs run beside it. On the
-Liberty functions the build and run took 3 minutes.
-
-emp_cache was first tried on RTL 531bb55 with
-`make pnr PNR_TOP=emp_cache NUM_CORES=6`. Clock tree synthesis first stopped
-because detailed placement found no site for one of the dummy loads that CTS
-adds for balance, an inverter beside the MSHR fill RAM at the core edge, so
-CTS now runs without dummy loads (`CTS_ARGS` in `syn/config.mk`). With that,
-the placed design had 76,027 cells at 42% utilization and a worst setup slack
-of +199.6 ps at WC after CTS, but global routing did not converge: after 10
-of its 30 congestion iterations 4,496 routing cells still overflowed, in
-horizontal layers along the left edge. There the tag and waiter RAMs stood in
-three touching columns (2 um halo), blocking M1 to M4, and the wide per-slot
-configuration inputs (`regs_s_rows`, `regs_s_stride`, `regs_s_base`,
-`regs_s_dim`) had to cross them on M6, which the power straps share.
-
-The second attempt, on the shipped RTL (cc8177b, the same emp_cache files),
-gave emp_cache the platform's 10 um macro halo and a 30% core. The RAMs
-were then placed in two columns with 20 um channels between them, the
-worst setup slack after CTS was +98.5 ps at WC, and global routing
-converged after 3 extra iterations with no overflow on any layer (16.6% of
-the routing resources used). Detailed routing did not fit the
-machine's memory. With `NUM_CORES=6` the router was stopped by a 16 GB memory
-limit at 16.7 GB, as its first iteration began, and run again with
-`NUM_CORES=4` it was stopped at 22.0 GB, 10% into that iteration, with no
-violation counted yet. emp_rdq, on about an eighth of the core area, needed 15.1 GB for
-its whole detailed route. emp_cache was therefore a miss after two attempts,
-and its best figures are those of the globally routed design of the second
-attempt: 80,076 cells and 42 RAM macros on a core of 120,262 um2 at 31.8%
-utilization, no routing overflow, and in the flow's estimate from the global
-routes a worst setup slack of +11.5 ps at WC and a worst hold slack of
-+10.0 ps.
-
-The narrowed emp_cache (one offered slot extent, about 1,300 pins) has not
-been laid out yet. `syn/config.mk` now gives it a 5 um halo on the common
-40% core for that run.
-
-emp_wr has had its two attempts, both stopped before routing (the first in
-hold repair on the old input delays, the second in global placement for
-memory, beside the emp_rdq route), and is listed as a miss under Known
-issues. Its best figure is the synthesized netlist (53,834 cells, WNS
-+973.7 ps at WC), which passes the gate-level run above.
-
-The whole emp_top, 1.55 million cells in the whole-block timing run, is far
-past what these machines can place and route (about 60,000 ASAP7 cells take
-18 GB), so it is laid out unit by unit and no reduced or side-by-side copy of
-it is laid out.
+Liberty functions the build and run took 3 minutes. The routed units at
+reduced size have no gate-level run, because the unit testbenches are built
+at full size.
 
 ## Known issues
 
-- Layout is met for emp_rdq and emp_abort only. emp_wr is a miss after two attempts that
-  stopped before routing (best figure: the synthesized netlist, WNS +973.7 ps
-  at WC). emp_cache is a miss after two attempts: the second converged in
-  global routing with no overflow (worst setup slack +11.5 ps at WC in the
-  flow's estimate from the global routes), but its detailed routing ran out of memory in the first iteration (22.0 GB
-  at four threads), so emp_cache has no routed netlist and no gate-level run.
+- Plain `make pnr` fails. emp_abort, emp_sched, emp_regs and emp_rdq are
+  routed and meet every layout target, emp_sched and emp_regs at the reduced
+  counts. emp_cache, at full size, routes globally with no overflow and
+  no setup or hold violation in the flow's estimate, but its detailed routing
+  did not fit this machine's memory (24.3 GB). emp_dfetch routes globally
+  with no overflow, and its detailed routing ended its first iteration with
+  12,553 violations and was killed for memory at 15.0 GB beside a CI run.
+  The reduced emp_rob routes globally with no overflow and no setup or hold
+  violation, and its detailed routing has not been run. emp_wr, emp_idx, emp_red, emp_upd
+  and emp_deq were not laid out, because even at the reduced counts they are
+  past what detailed routing here can hold. Their best figures are their
+  synthesis rows (Place and route).
+- The layouts of emp_abort, emp_rdq, emp_sched and emp_regs were not run again
+  after the shared definitions gained the reduced counts (no full-size value
+  changed), and plain `make synth` of the whole emp_top was not run again
+  after the emp_cache lookup change. The reduced-count build of `make pnr` is
+  not simulated or proved, and the routed units at reduced counts have no
+  gate-level run.
 - The whole emp_top is timed only before placement, as unit netlists joined
   by the top's own logic (`make sta-top`), with setup checked at WC and no
   wire load. Recovery and removal are timed only in unit layouts, so the
   reset tree from emp_rst_sync to the units is timed in no run, and the clear
-  pins of units other than emp_rdq and emp_abort in none either.
+  pins of units without a routed layout in none either.
 - Domains whose slots share cached table memory also share its fill latency:
   a request that merges into another domain's fill waits for that fill (review
   finding DR-21). A cache write waits while R beats are written into the same
@@ -599,9 +646,9 @@ it is laid out.
   specification (Completion record).
 - Verilator counts line coverage only in procedural blocks, so continuous
   assignments are not part of the line figure.
-- The update path is not yet closed as release 1.0 was. No layout of a
-  changed unit has been run (emp_wr, emp_dfetch, and emp_cache on its
-  narrowed interface; emp_abort is laid out), no mutant has been drawn from the new lines, the update test
+- The update path is not yet closed as release 1.0 was. Of the units it
+  changed, emp_abort, emp_sched and emp_regs are routed, the rest are not
+  (Place and route), no mutant has been drawn from the new lines, the update test
   plan has no cover points in the coverage count (the emp_sched checker's
   cover points for a blocked head released by a freed entry and for an entry
   claim under DWRR are checked only by the sched unit test), and the update
