@@ -504,7 +504,7 @@ and the fill engine's line address through the stage 1 decision into the read
 queue and the RAM ports. In the new run the flow found no setup violation
 after global routing even with its 100 ps repair margin. emp_cache repairs
 setup to 100 ps and hold to 25 ps of margin (`syn/config.mk`), because its
-slack fell by more than that from global to detailed routing in the earlier
+slack fell by about 60 ps from global to detailed routing in the earlier
 run. Its detailed routing grew past the memory of this machine. On four
 threads, beside a CI run, it was killed for memory at 24.3 GB before the end
 of its first iteration, and on two threads it had reached 17.9 GB, still
