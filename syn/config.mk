@@ -52,13 +52,10 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # globally but was too large for detailed routing in this machine's memory.
 # Narrowed to one offered slot extent, emp_cache has about 1,300 pins, so it
 # gets a 5 um halo, which still leaves channels between the columns, on the
-# common 40% core.
-ifeq ($(DESIGN_NAME),emp_cache)
-export MACRO_PLACE_HALO   = 5 5
-endif
-# With the common 2 um halo, clock tree synthesis of the reduced emp_rob
-# found no site for one leaf clock buffer among its twenty line RAM macros.
-ifeq ($(DESIGN_NAME),emp_rob)
+# common 40% core. The reduced emp_rob gets the same halo, because with 2 um
+# clock tree synthesis found no site for one leaf clock buffer among its
+# twenty line RAM macros.
+ifneq ($(filter $(DESIGN_NAME),emp_cache emp_rob),)
 export MACRO_PLACE_HALO   = 5 5
 endif
 # emp_dfetch takes every slot's table extent from emp_regs, about 8,700 pins,
