@@ -434,7 +434,7 @@ tree. `make pnr-report PNR_TOP=<unit>` prints the row again from a finished
 run. A copy of the repository without git history gives its RTL version in
 `PNR_COMMIT`.
 
-Four units pass 40,000 cells at full size only because of per-queue,
+Four units are past 40,000 cells at full size largely in per-queue,
 per-domain and per-slot state, and the layout build gives them reduced sizes
 through the define `EMP_REDUCED` in `rtl/include/emp_defs.vh`. The units are
 listed in `EMP_REDUCED_UNITS` of `syn/config.mk` (emp_regs, emp_sched,
@@ -488,7 +488,7 @@ them. The table gives how far each got on this machine and its best figure.
 | Unit | Size | Cells | RAM macros | Furthest stage | Best figure | Command | Version |
 | --- | --- | ---: | ---: | --- | --- | --- | --- |
 | emp_cache | full | 73,115 after global routing | 42 | global routing, no overflow | no setup or hold violation after global routing, clock slack +352.3 ps at WC in the flow's estimate. Detailed routing did not fit the machine's memory | `make pnr PNR_TOP=emp_cache NUM_CORES=4` | 7b33c4d |
-| emp_dfetch | full | 45,900 after global routing | 12 | detailed routing, first iteration | global routing with no overflow (19.6% of the routing resources) and no setup or hold violation after it. The first detailed routing iteration ended with 12,553 violations, and the router was killed for memory at 15.0 GB in the second, beside a CI run | `make pnr PNR_TOP=emp_dfetch NUM_CORES=4` | 7b33c4d |
+| emp_dfetch | full | 45,900 after global routing | 12 | detailed routing, second iteration | global routing with no overflow (19.6% of the routing resources) and no setup or hold violation after it. The first detailed routing iteration ended with 12,553 violations, and the router was killed for memory at 15.0 GB in the second, beside a CI run | `make pnr PNR_TOP=emp_dfetch NUM_CORES=4` | 7b33c4d |
 | emp_rob | reduced | 67,946 after global routing | 20 | global routing, no overflow | no setup or hold violation after global routing, clock slack +134.8 ps at WC in the flow's estimate. Detailed routing was not started, because it needs about 18 GB and could not run beside the other layouts | `make pnr PNR_TOP=emp_rob NUM_CORES=2` | 7b33c4d |
 | emp_wr | full | 103,065 in the layout synthesis | 36 | synthesis | synthesis WNS +930.7 ps at WC (Synthesis) | `make pnr PNR_TOP=emp_wr` | not run |
 | emp_idx | reduced | 165,514 in the layout synthesis | 8 | synthesis | synthesis WNS +247.5 ps at WC at full size (Synthesis) | `make pnr PNR_TOP=emp_idx` | not run |
