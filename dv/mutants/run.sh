@@ -46,6 +46,7 @@ PY
   mkdir -p "$dir/build/unit"
   if [ -n "$target" ] && ! (cd "$dir" && make -s BUILD=build "$target" JOBS=1 >build.log 2>&1); then
     times >"$dir/times.txt"
+    rm -rf "$dir/build"
     echo "$id NOBUILD $((SECONDS - start)) $(cpu_seconds "$dir/times.txt")"; return
   fi
   if [ -n "$target" ]; then
@@ -56,6 +57,9 @@ PY
   local status=$?
   times >"$dir/times.txt"
   local took="$((SECONDS - start)) $(cpu_seconds "$dir/times.txt")"
+  # The row's simulator build is a few hundred MB and a hundred rows do not
+  # fit on every disk; its logs and mutated tree stay for a look afterwards
+  rm -rf "$dir/build"
   if [ "$status" -eq 124 ]; then
     echo "$id TIMEOUT $took"
   elif [ "$status" -eq 0 ] && grep -q '^TEST PASSED' "$dir/run.log"; then
