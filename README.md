@@ -452,7 +452,7 @@ simulation or proof runs at it.
 | Job slots | 64 | 16 |
 | Descriptor slots | 32 | 8 |
 | Read tags | 256 | 64 |
-| Reorder lines | 512 | 128 |
+| Reorder lines | 512 | 64 |
 | Stage lines | 256 | 64 |
 | Update entries | 128 | 32 |
 
