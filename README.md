@@ -456,6 +456,13 @@ simulation or proof runs at it.
 | Stage lines | 256 | 64 |
 | Update entries | 128 | 32 |
 
+The reduced emp_rob also keeps in macros the RAMs that are macros at full
+size: the free list, both copies of the line links, the tag RAM and the row
+links. At 64 lines and 64 tags these hold 384 to 1,152 bits, under the RAM
+wrapper's 4,096-bit limit, so emp_rob passes them a limit of 256 bits
+(`ROB_FLOP_MAX_BITS`). With them in flops the layout synthesis had 47,244
+cells, against 33,790 with them in macros.
+
 Input delays are measured from the clock arrival at one of the unit's own
 register clock pins, because the blocks that drive a unit sit on the same
 clock tree. Measured from the ideal edge, every input-fed endpoint needed 300
