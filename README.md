@@ -525,6 +525,8 @@ descriptor RAM macros are placed in the middle of the core by
 the left and bottom edges, and global routing overflowed by 3,714 where the
 pins there had to pass them. emp_rob gets a 5 um macro halo, because with
 2 um clock tree synthesis found no site for one leaf buffer among its RAMs.
+At 64 lines its 33 macros with their halos would cover three quarters of a
+40% core, so it now gets a 30% core. No layout has been run with that core.
 
 emp_wr, emp_idx, emp_red, emp_upd and emp_deq are past what detailed routing
 here can hold, and the reduced counts do not bring them under it. emp_wr keeps
