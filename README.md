@@ -575,8 +575,10 @@ at full size.
   did not fit this machine's memory (24.3 GB). emp_dfetch routes globally
   with no overflow, and its detailed routing ended its first iteration with
   12,553 violations and was killed for memory at 15.0 GB beside a CI run.
-  The reduced emp_rob routes globally with no overflow and no setup or hold
-  violation, and its detailed routing has not been run. emp_wr, emp_idx, emp_red, emp_upd
+  The reduced emp_rob routed globally with no overflow and no setup or hold
+  violation at 128 lines, and its detailed routing was not run. At 64 lines,
+  with its line and tag RAMs in macros, its layout synthesis has 33,790 cells
+  and 33 macros, and it has not been laid out. emp_wr, emp_idx, emp_red, emp_upd
   and emp_deq were not laid out, because even at the reduced counts they are
   past what detailed routing here can hold. Their best figures are their
   synthesis rows (Place and route).
