@@ -434,14 +434,16 @@ tree. `make pnr-report PNR_TOP=<unit>` prints the row again from a finished
 run. A copy of the repository without git history gives its RTL version in
 `PNR_COMMIT`.
 
-Four units are past 40,000 cells at full size largely in per-queue,
-per-domain and per-slot state, and the layout build gives them reduced sizes
-through the define `EMP_REDUCED` in `rtl/include/emp_defs.vh`. The units are
-listed in `EMP_REDUCED_UNITS` of `syn/config.mk` (emp_regs, emp_sched,
-emp_rob, emp_idx). Their logic and paths per queue, domain and slot are those
-of the full size, with fewer copies and narrower indices. Every other unit is
-laid out at full size. The reduced build is used only by `make pnr`, and no
-simulation or proof runs at it.
+Five units are past 40,000 cells at full size largely in per-queue,
+per-domain, per-slot or, in emp_cache, per-set and per-MSHR state, and the
+layout build gives them reduced sizes through the define `EMP_REDUCED` in
+`rtl/include/emp_defs.vh`. The units are listed in `EMP_REDUCED_UNITS` of
+`syn/config.mk` (emp_regs, emp_sched, emp_rob, emp_idx, emp_cache). Their
+logic and paths per queue, domain, slot, set and MSHR are those of the full
+size, with fewer copies and narrower indices. Every other unit is laid out at
+full size. The reduced build is used only by `make pnr`, and no simulation or
+proof runs at it. The one exception is the RAM mapping testbench, which also
+checks the arrays that emp_cache keeps in macros at its reduced size.
 
 | Count | Full size | Reduced |
 | --- | ---: | ---: |
@@ -455,6 +457,8 @@ simulation or proof runs at it.
 | Reorder lines | 512 | 128 |
 | Stage lines | 256 | 64 |
 | Update entries | 128 | 32 |
+| Cache sets | 256 | 128 |
+| Cache MSHRs | 32 | 8 |
 
 Input delays are measured from the clock arrival at one of the unit's own
 register clock pins, because the blocks that drive a unit sit on the same
@@ -487,7 +491,7 @@ them. The table gives how far each got on this machine and its best figure.
 
 | Unit | Size | Cells | RAM macros | Furthest stage | Best figure | Command | Version |
 | --- | --- | ---: | ---: | --- | --- | --- | --- |
-| emp_cache | full | 73,115 after global routing | 42 | global routing, no overflow | no setup or hold violation after global routing, clock slack +352.3 ps at WC in the flow's estimate. Detailed routing did not fit the machine's memory | `make pnr PNR_TOP=emp_cache NUM_CORES=4` | 7b33c4d |
+| emp_cache | reduced | 31,495 in the layout synthesis | 37 | synthesis | synthesis WNS +978.5 ps at WC, 4,680 flops. At full size (7b33c4d, 73,115 cells after global routing, 42 RAM macros) global routing had no overflow and no setup or hold violation, with clock slack +352.3 ps at WC in the flow's estimate, and detailed routing did not fit the machine's memory | `make pnr PNR_TOP=emp_cache NUM_CORES=4` | not run |
 | emp_dfetch | full | 45,900 after global routing | 12 | detailed routing, second iteration | global routing with no overflow (19.6% of the routing resources) and no setup or hold violation after it. The first detailed routing iteration ended with 12,553 violations, and the router was killed for memory at 15.0 GB in the second, beside a CI run | `make pnr PNR_TOP=emp_dfetch NUM_CORES=4` | 7b33c4d |
 | emp_rob | reduced | 67,946 after global routing | 20 | global routing, no overflow | no setup or hold violation after global routing, clock slack +134.8 ps at WC in the flow's estimate. Detailed routing was not started, because it needs about 18 GB and could not run beside the other layouts | `make pnr PNR_TOP=emp_rob NUM_CORES=2` | 7b33c4d |
 | emp_wr | full | 103,065 in the layout synthesis | 36 | synthesis | synthesis WNS +930.7 ps at WC (Synthesis) | `make pnr PNR_TOP=emp_wr` | not run |
@@ -496,20 +500,23 @@ them. The table gives how far each got on this machine and its best figure.
 | emp_upd | full | 340,573 in synthesis | 65 | synthesis | synthesis WNS +300.2 ps at WC (Synthesis) | `make pnr PNR_TOP=emp_upd` | not run |
 | emp_deq | full | 414,556 in synthesis | 23 | synthesis | synthesis WNS +965.4 ps at WC (Synthesis) | `make pnr PNR_TOP=emp_deq` | not run |
 
-The emp_cache run is of the lookup pipeline that takes the stage 1 decision
-off the long paths (design document, Row cache). The layout of the RTL before
-it (a655a15, 72,107 cells) routed with setup WNS -56.9 ps and TNS
--1,026.5 ps and hold WNS -5.3 ps at WC, on paths from `regs_s_inval_pending`
-and the fill engine's line address through the stage 1 decision into the read
-queue and the RAM ports. In the new run the flow found no setup violation
-after global routing even with its 100 ps repair margin. emp_cache repairs
-setup to 100 ps and hold to 25 ps of margin (`syn/config.mk`), because its
-slack fell by about 60 ps from global to detailed routing in the earlier
-run. Its detailed routing grew past the memory of this machine. On four
-threads, beside a CI run, it was killed for memory at 24.3 GB before the end
-of its first iteration, and on two threads it had reached 17.9 GB, still
-growing, 10% into that iteration when it was stopped to free the machine for
-the other layouts. It needs a machine with more free memory than this one.
+emp_cache is now laid out at the reduced counts, with 128 sets and 8 MSHRs
+(design document, Row cache). Its full-size runs are of the lookup pipeline
+that takes the stage 1 decision off the long paths. The layout of the RTL
+before that pipeline (a655a15, 72,107 cells) routed with setup WNS -56.9 ps
+and TNS -1,026.5 ps and hold WNS -5.3 ps at WC, on paths from
+`regs_s_inval_pending` and the fill engine's line address through the stage 1
+decision into the read queue and the RAM ports. With the new pipeline
+(7b33c4d) the flow found no setup violation after global routing even with
+its 100 ps repair margin. emp_cache repairs setup to 100 ps and hold to 25 ps
+of margin (`syn/config.mk`), because its slack fell by about 60 ps from global
+to detailed routing in the a655a15 run. The detailed routing of 7b33c4d grew
+past the memory of this machine. On four threads, beside a CI run, it was
+killed for memory at 24.3 GB before the end of its first iteration, and on
+two threads it had reached 17.9 GB, still growing, 10% into that iteration
+when it was stopped. The reduced layout synthesis has 31,495 cells, under the
+35,000 or so that detailed routing here can hold, and has not been placed or
+routed yet.
 
 emp_dfetch takes every slot's table extent from emp_regs, about 8,700 pins,
 so it gets a 30% core with a pin on every edge track, and its twelve
@@ -563,7 +570,9 @@ at full size.
   routed and meet every layout target, emp_sched and emp_regs at the reduced
   counts. emp_cache, at full size, routes globally with no overflow and
   no setup or hold violation in the flow's estimate, but its detailed routing
-  did not fit this machine's memory (24.3 GB). emp_dfetch routes globally
+  did not fit this machine's memory (24.3 GB). It is now laid out at the
+  reduced counts (31,495 cells in the layout synthesis), which have not been
+  placed or routed yet. emp_dfetch routes globally
   with no overflow, and its detailed routing ended its first iteration with
   12,553 violations and was killed for memory at 15.0 GB beside a CI run.
   The reduced emp_rob routes globally with no overflow and no setup or hold
