@@ -434,11 +434,11 @@ tree. `make pnr-report PNR_TOP=<unit>` prints the row again from a finished
 run. A copy of the repository without git history gives its RTL version in
 `PNR_COMMIT`.
 
-Four units are past 40,000 cells at full size largely in per-queue,
-per-domain and per-slot state, and the layout build gives them reduced sizes
-through the define `EMP_REDUCED` in `rtl/include/emp_defs.vh`. The units are
-listed in `EMP_REDUCED_UNITS` of `syn/config.mk` (emp_regs, emp_sched,
-emp_rob, emp_idx). Their logic and paths per queue, domain and slot are those
+Five units are past 40,000 cells at full size, most of them largely in
+per-queue, per-domain and per-slot state, and the layout build gives them
+reduced sizes through the define `EMP_REDUCED` in `rtl/include/emp_defs.vh`.
+The units are listed in `EMP_REDUCED_UNITS` of `syn/config.mk` (emp_regs,
+emp_sched, emp_rob, emp_idx, emp_wr). Their logic and paths per queue, domain and slot are those
 of the full size, with fewer copies and narrower indices. Every other unit is
 laid out at full size. The reduced build is used only by `make pnr`, and no
 simulation or proof runs at it.
@@ -455,6 +455,8 @@ simulation or proof runs at it.
 | Reorder lines | 512 | 128 |
 | Stage lines | 256 | 64 |
 | Update entries | 128 | 32 |
+| Elements of a finished group | 8 | 2 |
+| Update lanes | 16 | 4 |
 
 Input delays are measured from the clock arrival at one of the unit's own
 register clock pins, because the blocks that drive a unit sit on the same
@@ -490,7 +492,7 @@ them. The table gives how far each got on this machine and its best figure.
 | emp_cache | full | 73,115 after global routing | 42 | global routing, no overflow | no setup or hold violation after global routing, clock slack +352.3 ps at WC in the flow's estimate. Detailed routing did not fit the machine's memory | `make pnr PNR_TOP=emp_cache NUM_CORES=4` | 7b33c4d |
 | emp_dfetch | full | 45,900 after global routing | 12 | detailed routing, second iteration | global routing with no overflow (19.6% of the routing resources) and no setup or hold violation after it. The first detailed routing iteration ended with 12,553 violations, and the router was killed for memory at 15.0 GB in the second, beside a CI run | `make pnr PNR_TOP=emp_dfetch NUM_CORES=4` | 7b33c4d |
 | emp_rob | reduced | 67,946 after global routing | 20 | global routing, no overflow | no setup or hold violation after global routing, clock slack +134.8 ps at WC in the flow's estimate. Detailed routing was not started, because it needs about 18 GB and could not run beside the other layouts | `make pnr PNR_TOP=emp_rob NUM_CORES=2` | 7b33c4d |
-| emp_wr | full | 103,065 in the layout synthesis | 36 | synthesis | synthesis WNS +930.7 ps at WC (Synthesis) | `make pnr PNR_TOP=emp_wr` | not run |
+| emp_wr | reduced | 54,727 in the layout synthesis | 46 | synthesis | synthesis WNS +1,031.6 ps at WC in the layout synthesis | `make pnr PNR_TOP=emp_wr` | not run |
 | emp_idx | reduced | 165,514 in the layout synthesis | 8 | synthesis | synthesis WNS +247.5 ps at WC at full size (Synthesis) | `make pnr PNR_TOP=emp_idx` | not run |
 | emp_red | full | 270,692 in synthesis | 160 | synthesis | synthesis WNS +301.3 ps at WC (Synthesis) | `make pnr PNR_TOP=emp_red` | not run |
 | emp_upd | full | 340,573 in synthesis | 65 | synthesis | synthesis WNS +300.2 ps at WC (Synthesis) | `make pnr PNR_TOP=emp_upd` | not run |
@@ -520,9 +522,17 @@ pins there had to pass them. emp_rob gets a 5 um macro halo, because with
 2 um clock tree synthesis found no site for one leaf buffer among its RAMs.
 
 emp_wr, emp_idx, emp_red, emp_upd and emp_deq are past what detailed routing
-here can hold, and the reduced counts do not bring them under it. emp_wr keeps
-about 17,000 flops in the layout synthesis whatever the counts, most of them
-in its row packing and row tracking (emp_wr_pack, emp_wr_rows). emp_idx is
+here can hold, and the reduced counts do not bring them under it. emp_wr comes
+to 54,727 cells and 8,482 flops in the layout synthesis (`make synth
+SYNTH_TOP=emp_wr EMP_LAYOUT=1 NUM_CORES=1`). Its packers take the reduced
+finish group and update lane counts, and its job slot RAMs stay in macros at
+16 slots. About half of what is left is the 64-byte line datapath, which no
+count touches: the three-entry prefetch of each beat queue, the bypass and
+merge of the bag packer, the rotate and merge of the row packer and the W data
+select. The beat queues and the table of writes waiting for B keep their
+full-size depths. They are macros, the bag beat queue must hold a 16-beat
+burst and the row beat queue a row of 33 beats, and a table with fewer row
+entries would save one or two of its three macros and no cells. emp_idx is
 165,514 cells even at the reduced counts, most in its index buffers and
 splitters. emp_red, emp_upd and emp_deq are mostly their FP32 lanes (32
 reduction lanes, 16 update lanes), which the counts do not touch. Laying them
