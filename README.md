@@ -264,7 +264,7 @@ in the same flow.
 | emp_cache | 59,802 | 42 | 8,231 | +895.4 | +895.4 | 16 | 2.0 min | `make synth SYNTH_TOP=emp_cache NUM_CORES=2` | 8309bfc |
 | emp_deq | 414,556 | 23 | 24,803 | +965.4 | +1,186.7 | 31 | 15.6 min | `make synth SYNTH_TOP=emp_deq SYNTH_HIERARCHICAL=1 NUM_CORES=2` | c9d98cc |
 | emp_red | 270,692 | 160 | 26,694 | +301.3 | +941.2 | 39 | 8.2 min | `make synth SYNTH_TOP=emp_red NUM_CORES=1` | 1e6f72d |
-| emp_wr | 101,931 | 47 | 14,799 | +930.7 | +996.0 | 23 | 3.7 min | `make synth SYNTH_TOP=emp_wr NUM_CORES=2` | c9d98cc |
+| emp_wr | 101,770 | 47 | 14,799 | +925.0 | +1,129.8 | 33 | 1.5 min | `make synth SYNTH_TOP=emp_wr NUM_CORES=1` | 6c8d385 |
 | emp_fp32_mul | 5,454 | 0 | 187 | +720.6 | +1,211.1 | 32 | 0.6 min | `make synth SYNTH_TOP=emp_fp32_mul NUM_CORES=2` | f0d6de6 |
 | emp_fp32_add | 2,244 | 0 | 211 | +1,013.4 | +1,340.2 | 29 | 0.5 min | `make synth SYNTH_TOP=emp_fp32_add NUM_CORES=2` | f0d6de6 |
 | emp_fp32_recip | 9,118 | 0 | 1,826 | +1,230.3 | +1,885.3 | 18 | 0.7 min | `make synth SYNTH_TOP=emp_fp32_recip NUM_CORES=2` | f0d6de6 |
@@ -297,6 +297,11 @@ any unit, +54.2 ps at an output (`sched_row_pop`), and its update table of
 for a memory above the flow's 4,096-bit limit. The worst path of emp_rob
 starts at the `wr_q_uroom` input, where one unbuffered inverter drives 25
 loads before placement.
+
+The emp_wr row of 6c8d385 is of the packers that take their group sizes from
+the finish group and update lane counts. At full size both packers were
+proven equivalent to those of c9d98cc with Yosys (`equiv_induct`), and the
+row differs from the earlier one (101,931 cells, +930.7 ps) in mapping only.
 
 The emp_cache row of 8309bfc is of the lookup pipeline with flop copies of
 the stage 1 and install sets' state and queues that write their free tail
