@@ -300,7 +300,7 @@ loads before placement.
 
 The emp_wr row of 6c8d385 is of the packers that take their group sizes from
 the finish group and update lane counts. At full size both packers were
-proven equivalent to those of c9d98cc with Yosys (`equiv_induct`), and the
+proven equivalent to the earlier ones with Yosys (`equiv_induct`), and the
 row differs from the earlier one (101,931 cells, +930.7 ps) in mapping only.
 
 The emp_cache row of 8309bfc is of the lookup pipeline with flop copies of
