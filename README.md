@@ -264,7 +264,7 @@ in the same flow.
 | emp_cache | 59,802 | 42 | 8,231 | +895.4 | +895.4 | 16 | 2.0 min | `make synth SYNTH_TOP=emp_cache NUM_CORES=2` | 8309bfc |
 | emp_deq | 414,556 | 23 | 24,803 | +965.4 | +1,186.7 | 31 | 15.6 min | `make synth SYNTH_TOP=emp_deq SYNTH_HIERARCHICAL=1 NUM_CORES=2` | c9d98cc |
 | emp_red | 270,692 | 160 | 26,694 | +301.3 | +941.2 | 39 | 8.2 min | `make synth SYNTH_TOP=emp_red NUM_CORES=1` | 1e6f72d |
-| emp_wr | 101,931 | 47 | 14,799 | +930.7 | +996.0 | 23 | 3.7 min | `make synth SYNTH_TOP=emp_wr NUM_CORES=2` | c9d98cc |
+| emp_wr | 101,770 | 47 | 14,799 | +925.0 | +1,129.8 | 33 | 1.5 min | `make synth SYNTH_TOP=emp_wr NUM_CORES=1` | 6c8d385 |
 | emp_fp32_mul | 5,454 | 0 | 187 | +720.6 | +1,211.1 | 32 | 0.6 min | `make synth SYNTH_TOP=emp_fp32_mul NUM_CORES=2` | f0d6de6 |
 | emp_fp32_add | 2,244 | 0 | 211 | +1,013.4 | +1,340.2 | 29 | 0.5 min | `make synth SYNTH_TOP=emp_fp32_add NUM_CORES=2` | f0d6de6 |
 | emp_fp32_recip | 9,118 | 0 | 1,826 | +1,230.3 | +1,885.3 | 18 | 0.7 min | `make synth SYNTH_TOP=emp_fp32_recip NUM_CORES=2` | f0d6de6 |
@@ -297,6 +297,11 @@ any unit, +54.2 ps at an output (`sched_row_pop`), and its update table of
 for a memory above the flow's 4,096-bit limit. The worst path of emp_rob
 starts at the `wr_q_uroom` input, where one unbuffered inverter drives 25
 loads before placement.
+
+The emp_wr row of 6c8d385 is of the packers that take their group sizes from
+the finish group and update lane counts. At full size both packers were
+proven equivalent to the earlier ones with Yosys (`equiv_induct`), and the
+row differs from the earlier one (101,931 cells, +930.7 ps) in mapping only.
 
 The emp_cache row of 8309bfc is of the lookup pipeline with flop copies of
 the stage 1 and install sets' state and queues that write their free tail
@@ -434,11 +439,11 @@ tree. `make pnr-report PNR_TOP=<unit>` prints the row again from a finished
 run. A copy of the repository without git history gives its RTL version in
 `PNR_COMMIT`.
 
-Five units are past 40,000 cells at full size largely in per-queue,
+Seven units are past 40,000 cells at full size largely in per-queue,
 per-domain, per-slot or, in emp_cache, per-set and per-MSHR state, and the
 layout build gives them reduced sizes through the define `EMP_REDUCED` in
 `rtl/include/emp_defs.vh`. The units are listed in `EMP_REDUCED_UNITS` of
-`syn/config.mk` (emp_regs, emp_sched, emp_rob, emp_idx, emp_cache). Their
+`syn/config.mk` (emp_regs, emp_sched, emp_rob, emp_idx, emp_cache, emp_red, emp_wr). Their
 logic and paths per queue, domain, slot, set and MSHR are those of the full
 size, with fewer copies and narrower indices. Every other unit is laid out at
 full size. The reduced build is used only by `make pnr`, and no simulation or
@@ -459,6 +464,8 @@ checks the arrays that emp_cache keeps in macros at its reduced size.
 | Update entries | 128 | 32 |
 | Cache sets | 256 | 128 |
 | Cache MSHRs | 32 | 8 |
+| Lanes of emp_red | 32 | 4 |
+| Elements of a finished group | 8 | 2 |
 
 The reduced emp_rob also keeps in macros the RAMs that are macros at full
 size: the free list, both copies of the line links, the tag RAM and the row
@@ -501,7 +508,7 @@ them. The table gives how far each got on this machine and its best figure.
 | emp_cache | reduced | 31,495 in the layout synthesis | 37 | synthesis | synthesis WNS +978.5 ps at WC, 4,680 flops. At full size (7b33c4d, 73,115 cells after global routing, 42 RAM macros) global routing had no overflow and no setup or hold violation, with clock slack +352.3 ps at WC in the flow's estimate, and detailed routing did not fit the machine's memory | `make pnr PNR_TOP=emp_cache NUM_CORES=4` | not run |
 | emp_dfetch | full | 45,900 after global routing | 12 | detailed routing, second iteration | global routing with no overflow (19.6% of the routing resources) and no setup or hold violation after it. The first detailed routing iteration ended with 12,553 violations, and the router was killed for memory at 15.0 GB in the second, beside a CI run | `make pnr PNR_TOP=emp_dfetch NUM_CORES=4` | 7b33c4d |
 | emp_rob | reduced | 67,946 after global routing | 20 | global routing, no overflow | no setup or hold violation after global routing, clock slack +134.8 ps at WC in the flow's estimate. Detailed routing was not started, because it needs about 18 GB and could not run beside the other layouts | `make pnr PNR_TOP=emp_rob NUM_CORES=2` | 7b33c4d |
-| emp_wr | full | 103,065 in the layout synthesis | 36 | synthesis | synthesis WNS +930.7 ps at WC (Synthesis) | `make pnr PNR_TOP=emp_wr` | not run |
+| emp_wr | reduced | 54,727 in the layout synthesis | 46 | synthesis | synthesis WNS +1,031.6 ps at WC in the layout synthesis | `make pnr PNR_TOP=emp_wr` | not run |
 | emp_idx | reduced | 165,514 in the layout synthesis | 8 | synthesis | synthesis WNS +247.5 ps at WC at full size (Synthesis) | `make pnr PNR_TOP=emp_idx` | not run |
 | emp_red | full | 270,692 in synthesis | 160 | synthesis | synthesis WNS +301.3 ps at WC (Synthesis) | `make pnr PNR_TOP=emp_red` | not run |
 | emp_upd | full | 340,573 in synthesis | 65 | synthesis | synthesis WNS +300.2 ps at WC (Synthesis) | `make pnr PNR_TOP=emp_upd` | not run |
@@ -536,9 +543,17 @@ At 64 lines its 33 macros with their halos would cover three quarters of a
 40% core, so it now gets a 30% core. No layout has been run with that core.
 
 emp_wr, emp_idx, emp_red, emp_upd and emp_deq are past what detailed routing
-here can hold, and the reduced counts do not bring them under it. emp_wr keeps
-about 17,000 flops in the layout synthesis whatever the counts, most of them
-in its row packing and row tracking (emp_wr_pack, emp_wr_rows). emp_idx is
+here can hold, and the reduced counts do not bring them under it. emp_wr comes
+to 54,727 cells and 8,482 flops in the layout synthesis (`make synth
+SYNTH_TOP=emp_wr EMP_LAYOUT=1 NUM_CORES=1`). Its packers take the reduced
+finish group and update lane counts, and its job slot RAMs stay in macros at
+16 slots. About half of what is left is the 64-byte line datapath, which no
+count touches: the three-entry prefetch of each beat queue, the bypass and
+merge of the bag packer, the rotate and merge of the row packer and the W data
+select. The beat queues and the table of writes waiting for B keep their
+full-size depths. They are macros, the bag beat queue must hold a 16-beat
+burst and the row beat queue a row of 33 beats, and a table with fewer row
+entries would save one or two of its three macros and no cells. emp_idx is
 165,514 cells even at the reduced counts, most in its index buffers and
 splitters. emp_red, emp_upd and emp_deq are mostly their FP32 lanes (32
 reduction lanes, 16 update lanes), which the counts do not touch. Laying them
