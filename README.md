@@ -456,6 +456,23 @@ simulation or proof runs at it.
 | Stage lines | 256 | 64 |
 | Update entries | 128 | 32 |
 
+At four queues the layout synthesis of emp_idx was still 165,514 cells, so
+its layout build also sets `EMP_TWO_QUEUES` (the units of
+`EMP_TWO_QUEUE_UNITS` in `syn/config.mk`). That gives it two queues, 8 job
+slots and 32 stage lines, and `rtl/include/emp_idx_defs.vh` gives it the
+smallest per-queue buffers that keep their full-size logic. Its four RAMs
+stay macros, as at full size, although the job RAMs and line addresses are
+then under the RAM wrapper's flop limit of 4,096 bits. Two queues still
+exercise every queue arbiter and the cut of one queue's jobs beside the
+other's traffic, but each round robin and each select over queues or
+streams is one level shallower than at four.
+
+| emp_idx buffer | Full size | Layout build |
+| --- | ---: | ---: |
+| Entries per stream | 6 | 3 |
+| Bag records per queue | 16 | 2 |
+| Row items per queue | 4 | 2 |
+
 Input delays are measured from the clock arrival at one of the unit's own
 register clock pins, because the blocks that drive a unit sit on the same
 clock tree. Measured from the ideal edge, every input-fed endpoint needed 300
@@ -491,7 +508,7 @@ them. The table gives how far each got on this machine and its best figure.
 | emp_dfetch | full | 45,900 after global routing | 12 | detailed routing, second iteration | global routing with no overflow (19.6% of the routing resources) and no setup or hold violation after it. The first detailed routing iteration ended with 12,553 violations, and the router was killed for memory at 15.0 GB in the second, beside a CI run | `make pnr PNR_TOP=emp_dfetch NUM_CORES=4` | 7b33c4d |
 | emp_rob | reduced | 67,946 after global routing | 20 | global routing, no overflow | no setup or hold violation after global routing, clock slack +134.8 ps at WC in the flow's estimate. Detailed routing was not started, because it needs about 18 GB and could not run beside the other layouts | `make pnr PNR_TOP=emp_rob NUM_CORES=2` | 7b33c4d |
 | emp_wr | full | 103,065 in the layout synthesis | 36 | synthesis | synthesis WNS +930.7 ps at WC (Synthesis) | `make pnr PNR_TOP=emp_wr` | not run |
-| emp_idx | reduced | 165,514 in the layout synthesis | 8 | synthesis | synthesis WNS +247.5 ps at WC at full size (Synthesis) | `make pnr PNR_TOP=emp_idx` | not run |
+| emp_idx | reduced, two queues | 48,209 in the layout synthesis | 24 | synthesis | layout synthesis WNS +635.1 ps at WC, 7,486 flops (`make synth SYNTH_TOP=emp_idx EMP_LAYOUT=1 NUM_CORES=1` at 72b1823) | `make pnr PNR_TOP=emp_idx` | not run |
 | emp_red | full | 270,692 in synthesis | 160 | synthesis | synthesis WNS +301.3 ps at WC (Synthesis) | `make pnr PNR_TOP=emp_red` | not run |
 | emp_upd | full | 340,573 in synthesis | 65 | synthesis | synthesis WNS +300.2 ps at WC (Synthesis) | `make pnr PNR_TOP=emp_upd` | not run |
 | emp_deq | full | 414,556 in synthesis | 23 | synthesis | synthesis WNS +965.4 ps at WC (Synthesis) | `make pnr PNR_TOP=emp_deq` | not run |
@@ -519,15 +536,21 @@ the left and bottom edges, and global routing overflowed by 3,714 where the
 pins there had to pass them. emp_rob gets a 5 um macro halo, because with
 2 um clock tree synthesis found no site for one leaf buffer among its RAMs.
 
-emp_wr, emp_idx, emp_red, emp_upd and emp_deq are past what detailed routing
-here can hold, and the reduced counts do not bring them under it. emp_wr keeps
+emp_wr, emp_red, emp_upd and emp_deq are past what detailed routing here can
+hold, and the reduced counts do not bring them under it. emp_wr keeps
 about 17,000 flops in the layout synthesis whatever the counts, most of them
-in its row packing and row tracking (emp_wr_pack, emp_wr_rows). emp_idx is
-165,514 cells even at the reduced counts, most in its index buffers and
-splitters. emp_red, emp_upd and emp_deq are mostly their FP32 lanes (32
+in its row packing and row tracking (emp_wr_pack, emp_wr_rows). emp_red,
+emp_upd and emp_deq are mostly their FP32 lanes (32
 reduction lanes, 16 update lanes), which the counts do not touch. Laying them
 out needs a machine with more memory, or sizes reduced in the lane count and
 buffer depths, which the RTL does not offer.
+
+emp_idx comes to 48,209 cells in its layout synthesis with two queues and the
+smaller buffers, about the size of the routed emp_rdq, but it has not been
+laid out. Most of those cells are in logic that the queues share and that
+keeps its full width at any count: the address multipliers of the output
+stage, the entry extraction of the fill pipeline and the reciprocal core,
+which alone is about 9,100 cells.
 
 `make gls GLS_TOP=<unit>` runs the routed netlist and the RTL under the unit's
 own testbench on the same seed, and both must pass and print the same lines.
@@ -567,10 +590,11 @@ at full size.
   with no overflow, and its detailed routing ended its first iteration with
   12,553 violations and was killed for memory at 15.0 GB beside a CI run.
   The reduced emp_rob routes globally with no overflow and no setup or hold
-  violation, and its detailed routing has not been run. emp_wr, emp_idx, emp_red, emp_upd
-  and emp_deq were not laid out, because even at the reduced counts they are
-  past what detailed routing here can hold. Their best figures are their
-  synthesis rows (Place and route).
+  violation, and its detailed routing has not been run. emp_wr, emp_red,
+  emp_upd and emp_deq were not laid out, because even at the reduced counts
+  they are past what detailed routing here can hold. Their best figures are
+  their synthesis rows (Place and route). emp_idx, with two queues in its
+  layout build, was not laid out either.
 - The layouts of emp_abort, emp_rdq, emp_sched and emp_regs were not run again
   after the shared definitions gained the reduced counts (no full-size value
   changed), and plain `make synth` of the whole emp_top was not run again
