@@ -474,6 +474,23 @@ wrapper's 4,096-bit limit, so emp_rob passes them a limit of 256 bits
 (`ROB_FLOP_MAX_BITS`). With them in flops the layout synthesis had 47,244
 cells, against 33,790 with them in macros.
 
+At four queues the layout synthesis of emp_idx was still 165,514 cells, so
+its layout build also sets `EMP_TWO_QUEUES` (the units of
+`EMP_TWO_QUEUE_UNITS` in `syn/config.mk`). That gives it two queues, 8 job
+slots and 32 stage lines, and `rtl/include/emp_idx_defs.vh` gives it the
+smallest per-queue buffers that keep their full-size logic. Its four RAMs
+stay macros, as at full size, although the job RAMs and line addresses are
+then under the RAM wrapper's flop limit of 4,096 bits. Two queues still
+exercise every queue arbiter and the cut of one queue's jobs beside the
+other's traffic, but each round robin and each select over queues or
+streams is one level shallower than at four.
+
+| emp_idx buffer | Full size | Layout build |
+| --- | ---: | ---: |
+| Entries per stream | 6 | 3 |
+| Bag records per queue | 16 | 2 |
+| Row items per queue | 4 | 2 |
+
 Input delays are measured from the clock arrival at one of the unit's own
 register clock pins, because the blocks that drive a unit sit on the same
 clock tree. Measured from the ideal edge, every input-fed endpoint needed 300
@@ -509,7 +526,7 @@ them. The table gives how far each got on this machine and its best figure.
 | emp_dfetch | full | 45,900 after global routing | 12 | detailed routing, second iteration | global routing with no overflow (19.6% of the routing resources) and no setup or hold violation after it. The first detailed routing iteration ended with 12,553 violations, and the router was killed for memory at 15.0 GB in the second, beside a CI run | `make pnr PNR_TOP=emp_dfetch NUM_CORES=4` | 7b33c4d |
 | emp_rob | reduced | 67,946 after global routing | 20 | global routing, no overflow | no setup or hold violation after global routing, clock slack +134.8 ps at WC in the flow's estimate. Detailed routing was not started, because it needs about 18 GB and could not run beside the other layouts | `make pnr PNR_TOP=emp_rob NUM_CORES=2` | 7b33c4d |
 | emp_wr | reduced | 54,727 in the layout synthesis | 46 | synthesis | synthesis WNS +1,031.6 ps at WC in the layout synthesis | `make pnr PNR_TOP=emp_wr` | not run |
-| emp_idx | reduced | 165,514 in the layout synthesis | 8 | synthesis | synthesis WNS +247.5 ps at WC at full size (Synthesis) | `make pnr PNR_TOP=emp_idx` | not run |
+| emp_idx | reduced, two queues | 48,209 in the layout synthesis | 24 | synthesis | layout synthesis WNS +635.1 ps at WC, 7,486 flops (`make synth SYNTH_TOP=emp_idx EMP_LAYOUT=1 NUM_CORES=1` at 72b1823) | `make pnr PNR_TOP=emp_idx` | not run |
 | emp_red | full | 270,692 in synthesis | 160 | synthesis | synthesis WNS +301.3 ps at WC (Synthesis) | `make pnr PNR_TOP=emp_red` | not run |
 | emp_upd | full | 340,573 in synthesis | 65 | synthesis | synthesis WNS +300.2 ps at WC (Synthesis) | `make pnr PNR_TOP=emp_upd` | not run |
 | emp_deq | full | 414,556 in synthesis | 23 | synthesis | synthesis WNS +965.4 ps at WC (Synthesis) | `make pnr PNR_TOP=emp_deq` | not run |
@@ -559,6 +576,13 @@ splitters. emp_red, emp_upd and emp_deq are mostly their FP32 lanes (32
 reduction lanes, 16 update lanes), which the counts do not touch. Laying them
 out needs a machine with more memory, or sizes reduced in the lane count and
 buffer depths, which the RTL does not offer.
+
+emp_idx comes to 48,209 cells in its layout synthesis with two queues and the
+smaller buffers, about the size of the routed emp_rdq, but it has not been
+laid out. Most of those cells are in logic that the queues share and that
+keeps its full width at any count: the address multipliers of the output
+stage, the entry extraction of the fill pipeline and the reciprocal core,
+which alone is about 9,100 cells.
 
 `make gls GLS_TOP=<unit>` runs the routed netlist and the RTL under the unit's
 own testbench on the same seed, and both must pass and print the same lines.
