@@ -462,7 +462,7 @@ checks the arrays that emp_cache keeps in macros at its reduced size.
 | Reorder lines | 512 | 64 |
 | Stage lines | 256 | 64 |
 | Update entries | 128 | 32 |
-| Cache sets | 256 | 128 |
+| Cache sets | 256 | 64 |
 | Cache MSHRs | 32 | 8 |
 | Lanes of emp_red | 32 | 4 |
 | Elements of a finished group | 8 | 2 |
