@@ -421,69 +421,73 @@ last stage (design document, emp_regs), and the path meets the clock.
 ## Place and route
 
 The whole emp_top, 1.55 million cells in the whole-block timing run, is far
-past what this flow can place and route on an 8-core machine with 24 GB
-(about 60,000 ASAP7 cells take 18 GB in detailed routing), so it is laid out
-unit by unit. Each unit is its own top, with the OpenROAD flow scripts on
-ASAP7, the same `syn/config.mk` and `syn/constraints.sdc`, the 2,500 ps clock
-and the WC and BC corners. Plain `make pnr` lays out every unit of emp_top in
-turn, smallest first, goes on past a unit that fails, prints every unit's row
-at the end and fails if any unit missed or stopped. `make pnr PNR_TOP=<unit>`
-lays out one unit. Each row is read from the routed database with propagated
-clocks and extracted parasitics, and the report fails unless every signal net
-is routed, the detailed router ends with no violation, and setup, hold,
-recovery and removal slack are non-negative at both corners. It also fails if
-any clear or preset pin that is not tied off lacks a recovery or a removal
-check at either corner. In a unit run `rst_n` stands for the synchronized
-reset and keeps the port budget, so these checks time the unit's own reset
-tree. `make pnr-report PNR_TOP=<unit>` prints the row again from a finished
-run. A copy of the repository without git history gives its RTL version in
-`PNR_COMMIT`.
+past what this flow can place and route on an 8-core machine with 24 GB, so it
+is laid out unit by unit. Each unit is its own top, with the OpenROAD flow
+scripts on ASAP7, the same `syn/config.mk` and `syn/constraints.sdc`, the
+2,500 ps clock and the WC and BC corners. Plain `make pnr` lays out every unit
+of emp_top in turn, smallest first, goes on past a unit that fails, prints
+every unit's row at the end and fails if any unit missed or stopped. `make pnr
+PNR_TOP=<unit>` lays out one unit. Each row is read from the routed database
+with propagated clocks and extracted parasitics, and the report fails unless
+every signal net is routed, the detailed router ends with no violation, and
+setup, hold, recovery and removal slack are non-negative at both corners. It
+also fails if any clear or preset pin that is not tied off lacks a recovery or
+a removal check at either corner. In a unit run `rst_n` stands for the
+synchronized reset and keeps the port budget, so these checks time the unit's
+own reset tree. `make pnr-report PNR_TOP=<unit>` prints the row again from a
+finished run. A copy of the repository without git history gives its RTL
+version in `PNR_COMMIT`.
 
-Seven units are past 40,000 cells at full size largely in per-queue,
-per-domain, per-slot or, in emp_cache, per-set and per-MSHR state, and the
-layout build gives them reduced sizes through the define `EMP_REDUCED` in
-`rtl/include/emp_defs.vh`. The units are listed in `EMP_REDUCED_UNITS` of
-`syn/config.mk` (emp_regs, emp_sched, emp_rob, emp_idx, emp_cache, emp_red, emp_wr). Their
-logic and paths per queue, domain, slot, set and MSHR are those of the full
-size, with fewer copies and narrower indices. Every other unit is laid out at
-full size. The reduced build is used only by `make pnr`, and no simulation or
-proof runs at it. The one exception is the RAM mapping testbench, which also
-checks the arrays that emp_cache keeps in macros at its reduced size.
+Detailed routing keeps the whole unit in memory, and its peak grows with the
+die as well as with the cells. The largest units routed here, 40,000 to 49,000
+cells on cores of 15,000 to 31,000 um2, peaked at 14 to 18 GB, and the reduced
+emp_cache at 128 sets (31,495 cells on a 75,700 um2 core) passed 19 GB early
+in its first iteration. Units past 40,000 cells are therefore laid out at
+reduced sizes, which the define `EMP_REDUCED` in `rtl/include/emp_defs.vh`
+gives to the units of `EMP_REDUCED_UNITS` in `syn/config.mk` (emp_regs,
+emp_sched, emp_rob, emp_idx, emp_cache, emp_red and emp_wr). Their logic per
+queue, domain, slot, set, MSHR, lane and group element is that of the full
+size, with fewer copies and narrower indices. emp_abort, emp_dfetch and
+emp_rdq are laid out at full size, and so are emp_upd and emp_deq, which have
+no reduced build (below). The reduced build is used only by `make pnr`. No
+test or proof runs at it, except the RAM mapping testbench, which also checks
+the array shapes that the reduced units keep in macros. The top's own logic
+(the reset synchronizer and the wiring between units) is not laid out on its
+own.
 
 | Count | Full size | Reduced |
 | --- | ---: | ---: |
-| Queues | 16 | 4 |
+| Queues | 16 | 4 (2 in emp_idx) |
 | Domains | 8 | 2 |
 | Table slots | 32 | 8 |
 | DWRR windows | 16 | 4 |
-| Job slots | 64 | 16 |
-| Descriptor slots | 32 | 8 |
+| Job slots | 64 | 16 (8 in emp_idx) |
+| Descriptor slots | 32 | 8 (4 in emp_idx) |
 | Read tags | 256 | 64 |
 | Reorder lines | 512 | 64 |
-| Stage lines | 256 | 64 |
+| Stage lines | 256 | 64 (32 in emp_idx) |
 | Update entries | 128 | 32 |
 | Cache sets | 256 | 64 |
 | Cache MSHRs | 32 | 8 |
-| Lanes of emp_red | 32 | 4 |
+| Reduction lanes | 32 | 4 |
 | Elements of a finished group | 8 | 2 |
+| Words of an update group, as emp_wr takes them | 16 | 4 |
 
-The reduced emp_rob also keeps in macros the RAMs that are macros at full
-size: the free list, both copies of the line links, the tag RAM and the row
-links. At 64 lines and 64 tags these hold 384 to 1,152 bits, under the RAM
-wrapper's 4,096-bit limit, so emp_rob passes them a limit of 256 bits
-(`ROB_FLOP_MAX_BITS`). With them in flops the layout synthesis had 47,244
-cells, against 33,790 with them in macros.
+An array that is a RAM macro at full size stays a macro in the reduced build,
+although it may then hold less than the RAM wrapper's flop limit of 4,096
+bits. Those instances pass the wrapper a lower limit (`FLOP_MAX_BITS`):
+emp_rob for its free list, line links, tag RAM and row links, emp_cache for
+its tag, fill, waiter and output queue RAMs, emp_wr for its job slot RAMs and
+emp_idx for its four RAMs. In flops they would add 13,454 cells to the
+layout synthesis of emp_rob and about 24,000 to that of emp_cache.
 
-At four queues the layout synthesis of emp_idx was still 165,514 cells, so
-its layout build also sets `EMP_TWO_QUEUES` (the units of
-`EMP_TWO_QUEUE_UNITS` in `syn/config.mk`). That gives it two queues, 8 job
-slots and 32 stage lines, and `rtl/include/emp_idx_defs.vh` gives it the
-smallest per-queue buffers that keep their full-size logic. Its four RAMs
-stay macros, as at full size, although the job RAMs and line addresses are
-then under the RAM wrapper's flop limit of 4,096 bits. Two queues still
-exercise every queue arbiter and the cut of one queue's jobs beside the
-other's traffic, but each round robin and each select over queues or
-streams is one level shallower than at four.
+emp_idx is laid out with two queues (`EMP_TWO_QUEUES`, set for the units of
+`EMP_TWO_QUEUE_UNITS`), because at four its layout synthesis was still
+165,514 cells, and `rtl/include/emp_idx_defs.vh` gives it the smallest
+per-queue buffers that keep their full-size logic. Two queues still exercise
+every queue arbiter and the cut of one queue's jobs beside the other's
+traffic, but each round robin and each select over queues or streams is one
+level shallower than at four.
 
 | emp_idx buffer | Full size | Layout build |
 | --- | ---: | ---: |
@@ -498,91 +502,94 @@ to 450 ps of hold buffers at WC after CTS.
 
 | Unit | Size | Cells | RAM macros | Core area (um2) | Utilization | Setup WNS at WC (ps) | Setup TNS at WC (ps) | Hold WNS at BC (ps) | Hold WNS at WC (ps) | Recovery WNS at WC (ps) | Removal WNS at BC (ps) | Removal WNS at WC (ps) | Router DRC | Met | Command | Version |
 | --- | --- | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | ---: | --- | --- | --- |
-| emp_abort | full | 393 | 0 | 97 | 52.4% | +1,487.1 | 0.0 | +33.2 | +34.0 | +1,542.9 | +33.4 | +34.0 | 0 | yes | `make pnr PNR_TOP=emp_abort NUM_CORES=2` | a655a15 |
-| emp_sched | reduced | 25,152 | 0 | 8,147 | 42.3% | +274.3 | 0.0 | +20.7 | +19.5 | +1,203.3 | +21.4 | +19.5 | 0 | yes | `make pnr PNR_TOP=emp_sched NUM_CORES=2` | 1308295 |
+| emp_abort | full | 393 | 0 | 97 | 52.4% | +1,487.1 | 0.0 | +33.2 | +34.0 | +1,542.9 | +33.4 | +34.0 | 0 | yes | `make pnr PNR_TOP=emp_abort NUM_CORES=1` | 05d64f5 |
+| emp_sched | reduced | 25,137 | 0 | 8,113 | 42.3% | +231.1 | 0.0 | +20.0 | +21.2 | +1,157.8 | +25.6 | +24.9 | 0 | yes | `make pnr PNR_TOP=emp_sched NUM_CORES=4` | 702eff1 |
+| emp_cache | reduced | 33,231 | 37 | 35,436 | 57.2% | +541.2 | 0.0 | +21.2 | +13.2 | +1,218.6 | +34.2 | +18.3 | 0 | yes | `make pnr PNR_TOP=emp_cache NUM_CORES=4` | eac7ac8 |
+| emp_rob | reduced | 40,639 | 33 | 30,933 | 33.0% | +157.3 | 0.0 | +17.0 | +20.1 | +1,331.8 | +52.2 | +69.6 | 0 | yes | `make pnr PNR_TOP=emp_rob NUM_CORES=3` | e118572 |
+| emp_dfetch | full | 45,900 | 12 | 18,709 | 34.3% | +165.3 | 0.0 | +10.3 | +24.7 | +1,157.8 | +24.9 | +24.7 | 0 | yes | `make pnr PNR_TOP=emp_dfetch NUM_CORES=4` | 7b33c4d |
 | emp_regs | reduced | 46,483 | 0 | 14,088 | 43.0% | +93.3 | 0.0 | +29.2 | +38.3 | +1,052.4 | +34.1 | +38.3 | 0 | yes | `make pnr PNR_TOP=emp_regs NUM_CORES=2` | 1308295 |
+@IDX_ROW@
 | emp_rdq | full | 49,236 | 0 | 15,926 | 41.9% | +83.8 | 0.0 | +31.9 | +28.7 | +1,061.5 | +31.9 | +28.7 | 0 | yes | `make pnr PNR_TOP=emp_rdq NUM_CORES=4` | e53b681 |
 
 Every row has every net routed. The report checked recovery and removal at 64
-clear and preset pins of emp_abort, 549 of emp_sched, 2,727 of emp_regs and
-1,835 of emp_rdq. Where the worst removal slack equals the worst hold slack,
-the worst hold check is a removal check. Wall times on this machine, with
-other runs beside them, were 1 h 43 min for emp_rdq (detailed routing 1 h
-4 min at a peak of 14.7 GB) and 2 h 45 min for emp_regs on two threads
-(detailed routing 2 h 9 min at 14.3 GB).
+clear and preset pins of emp_abort, 540 of emp_sched, 803 of emp_cache, 293 of emp_rob, 838 of
+emp_dfetch, 2,727 of emp_regs@IDX_PINS@ and 1,835 of emp_rdq. Where the worst
+removal slack equals the worst hold slack, the worst hold check is a removal
+check. Detailed routing of emp_rob took 44 minutes on three threads at a
+peak of 18.2 GB, and that of emp_dfetch peaked at 16.0 GB on four threads.
 
-Each row is of the version given. Since then, `rtl/include/emp_defs.vh` has
-gained the reduced counts and gives the AXI ID width as a sum, which changes
-no value of the full-size build, and emp_cache has been changed. No other
-file of these units has changed, and emp_abort, emp_rdq, emp_sched and
-emp_regs were not laid out again after those changes.
+Each row is of the version given, and no file of the unit itself has changed
+since. The shared definitions have changed in their reduced values only, and
+the RAM wrapper has gained its flop limit parameter with the old value as
+default. emp_rdq was not laid out again, because neither change touches its
+build. emp_regs was not laid out again either, and its reduced build now has
+64 reorder lines against the 128 of its row, so its line counts are one bit
+narrower than in the layout above.
 
-The other units have no routed layout yet, and plain `make pnr` fails on
-them. The table gives how far each got on this machine and its best figure.
+The other units have no routed layout, and plain `make pnr` fails on them.
+The table gives how far each got on this machine and its best figure.
 
 | Unit | Size | Cells | RAM macros | Furthest stage | Best figure | Command | Version |
 | --- | --- | ---: | ---: | --- | --- | --- | --- |
-| emp_cache | reduced | 31,495 in the layout synthesis | 37 | synthesis | synthesis WNS +978.5 ps at WC, 4,680 flops. At full size (7b33c4d, 73,115 cells after global routing, 42 RAM macros) global routing had no overflow and no setup or hold violation, with clock slack +352.3 ps at WC in the flow's estimate, and detailed routing did not fit the machine's memory | `make pnr PNR_TOP=emp_cache NUM_CORES=4` | not run |
-| emp_dfetch | full | 45,900 after global routing | 12 | detailed routing, second iteration | global routing with no overflow (19.6% of the routing resources) and no setup or hold violation after it. The first detailed routing iteration ended with 12,553 violations, and the router was killed for memory at 15.0 GB in the second, beside a CI run | `make pnr PNR_TOP=emp_dfetch NUM_CORES=4` | 7b33c4d |
-| emp_rob | reduced | 67,946 after global routing | 20 | global routing, no overflow | no setup or hold violation after global routing, clock slack +134.8 ps at WC in the flow's estimate. Detailed routing was not started, because it needs about 18 GB and could not run beside the other layouts | `make pnr PNR_TOP=emp_rob NUM_CORES=2` | 7b33c4d |
-| emp_wr | reduced | 54,727 in the layout synthesis | 46 | synthesis | synthesis WNS +1,031.6 ps at WC in the layout synthesis | `make pnr PNR_TOP=emp_wr` | not run |
-| emp_idx | reduced, two queues | 48,209 in the layout synthesis | 24 | synthesis | layout synthesis WNS +635.1 ps at WC, 7,486 flops (`make synth SYNTH_TOP=emp_idx EMP_LAYOUT=1 NUM_CORES=1` at 72b1823) | `make pnr PNR_TOP=emp_idx` | not run |
-| emp_red | full | 270,692 in synthesis | 160 | synthesis | synthesis WNS +301.3 ps at WC (Synthesis) | `make pnr PNR_TOP=emp_red` | not run |
+| emp_wr | reduced | 54,773 in the layout synthesis, 63,950 after clock tree synthesis | 46 | global routing | global routing with no overflow. Clock tree synthesis added 5,083 hold buffers at 1,065 endpoints, and detailed placement after global routing found no site for 7 of the 24 buffers that its repair added | `make pnr PNR_TOP=emp_wr NUM_CORES=4` | eac7ac8 |
+@IDX_MISS@| emp_red | reduced | 79,960 in the layout synthesis | 32 | synthesis | layout synthesis WNS +460.8 ps at WC, 10,947 flops | `make pnr PNR_TOP=emp_red` | not run |
 | emp_upd | full | 340,573 in synthesis | 65 | synthesis | synthesis WNS +300.2 ps at WC (Synthesis) | `make pnr PNR_TOP=emp_upd` | not run |
 | emp_deq | full | 414,556 in synthesis | 23 | synthesis | synthesis WNS +965.4 ps at WC (Synthesis) | `make pnr PNR_TOP=emp_deq` | not run |
 
-emp_cache is now laid out at the reduced counts, with 128 sets and 8 MSHRs
-(design document, Row cache). Its full-size runs are of the lookup pipeline
-that takes the stage 1 decision off the long paths. The layout of the RTL
-before that pipeline (a655a15, 72,107 cells) routed with setup WNS -56.9 ps
-and TNS -1,026.5 ps and hold WNS -5.3 ps at WC, on paths from
-`regs_s_inval_pending` and the fill engine's line address through the stage 1
-decision into the read queue and the RAM ports. With the new pipeline
-(7b33c4d) the flow found no setup violation after global routing even with
-its 100 ps repair margin. emp_cache repairs setup to 100 ps and hold to 25 ps
-of margin (`syn/config.mk`), because its slack fell by about 60 ps from global
-to detailed routing in the a655a15 run. The detailed routing of 7b33c4d grew
-past the memory of this machine. On four threads, beside a CI run, it was
-killed for memory at 24.3 GB before the end of its first iteration, and on
-two threads it had reached 17.9 GB, still growing, 10% into that iteration
-when it was stopped. The reduced layout synthesis has 31,495 cells, under the
-35,000 or so that detailed routing here can hold, and has not been placed or
-routed yet.
+emp_cache is laid out at 64 sets and 8 MSHRs (design document, Row cache),
+with the lookup pipeline that takes the stage 1 decision off the long paths.
+The layout of the RTL before that pipeline (a655a15, full size, 72,107 cells)
+routed with setup WNS -56.9 ps and TNS -1,026.5 ps and hold WNS -5.3 ps at
+WC, on paths from `regs_s_inval_pending` and the fill engine's line address
+through the stage 1 decision into the read queue and the RAM ports. Since
+then emp_cache repairs setup to 100 ps and hold to 25 ps of margin
+(`syn/config.mk`), because its slack fell by about 60 ps from global to
+detailed routing in that run. With the new pipeline, detailed routing of
+the full size (7b33c4d, 73,115 cells) grew past 24 GB, and at 128 sets on a
+40% core of 75,700 um2 it passed 19 GB about 15% into its first iteration,
+so both were stopped. At 64 sets the data RAMs hold a quarter of their
+full-size words in smaller macros, and the unit gets a 55% core with 3 um macro halos. The first
+run of that floorplan routed with no violation but failed the flow's final
+power grid check, because its cell rows started 2 um from the macros and left
+a 2 um strip of rows between two macros with no VSS strap. With its rows
+starting 3 um from the macros the run in the table meets every target. Its
+detailed routing took 42 minutes on four threads at a peak of 14.4 GB.
 
 emp_dfetch takes every slot's table extent from emp_regs, about 8,700 pins,
 so it gets a 30% core with a pin on every edge track, and its twelve
 descriptor RAM macros are placed in the middle of the core by
 `syn/macros_emp_dfetch.tcl`. Placed by the macro placer, they stood against
 the left and bottom edges, and global routing overflowed by 3,714 where the
-pins there had to pass them. emp_rob gets a 5 um macro halo, because with
-2 um clock tree synthesis found no site for one leaf buffer among its RAMs.
-At 64 lines its 33 macros with their halos would cover three quarters of a
-40% core, so it now gets a 30% core. No layout has been run with that core.
+pins there had to pass them. An earlier run of the same RTL was killed for
+memory in its second routing iteration, beside a CI run. The reduced emp_rob
+has 33 small macros, so it gets a 30% core, where with their 5 um halos they
+cover about half of it. With 2 um halos clock tree synthesis found no site
+for one leaf buffer among its RAMs.
 
-emp_wr, emp_idx, emp_red, emp_upd and emp_deq are past what detailed routing
-here can hold, and the reduced counts do not bring them under it. emp_wr comes
-to 54,727 cells and 8,482 flops in the layout synthesis (`make synth
-SYNTH_TOP=emp_wr EMP_LAYOUT=1 NUM_CORES=1`). Its packers take the reduced
-finish group and update lane counts, and its job slot RAMs stay in macros at
-16 slots. About half of what is left is the 64-byte line datapath, which no
-count touches: the three-entry prefetch of each beat queue, the bypass and
-merge of the bag packer, the rotate and merge of the row packer and the W data
-select. The beat queues and the table of writes waiting for B keep their
-full-size depths. They are macros, the bag beat queue must hold a 16-beat
-burst and the row beat queue a row of 33 beats, and a table with fewer row
-entries would save one or two of its three macros and no cells. emp_idx is
-165,514 cells even at the reduced counts, most in its index buffers and
-splitters. emp_red, emp_upd and emp_deq are mostly their FP32 lanes (32
-reduction lanes, 16 update lanes), which the counts do not touch. Laying them
-out needs a machine with more memory, or sizes reduced in the lane count and
-buffer depths, which the RTL does not offer.
+emp_wr was laid out twice at the reduced counts. In both runs clock tree
+synthesis added thousands of hold buffers, most of them in chains behind
+input ports, and detailed placement could not place all of them. The first
+run (497a622, with update groups of 16 words and 70,185 cells) had 2,633 hold
+buffers for 643 endpoints and no site for 57. For the second the unit's cells
+were placed at a density of 0.45 and update groups were cut to 4 words. Its
+clock tree step placed every buffer, but the repair after global routing
+left 7 unplaced. The RAM macros of emp_wr need 50 ps of hold at their pins,
+and why so many endpoints need this much hold repair was not traced further.
+About half of the reduced emp_wr is its 64-byte line datapath, which no count
+touches: the prefetch of each beat queue, the bypass and merge of the bag
+packer, the rotate and merge of the row packer and the W data select.
 
-emp_idx comes to 48,209 cells in its layout synthesis with two queues and the
-smaller buffers, about the size of the routed emp_rdq, but it has not been
-laid out. Most of those cells are in logic that the queues share and that
-keeps its full width at any count: the address multipliers of the output
-stage, the entry extraction of the fill pipeline and the reciprocal core,
-which alone is about 9,100 cells.
+emp_red at the reduced counts (4 lanes, groups of 2 elements) is still
+79,960 cells, past what detailed routing here holds, so it was not laid out.
+Its FP32 adders, multipliers and max units are about 37,000 cells, and the
+FIFOs that carry the full row meta beside each chunk about 22,000, which no
+count reduces. A reduced lane count was also tried for emp_upd and emp_deq,
+and it left 136,000 and 108,000 cells, because the scalar chain of emp_upd
+(45,000 cells) and the line datapath of emp_deq (64,000 cells) do not shrink
+with the lanes. Neither change was kept, and both units have no reduced
+build. Laying out these three units here needs them split into smaller
+layout blocks, with their FP32 cores as macros, which the flow configuration
+does not do.
 
 `make gls GLS_TOP=<unit>` runs the routed netlist and the RTL under the unit's
 own testbench on the same seed, and both must pass and print the same lines.
@@ -614,28 +621,22 @@ at full size.
 
 ## Known issues
 
-- Plain `make pnr` fails. emp_abort, emp_sched, emp_regs and emp_rdq are
-  routed and meet every layout target, emp_sched and emp_regs at the reduced
-  counts. emp_cache, at full size, routes globally with no overflow and
-  no setup or hold violation in the flow's estimate, but its detailed routing
-  did not fit this machine's memory (24.3 GB). It is now laid out at the
-  reduced counts (31,495 cells in the layout synthesis), which have not been
-  placed or routed yet. emp_dfetch routes globally
-  with no overflow, and its detailed routing ended its first iteration with
-  12,553 violations and was killed for memory at 15.0 GB beside a CI run.
-  The reduced emp_rob routed globally with no overflow and no setup or hold
-  violation at 128 lines, and its detailed routing was not run. At 64 lines,
-  with its line and tag RAMs in macros, its layout synthesis has 33,790 cells
-  and 33 macros, and it has not been laid out. emp_wr, emp_idx, emp_red, emp_upd
-  and emp_deq were not laid out, because even at the reduced counts they are
-  past what detailed routing here can hold. Their best figures are their
-  synthesis rows (Place and route).
-- The layouts of emp_abort, emp_rdq, emp_sched and emp_regs were not run again
-  after the shared definitions gained the reduced counts (no full-size value
-  changed), and plain `make synth` of the whole emp_top was not run again
-  after the emp_cache lookup change. The reduced-count build of `make pnr` is
-  not simulated or proved, and the routed units at reduced counts have no
-  gate-level run.
+- Plain `make pnr` fails. emp_abort, emp_sched, emp_cache, emp_rob,
+  emp_dfetch, emp_regs@KI_ROUTED@ and emp_rdq are routed and meet every layout target, the reduced ones
+  at the counts of Place and route. emp_wr was laid out twice at the
+  reduced counts, and both times detailed placement found no site for some of
+  the hold buffers behind its input ports. @KI_IDX@emp_red (79,960 cells at the
+  reduced counts), emp_upd and emp_deq (no reduced build) were not laid out,
+  because they are past what detailed routing here can hold. Their best
+  figures are in Place and route.
+- emp_rdq and emp_regs were not laid out again after the shared definitions
+  gained further reduced counts and the RAM wrapper its flop limit parameter.
+  The reduced emp_regs now has 64 reorder lines against the 128 of its routed
+  row. Plain `make synth` of the whole emp_top was not run again after the
+  emp_cache lookup change, nor after emp_wr's packers were written over the
+  finish group count (its own full-size synthesis was). The reduced build of
+  `make pnr` is not simulated or proved, apart from the RAM shapes it keeps in
+  macros, and the routed units at reduced counts have no gate-level run.
 - The whole emp_top is timed only before placement, as unit netlists joined
   by the top's own logic (`make sta-top`), with setup checked at WC and no
   wire load. Recovery and removal are timed only in unit layouts, so the
@@ -706,8 +707,8 @@ at full size.
 - Verilator counts line coverage only in procedural blocks, so continuous
   assignments are not part of the line figure.
 - The update path is not yet closed as release 1.0 was. Of the units it
-  changed, emp_abort, emp_sched and emp_regs are routed, the rest are not
-  (Place and route), no mutant has been drawn from the new lines, the update test
+  changed, emp_abort, emp_sched, emp_regs, emp_dfetch and emp_rob are routed@KI_UPD@,
+  the rest are not (Place and route), no mutant has been drawn from the new lines, the update test
   plan has no cover points in the coverage count (the emp_sched checker's
   cover points for a blocked head released by a freed entry and for an entry
   claim under DWRR are checked only by the sched unit test), and the update
