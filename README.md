@@ -508,12 +508,11 @@ to 450 ps of hold buffers at WC after CTS.
 | emp_rob | reduced | 40,639 | 33 | 30,933 | 33.0% | +157.3 | 0.0 | +17.0 | +20.1 | +1,331.8 | +52.2 | +69.6 | 0 | yes | `make pnr PNR_TOP=emp_rob NUM_CORES=3` | e118572 |
 | emp_dfetch | full | 45,900 | 12 | 18,709 | 34.3% | +165.3 | 0.0 | +10.3 | +24.7 | +1,157.8 | +24.9 | +24.7 | 0 | yes | `make pnr PNR_TOP=emp_dfetch NUM_CORES=4` | 7b33c4d |
 | emp_regs | reduced | 46,483 | 0 | 14,088 | 43.0% | +93.3 | 0.0 | +29.2 | +38.3 | +1,052.4 | +34.1 | +38.3 | 0 | yes | `make pnr PNR_TOP=emp_regs NUM_CORES=2` | 1308295 |
-@IDX_ROW@
 | emp_rdq | full | 49,236 | 0 | 15,926 | 41.9% | +83.8 | 0.0 | +31.9 | +28.7 | +1,061.5 | +31.9 | +28.7 | 0 | yes | `make pnr PNR_TOP=emp_rdq NUM_CORES=4` | e53b681 |
 
 Every row has every net routed. The report checked recovery and removal at 64
 clear and preset pins of emp_abort, 540 of emp_sched, 803 of emp_cache, 293 of emp_rob, 838 of
-emp_dfetch, 2,727 of emp_regs@IDX_PINS@ and 1,835 of emp_rdq. Where the worst
+emp_dfetch, 2,727 of emp_regs and 1,835 of emp_rdq. Where the worst
 removal slack equals the worst hold slack, the worst hold check is a removal
 check. Detailed routing of emp_rob took 44 minutes on three threads at a
 peak of 18.2 GB, and that of emp_dfetch peaked at 16.0 GB on four threads.
@@ -532,7 +531,8 @@ The table gives how far each got on this machine and its best figure.
 | Unit | Size | Cells | RAM macros | Furthest stage | Best figure | Command | Version |
 | --- | --- | ---: | ---: | --- | --- | --- | --- |
 | emp_wr | reduced | 54,773 in the layout synthesis, 63,950 after clock tree synthesis | 46 | global routing | global routing with no overflow. Clock tree synthesis added 5,083 hold buffers at 1,065 endpoints, and detailed placement after global routing found no site for 7 of the 24 buffers that its repair added | `make pnr PNR_TOP=emp_wr NUM_CORES=4` | eac7ac8 |
-@IDX_MISS@| emp_red | reduced | 79,960 in the layout synthesis | 32 | synthesis | layout synthesis WNS +460.8 ps at WC, 10,947 flops | `make pnr PNR_TOP=emp_red` | not run |
+| emp_idx | reduced, two queues | 48,233 in the layout synthesis, 56,626 after global routing | 24 | global routing | global routing with no overflow on a 22,796 um2 core, setup slack +164.8 ps at WC in the flow's estimate. Its detailed routing has not completed | `make pnr PNR_TOP=emp_idx NUM_CORES=4` | 89ee630 |
+| emp_red | reduced | 79,960 in the layout synthesis | 32 | synthesis | layout synthesis WNS +460.8 ps at WC, 10,947 flops | `make pnr PNR_TOP=emp_red` | not run |
 | emp_upd | full | 340,573 in synthesis | 65 | synthesis | synthesis WNS +300.2 ps at WC (Synthesis) | `make pnr PNR_TOP=emp_upd` | not run |
 | emp_deq | full | 414,556 in synthesis | 23 | synthesis | synthesis WNS +965.4 ps at WC (Synthesis) | `make pnr PNR_TOP=emp_deq` | not run |
 
@@ -622,13 +622,14 @@ at full size.
 ## Known issues
 
 - Plain `make pnr` fails. emp_abort, emp_sched, emp_cache, emp_rob,
-  emp_dfetch, emp_regs@KI_ROUTED@ and emp_rdq are routed and meet every layout target, the reduced ones
-  at the counts of Place and route. emp_wr was laid out twice at the
-  reduced counts, and both times detailed placement found no site for some of
-  the hold buffers behind its input ports. @KI_IDX@emp_red (79,960 cells at the
-  reduced counts), emp_upd and emp_deq (no reduced build) were not laid out,
-  because they are past what detailed routing here can hold. Their best
-  figures are in Place and route.
+  emp_dfetch, emp_regs and emp_rdq are routed and meet every layout target,
+  the reduced ones at the counts of Place and route. emp_wr was laid out twice
+  at the reduced counts, and both times detailed placement found no site for
+  some of the hold buffers behind its input ports. emp_idx, with two queues,
+  routes globally with no overflow, and its detailed routing has not
+  completed. emp_red (79,960 cells at the reduced counts), emp_upd and emp_deq
+  (no reduced build) were not laid out, because they are past what detailed
+  routing here can hold. Their best figures are in Place and route.
 - emp_rdq and emp_regs were not laid out again after the shared definitions
   gained further reduced counts and the RAM wrapper its flop limit parameter.
   The reduced emp_regs now has 64 reorder lines against the 128 of its routed
@@ -707,7 +708,7 @@ at full size.
 - Verilator counts line coverage only in procedural blocks, so continuous
   assignments are not part of the line figure.
 - The update path is not yet closed as release 1.0 was. Of the units it
-  changed, emp_abort, emp_sched, emp_regs, emp_dfetch and emp_rob are routed@KI_UPD@,
+  changed, emp_abort, emp_sched, emp_regs, emp_dfetch and emp_rob are routed,
   the rest are not (Place and route), no mutant has been drawn from the new lines, the update test
   plan has no cover points in the coverage count (the emp_sched checker's
   cover points for a blocked head released by a freed entry and for an entry
