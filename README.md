@@ -708,14 +708,14 @@ at full size.
 - Verilator counts line coverage only in procedural blocks, so continuous
   assignments are not part of the line figure.
 - The update path is not yet closed as release 1.0 was. Of the units it
-  changed, emp_abort, emp_sched, emp_regs, emp_dfetch and emp_rob are routed,
-  the rest are not (Place and route), no mutant has been drawn from the new lines, the update test
-  plan has no cover points in the coverage count (the emp_sched checker's
-  cover points for a blocked head released by a freed entry and for an entry
-  claim under DWRR are checked only by the sched unit test), and the update
-  tests ran on seed 1 in CI only (by hand also `upd_stress` on two more
-  seeds, `upd_adagrad` on one, `upd_split_werr` on three and `unit-upd` on
-  seven).
+  changed, emp_abort, emp_sched, emp_regs, emp_dfetch, emp_rob and emp_cache
+  are routed, the rest are not (Place and route), no mutant has been drawn
+  from the new lines, the update test plan has no cover points in the coverage
+  count (the emp_sched checker's cover points for a blocked head released by a
+  freed entry and for an entry claim under DWRR are checked only by the sched
+  unit test), and the update tests ran on seed 1 in CI only (by hand also
+  `upd_stress` on two more seeds, `upd_adagrad` on one, `upd_split_werr` on
+  three and `unit-upd` on seven).
 - Updates of one row from two queues or two domains are checked at the top
   level only with values whose result does not depend on their order (small
   integer gradients under scatter-add), because the order is free. A reset
