@@ -511,11 +511,11 @@ to 450 ps of hold buffers at WC after CTS.
 | emp_rdq | full | 49,236 | 0 | 15,926 | 41.9% | +83.8 | 0.0 | +31.9 | +28.7 | +1,061.5 | +31.9 | +28.7 | 0 | yes | `make pnr PNR_TOP=emp_rdq NUM_CORES=4` | e53b681 |
 
 Every row has every net routed. The report checked recovery and removal at 64
-clear and preset pins of emp_abort, 540 of emp_sched, 803 of emp_cache, 293 of emp_rob, 838 of
-emp_dfetch, 2,727 of emp_regs and 1,835 of emp_rdq. Where the worst
-removal slack equals the worst hold slack, the worst hold check is a removal
-check. Detailed routing of emp_rob took 44 minutes on three threads at a
-peak of 18.2 GB, and that of emp_dfetch peaked at 16.0 GB on four threads.
+clear and preset pins of emp_abort, 540 of emp_sched, 803 of emp_cache, 293 of
+emp_rob, 838 of emp_dfetch, 2,727 of emp_regs and 1,835 of emp_rdq. Where the
+worst removal slack equals the worst hold slack, the worst hold check is a
+removal check. Detailed routing of emp_rob took 44 minutes on three threads at
+a peak of 18.2 GB, and that of emp_dfetch peaked at 16.0 GB on four threads.
 
 Each row is of the version given, and no file of the unit itself has changed
 since. The shared definitions have changed in their reduced values only, and
@@ -539,35 +539,35 @@ The table gives how far each got on this machine and its best figure.
 emp_cache is laid out at 64 sets and 8 MSHRs (design document, Row cache),
 with the lookup pipeline that takes the stage 1 decision off the long paths.
 The layout of the RTL before that pipeline (a655a15, full size, 72,107 cells)
-routed with setup WNS -56.9 ps and TNS -1,026.5 ps and hold WNS -5.3 ps at
-WC, on paths from `regs_s_inval_pending` and the fill engine's line address
-through the stage 1 decision into the read queue and the RAM ports. Since
-then emp_cache repairs setup to 100 ps and hold to 25 ps of margin
+routed with setup WNS -56.9 ps and TNS -1,026.5 ps and hold WNS -5.3 ps at WC,
+on paths from `regs_s_inval_pending` and the fill engine's line address
+through the stage 1 decision into the read queue and the RAM ports. Since then
+emp_cache repairs setup to 100 ps and hold to 25 ps of margin
 (`syn/config.mk`), because its slack fell by about 60 ps from global to
-detailed routing in that run. With the new pipeline, detailed routing of
-the full size (7b33c4d, 73,115 cells) grew past 24 GB, and at 128 sets on a
-40% core of 75,700 um2 it passed 19 GB about 15% into its first iteration,
-so both were stopped. At 64 sets the data RAMs hold a quarter of their
-full-size words in smaller macros, and the unit gets a 55% core with 3 um macro halos. The first
-run of that floorplan routed with no violation but failed the flow's final
-power grid check, because its cell rows started 2 um from the macros and left
-a 2 um strip of rows between two macros with no VSS strap. With its rows
+detailed routing in that run. With the new pipeline, detailed routing of the
+full size (7b33c4d, 73,115 cells) grew past 24 GB, and at 128 sets on a 40%
+core of 75,700 um2 it passed 19 GB about 15% into its first iteration, so both
+were stopped. At 64 sets the data RAMs hold a quarter of their full-size words
+in smaller macros, and the unit gets a 55% core with 3 um macro halos. The
+first run of that floorplan routed with no violation but failed the flow's
+final power grid check, because its cell rows started 2 um from the macros and
+left a 2 um strip of rows between two macros with no VSS strap. With its rows
 starting 3 um from the macros the run in the table meets every target. Its
 detailed routing took 42 minutes on four threads at a peak of 14.4 GB.
 
-emp_dfetch takes every slot's table extent from emp_regs, about 8,700 pins,
-so it gets a 30% core with a pin on every edge track, and its twelve
-descriptor RAM macros are placed in the middle of the core by
+emp_dfetch takes every slot's table extent from emp_regs, about 8,700 pins, so
+it gets a 30% core with a pin on every edge track, and its twelve descriptor
+RAM macros are placed in the middle of the core by
 `syn/macros_emp_dfetch.tcl`. Placed by the macro placer, they stood against
 the left and bottom edges, and global routing overflowed by 3,714 where the
-pins there had to pass them. An earlier run of the same RTL was killed for
-memory in its second routing iteration, beside a CI run. The reduced emp_rob
+pins there had to pass them. Two earlier runs of the same RTL were killed for
+memory in detailed routing, each beside another large run. The reduced emp_rob
 has 33 small macros, so it gets a 30% core, where with their 5 um halos they
-cover about half of it. With 2 um halos clock tree synthesis found no site
-for one leaf buffer among its RAMs.
+cover about half of it. With 2 um halos clock tree synthesis found no site for
+one leaf buffer among its RAMs.
 
 emp_wr was laid out twice at the reduced counts. In both runs clock tree
-synthesis added thousands of hold buffers, most of them in chains behind
+synthesis added thousands of hold buffers, many of them in chains behind
 input ports, and detailed placement could not place all of them. The first
 run (497a622, with update groups of 16 words and 70,185 cells) had 2,633 hold
 buffers for 643 endpoints and no site for 57. For the second the unit's cells
