@@ -606,11 +606,13 @@ checkers.
 | --- | --- | --- | ---: | --- | --- | --- | --- |
 | emp_rdq | Routed | Liberty functions | 1 | Passes, matches RTL | 3 min | `make gls GLS_TOP=emp_rdq JOBS=3` | e53b681 |
 | emp_rdq | Routed | Kit models | 1 | Passes, matches RTL | 47 min | `make gls GLS_TOP=emp_rdq GLS_CELLS=kit JOBS=2` | e53b681 |
+| emp_dfetch | Routed | Liberty functions | 1 | Passes, matches RTL | 2 min | `make gls GLS_TOP=emp_dfetch JOBS=2` | 7b33c4d |
+| emp_abort | Routed | Liberty functions | 1 | Passes, matches RTL | under 1 min | `make gls GLS_TOP=emp_abort JOBS=2` | 05d64f5 |
 | emp_wr | Synthesized | Liberty functions | 1 | Passes, matches RTL | not recorded | `make gls GLS_TOP=emp_wr GLS_NETLIST=<its 1_2_yosys.v>` | c790e1d |
 | emp_wr | Synthesized | Kit models | 1 | Passes, matches RTL | 110 min | `make gls GLS_TOP=emp_wr GLS_NETLIST=<its 1_2_yosys.v> GLS_CELLS=kit JOBS=1` | 531bb55 |
 
-The routed emp_rdq is the one in the layout table above, and both of its runs
-read its `6_final.v` from `build/pnr`. On the kit models the netlist ran the
+The routed netlists are the ones in the layout table above, read from
+`6_final.v` under `build/pnr`. On the kit models the netlist ran the
 whole testbench (about 94,600 clock cycles with 50,711 row beats, 2,442 beats
 with an error response and two resets in mid-traffic) in 47 minutes with its
 build, beside a CI run. The largest process was Verilator itself at 2.1 GB,
