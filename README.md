@@ -607,6 +607,7 @@ checkers.
 | emp_rdq | Routed | Liberty functions | 1 | Passes, matches RTL | 3 min | `make gls GLS_TOP=emp_rdq JOBS=3` | e53b681 |
 | emp_rdq | Routed | Kit models | 1 | Passes, matches RTL | 47 min | `make gls GLS_TOP=emp_rdq GLS_CELLS=kit JOBS=2` | e53b681 |
 | emp_dfetch | Routed | Liberty functions | 1 | Passes, matches RTL | 2 min | `make gls GLS_TOP=emp_dfetch JOBS=2` | 7b33c4d |
+| emp_dfetch | Routed | Kit models | 1 | Passes, matches RTL | 8 min | `make gls GLS_TOP=emp_dfetch GLS_CELLS=kit JOBS=2` | 7b33c4d |
 | emp_abort | Routed | Liberty functions | 1 | Passes, matches RTL | under 1 min | `make gls GLS_TOP=emp_abort JOBS=2` | 05d64f5 |
 | emp_wr | Synthesized | Liberty functions | 1 | Passes, matches RTL | not recorded | `make gls GLS_TOP=emp_wr GLS_NETLIST=<its 1_2_yosys.v>` | c790e1d |
 | emp_wr | Synthesized | Kit models | 1 | Passes, matches RTL | 110 min | `make gls GLS_TOP=emp_wr GLS_NETLIST=<its 1_2_yosys.v> GLS_CELLS=kit JOBS=1` | 531bb55 |
